@@ -1,0 +1,77 @@
+# Elwha-DBA build and test
+
+BUILD_DIR ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+UNITS := $(notdir $(wildcard dv/unit/*))
+VERILATOR ?= verilator
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 -CFLAGS -O1 -j $(JOBS)
+
+BUILDS := single dual
+
+.PHONY: all lint test elab unit clean $(addprefix unit-,$(UNITS))
+
+all: lint test elab
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@for build in $(BUILDS); do \
+	  echo "lint $$build: verilator"; \
+	  $(VERILATOR) --lint-only -Wall rtl/elw_lint.vlt -f rtl/elw_$$build.f --top-module elw_top || exit 1; \
+	  echo "lint $$build: slang"; \
+	  slang -q -f rtl/elw_$$build.f --top elw_top || exit 1; \
+	done
+	@echo "lint: both builds clean"
+
+# Elaborate every build in Yosys and refuse latches, loops, undriven and multiply driven nets
+ELAB_SCRIPT = read_slang -f rtl/elw_$$build.f --top elw_top -DSYNTHESIS; \
+	hierarchy -check -top elw_top; proc; flatten; opt_clean; \
+	select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	check -assert; stat
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for build in $(BUILDS); do \
+	  echo "elab $$build: yosys"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$$build.log -p "$(ELAB_SCRIPT)" > /dev/null 2>&1 \
+	    || (grep -iE "error|warning|assert" $(BUILD_DIR)/elab/$$build.log | head -30; exit 1); \
+	done
+	@echo "elab: both builds clean"
+
+# Compile and run one unit testbench
+unit-%:
+	@echo "unit $*: building"
+	@mkdir -p $(BUILD_DIR)/unit/$*
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BUILD_DIR)/unit/$* \
+		-f dv/unit/$*/tb.f --top-module tb_$* -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 \
+		|| (tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1)
+	@echo "unit $*: running"
+	@$(BUILD_DIR)/unit/$*/sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+		| tee $(BUILD_DIR)/unit/$*/run.log
+	@tail -1 $(BUILD_DIR)/unit/$*/run.log | grep -Eq '^[0-9]+ passed, 0 failed$$'
+
+unit: $(addprefix unit-,$(UNITS))
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+# Compile the top-level testbench for one build
+$(BUILD_DIR)/top_%/sim: FORCE
+	@echo "top $*: building"
+	@mkdir -p $(BUILD_DIR)/top_$*
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BUILD_DIR)/top_$* \
+		-f rtl/elw_$*.f -f dv/tb/tb.f --top-module tb_top -o sim > $(BUILD_DIR)/top_$*/build.log 2>&1 \
+		|| (tail -40 $(BUILD_DIR)/top_$*/build.log; exit 1)
+
+# Run one top-level test, for example make top-test TEST=smoke BUILD=single
+TEST ?= smoke
+BUILD ?= single
+top-test: $(BUILD_DIR)/top_$(BUILD)/sim
+	@echo "top $(BUILD) $(TEST): running"
+	@$(BUILD_DIR)/top_$(BUILD)/sim +test=$(TEST) +seed=$(SEED) $(PLUSARGS) \
+		| tee $(BUILD_DIR)/top_$(BUILD)/$(TEST).log
+	@tail -1 $(BUILD_DIR)/top_$(BUILD)/$(TEST).log | grep -Eq '^[0-9]+ passed, 0 failed$$'
+
+.PHONY: FORCE top-test
+FORCE:

@@ -1,0 +1,772 @@
+Elwha-DBA interface specification
+=================================
+
+Elwha-DBA is the upstream burst scheduler of a 25G-class TDM PON OLT. It
+builds one upstream bandwidth map per 125 us frame and channel, hands it to the
+downstream framer a configurable number of frames ahead, and drives the
+burst-mode receiver when the bursts of that map come back. This document gives
+everything that can be seen at the ports and registers. You can write a
+testbench and a reference model from it without reading the RTL.
+
+The shared types, widths and record layouts named here are defined in
+``rtl/elw_pkg.sv``. Bit fields of a record are listed from the most significant
+bit down, exactly as the packed structs declare them.
+
+Builds
+------
+
+=========  ==============  ===================================================
+Build      ``NUM_CHANNELS``  Content
+=========  ==============  ===================================================
+single     1               one upstream channel
+dual       2               two upstream wavelengths with bonded accounting
+=========  ==============  ===================================================
+
+Sizes
+-----
+
+==========================  ========  =========================================
+Name                        Value     Meaning
+==========================  ========  =========================================
+``NUM_QUEUES``              1,024     allocation queues
+``NUM_ONUS``                256       ONUs
+``MAX_GRANTS``              512       grant records per map and channel
+``WORDS_PER_FRAME``         48,600    64-bit words per 125 us frame
+``CORE_CYCLES_PER_FRAME``   71,875    core cycles per frame at 575 MHz
+``PERIODIC_ENTRIES``        128       periodic table entries per channel
+``NUM_PROFILES``            4         burst profiles
+``MAX_EQD_PER_FRAME``       8         EqD update records per map
+``MAX_SPAN``                8,192     furthest a burst may run into the next frame
+``BOOKING_HORIZON``         16        frames ahead open for booking
+==========================  ========  =========================================
+
+Clocks and resets
+-----------------
+
+===============  ===========  ===================================================
+Clock            Frequency    Logic
+===============  ===========  ===================================================
+``clk_core_i``   575 MHz      AXI4-Lite, every AXI4-Stream port, tables, allocator
+``clk_word_i``   388.8 MHz    time base, burst-receiver control, PHY pins, PPS
+===============  ===========  ===================================================
+
+Each domain has its own active-low asynchronous reset, ``rst_core_ni`` and
+``rst_word_ni``. Both are released synchronously inside the block, two cycles
+of their own clock after the pin rises. While the logic behind a port is in
+reset, the port accepts no transfer (every ``tready`` and ``awready``,
+``wready`` and ``arready`` is low), every ``tvalid`` is low and every PHY strobe
+is low.
+
+================  ==============================================  =========================================================
+Event             Word domain                                     Core domain
+================  ==============================================  =========================================================
+core reset alone  The time base keeps running. The receiver       All state and tables return to their reset values. Building
+                  control finishes the records already in its     restarts once the host has configured, committed and
+                  table and then stays idle. Records in the       enabled the block again.
+                  clock-crossing FIFOs are discarded.
+word reset alone  Time of day is invalid until loaded. The frame  The core sees the restart through a synchronized status bit
+                  and word counters restart at zero. The          (``STATUS.word_up``). When the word domain comes back it
+                  expected-arrival table is emptied.              starts a new timeline: every frame-stamped state is
+                                                                  cleared (report frames, in-flight words, pending EqD
+                                                                  updates, bookings, the seal pointer and maps in progress),
+                                                                  each admitted booking counts as a deadline miss, and
+                                                                  an ``EVT_TIMELINE_RESTART`` event is raised. Cooperative
+                                                                  requests are rejected with ``REASON_TIME_INVALID`` until
+                                                                  a valid time snapshot arrives.
+================  ==============================================  =========================================================
+
+The first word clock cycle after word reset shows word 0 of frame 0 on
+``word_count_o`` and ``word_frame_o``.
+
+Ports
+-----
+
+All ports of one AXI4-Stream interface follow the AXI4-Stream rules. A beat is
+transferred in a cycle where ``tvalid`` and ``tready`` are both high, and once
+``tvalid`` is high the beat holds until it is transferred.
+
+============================  =====  ===========  ======  =============================================
+Port                          Dir    Width        Clock   Use
+============================  =====  ===========  ======  =============================================
+``clk_core_i``                in     1                    core clock
+``rst_core_ni``               in     1            async   core reset, active low
+``clk_word_i``                in     1                    word clock
+``rst_word_ni``               in     1            async   word reset, active low
+``s_axil_*``                  both   32 data      core    AXI4-Lite slave, 16-bit address
+``s_report_t*_i[c]``          in     64 per ch.   core    framer records of channel c
+``s_report_tready_o[c]``      out    1 per ch.    core
+``s_coop_t*``                 both   64           core    cooperative requests from the DU
+``m_verdict_t*``              both   64           core    verdicts to the DU
+``m_grant_t*[c]``             both   64 per ch.   core    map records of channel c to the framer
+``phy_rx_reset_o[c]``         out    1 per ch.    word    receiver reset strobe
+``phy_agc_reset_o[c]``        out    1 per ch.    word    AGC reset strobe
+``phy_cdr_lock_o[c]``         out    1 per ch.    word    CDR lock strobe
+``phy_delimiter_i[c]``        in     1 per ch.    word    delimiter found pulse
+``pps_i``                     in     1            async   pulse per second
+``tod_load_valid_i``          in     1            word    load request
+``tod_load_seconds_i``        in     48           word    seconds to load
+``tod_load_nanoseconds_i``    in     30           word    nanoseconds to load
+``tod_step_valid_i``          in     1            word    step request
+``tod_step_ns_i``             in     32 signed    word    step offset in ns
+``tod_slew_valid_i``          in     1            word    slew request
+``tod_slew_ns_i``             in     32 signed    word    slew offset in ns
+``tod_trim_valid_i``          in     1            word    rate trim request
+``tod_trim_i``                in     32 signed    word    rate trim, 2^-32 ns per word
+``frame_start_o``             out    1            word    high in word 0 of every frame
+``word_frame_o``              out    32           word    receiver frame number
+``word_count_o``              out    16           word    word within the frame, 0 to 48,599
+``irq_o``                     out    1            core    interrupt, level, active high
+============================  =====  ===========  ======  =============================================
+
+The AXI4-Stream ports carry only ``tvalid``, ``tready``, ``tdata`` and
+``tlast``. The report port ignores ``tlast``.
+
+Receiver timeline
+-----------------
+
+Word ``w`` of receiver frame ``F`` is the word clock cycle in which
+``word_frame_o`` equals ``F`` and ``word_count_o`` equals ``w``. Every burst
+position in this document is on this timeline. A burst granted at start word
+``S`` in the map of frame ``T`` is expected to deliver its first payload word
+at word ``S`` of frame ``T``. A start word of 48,600 or more lies in frame
+``T + 1`` at word ``S - 48600``.
+
+A burst at the receiver occupies its footprint, which is, in order, the drift
+margin, the guard, the preamble and the delimiter of its profile, the payload
+of all its grant records, and the drift margin again. The overhead of a burst
+of profile ``p`` is ``2 * DRIFT_MARGIN + guard[p] + preamble[p] +
+delimiter[p]`` words. The footprint of a burst whose first grant starts at
+``S`` and whose payload is ``P`` words covers words ``S - pre`` to ``S + P +
+DRIFT_MARGIN - 1``, where ``pre = DRIFT_MARGIN + guard + preamble + delimiter``.
+
+Records
+-------
+
+Occupancy report (``report_rec_t``)
+  ``kind`` (1 bit, 0), ``queue`` (10), ``frame`` (16), ``reserved`` (5, must be
+  zero), ``backlog_bytes`` (32). The backlog of the queue in bytes after the
+  burst that carried the report, which arrived in receiver frame ``frame``
+  (the low 16 bits of the frame number).
+
+Burst-arrival record (``arrival_rec_t``)
+  ``kind`` (1 bit, 1), ``queue`` (10), ``frame`` (16), ``status`` (2),
+  ``granted_words`` (16), ``received_bytes`` (19). One record per grant record
+  of a committed map, sent by the upstream framer once the grant's time has
+  passed. Status is 0 received, 1 missing, 2 runt. Status 3 is malformed.
+
+Cooperative request, beat 0 (``coop_req0_t``, ``tlast`` low)
+  ``tag`` (16), ``queue`` (10), ``reserved`` (6, must be zero), ``bytes`` (32,
+  not zero).
+
+Cooperative request, beat 1 (``coop_req1_t``, ``tlast`` high)
+  ``seconds`` (low 32 bits of the deadline's seconds), ``reserved`` (2, must
+  be zero), ``nanoseconds`` (30, below 1,000,000,000).
+
+Verdict (``verdict_rec_t``, ``tlast`` high)
+  ``tag`` (16), ``queue`` (10), ``admit`` (1), ``reason`` (4), ``channel`` (1),
+  ``frame`` (16), ``start_word`` (16). For an admitted request, ``channel``,
+  ``frame`` and ``start_word`` give the booked occurrence. For a rejection
+  they are zero.
+
+Map header (``map_header_t``)
+  ``rec_type`` (4, 1), ``kind`` (2, 0 normal, 1 fallback), ``reserved`` (15),
+  ``count`` (11, records after the header), ``frame`` (32).
+
+Grant (``map_grant_t``)
+  ``rec_type`` (4, 2), ``queue`` (10), ``onu`` (8), ``start_word`` (16),
+  ``length`` (16, payload words), ``profile`` (2), ``flags`` (5: ``fixed``,
+  ``fronthaul``, ``ranging``, ``discovery``, ``first``), ``reserved`` (3).
+
+EqD update (``map_eqd_t``)
+  ``rec_type`` (4, 3), ``onu`` (8), ``eqd`` (18, words), ``reserved`` (2),
+  ``effective_frame`` (32). The ONU applies the new EqD to every burst of
+  ``effective_frame`` and later.
+
+Abort (``map_abort_t``, ``tlast`` high)
+  ``rec_type`` (4, 4), ``reserved`` (28), ``frame`` (32). The framer discards
+  every record of that frame it holds, even a complete map.
+
+A map is the header, then its EqD update records, then its grant records in
+ascending start word, with ``tlast`` on the last record. Grants of one burst
+follow each other with no gap, and only the first carries the ``first`` flag.
+A quiet window is sent as one grant record with the ``ranging`` flag and, for
+a discovery window, the ``discovery`` flag. Its ``onu`` is the ranged ONU, or 0
+for discovery, and its ``queue`` is 0.
+
+Time base
+---------
+
+The time base counts word and frame and keeps the time of day as 48-bit
+seconds, 30-bit nanoseconds and a 32-bit fraction of a nanosecond. Let
+``T(n)`` be the time of day in word clock cycle ``n``. Normally
+``T(n+1) = T(n) + 2 ns + (0x926FABB8 + trim) * 2^-32 ns + slew(n)``, and the
+nanoseconds carry into seconds at 1,000,000,000. ``trim`` is the last value
+given with ``tod_trim_valid_i`` (0 after word reset), used from the cycle after
+it is given.
+
+=====================  ===========================================================
+Request in cycle n     Effect
+=====================  ===========================================================
+``tod_load_valid_i``   The value is held as a pending load. In the cycle ``m`` in
+                       which the synchronized PPS edge is seen, ``T(m+1)`` is the
+                       loaded seconds and nanoseconds with a zero fraction, and
+                       time of day becomes valid.
+``tod_step_valid_i``   ``T(n+1)`` gets ``tod_step_ns_i`` added, on top of the
+                       normal increment. The step count increments.
+``tod_slew_valid_i``   The remaining slew becomes ``tod_slew_ns_i * 2^32``
+                       fraction units. In each later cycle, ``slew(n)`` is the
+                       remaining slew limited to ``SLEW_STEP_FRAC`` (0x00400000
+                       units, about 0.98 ps per word) in magnitude, and it is
+                       subtracted from the remaining slew.
+``tod_trim_valid_i``   The trim takes the new value.
+=====================  ===========================================================
+
+A load at a PPS edge overrides a step or slew increment in the same cycle.
+``pps_i`` passes through a two-flop synchronizer. Its rising edge is seen in the
+second word clock cycle after the first cycle in which the pin is sampled
+high. In that cycle the PPS capture takes ``T(m)`` and the PPS count
+increments.
+
+A time snapshot (``snapshot_t``) is latched in word 0 of every frame, and in
+the cycle after every applied load, step or slew request. It carries the
+frame, word, time of day, valid bit, step count, trim and the last PPS
+capture, and crosses to the core through a handshake that holds it stable
+until taken, so the core never sees a torn time. When a snapshot is latched
+while an older one is still crossing, the newer one follows it.
+
+Expected arrivals and strobes
+-----------------------------
+
+After a map is committed, the receiver control holds one expected arrival per
+burst. The expected arrival word of a burst is its start word plus the ONU's
+tracked residual.
+
+==============  ================================================================
+Output          Rule
+==============  ================================================================
+rx reset        High in exactly one word, ``rx_reset_offset[p]`` words before
+                the expected arrival.
+AGC reset       High in exactly one word, ``agc_reset_offset[p]`` words before
+                the expected arrival.
+CDR lock        High in exactly one word, ``cdr_lock_offset[p]`` words before
+                the expected arrival.
+==============  ================================================================
+
+The residual used for a burst is its ONU's tracked residual in the word
+before the burst's earliest strobe word.
+
+The PHY raises ``phy_delimiter_i`` for one word in the word that carries the
+first payload word of a burst. A pulse within two words of an expected
+arrival matches that burst. The residual of the match is the pulse word less
+the start word, and it becomes the ONU's tracked residual from then on. An
+expected arrival without a pulse in its window counts a missing burst. A
+pulse outside every window counts an unexpected delimiter. A pulse inside a
+quiet window gives a ranging measurement. When an EqD update record is
+committed for an ONU, its tracked residual is zero for every burst of the
+effective frame and later, and matches of earlier bursts no longer change it.
+
+Strobes of a quiet window are not driven. The receiver may drop a record
+whose first strobe word has passed by the time it is read, and counts it as
+late.
+
+Registers
+---------
+
+The AXI4-Lite slave decodes a 16-bit byte address. Every access is one 32-bit
+word. A write with ``wstrb`` other than ``0xF``, a write to a read-only
+location and a refused write return ``SLVERR`` and change nothing. An access
+to an unmapped address, or to a channel 1 table in the single build, returns
+``DECERR``. ``awprot`` and ``arprot`` are ignored. The slave accepts one read
+and one write at a time, and a write and a read presented together are both
+served, the write first.
+
+=======  ====================  =====  ========  ================================================
+Offset   Name                  Type   Reset     Fields
+=======  ====================  =====  ========  ================================================
+0x0000   ``ID``                RO     0x454C5744 block identifier
+0x0004   ``BUILD``             RO     —         [1:0] channels, [15:8] version 1
+0x0008   ``CONTROL``           RW     0         [0] enable
+0x000C   ``STATUS``            RO     —         [0] enabled, [1] word_up, [2] time_valid,
+                                                [3] commit_pending, [4] lead_refused (sticky,
+                                                cleared by reading STATUS)
+0x0010   ``MAP_LEAD``          RW     4         [3:0] map lead ``L`` in frames, 2 to 8
+0x0014   ``MAP_DEADLINE``      RW     60000     [16:0] core cycles after the build start,
+                                                1,000 to 70,000
+0x0018   ``DRIFT_MARGIN``      RW     1         [2:0] words on each side of a burst, 1 to 7
+0x001C   ``QUANTUM``           RW     64        [15:0] round robin quantum in words
+0x0020   ``ROUND_LIMIT``       RW     4         [3:0] rounds per tier, 1 to 8
+0x0024   ``AGE_LIMIT``         RW     0         [7:0] frames before a backlog ages to zero,
+                                                0 disables ageing
+0x0028   ``FILTER_COUNT``      RW     4         [3:0] equal residuals before an EqD update, 1 to 15
+0x002C   ``FRONTHAUL_MARGIN``  RW     0         [15:0] words taken off every converted deadline
+0x0030   ``REPORT_POLL``       RW     0         [7:0] poll interval in frames (0 off),
+                                                [31:16] poll grant words
+0x0034   ``DISCOVERY``         RW     0         [0] enable, [15:8] period in frames,
+                                                [18:16] maximum deferral. Shadowed.
+0x0038   ``DISCOVERY_WINDOW``  RW     0         [15:0] offset word, [31:16] length words.
+                                                Shadowed.
+0x003C   ``RANGING``           WO     —         [7:0] ONU, [8] channel. Requests one directed
+                                                ranging window.
+0x0040   ``COMMIT``            WO     —         [0] write 1 to request a commit
+0x0044   ``COMMIT_STATUS``     RO     0         [3:0] ``commit_status_e`` of the last request
+0x0048   ``FRAME``             RO     0         receiver frame as seen by the core
+0x004C   ``NEXT_FRAME``        RO     0         next frame to build
+0x0050   ``IRQ_STATUS``        RW1C   0         [7:0] interrupt causes
+0x0054   ``IRQ_MASK``          RW     0         [7:0] 1 enables a cause onto ``irq_o``
+0x0058   ``EVENT_LO``          RO     —         reading pops the event FIFO head: [31] valid,
+                                                [23:16] type, [15:0] identifier
+0x005C   ``EVENT_HI``          RO     —         [15:0] frame of the event last popped
+0x0060   ``EVENT_STATUS``      RO     0         [15:0] FIFO level, [31:16] events dropped
+0x0070   ``TOD_SECONDS_LO``    RO     —         reading latches the latest snapshot, seconds [31:0]
+0x0074   ``TOD_SECONDS_HI``    RO     —         latched seconds [47:32]
+0x0078   ``TOD_NANOSECONDS``   RO     —         latched nanoseconds, [31] valid
+0x007C   ``TOD_FRAME``         RO     —         latched frame
+0x0080   ``PPS_SECONDS_LO``    RO     —         reading latches the last PPS capture, seconds [31:0]
+0x0084   ``PPS_SECONDS_HI``    RO     —         latched seconds [47:32]
+0x0088   ``PPS_NANOSECONDS``   RO     —         latched nanoseconds
+0x008C   ``PPS_COUNT``         RO     —         latched PPS count
+=======  ====================  =====  ========  ================================================
+
+A write of ``MAP_LEAD`` while ``CONTROL.enable`` is set is refused with
+``SLVERR``, sets ``STATUS.lead_refused`` and raises ``EVT_LEAD_REFUSED``. A
+value outside its range in ``MAP_LEAD``, ``MAP_DEADLINE``, ``DRIFT_MARGIN``,
+``ROUND_LIMIT`` or ``FILTER_COUNT`` is refused with ``SLVERR``. The other registers take effect at
+the next frame tick.
+
+Tables
+------
+
+Each table is a window of host words. Word ``k`` of an entry holds bits
+``32k+31`` to ``32k`` of the packed entry, and word 0 is at the lowest address.
+
+=======  ===================  ========  =======  =======  =============  ==========
+Offset   Table                Entries   Words    Access   Banks          Owner
+=======  ===================  ========  =======  =======  =============  ==========
+0x1000   profile              4         2        RW       shadow/active  regs
+0x1100   report counters      8         1        RO       —              rpt
+0x2000   ONU                  256       1        RW       shadow/active  regs
+0x2400   ONU statistics       258       1        RO       —              evt
+0x3000   periodic, channel 0  128       2        RW       shadow/active  plc
+0x3400   periodic, channel 1  128       2        RW       shadow/active  plc
+0x3800   EqD, channel 0       256       1        RW       run time       rng
+0x3C00   EqD, channel 1       256       1        RW       run time       rng
+0x4000   queue statistics     1,024     4        RO       —              evt
+0x8000   service              1,024     4        RW       shadow/active  sla
+0xC000   queue state          1,024     4        RO       —              rpt
+=======  ===================  ========  =======  =======  =============  ==========
+
+Host reads and writes of a shadowed table go to the shadow bank. The active
+bank is what the scheduler uses.
+
+Service entry (``service_entry_t``, 128 bits)
+  ``valid``, ``onu``, ``tier``, ``policy``, ``weight``, reserved, then
+  ``fixed_rate`` (integer words per frame), ``burst_size`` (words), reserved,
+  ``assured_rate`` (words per frame with an 8-bit fraction), reserved,
+  ``max_rate`` (words per frame with an 8-bit fraction). Rates and sizes are in
+  64-bit words.
+
+ONU entry (``onu_entry_t``, bits [4:0])
+  ``active``, ``channels`` (bit c set if the ONU is on channel c), ``profile``.
+
+Profile entry (``profile_entry_t``, 64 bits)
+  reserved, ``cdr_lock_offset``, ``agc_reset_offset``, ``rx_reset_offset``,
+  reserved, ``delimiter``, ``preamble``, ``guard``, all in words.
+
+Periodic entry (``periodic_entry_t``, 64 bits)
+  ``kind`` (0 unused, 1 fixed, 2 fronthaul), ``queue``, ``period_log2``,
+  ``phase``, ``onu``, reserved, ``offset`` (start word), ``length`` (payload
+  words). The entry occurs in every frame ``F`` with
+  ``F mod 2^period_log2 == phase mod 2^period_log2``.
+
+EqD entry (bits [17:0])
+  The ONU's equalization delay in words. A host write is applied through the
+  same path as a drift update (see Equalization) and reads return the value
+  of the last committed map.
+
+Queue statistics (four words, read only)
+  Word 0 returns granted bytes [31:0] and latches the whole entry. Words 1 to
+  3 return the latched granted bytes [47:32], used bytes [31:0], and used bytes
+  [47:32] in [15:0] with deadline misses in [31:16].
+
+Queue state (four words, read only)
+  Word 0 is the backlog in words, word 1 the words in flight, word 2 the
+  frame of the stored report in [15:0] and the last grant frame in [31:16],
+  word 3 the demand in words.
+
+Report counters (read only)
+  Index 0 malformed records, 1 records for unknown or inactive queues, 2 stale
+  reports, 3 lost in-flight words, 4 accepted reports, 5 accepted arrival
+  records. Each saturates at 2^32 - 1.
+
+ONU statistics (read only)
+  Entry ``o`` below 256 gives the ONU's missing bursts while active in [15:0]
+  and while deactivated in [31:16]. Entry ``256 + c`` gives the unexpected
+  delimiters of channel ``c``. Counters saturate.
+
+Commit
+------
+
+Writing 1 to ``COMMIT`` starts the table checks on the shadow banks.
+``COMMIT_STATUS`` reads ``COMMIT_PENDING`` until the outcome is known. A
+request while one is pending returns ``SLVERR``. When every check passes, the
+shadow and active banks swap at the next frame tick, before the build of that
+tick reads any table, and ``EVT_COMMIT_DONE`` is raised with the frame of that
+tick. After the swap the hardware copies the new active bank into the new
+shadow bank. Host accesses to a shadow bank wait during that copy. When a
+check fails, nothing changes, ``COMMIT_STATUS`` gives the first failing check
+in the order below and ``EVT_COMMIT_REFUSED`` is raised. Host writes to a
+shadowed table while a commit is pending return ``SLVERR``.
+
+====================  =============================================================
+Status                Check on the shadow banks
+====================  =============================================================
+``PERIODIC_ORDER``    Used periodic entries are sorted by offset, unused ones last.
+``PERIODIC_OVERLAP``  No two entries that can occur in the same frame overlap, and
+                      no entry's footprint that runs past word 48,599 overlaps an
+                      entry of the following frame, footprints taken with overhead.
+``CARRIED_TAIL``      No entry of the frame built at the swap tick starts inside the
+                      footprint carried into it from the frame before.
+``SERVICE_RATE``      For every valid service entry, ``fixed_rate + assured_rate``
+                      is at most ``max_rate``.
+``SERVICE_BURST``     For every valid service entry, ``burst_size`` covers the
+                      longest fixed periodic entry of its queue, and at least one frame
+                      of ``max_rate``.
+``ONU_RANGE``         Valid service entries of one ONU occupy one contiguous range of
+                      queue indices.
+``PROFILE_OFFSET``    Every strobe offset is at most ``guard + preamble + delimiter``
+                      of its profile.
+``WINDOW_OVERLAP``    The discovery window does not overlap a fixed periodic entry.
+====================  =============================================================
+
+Events and interrupts
+---------------------
+
+Every unit reports events on one event bus into a 64-entry FIFO of
+``(type, identifier, frame)``. A full FIFO drops the event and counts it.
+
+=======================  ============================  =========================
+Type                     Identifier                    Cause
+=======================  ============================  =========================
+``EVT_COMMIT_DONE``      0                             tables swapped
+``EVT_COMMIT_REFUSED``   commit status                 a check failed
+``EVT_LEAD_REFUSED``     0                             MAP_LEAD written while enabled
+``EVT_MAP_FALLBACK``     channel                       fallback map sent
+``EVT_MAP_LOST``         channel                       frame lost
+``EVT_BUILD_OVERRUN``    channel                       build not done by the deadline
+``EVT_FIXED_DROPPED``    queue                         fixed grant dropped by an EqD move
+``EVT_GRANT_REFUNDED``   queue                         grant left unplaced
+``EVT_REPORT_DROPPED``   reason (0 malformed,          report or arrival record dropped
+                         1 unknown, 2 stale)
+``EVT_INFLIGHT_LOST``    queue                         in-flight words cleared as lost
+``EVT_MISSING_BURST``    ONU                           expected burst missing
+``EVT_UNEXPECTED_DELIM`` channel                       delimiter outside every window
+``EVT_EQD_UPDATE``       ONU                           EqD update issued
+``EVT_RANGING_RESULT``   ONU                           ranging measurement
+``EVT_DEADLINE_MISS``    queue                         admitted booking not delivered
+``EVT_BOOKING_LOST``     queue                         booking dropped by a lost map
+``EVT_TIMELINE_RESTART`` 0                             word domain restarted
+``EVT_TIME_STEP``        step count                    time of day stepped
+=======================  ============================  =========================
+
+Interrupt causes set a bit of ``IRQ_STATUS``. ``irq_o`` is high while any
+status bit with its mask bit set is high.
+
+====  =====================  =========================================
+Bit   Cause                  Set when
+====  =====================  =========================================
+0     ``IRQ_EVENT_FIFO``     the event FIFO is not empty
+1     ``IRQ_EVENT_DROP``     an event was dropped
+2     ``IRQ_COMMIT``         a commit finished or was refused
+3     ``IRQ_MAP_FALLBACK``   a fallback map was sent
+4     ``IRQ_MAP_LOST``       a frame was lost
+5     ``IRQ_MISSING_BURST``  a burst of an active ONU was missing
+6     ``IRQ_DEADLINE_MISS``  an admitted booking was missed
+7     ``IRQ_TIME``           time stepped or the timeline restarted
+====  =====================  =========================================
+
+Frame schedule
+--------------
+
+The word domain's frame start reaches the core as a frame tick that names the
+receiver frame ``R`` that has just begun. When ``CONTROL.enable`` is set and the
+word domain is up, every tick starts the build of one frame ``T``. The first
+build after enable, or after a timeline restart, builds ``T = R + L``, and every
+later build builds the frame after the previous one. A pending commit swaps the
+tables one cycle after the tick, and the build starts one cycle after that.
+
+The build of frame ``T`` runs these steps, on every channel at once:
+
+1. Planning. The quiet windows of ``T`` and ``T + 1`` and the EqD updates that
+   take effect in ``T`` are fixed.
+2. Reserved list. Placement lists the reserved items of ``T``, works out the
+   gaps between them and preloads the fixed grants into the allocator.
+3. Allocation. The refill and assured pass, the non-assured rounds, the
+   best-effort rounds and the final sweep.
+4. Placement. Appends, gap filling and the merge into the map buffer.
+5. Emission. The map is sealed, sent, and committed when its ``tlast`` beat is
+   accepted.
+6. Replay. The committed map is read once more to load the expected arrivals,
+   the granted byte counters and the EqD table.
+
+Steps 1 to 4 finish within 18,000 core cycles of the tick. Rates, weights,
+tables and counters are those active at the build's start.
+
+Reserved list
+-------------
+
+In this section and the next, ``m`` is ``DRIFT_MARGIN`` and, for an ONU of
+profile ``p``, ``pre = m + guard[p] + preamble[p] + delimiter[p]`` and ``ovh =
+pre + m``. Positions are words relative to word 0 of frame ``T`` and may pass
+48,599. A footprint ``[a, b)`` covers words ``a`` to ``b - 1``.
+
+The reserved items of ``T`` on channel ``c`` are:
+
+* The carried tail. When the previous build was of ``T - 1``, its last
+  footprint end ``E`` above 48,600 leaves the item ``[0, E - 48600)``. It is
+  not sent again.
+* The quiet window of ``T``, with footprint ``[start, start + length)``.
+* Every periodic entry of channel ``c`` that occurs in ``T`` (see the periodic
+  entry format), with footprint ``[offset - pre, offset + length + m)`` for the
+  profile of the entry's ONU. A fixed entry whose ONU is inactive or not on
+  channel ``c`` is left out. A fixed entry whose ONU is blocked for ``T`` by a
+  large EqD move is left out with ``EVT_FIXED_DROPPED``. A fronthaul entry that
+  overlaps the quiet window of ``T`` is left out.
+
+The build limit is ``48600 + min(h, MAX_SPAN)``, where ``h`` is the smallest
+footprint start among the quiet window of ``T + 1`` and the periodic entries of
+channel ``c`` that occur in ``T + 1`` (with no entry left out), or ``MAX_SPAN``
+when there are none. The gaps are the maximal runs of words in ``[0, limit)``
+that no reserved footprint covers, in ascending order, each with a start
+``gs`` and an end ``ge``. Footprint starts below 0 count as 0.
+
+The budget handed to the allocator for channel ``c`` is:
+
+* capacity: the sum of the gap lengths less ``n * ovh_max``, floored at 0,
+  where ``n`` is the number of gaps and ``ovh_max`` is the largest ``ovh`` of
+  the four profiles;
+* slots: ``MAX_GRANTS`` less the reserved items that become grant records
+  (the window, the fixed entries, the fronthaul entries) less ``n``, floored at
+  0.
+
+The fixed preload gives the allocator the queue and length of every fixed
+entry kept in the list, in table order.
+
+Allocation
+----------
+
+The allocator keeps, per queue, its deficit, the last frame it was granted
+and the grants of the current build. Its buckets hold, per queue, the general
+credit, the fixed credit and the assured allowance, each a word count with an
+8-bit fraction capped at ``burst_size``. After every commit, each service
+entry that became valid or changed has its bucket set to zero general credit,
+zero allowance and a fixed credit of ``burst_size``. Deficits and last grant
+frames start at zero and "never".
+
+A queue is eligible on channel ``c`` when its entry is valid, its ONU is
+active, on channel ``c`` and not blocked for ``T`` on ``c``, and its policy
+allows ``c``. Policies ``POLICY_CH0`` and ``POLICY_CH1`` allow one channel.
+``POLICY_BOTH_CH0`` and ``POLICY_BOTH_CH1`` allow both and name the home
+channel. In the single build every policy means channel 0.
+
+Granting ``want`` words to queue ``q`` of ONU ``o`` on channel ``c`` works on
+the channel's capacity and slots. The overhead is ``ovh`` of ``o``'s profile
+unless ``o`` already has dynamic words on ``c`` in this build, and the slot cost
+is 1 unless ``q`` already has dynamic words on ``c``. When the slots are fewer
+than the slot cost, or the capacity is not above the overhead, nothing is
+granted. Otherwise ``x = min(want, capacity - overhead)`` words are granted, and
+the capacity drops by ``x`` plus the overhead and the slots by the slot cost. A
+queue allowed on both channels is granted on its home channel first and then
+the rest of ``want`` on the other. Fronthaul queues (``TIER_FRONTHAUL``) never
+get dynamic grants.
+
+Refill and assured pass
+  Queues are visited in index order, starting at the assured start pointer
+  (0 after reset) and wrapping. Every valid entry is refilled: the general
+  credit gains ``max_rate - fixed_rate``, the fixed credit gains
+  ``fixed_rate`` and the allowance gains ``assured_rate``, each then capped.
+  Let ``C`` and ``A`` be the integer words of the credit and the allowance,
+  ``D`` the demand from report ingest and ``F`` the queue's preloaded fixed
+  words. The dynamic demand is ``max(D - F, 0)``. The assured request is
+  ``min(dynamic demand, A)``. When ``REPORT_POLL`` is enabled and the last
+  grant of the queue lies ``interval`` or more frames before ``T`` (or never
+  happened), the request is raised to at least the poll words. The request is
+  then capped at ``C`` and granted. The allowance loses the granted words up to
+  ``A``. If a queue's request is not fully granted because capacity or slots
+  ran out, the next build's assured start pointer is the first such queue.
+
+Rounds
+  Then up to ``ROUND_LIMIT`` rounds over ``TIER_NON_ASSURED`` queues, then up to
+  ``ROUND_LIMIT`` rounds over ``TIER_BEST_EFFORT`` queues. A round visits every
+  queue in index order from the tier's round start pointer and wrapping. An
+  eligible queue of the tier with remaining demand and remaining credit (both
+  net of its grants in this build) adds ``weight * QUANTUM`` to its deficit,
+  saturating at ``2^24 - 1``, and is granted ``min(deficit, remaining demand,
+  remaining credit)``, which the deficit loses. A queue of the tier with no
+  remaining demand has its deficit cleared. A tier's rounds stop after a round
+  that granted nothing. The tier's round start pointer then moves to the queue
+  after the last one granted in that tier, if any.
+
+Final sweep
+  Every queue is visited once, in index order from 0. Its bucket is debited once:
+  the general credit loses its dynamic words plus the fronthaul words sealed
+  since the last sweep and gains the refunds of the previous frame, the fixed
+  credit loses its fixed words, and the allowance gains the refunds (each
+  floored at 0 and capped). Its words in flight grow by dynamic, fixed and
+  sealed fronthaul words less refunds. Its dynamic words on each channel go to
+  placement as one record per queue and channel, in queue order. The grants of
+  the build are then cleared.
+
+Refunds of frame ``T`` (from placement, a fallback or a lost map) are netted in
+the final sweep of frame ``T + 1``.
+
+Placement
+---------
+
+Placement receives the final sweep's records for its channel and totals them
+per ONU.
+
+Appends
+  The fixed entries of the reserved list are visited in start order. A fixed
+  entry of ONU ``o`` takes ``o``'s dynamic records if ``o`` has not been
+  appended yet and the free words between the entry's footprint end and the
+  next footprint start (or the limit) are at least ``o``'s total. The records
+  follow the fixed grant's payload with no gap, in queue order, and the
+  entry's footprint end moves by the total.
+
+Gap filling
+  A cursor walks the gaps left after the appends, from the first. The ONUs
+  not appended are served in queue order, each as one burst of its records in
+  queue order. To open a burst, the cursor needs ``ovh + 1`` words before the
+  gap end, else it moves to the next gap. An open burst's payload starts at
+  the cursor plus ``pre``. A record takes as many of its words as fit before
+  ``ge - m``. When words remain, the burst is closed at the gap end and a new
+  burst opens in the next gap for the remaining words, as a new record of the
+  same queue. When an ONU's records are done, the cursor moves to the payload
+  end plus ``m``. Words that find no gap, or would make the map exceed
+  ``MAX_GRANTS`` records, are refunded with ``EVT_GRANT_REFUNDED``.
+
+Merge
+  The reserved items that become records and the cursor's records are merged
+  by start word into the map buffer. The largest footprint end of the frame is
+  the tail carried into ``T + 1``.
+
+The first record of every burst has the ``first`` flag. Fixed entries carry
+``fixed``, fronthaul entries ``fronthaul`` and quiet windows ``ranging``, and
+each of these starts its own burst. A record's ``profile`` is its ONU's.
+
+Map emission
+------------
+
+When its build is done, the map of ``T`` is sealed: no booking can change
+frame ``T`` afterwards. A fronthaul entry is then sent with the words booked in
+that occurrence as its length, and left out when nothing is booked. The map is
+the header, the EqD update records, then the grant records.
+
+If the map's ``tlast`` beat has not been accepted ``MAP_DEADLINE`` cycles after
+the build started, the emitter lets the beat it holds be accepted, sends an
+abort record for ``T`` with ``tlast`` and then the fallback map of ``T``: a
+header of kind fallback, the EqD update records and the fixed grant records
+only. If the fallback is not committed by the next tick, the emitter finishes
+the beat it holds, sends an abort record for ``T``, and ``T`` is lost. An
+abort always follows the held beat, even when that beat completed the map.
+The emitter never starts a map while an abort is owed.
+
+A committed map, normal or fallback, is replayed. Each burst gives an expected
+arrival with the strobe offsets of its profile at replay time, flagged
+deactivated when its ONU is inactive, each quiet window gives an expected
+window, and each EqD record gives an EqD notice to the receiver control. Every
+grant record of a queue adds ``length * 8`` to the queue's granted bytes.
+Grant records dropped by a fallback and every grant record of a lost map are
+refunded, and their fronthaul bookings count as deadline misses.
+
+Report ingest
+-------------
+
+Report ingest takes the records of every channel, one at a time, and applies
+each atomically. The order between records of different channels is free.
+Records of one channel are applied in order.
+
+A record with status 3, or a report with non-zero reserved bits, is dropped as
+malformed. A record for a queue that is not valid or whose ONU is inactive is
+dropped as unknown. A report older than the stored one (serial 16-bit frame
+comparison) is dropped as stale. Otherwise a report stores the backlog in
+words (``ceil(bytes / 8)``, saturating at ``2^24 - 1``) with its frame, and
+clears the words in flight when its frame is at or after the last grant frame.
+An arrival record removes its granted words from the words in flight (floored
+at 0), and a received or runt record adds its received bytes to the queue's
+used bytes.
+
+The demand read by the allocator is zero when no report is stored, or when
+``AGE_LIMIT`` is not zero and the report is ``AGE_LIMIT`` or more frames older
+than the receiver frame. Otherwise it is the backlog less the words in flight,
+floored at 0. When the receiver frame is two or more frames past the last
+grant frame, the remaining words in flight are cleared and counted as lost
+before the demand is formed.
+
+Equalization
+------------
+
+Each channel keeps an EqD table. A match's residual feeds a filter per ONU.
+A zero residual resets the ONU's count, a residual equal to the previous one
+counts up, and any other residual restarts the count at 1. When the count
+reaches ``FILTER_COUNT``, an update to the current EqD less the residual is
+queued and the count is reset. A host write of an EqD entry queues an update
+to the written value.
+
+An update completed by a burst of receiver frame ``F`` is queued for the
+build that starts at the tick of frame ``F + 2``, so its timing does not depend
+on clock-crossing delays. A host write is queued for the next build. At each
+build, up to ``MAX_EQD_PER_FRAME`` queued updates, oldest first, take effect in
+the frame being built and go into its map. When an update moves an
+ONU's EqD by more than its profile's guard, that ONU is blocked for the frame:
+it gets no burst in it. The table changes when the map commits, normal or
+fallback. When the map is lost, its updates are queued again. Residuals of an
+ONU from bursts before the effective frame of its latest update are ignored.
+
+Quiet windows
+-------------
+
+At each build of frame ``T``, the window of frame ``T + 16`` is planned. It is
+a discovery window when discovery is enabled and ``T + 16`` is a discovery
+frame. The first discovery frame is the first frame planned after enable or
+after a commit that enables discovery, and then every ``period`` frames
+follow. Otherwise it is a ranging window for the oldest directed ranging
+request, if any. Both use the offset and length of ``DISCOVERY_WINDOW``.
+Frames planned before the first build after enable have no window. Deferral
+around fronthaul regions is not built.
+
+Cooperative requests
+--------------------
+
+A request is checked in this order, and the first failing check gives the
+reason: ``MALFORMED`` (bad ``tlast``, reserved bits, nanoseconds out of range,
+zero bytes), ``UNKNOWN_QUEUE`` (no fronthaul entry of the queue on any
+channel), ``TIME_INVALID``, ``TIME_STEPPED`` (a step, load or slew is crossing,
+or a snapshot with a new step count landed while the request was converted),
+``DEADLINE_PAST``, ``BEYOND_HORIZON`` (more than ``2^31`` ns away),
+``RATE_EXCEEDED``, then the occurrence choice.
+
+The deadline becomes a receiver word with the latest snapshot. Let ``delta``
+be the deadline less the snapshot's time of day in ns, ``k =
+WORDS_PER_NS_Q32`` and ``r = (trim * k) >>> 32``. The word count is ``(delta *
+(k - ((k * r) >>> 32))) >> 32``, and the deadline word is the snapshot's
+frame and word plus that count less ``FRONTHAUL_MARGIN``. The request needs
+``ceil(bytes / 8)`` words.
+
+The candidate occurrences are those of the queue's fronthaul entries on every
+channel, in frames after the channel's seal pointer and at most
+``BOOKING_HORIZON`` frames after the receiver frame. An occurrence with ``B``
+words booked fits a request of ``w`` words when ``B + w`` is at most its length
+and word ``offset + B + w`` of its frame is at or before the deadline word. The
+latest occurrence that fits, is not blocked by a quiet window and has room is
+booked, and its words become ``B + w``. When none fits the reason is
+``BLOCKED`` if only blocked occurrences would fit, ``NO_ROOM`` if some end by
+the deadline, and ``DEADLINE_PAST`` otherwise. A request whose chosen frame
+is sealed in the same cycle is tried once more.
+
+Each fronthaul queue keeps a credit mirror, the general credit after its last
+final sweep, and an outstanding count of admitted words not yet debited. A
+request is rejected with ``RATE_EXCEEDED`` when the mirror less the
+outstanding count is below ``w``. Sealed words are debited in the next final
+sweep and leave the outstanding count then. The verdict leaves within 64 core
+cycles of the request's last beat.

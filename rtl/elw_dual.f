@@ -1,0 +1,2 @@
+-GNUM_CHANNELS=2
+-f rtl/elw_core.f
