@@ -10,7 +10,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 BUILDS := single dual
 
-.PHONY: all lint test elab unit clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab unit clean
 
 all: lint test elab
 
@@ -47,9 +47,9 @@ unit-%:
 		-f dv/unit/$*/tb.f --top-module tb_$* -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1)
 	@echo "unit $*: running"
-	@$(BUILD_DIR)/unit/$*/sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	@$(BUILD_DIR)/unit/$*/sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quiet \
 		| tee $(BUILD_DIR)/unit/$*/run.log
-	@tail -1 $(BUILD_DIR)/unit/$*/run.log | grep -Eq '^[0-9]+ passed, 0 failed$$'
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD_DIR)/unit/$*/run.log | tail -1 | grep -Eq ' 0 failed$$'
 
 unit: $(addprefix unit-,$(UNITS))
 
@@ -69,9 +69,13 @@ TEST ?= smoke
 BUILD ?= single
 top-test: $(BUILD_DIR)/top_$(BUILD)/sim
 	@echo "top $(BUILD) $(TEST): running"
-	@$(BUILD_DIR)/top_$(BUILD)/sim +test=$(TEST) +seed=$(SEED) $(PLUSARGS) \
+	@$(BUILD_DIR)/top_$(BUILD)/sim +test=$(TEST) +seed=$(SEED) +verilator+quiet $(PLUSARGS) \
 		| tee $(BUILD_DIR)/top_$(BUILD)/$(TEST).log
-	@tail -1 $(BUILD_DIR)/top_$(BUILD)/$(TEST).log | grep -Eq '^[0-9]+ passed, 0 failed$$'
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD_DIR)/top_$(BUILD)/$(TEST).log | tail -1 | grep -Eq ' 0 failed$$'
 
 .PHONY: FORCE top-test
 FORCE:
+
+# Run every unit and top-level test
+test:
+	@BUILD_DIR=$(BUILD_DIR) dv/bin/regress

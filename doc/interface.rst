@@ -262,8 +262,10 @@ the start word, and it becomes the ONU's tracked residual from then on. An
 expected arrival without a pulse in its window counts a missing burst. A
 pulse outside every window counts an unexpected delimiter. A pulse inside a
 quiet window gives a ranging measurement. When an EqD update record is
-committed for an ONU, its tracked residual is zero for every burst of the
-effective frame and later, and matches of earlier bursts no longer change it.
+committed for an ONU, its tracked residual is zero for every burst of the map
+of the effective frame and later maps, and matches of bursts of earlier maps
+no longer change it. A burst always belongs to the map of its grant, even when
+its start word lies in the next frame.
 
 Strobes of a quiet window are not driven. The receiver may drop a record
 whose first strobe word has passed by the time it is read, and counts it as
@@ -713,7 +715,7 @@ reaches ``FILTER_COUNT``, an update to the current EqD less the residual is
 queued and the count is reset. A host write of an EqD entry queues an update
 to the written value.
 
-An update completed by a burst of receiver frame ``F`` is queued for the
+An update completed by a burst of the map of frame ``F`` is queued for the
 build that starts at the tick of frame ``F + 2``, so its timing does not depend
 on clock-crossing delays. A host write is queued for the next build. At each
 build, up to ``MAX_EQD_PER_FRAME`` queued updates, oldest first, take effect in
@@ -721,16 +723,17 @@ the frame being built and go into its map. When an update moves an
 ONU's EqD by more than its profile's guard, that ONU is blocked for the frame:
 it gets no burst in it. The table changes when the map commits, normal or
 fallback. When the map is lost, its updates are queued again. Residuals of an
-ONU from bursts before the effective frame of its latest update are ignored.
+ONU from bursts of maps before the effective frame of its latest update are
+ignored.
 
 Quiet windows
 -------------
 
 At each build of frame ``T``, the window of frame ``T + 16`` is planned. It is
 a discovery window when discovery is enabled and ``T + 16`` is a discovery
-frame. The first discovery frame is the first frame planned after enable or
-after a commit that enables discovery, and then every ``period`` frames
-follow. Otherwise it is a ranging window for the oldest directed ranging
+frame. The first discovery frame is the first frame planned after enable, after
+a timeline restart or after a commit that enables discovery, and then every
+``period`` frames follow (a period of 0 counts as 1). Otherwise it is a ranging window for the oldest directed ranging
 request, if any. Both use the offset and length of ``DISCOVERY_WINDOW``.
 Frames planned before the first build after enable have no window. Deferral
 around fronthaul regions is not built.

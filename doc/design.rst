@@ -1,0 +1,118 @@
+Elwha-DBA design guide
+======================
+
+This guide describes how the block is built inside. What it does at its ports
+and registers is in the interface specification, which you should read first.
+
+Time and the frame schedule
+---------------------------
+
+Everything the block decides lies on one time axis, the receiver timeline of
+the word domain. The time base in the word domain counts words and frames and
+keeps the time of day. Its frame start crosses to the core as a frame tick
+carrying the frame number, and the register block turns each tick into a
+commit swap (when a commit is armed) and a build start for frame ``T = R + L``.
+
+A build runs on every channel at once and finishes within about 13,000 core
+cycles of the 71,875 in a frame.
+
+=====  =====================  ============================================  ==================
+Step   Unit                   Work                                          Core cycles
+=====  =====================  ============================================  ==================
+1      ``elw_rng``            windows of T and T + 1, EqD updates of T      a few
+2      ``elw_plc``            reserved list, gaps, budget, fixed preload    about 300
+3      ``elw_dba``            refill and assured pass                       1,024
+4      ``elw_dba``            non-assured and best-effort rounds            up to 8,192
+5      ``elw_dba``            final sweep                                   1,024
+6      ``elw_plc``            appends, gap filling, merge                   up to about 1,800
+7      ``elw_map``            seal, placeholder lookup, emission            map length
+8      ``elw_map``            replay after commit                           map length
+=====  =====================  ============================================  ==================
+
+Units
+-----
+
+=============  ======  =================================================================
+Unit           Domain  Job
+=============  ======  =================================================================
+``elw_regs``   core    AXI4-Lite slave, registers, small shadowed tables, commit and frame
+                       sequencers
+``elw_tod``    word    word and frame counters, time of day, PPS, snapshots to the core
+``elw_rpt``    core    report and arrival-record ingest, per-queue occupancy and in-flight
+                       words
+``elw_sla``    core    service table banks, commit checks, token buckets
+``elw_dba``    core    refill and assured pass, deficit round robin rounds, final sweep
+``elw_cts``    core    cooperative request admission and booking store
+``elw_plc``    core    periodic table, reserved list, appends, gap filling, merge
+``elw_rng``    core    EqD table, residual filter, quiet window planning
+``elw_map``    core    map buffers, emitter, deadline and fallback, replay
+``elw_brx``    word    expected-arrival table, strobes, delimiter windows, residuals
+``elw_evt``    core    byte and miss counters, event FIFO, interrupts
+=============  ======  =================================================================
+
+``elw_plc``, ``elw_rng``, ``elw_map`` and ``elw_brx`` are instantiated once per
+channel. The allocator serves all channels in one pass, keeping a capacity,
+a slot count and an ONU bitmap per channel.
+
+Between units, every transfer that may wait uses a valid and ready pair.
+Transfers that always complete in a fixed number of cycles (demand reads,
+bucket operations, fronthaul debits) use a request pulse and a response a
+fixed latency later, named ``RPT_LATENCY``, ``SLA_LATENCY`` and ``FH_LATENCY``
+in the package. Streams that must mark their end (the fixed preload, the
+final sweep, the build stream and the EqD stream) close with a terminator
+beat, so a frame with nothing to send still completes its handshake.
+
+Host access to tables goes through one table bus from the register block.
+The owning unit acknowledges each request with a one-cycle pulse, and may
+delay it, for example while a copy-back runs. The register block answers
+``SLVERR`` if no acknowledgement arrives within 4,096 cycles.
+
+Memories
+--------
+
+Every RAM sits behind ``elw_ram_1rw`` or ``elw_ram_1r1w``. Read data appears
+one cycle after the request and holds until the next read. A two-port read of
+the word written in the same cycle returns the old word, so every
+read-modify-write pipeline forwards its own pending writes.
+
+=================================  ==========  =========  ======
+Storage                            Entries     Kind       Unit
+=================================  ==========  =========  ======
+service table, two banks           1,024       1RW        sla
+token buckets                      1,024       1R1W       sla
+queue state                        1,024       1R1W       rpt
+allocator state                    1,024       1R1W       dba
+refund accumulator                 1,024       1R1W       dba
+periodic table, two banks          128         1RW        plc
+sweep buffer                       512         1R1W       plc
+map buffers, two                   1,024       1RW        map
+expected-arrival table             5,120       1R1W       brx
+queue counters                     1,024       1R1W       evt
+=================================  ==========  =========  ======
+
+Clock-domain crossings
+----------------------
+
+===========================  ===========  ============================================
+Crossing                     Direction    Mechanism
+===========================  ===========  ============================================
+frame tick and frame number  word, core   bundle handshake
+time snapshot                word, core   bundle handshake, newest snapshot follows
+step pending, word up        word, core   two-flop synchronizer of a level
+expected arrivals            core, word   asynchronous FIFO per channel
+receiver results             word, core   asynchronous FIFO per channel
+core up                      core, word   two-flop synchronizer of the core reset
+===========================  ===========  ============================================
+
+The asynchronous FIFO uses Gray-coded pointers. Each side sees the other
+side's reset through a synchronizer and empties itself while either side is
+in reset, so a reset of one domain alone never leaves a stale or duplicated
+record behind.
+
+Resets
+------
+
+Both resets are asserted asynchronously and released through
+``elw_reset_sync``. Every control register is reset. RAM contents are not,
+so each unit that keeps per-queue state clears its RAMs with a sweep after
+reset and holds its input ports not ready until the sweep is done.

@@ -1,0 +1,155 @@
+Design review findings
+======================
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan. Each finding below was worked through a
+concrete case, and the plan was changed. A second reading of the plan, with
+the same rules, gave the findings S1 to S6. The last column names the test or
+run that would fail on the unfixed design. A finding whose test does not exist
+yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - The last burst of frame T runs past word 48,599 into a fixed grant or
+       quiet window at the start of T + 1, because the reserved list of T held
+       only T's own items. Two periodic entries that overlap across the frame
+       boundary also pass a check that looks inside one frame.
+     - high
+     - The reserved list of T ends at the build limit taken from the head
+       items of T + 1. The periodic commit check compares footprints across
+       the boundary and against the carried tail.
+     - not yet written
+   * - R2
+     - A queue with fixed 50, assured 50 and maximum 120 words per frame
+       loses 30 words of credit per frame, because fixed words were debited
+       twice.
+     - high
+     - The final sweep is the only debit. Fixed grants spend a fixed credit
+       of their own.
+     - not yet written
+   * - R3
+     - A fronthaul queue books its whole allowance again every frame, because
+       its credit mirror ignores bookings not yet debited.
+     - high
+     - An outstanding count of admitted words per fronthaul queue is taken
+       off the mirror at admission.
+     - not yet written
+   * - R4
+     - An ONU whose fiber delay crosses a word arrives one word late into the
+       next burst's guard for the filter count plus L frames, with its strobes
+       on the old word.
+     - high
+     - Every footprint carries a drift margin on each side. The receiver
+       control tracks each ONU's residual and moves its strobes and window.
+     - not yet written
+   * - R5
+     - Booking tries candidate occurrences one at a time in a RAM and misses
+       the 64-cycle verdict when only the earliest of 20 occurrences has room.
+     - high
+     - The booking store is banked by region, one read returns every
+       occurrence, and a priority encoder picks the latest feasible one.
+     - not yet written
+   * - R6
+     - A queue whose grant was dropped by a fallback map keeps its words in
+       flight forever, so its demand stays zero. A lost arrival record does
+       the same.
+     - high
+     - Dropped grants are refunded. Words in flight are cleared and counted
+       once the receiver is two frames past the last grant frame.
+     - not yet written
+   * - R7
+     - After a word reset the frame counter restarts at zero while the core
+       holds frame numbers near 500,000, so every report is stale.
+     - high
+     - The core treats the restart as a new timeline and clears every
+       frame-stamped state.
+     - not yet written
+   * - R8
+     - Changing the map lead from 4 to 2 builds two frames twice, and from 2
+       to 8 skips six frames.
+     - high
+     - A next-frame counter advances by one per build. The lead can change
+       only while building is disabled.
+     - not yet written
+   * - R9
+     - A time step stays invisible to the cooperative path until the next
+       frame boundary, so a request is converted 400 us late.
+     - medium
+     - A snapshot is latched after every load, step or slew start, and
+       requests are rejected with "time stepped" while it crosses.
+     - not yet written
+   * - R10
+     - A dynamic burst appended to a fixed grant inside the cursor stream can
+       overlap bursts already placed and break start-word order.
+     - high
+     - Appends are decided in their own pass before the cursor runs, and the
+       cursor reads the grant words a second time.
+     - not yet written
+   * - R11
+     - An ONU whose fixed grant crosses every frame boundary never gets its
+       EqD update, because updates waited for a frame without a carried tail.
+     - high
+     - Updates take effect at the first frame not yet built. An update larger
+       than the guard blocks the ONU for its effective frame.
+     - not yet written
+   * - R12
+     - An assured allocation of 781 words never fits a 700-word gap, because
+       splits were allowed only between allocations.
+     - high
+     - A burst can be split at any word into two records of the same queue,
+       and capacity reserves one overhead per gap.
+     - not yet written
+   * - S1
+     - An ONU with no periodic entry and no backlog is never granted, so it
+       cannot report new traffic, and its drift is no longer tracked.
+     - high
+     - A queue not granted for ``REPORT_POLL`` frames receives a poll grant
+       in the assured pass, counted in capacity and credit.
+     - not yet written
+   * - S2
+     - With 1,024 backlogged assured queues and 512 grant records per map,
+       queues 512 to 1,023 are never reached by an assured pass that always
+       starts at queue 0.
+     - high
+     - The assured pass starts where the previous one ran out of capacity
+       or slots, and refunds return assured allowance.
+     - not yet written
+   * - S3
+     - A map declared lost has its last beat accepted after the tick. The
+       framer holds a complete map, but the receiver control has no records
+       for it.
+     - high
+     - An abort record for the frame always follows the held beat, even one
+       that completed the map.
+     - not yet written
+   * - S4
+     - Two new ONUs 20 km apart answer one discovery grant 77,760 words
+       apart, beyond a window of at most one frame.
+     - high
+     - Not fixed. Windows that span several frames are not built, and the
+       case is a known issue.
+     - not yet written
+   * - S5
+     - A commit adds a fronthaul region under a quiet window that was planned
+       earlier. The region is booked and its grant would be sent inside the
+       window.
+     - high
+     - Placement drops a fronthaul entry that overlaps the quiet window of its
+       frame, so nothing is sent inside the window. The admitted booking is
+       then missed, which remains a known issue.
+     - not yet written
+   * - S6
+     - Dynamic grants spend the credit that a periodic fixed grant of 800
+       words every 8 frames needs, so the final sweep overdraws the bucket.
+     - high
+     - Fixed grants spend a fixed credit refilled by the fixed rate and set to
+       the burst size at commit.
+     - not yet written

@@ -1,0 +1,1709 @@
+// Elwha-DBA reference model
+
+package elw_model_pkg;
+
+  import elw_pkg::*;
+
+  typedef struct {
+    int unsigned frame;
+    int unsigned word;
+    int unsigned onu;
+    int unsigned rx_reset_offset, agc_reset_offset, cdr_lock_offset;
+    bit window;
+    int unsigned length;
+    bit deactivated;
+  } elw_expected_t;
+
+  typedef enum int {
+    ITEM_TAIL,
+    ITEM_WINDOW,
+    ITEM_FIXED,
+    ITEM_FRONTHAUL,
+    ITEM_DYNAMIC
+  } elw_model_item_e;
+
+  // Reserved item, positions in words from word 0 of the frame
+  typedef struct {
+    elw_model_item_e kind;
+    int start;
+    int stop;
+    int queue;
+    int onu;
+    int offset;
+    int length;
+    bit discovery;
+  } elw_model_item_t;
+
+  typedef struct {
+    int start;
+    int stop;
+  } elw_model_gap_t;
+
+  // Grant record of a built map with its origin
+  typedef struct {
+    map_grant_t grant;
+    elw_model_item_e kind;
+  } elw_model_record_t;
+
+  typedef struct {
+    int channel;
+    int onu;
+    eqd_t eqd;
+    int unsigned ready_frame;
+  } elw_model_update_t;
+
+  // Expected arrival held for delimiter matching
+  typedef struct {
+    int channel;
+    int unsigned map_frame;
+    int start;
+    int length;
+    int onu;
+    bit window;
+    bit matched;
+  } elw_model_arrival_t;
+
+  typedef struct {
+    int queue;
+    int words;
+  } elw_model_refund_t;
+
+  typedef struct {
+    event_type_e kind;
+    int unsigned id;
+  } elw_model_event_t;
+
+  localparam int FRAME_WORDS = WORDS_PER_FRAME;
+  localparam int CAP_SHIFT = RATE_FRAC_W;
+  localparam int DEFICIT_MAX = (1 << DEFICIT_W) - 1;
+  localparam int BACKLOG_MAX = (1 << DEMAND_W) - 1;
+  localparam int MAP_HISTORY = 64;
+
+  // Report counter indices
+  localparam int COUNT_MALFORMED = 0;
+  localparam int COUNT_UNKNOWN = 1;
+  localparam int COUNT_STALE = 2;
+  localparam int COUNT_LOST = 3;
+  localparam int COUNT_REPORTS = 4;
+  localparam int COUNT_ARRIVALS = 5;
+
+  // One built map of one channel
+  class elw_model_map;
+    int channel;
+    int unsigned frame;
+    map_eqd_t eqd[$];
+    elw_model_record_t records[$];
+    int tail_end;
+    int outcome;
+
+    function new(int channel, int unsigned frame);
+      this.channel = channel;
+      this.frame = frame;
+      this.tail_end = 0;
+      this.outcome = -1;
+    endfunction
+  endclass
+
+  class elw_model;
+    int unsigned num_channels;
+
+    // Registers
+    config_t host_config;
+    config_t active_config;
+    bit commit_requested;
+    bit enabled_q;
+    bit restart_pending;
+    int unsigned next_frame_q;
+    int unsigned rx_frame_q;
+    int unsigned built_frame_q;
+
+    // Shadow and active tables
+    service_entry_t service_shadow[NUM_QUEUES];
+    service_entry_t service_active[NUM_QUEUES];
+    onu_entry_t onu_shadow[NUM_ONUS];
+    onu_entry_t onu_active[NUM_ONUS];
+    profile_entry_t profile_shadow[NUM_PROFILES];
+    profile_entry_t profile_active[NUM_PROFILES];
+    periodic_entry_t periodic_shadow[2][PERIODIC_ENTRIES];
+    periodic_entry_t periodic_active[2][PERIODIC_ENTRIES];
+    eqd_t eqd_table[2][NUM_ONUS];
+
+    // Buckets, in words with an 8-bit fraction
+    int credit[NUM_QUEUES];
+    int fixed_credit[NUM_QUEUES];
+    int allowance[NUM_QUEUES];
+
+    // Report ingest state
+    bit report_valid[NUM_QUEUES];
+    int unsigned backlog[NUM_QUEUES];
+    logic [RFRAME_W-1:0] report_frame[NUM_QUEUES];
+    int unsigned in_flight[NUM_QUEUES];
+    bit grant_seen[NUM_QUEUES];
+    int unsigned last_grant[NUM_QUEUES];
+    longint unsigned report_counters[6];
+
+    // Statistics
+    longint unsigned granted_bytes[NUM_QUEUES];
+    longint unsigned used_bytes[NUM_QUEUES];
+
+    // Allocator state
+    int unsigned deficit[NUM_QUEUES];
+    int unsigned assured_start;
+    int unsigned round_start[2];
+    int unsigned refund_pool[NUM_QUEUES];
+
+    // Results of the latest build
+    int unsigned demand_words[NUM_QUEUES];
+    int unsigned credit_after_refill[NUM_QUEUES];
+    int unsigned fixed_words[NUM_QUEUES];
+    int unsigned dynamic_words[2][NUM_QUEUES];
+    int unsigned last_dynamic[NUM_QUEUES];
+    bit onu_dynamic[2][NUM_ONUS];
+    bit blocked[2][NUM_ONUS];
+    int capacity[2];
+    int slots[2];
+    int budget_capacity[2];
+    int budget_slots[2];
+    int build_limit[2];
+    elw_model_gap_t budget_gaps[2][$];
+    elw_model_refund_t build_refunds[$];
+
+    // Carried tail per channel
+    bit tail_valid[2];
+    int unsigned tail_frame[2];
+    int tail_end[2];
+
+    // Quiet window planning
+    window_t window_plan[longint unsigned];
+    int unsigned ranging_requests[$];
+    bit discovery_anchor;
+    int unsigned discovery_next;
+
+    // Equalization
+    elw_model_update_t updates_waiting[$];
+    elw_model_update_t updates_queued[$];
+    int filter_previous[2][NUM_ONUS];
+    int unsigned filter_count[2][NUM_ONUS];
+    bit update_seen[2][NUM_ONUS];
+    int unsigned update_frame[2][NUM_ONUS];
+
+    // Receiver tracking
+    int track_value[2][NUM_ONUS];
+    bit track_valid[2][NUM_ONUS];
+    int unsigned track_frame[2][NUM_ONUS];
+    bit zero_valid[2][NUM_ONUS];
+    int unsigned zero_frame[2][NUM_ONUS];
+    elw_model_arrival_t arrivals[longint unsigned][$];
+    longint unsigned arrival_keys[$];
+
+    // Built maps
+    elw_model_map maps[longint unsigned];
+    longint unsigned map_keys[$];
+
+    elw_model_event_t events[$];
+
+    function new(int unsigned num_channels);
+      this.num_channels = num_channels;
+      reset_all();
+      clear_receiver();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Helpers
+    // -------------------------------------------------------------------------
+
+    static function int min2(int a, int b);
+      return (a < b) ? a : b;
+    endfunction
+
+    static function int max2(int a, int b);
+      return (a > b) ? a : b;
+    endfunction
+
+    static function int clamp(int value, int high);
+      if (value < 0) return 0;
+      if (value > high) return high;
+      return value;
+    endfunction
+
+    // Serial 16-bit distance a - b, negative when a is older
+    static function int frame_diff16(int unsigned a, int unsigned b);
+      logic [15:0] difference;
+      difference = a[15:0] - b[15:0];
+      return int'($signed(difference));
+    endfunction
+
+    static function int frame_diff32(int unsigned a, int unsigned b);
+      return int'(a - b);
+    endfunction
+
+    static function longint unsigned map_key(int channel, int unsigned frame);
+      return (longint'(channel) << 32) | longint'(frame);
+    endfunction
+
+    static function bit occurs(periodic_entry_t entry, int unsigned frame);
+      int unsigned mask;
+      mask = (1 << entry.period_log2) - 1;
+      return (frame & mask) == (int'(entry.phase) & mask);
+    endfunction
+
+    function void note_event(event_type_e kind, int unsigned id);
+      elw_model_event_t item;
+      item.kind = kind;
+      item.id   = id;
+      events.push_back(item);
+    endfunction
+
+    function int margin();
+      return int'(active_config.drift_margin);
+    endfunction
+
+    function int profile_pre(int profile);
+      profile_entry_t p;
+      p = profile_active[profile];
+      return margin() + int'(p.guard) + int'(p.preamble) + int'(p.delimiter);
+    endfunction
+
+    function int onu_profile(int onu);
+      return int'(onu_active[onu].profile);
+    endfunction
+
+    function int onu_pre(int onu);
+      return profile_pre(onu_profile(onu));
+    endfunction
+
+    function int onu_overhead(int onu);
+      return onu_pre(onu) + margin();
+    endfunction
+
+    function int overhead_max();
+      int result;
+      result = 0;
+      for (int p = 0; p < NUM_PROFILES; p++) result = max2(result, profile_pre(p) + margin());
+      return result;
+    endfunction
+
+    function bit onu_on_channel(int onu, int channel);
+      return onu_active[onu].active && onu_active[onu].channels[channel];
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reset
+    // -------------------------------------------------------------------------
+
+    function void reset_config(output config_t value);
+      value = '0;
+      value.map_lead = 4;
+      value.map_deadline = 60000;
+      value.drift_margin = 1;
+      value.quantum = 64;
+      value.round_limit = 4;
+      value.filter_count = 4;
+    endfunction
+
+    function void reset_all();
+      reset_config(host_config);
+      reset_config(active_config);
+      commit_requested = 0;
+      enabled_q = 0;
+      restart_pending = 0;
+      next_frame_q = 0;
+      rx_frame_q = 0;
+      built_frame_q = 0;
+
+      // Clear tables
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        service_shadow[q] = '0;
+        service_active[q] = '0;
+      end
+      for (int o = 0; o < NUM_ONUS; o++) begin
+        onu_shadow[o] = '0;
+        onu_active[o] = '0;
+      end
+      for (int p = 0; p < NUM_PROFILES; p++) begin
+        profile_shadow[p] = '0;
+        profile_active[p] = '0;
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+          periodic_shadow[c][e] = '0;
+          periodic_active[c][e] = '0;
+        end
+        for (int o = 0; o < NUM_ONUS; o++) eqd_table[c][o] = '0;
+      end
+
+      // Clear per-queue state
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit[q] = 0;
+        fixed_credit[q] = 0;
+        allowance[q] = 0;
+        deficit[q] = 0;
+        refund_pool[q] = 0;
+        granted_bytes[q] = 0;
+        used_bytes[q] = 0;
+        demand_words[q] = 0;
+        credit_after_refill[q] = 0;
+        fixed_words[q] = 0;
+        last_dynamic[q] = 0;
+        dynamic_words[0][q] = 0;
+        dynamic_words[1][q] = 0;
+      end
+      for (int i = 0; i < 6; i++) report_counters[i] = 0;
+      assured_start  = 0;
+      round_start[0] = 0;
+      round_start[1] = 0;
+      build_refunds.delete();
+
+      // Clear per-ONU state
+      for (int c = 0; c < 2; c++) begin
+        for (int o = 0; o < NUM_ONUS; o++) begin
+          filter_previous[c][o] = 0;
+          filter_count[c][o] = 0;
+          onu_dynamic[c][o] = 0;
+          blocked[c][o] = 0;
+        end
+        capacity[c] = 0;
+        slots[c] = 0;
+        budget_capacity[c] = 0;
+        budget_slots[c] = 0;
+        build_limit[c] = 0;
+        budget_gaps[c].delete();
+      end
+      ranging_requests.delete();
+      events.delete();
+      clear_timeline();
+    endfunction
+
+    // Drop every frame-stamped state of the core
+    function void clear_timeline();
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        report_valid[q] = 0;
+        backlog[q] = 0;
+        report_frame[q] = '0;
+        in_flight[q] = 0;
+        grant_seen[q] = 0;
+        last_grant[q] = 0;
+      end
+      for (int c = 0; c < 2; c++) begin
+        tail_valid[c] = 0;
+        tail_frame[c] = 0;
+        tail_end[c]   = 0;
+        for (int o = 0; o < NUM_ONUS; o++) begin
+          update_seen[c][o]  = 0;
+          update_frame[c][o] = 0;
+        end
+      end
+      window_plan.delete();
+
+      // A new timeline restarts the discovery cadence as an enable does.
+      discovery_anchor = 1;
+      discovery_next   = 0;
+      updates_waiting.delete();
+      updates_queued.delete();
+      maps.delete();
+      map_keys.delete();
+    endfunction
+
+    // Drop the receiver control state of the word domain
+    function void clear_receiver();
+      for (int c = 0; c < 2; c++) begin
+        for (int o = 0; o < NUM_ONUS; o++) begin
+          track_value[c][o] = 0;
+          track_valid[c][o] = 0;
+          track_frame[c][o] = 0;
+          zero_valid[c][o]  = 0;
+          zero_frame[c][o]  = 0;
+        end
+      end
+      arrivals.delete();
+      arrival_keys.delete();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Host interface
+    // -------------------------------------------------------------------------
+
+    function void host_write(bit [15:0] address, bit [31:0] data);
+      int index;
+      int word;
+
+      // Decode tables
+      if (address >= 16'h8000 && address < 16'hC000) begin
+        index = int'(address - 16'h8000) >> 4;
+        word = int'(address[3:2]);
+        service_shadow[index][32*word+:32] = data;
+        return;
+      end
+      if (address >= 16'h1000 && address < 16'h1020) begin
+        index = int'(address - 16'h1000) >> 3;
+        word = int'(address[2]);
+        profile_shadow[index][32*word+:32] = data;
+        return;
+      end
+      if (address >= 16'h2000 && address < 16'h2400) begin
+        index = int'(address - 16'h2000) >> 2;
+        onu_shadow[index] = data[4:0];
+        return;
+      end
+      if (address >= 16'h3000 && address < 16'h3800) begin
+        index = int'(address - 16'h3000) >> 3;
+        word = int'(address[2]);
+        periodic_shadow[index/PERIODIC_ENTRIES][index%PERIODIC_ENTRIES][32*word+:32] = data;
+        return;
+      end
+      if (address >= 16'h3800 && address < 16'h4000) begin
+        index = int'(address - 16'h3800) >> 2;
+        queue_host_update(index / NUM_ONUS, index % NUM_ONUS, data[EQD_W-1:0]);
+        return;
+      end
+
+      // Decode registers
+      case (address)
+        16'h0008: host_config.enable = data[0];
+        16'h0010: host_config.map_lead = data[3:0];
+        16'h0014: host_config.map_deadline = data[16:0];
+        16'h0018: host_config.drift_margin = data[2:0];
+        16'h001C: host_config.quantum = data[15:0];
+        16'h0020: host_config.round_limit = data[3:0];
+        16'h0024: host_config.age_limit = data[7:0];
+        16'h0028: host_config.filter_count = data[3:0];
+        16'h002C: host_config.fronthaul_margin = data[15:0];
+        16'h0030: begin
+          host_config.report_interval = data[7:0];
+          host_config.report_grant_words = data[31:16];
+        end
+        16'h0034: begin
+          host_config.discovery_enable = data[0];
+          host_config.discovery_period = data[15:8];
+          host_config.max_deferral = data[18:16];
+        end
+        16'h0038: begin
+          host_config.discovery_offset = data[15:0];
+          host_config.discovery_length = data[31:16];
+        end
+        16'h003C: begin
+          // A request for channel 1 in the single build has no ranging unit to go to and is dropped.
+          if (int'(data[8]) < num_channels) ranging_requests.push_back(int'(data[8:0]));
+        end
+        default:  ;
+      endcase
+    endfunction
+
+    // Shadow writes made before the swap tick are part of the swap.
+    function void commit_accepted();
+      commit_requested = 1;
+    endfunction
+
+    // Swap the shadow banks into the active banks
+    function void apply_commit();
+      bit discovery_was_enabled;
+
+      // Any bit of the entry, reserved bits included, counts as a change.
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (service_shadow[q].valid && service_shadow[q] != service_active[q]) begin
+          credit[q] = 0;
+          allowance[q] = 0;
+          fixed_credit[q] = int'(service_shadow[q].burst_size) << CAP_SHIFT;
+        end
+        service_active[q] = service_shadow[q];
+      end
+      for (int o = 0; o < NUM_ONUS; o++) onu_active[o] = onu_shadow[o];
+      for (int p = 0; p < NUM_PROFILES; p++) profile_active[p] = profile_shadow[p];
+      for (int c = 0; c < 2; c++) begin
+        for (int e = 0; e < PERIODIC_ENTRIES; e++) periodic_active[c][e] = periodic_shadow[c][e];
+      end
+
+      // Take the shadowed discovery registers, which swap with the tables
+      discovery_was_enabled = active_config.discovery_enable;
+      active_config.discovery_enable = host_config.discovery_enable;
+      active_config.discovery_period = host_config.discovery_period;
+      active_config.max_deferral = host_config.max_deferral;
+      active_config.discovery_offset = host_config.discovery_offset;
+      active_config.discovery_length = host_config.discovery_length;
+      if (!discovery_was_enabled && active_config.discovery_enable) discovery_anchor = 1;
+
+      commit_requested = 0;
+      note_event(EVT_COMMIT_DONE, 0);
+    endfunction
+
+    // Latch every register that is not shadowed
+    function void latch_registers();
+      config_t next;
+      next = host_config;
+      next.discovery_enable = active_config.discovery_enable;
+      next.discovery_period = active_config.discovery_period;
+      next.max_deferral = active_config.max_deferral;
+      next.discovery_offset = active_config.discovery_offset;
+      next.discovery_length = active_config.discovery_length;
+      active_config = next;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Frame schedule
+    // -------------------------------------------------------------------------
+
+    function void frame_tick(int unsigned rx_frame);
+      int unsigned frame;
+      bit first;
+
+      rx_frame_q = rx_frame;
+      if (commit_requested) apply_commit();
+      latch_registers();
+      promote_updates(rx_frame);
+
+      if (!active_config.enable) begin
+        enabled_q = 0;
+        return;
+      end
+
+      // Pick the frame to build
+      first = !enabled_q || restart_pending;
+      if (first) begin
+        frame = rx_frame + int'(active_config.map_lead);
+        window_plan.delete();
+        discovery_anchor = 1;
+      end else begin
+        frame = next_frame_q;
+      end
+      enabled_q = 1;
+      restart_pending = 0;
+
+      build(frame, rx_frame);
+      next_frame_q  = frame + 1;
+      built_frame_q = frame;
+    endfunction
+
+    function int unsigned last_built_frame();
+      return built_frame_q;
+    endfunction
+
+    function void word_restart();
+      clear_timeline();
+      clear_receiver();
+      restart_pending = 1;
+      note_event(EVT_TIMELINE_RESTART, 0);
+    endfunction
+
+    // The word domain keeps running, so tracked residuals and loaded arrivals stay.
+    function void core_reset();
+      reset_all();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Build
+    // -------------------------------------------------------------------------
+
+    function void build(int unsigned frame, int unsigned rx_frame);
+      elw_model_map built[2];
+      elw_model_item_t items[2][$];
+      elw_model_record_t sweep[2][$];
+
+      // Planning
+      for (int c = 0; c < int'(num_channels); c++) begin
+        built[c] = new(c, frame);
+        plan_window(c, frame + 16);
+        take_updates(c, frame, built[c]);
+      end
+
+      form_demand(rx_frame);
+
+      // Reserved lists and budgets
+      for (int q = 0; q < NUM_QUEUES; q++) fixed_words[q] = 0;
+      for (int c = 0; c < int'(num_channels); c++) begin
+        reserve(c, frame, items[c]);
+      end
+
+      // Allocation
+      for (int c = 0; c < 2; c++) begin
+        for (int q = 0; q < NUM_QUEUES; q++) dynamic_words[c][q] = 0;
+        for (int o = 0; o < NUM_ONUS; o++) onu_dynamic[c][o] = 0;
+      end
+      assured_pass(frame);
+      rounds(TIER_NON_ASSURED, 0);
+      rounds(TIER_BEST_EFFORT, 1);
+      final_sweep(frame, sweep);
+
+      // Placement
+      build_refunds.delete();
+      for (int c = 0; c < int'(num_channels); c++) begin
+        place(c, items[c], sweep[c], built[c]);
+        tail_valid[c] = 1;
+        tail_frame[c] = frame;
+        tail_end[c]   = built[c].tail_end;
+        store_map(built[c]);
+      end
+    endfunction
+
+    function void store_map(elw_model_map built);
+      longint unsigned key;
+      key = map_key(built.channel, built.frame);
+
+      // Forget an older build of the same frame, which a re-enable can cause
+      foreach (map_keys[i]) begin
+        if (map_keys[i] == key) begin
+          map_keys.delete(i);
+          break;
+        end
+      end
+      maps[key] = built;
+      map_keys.push_back(key);
+      while (map_keys.size() > MAP_HISTORY * 2) begin
+        maps.delete(map_keys[0]);
+        void'(map_keys.pop_front());
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Quiet windows
+    // -------------------------------------------------------------------------
+
+    // Every channel gets the discovery window, and a ranging window goes to its request's channel.
+    // Offset and length are taken when the window is planned.
+    function void plan_window(int channel, int unsigned frame);
+      window_t window;
+      bit discovery;
+      int period;
+
+      window = '0;
+      discovery = 0;
+
+      // Advance the discovery cadence once per planned frame, after the last channel
+      if (active_config.discovery_enable) begin
+        // A period of 0 is taken as 1, so discovery then falls in every frame.
+        period = max2(int'(active_config.discovery_period), 1);
+        if (discovery_anchor || frame == discovery_next) discovery = 1;
+        if (channel == int'(num_channels) - 1 && discovery) begin
+          discovery_anchor = 0;
+          discovery_next   = frame + period;
+        end
+      end
+
+      if (discovery) begin
+        window.valid = 1;
+        window.discovery = 1;
+        window.onu = '0;
+      end else begin
+        for (int i = 0; i < ranging_requests.size(); i++) begin
+          if (int'(ranging_requests[i] >> 8) == channel) begin
+            window.valid = 1;
+            window.onu   = ranging_requests[i][7:0];
+            ranging_requests.delete(i);
+            break;
+          end
+        end
+      end
+
+      if (window.valid) begin
+        window.start = active_config.discovery_offset;
+        window.length = active_config.discovery_length;
+        window_plan[map_key(channel, frame)] = window;
+      end
+    endfunction
+
+    function void planned_window(int channel, int unsigned frame, output window_t window);
+      longint unsigned key;
+      key = map_key(channel, frame);
+      window = window_plan.exists(key) ? window_plan[key] : '0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Equalization updates
+    // -------------------------------------------------------------------------
+
+    function void queue_host_update(int channel, int onu, eqd_t value);
+      elw_model_update_t update;
+      if (channel >= int'(num_channels)) return;
+      update.channel = channel;
+      update.onu = onu;
+      update.eqd = value;
+      update.ready_frame = 0;
+      updates_queued.push_back(update);
+    endfunction
+
+    // Queue filter updates whose F + 2 tick has come, behind host writes already queued
+    function void promote_updates(int unsigned rx_frame);
+      elw_model_update_t waiting[$];
+      waiting = updates_waiting;
+      updates_waiting.delete();
+      foreach (waiting[i]) begin
+        if (frame_diff32(rx_frame, waiting[i].ready_frame) >= 0)
+          updates_queued.push_back(waiting[i]);
+        else updates_waiting.push_back(waiting[i]);
+      end
+    endfunction
+
+    function void take_updates(int channel, int unsigned frame, elw_model_map built);
+      elw_model_update_t rest[$];
+      eqd_t current[NUM_ONUS];
+      map_eqd_t record;
+      int taken;
+      int move;
+
+      for (int o = 0; o < NUM_ONUS; o++) begin
+        blocked[channel][o] = 0;
+        current[o] = eqd_table[channel][o];
+      end
+      taken = 0;
+      foreach (updates_queued[i]) begin
+        if (updates_queued[i].channel != channel || taken >= int'(MAX_EQD_PER_FRAME)) begin
+          rest.push_back(updates_queued[i]);
+          continue;
+        end
+        taken++;
+
+        // Block the ONU when the move from its committed EqD, or from its previous update in this
+        // build, exceeds its guard
+        move = int'(updates_queued[i].eqd) - int'(current[updates_queued[i].onu]);
+        if (move < 0) move = -move;
+        if (move > int'(profile_active[onu_profile(updates_queued[i].onu)].guard)) begin
+          blocked[channel][updates_queued[i].onu] = 1;
+        end
+        current[updates_queued[i].onu] = updates_queued[i].eqd;
+
+        record = '0;
+        record.rec_type = MAP_EQD;
+        record.onu = onu_t'(updates_queued[i].onu);
+        record.eqd = updates_queued[i].eqd;
+        record.effective_frame = frame;
+        built.eqd.push_back(record);
+        // Residuals are ignored from here on, not while the update waits in the queue.
+        update_seen[channel][updates_queued[i].onu]  = 1;
+        update_frame[channel][updates_queued[i].onu] = frame;
+        note_event(EVT_EQD_UPDATE, updates_queued[i].onu);
+      end
+      updates_queued = rest;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Report ingest
+    // -------------------------------------------------------------------------
+
+    function void upstream_record(int unsigned ch, bit [63:0] data);
+      report_rec_t report;
+      arrival_rec_t arrival;
+      int queue;
+      bit known;
+      longint words;
+
+      report  = data;
+      arrival = data;
+      queue   = int'(report.queue);
+      known   = service_active[queue].valid && onu_active[service_active[queue].onu].active;
+
+      // Drop malformed, unknown and stale records
+      if ((report.kind == UP_REPORT && report.reserved != '0) ||
+          (arrival.kind == UP_ARRIVAL && arrival.status == ARRIVAL_INVALID)) begin
+        drop_record(0);
+        return;
+      end
+      if (!known) begin
+        drop_record(1);
+        return;
+      end
+
+      if (report.kind == UP_REPORT) begin
+        // A distance of exactly 0x8000 frames counts as older.
+        if (report_valid[queue] && frame_diff16(report.frame, report_frame[queue]) < 0) begin
+          drop_record(2);
+          return;
+        end
+        report_valid[queue] = 1;
+        words = (longint'(report.backlog_bytes) + 7) >> 3;
+        backlog[queue] = (words > BACKLOG_MAX) ? BACKLOG_MAX : int'(words);
+        report_frame[queue] = report.frame;
+        // A queue never granted counts as granted before any report.
+        if (!grant_seen[queue] || frame_diff16(report.frame, last_grant[queue]) >= 0) begin
+          in_flight[queue] = 0;
+        end
+        count(COUNT_REPORTS);
+      end else begin
+        in_flight[queue] = (in_flight[queue] > arrival.granted_words) ?
+            in_flight[queue] - arrival.granted_words : 0;
+        if (arrival.status == ARRIVAL_RECEIVED || arrival.status == ARRIVAL_RUNT) begin
+          used_bytes[queue] += arrival.received_bytes;
+        end
+        count(COUNT_ARRIVALS);
+      end
+    endfunction
+
+    function void count(int index);
+      if (report_counters[index] < 64'hFFFF_FFFF) report_counters[index]++;
+    endfunction
+
+    function void drop_record(int reason);
+      count(reason);
+      note_event(EVT_REPORT_DROPPED, reason);
+    endfunction
+
+    // Age the backlog and clear overdue words in flight
+    function void form_demand(int unsigned rx_frame);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (in_flight[q] != 0 && grant_seen[q] && frame_diff16(rx_frame, last_grant[q]) >= 2) begin
+          report_counters[COUNT_LOST] += in_flight[q];
+          if (report_counters[COUNT_LOST] > 64'hFFFF_FFFF)
+            report_counters[COUNT_LOST] = 64'hFFFF_FFFF;
+          note_event(EVT_INFLIGHT_LOST, q);
+          in_flight[q] = 0;
+        end
+        if (!report_valid[q]) demand_words[q] = 0;
+        else if (active_config.age_limit != 0 && frame_diff16(
+                rx_frame, report_frame[q]
+            ) >= int'(active_config.age_limit)) begin
+          demand_words[q] = 0;
+        end else begin
+          demand_words[q] = (backlog[q] > in_flight[q]) ? backlog[q] - in_flight[q] : 0;
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reserved list and budget
+    // -------------------------------------------------------------------------
+
+    function void reserve(int channel, int unsigned frame, output elw_model_item_t items[$]);
+      window_t window;
+      window_t next_window;
+      periodic_entry_t entry;
+      elw_model_item_t item;
+      int head;
+      int reserved_records;
+      int gap_total;
+      int pre;
+
+      items.delete();
+
+      // Carried tail of the previous build, whatever became of its map
+      if (tail_valid[channel] && tail_frame[channel] == frame - 1 && tail_end[channel] > FRAME_WORDS) begin
+        item = '{
+            kind: ITEM_TAIL,
+            start: 0,
+            stop: tail_end[channel] - FRAME_WORDS,
+            queue: 0,
+            onu: 0,
+            offset: 0,
+            length: 0,
+            discovery: 0
+        };
+        items.push_back(item);
+      end
+
+      // Quiet window of the frame
+      planned_window(channel, frame, window);
+      if (window.valid) begin
+        item = '{
+            kind: ITEM_WINDOW,
+            start: int'(window.start),
+            stop: int'(window.start) + int'(window.length),
+            queue: 0,
+            onu: int'(window.onu),
+            offset: int'(window.start),
+            length: int'(window.length),
+            discovery: window.discovery
+        };
+        items.push_back(item);
+      end
+
+      // Periodic entries of the frame
+      for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+        entry = periodic_active[channel][e];
+        if (entry.kind == PERIODIC_UNUSED || !occurs(entry, frame)) continue;
+        pre = onu_pre(int'(entry.onu));
+        item = '{
+            kind: ITEM_FIXED,
+            start: int'(entry.offset) - pre,
+            stop: int'(entry.offset) + int'(entry.length) + margin(),
+            queue: int'(entry.queue),
+            onu: int'(entry.onu),
+            offset: int'(entry.offset),
+            length: int'(entry.length),
+            discovery: 0
+        };
+        if (entry.kind == PERIODIC_FIXED) begin
+          if (!onu_on_channel(int'(entry.onu), channel)) continue;
+          if (blocked[channel][entry.onu]) begin
+            note_event(EVT_FIXED_DROPPED, entry.queue);
+            continue;
+          end
+          fixed_words[entry.queue] += entry.length;
+        end else begin
+          // Fronthaul entries stay for inactive or blocked ONUs, since only fixed entries are named.
+          item.kind = ITEM_FRONTHAUL;
+          // Overlap with the quiet window is judged on the entry's footprint.
+          if (window.valid && item.start < int'(window.start) + int'(window.length) &&
+              int'(window.start) < item.stop) begin
+            continue;
+          end
+        end
+        items.push_back(item);
+      end
+      sort_items(items);
+
+      // Build limit from the head items of the next frame
+      head = MAX_SPAN;
+      planned_window(channel, frame + 1, next_window);
+      if (next_window.valid) head = min2(head, int'(next_window.start));
+      for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+        entry = periodic_active[channel][e];
+        if (entry.kind == PERIODIC_UNUSED || !occurs(entry, frame + 1)) continue;
+        head = min2(head, max2(int'(entry.offset) - onu_pre(int'(entry.onu)), 0));
+      end
+      build_limit[channel] = FRAME_WORDS + min2(max2(head, 0), MAX_SPAN);
+
+      // Budget
+      find_gaps(items, build_limit[channel], budget_gaps[channel]);
+      gap_total = 0;
+      foreach (budget_gaps[channel][i]) begin
+        gap_total += budget_gaps[channel][i].stop - budget_gaps[channel][i].start;
+      end
+      reserved_records = 0;
+      foreach (items[i]) if (items[i].kind != ITEM_TAIL) reserved_records++;
+      capacity[channel] = max2(gap_total - budget_gaps[channel].size() * overhead_max(), 0);
+      slots[channel] = max2(MAX_GRANTS - reserved_records - budget_gaps[channel].size(), 0);
+      budget_capacity[channel] = capacity[channel];
+      budget_slots[channel] = slots[channel];
+    endfunction
+
+    // Sort by footprint start, keeping table order on ties
+    static function void sort_items(ref elw_model_item_t items[$]);
+      elw_model_item_t held;
+      int j;
+      for (int i = 1; i < items.size(); i++) begin
+        held = items[i];
+        j = i - 1;
+        while (j >= 0 && items[j].start > held.start) begin
+          items[j+1] = items[j];
+          j--;
+        end
+        items[j+1] = held;
+      end
+    endfunction
+
+    static function void find_gaps(elw_model_item_t items[$], int limit,
+                                   output elw_model_gap_t gaps[$]);
+      elw_model_gap_t gap;
+      int cursor;
+      gaps.delete();
+      cursor = 0;
+      foreach (items[i]) begin
+        if (max2(items[i].start, 0) > cursor) begin
+          gap.start = cursor;
+          gap.stop  = min2(max2(items[i].start, 0), limit);
+          if (gap.stop > gap.start) gaps.push_back(gap);
+        end
+        cursor = max2(cursor, items[i].stop);
+      end
+      if (limit > cursor) begin
+        gap.start = cursor;
+        gap.stop  = limit;
+        gaps.push_back(gap);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Allocation
+    // -------------------------------------------------------------------------
+
+    function bit policy_allows(channel_policy_e policy, int channel);
+      if (num_channels == 1) return channel == 0;
+      case (policy)
+        POLICY_CH0: return channel == 0;
+        POLICY_CH1: return channel == 1;
+        default: return 1;
+      endcase
+    endfunction
+
+    function int home_channel(channel_policy_e policy);
+      if (num_channels == 1) return 0;
+      return (policy == POLICY_CH1 || policy == POLICY_BOTH_CH1) ? 1 : 0;
+    endfunction
+
+    function bit eligible(int queue, int channel);
+      service_entry_t entry;
+      entry = service_active[queue];
+      return entry.valid && onu_on_channel(
+          int'(entry.onu), channel
+      ) && !blocked[channel][entry.onu] && policy_allows(
+          entry.policy, channel
+      );
+    endfunction
+
+    function bit eligible_any(int queue);
+      for (int c = 0; c < int'(num_channels); c++) if (eligible(queue, c)) return 1;
+      return 0;
+    endfunction
+
+    function int total_dynamic(int queue);
+      return int'(dynamic_words[0][queue] + dynamic_words[1][queue]);
+    endfunction
+
+    function int grant_on(int channel, int queue, int want);
+      int onu;
+      int overhead;
+      int cost;
+      int words;
+      onu = int'(service_active[queue].onu);
+      overhead = onu_dynamic[channel][onu] ? 0 : onu_overhead(onu);
+      cost = (dynamic_words[channel][queue] != 0) ? 0 : 1;
+      if (slots[channel] < cost || capacity[channel] <= overhead) return 0;
+      words = min2(want, capacity[channel] - overhead);
+      capacity[channel] -= words + overhead;
+      slots[channel] -= cost;
+      dynamic_words[channel][queue] += words;
+      onu_dynamic[channel][onu] = 1;
+      return words;
+    endfunction
+
+    // Grant on the home channel, then spill the rest to the other
+    function int grant(int queue, int want);
+      service_entry_t entry;
+      int home;
+      int channel;
+      int total;
+      entry = service_active[queue];
+
+      // A request of no words charges no overhead and no slot.
+      if (want <= 0 || entry.tier == TIER_FRONTHAUL) return 0;
+      home  = home_channel(entry.policy);
+      total = 0;
+      for (int i = 0; i < int'(num_channels); i++) begin
+        channel = (home + i) % int'(num_channels);
+        if (!eligible(queue, channel)) continue;
+        total += grant_on(channel, queue, want - total);
+        if (total == want) break;
+      end
+      return total;
+    endfunction
+
+    function int dynamic_demand(int queue);
+      return max2(int'(demand_words[queue]) - int'(fixed_words[queue]), 0);
+    endfunction
+
+    function void assured_pass(int unsigned frame);
+      service_entry_t entry;
+      int queue;
+      int cap;
+      int whole_allowance;
+      int request;
+      int words;
+      bit pointer_moved;
+      int unsigned next_pointer;
+
+      pointer_moved = 0;
+      next_pointer  = assured_start;
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        queue = (int'(assured_start) + i) % NUM_QUEUES;
+        entry = service_active[queue];
+        if (!entry.valid) begin
+          credit_after_refill[queue] = 0;
+          continue;
+        end
+
+        // Refill the bucket
+        cap = int'(entry.burst_size) << CAP_SHIFT;
+        credit[queue] = clamp(
+            credit[queue] + int'(entry.max_rate) - (int'(entry.fixed_rate) << CAP_SHIFT), cap);
+        fixed_credit[queue] =
+            clamp(fixed_credit[queue] + (int'(entry.fixed_rate) << CAP_SHIFT), cap);
+        allowance[queue] = clamp(allowance[queue] + int'(entry.assured_rate), cap);
+        credit_after_refill[queue] = credit[queue] >> CAP_SHIFT;
+        whole_allowance = allowance[queue] >> CAP_SHIFT;
+
+        // Form the assured request, with the poll age as a plain 32-bit frame distance
+        request = min2(dynamic_demand(queue), whole_allowance);
+        if (active_config.report_interval != 0 && (!grant_seen[queue] || frame_diff32(
+                frame, last_grant[queue]
+            ) >= int'(active_config.report_interval))) begin
+          request = max2(request, int'(active_config.report_grant_words));
+        end
+        request = min2(request, int'(credit_after_refill[queue]));
+
+        if (request > 0 && entry.tier != TIER_FRONTHAUL) begin
+          words = grant(queue, request);
+          allowance[queue] -= min2(words, whole_allowance) << CAP_SHIFT;
+          // Only a shortfall from capacity or slots moves the pointer, not an ineligible queue.
+          // Without a shortfall the pointer stays.
+          if (words < request && !pointer_moved && eligible_any(queue)) begin
+            pointer_moved = 1;
+            next_pointer  = queue;
+          end
+        end
+      end
+      assured_start = next_pointer;
+    endfunction
+
+    function void rounds(tier_e tier, int index);
+      service_entry_t entry;
+      int queue;
+      int remaining_demand;
+      int remaining_credit;
+      int want;
+      int words;
+      int round_words;
+      int last_queue;
+
+      last_queue = -1;
+      for (int round = 0; round < int'(active_config.round_limit); round++) begin
+        round_words = 0;
+        for (int i = 0; i < NUM_QUEUES; i++) begin
+          queue = (int'(round_start[index]) + i) % NUM_QUEUES;
+          entry = service_active[queue];
+          if (!entry.valid || entry.tier != tier) continue;
+          // Fixed words draw on the fixed credit, so only dynamic grants reduce the credit here.
+          remaining_demand = max2(dynamic_demand(queue) - total_dynamic(queue), 0);
+          remaining_credit = max2(int'(credit_after_refill[queue]) - total_dynamic(queue), 0);
+          if (remaining_demand == 0) begin
+            deficit[queue] = 0;
+            continue;
+          end
+          if (!eligible_any(queue) || remaining_credit == 0) continue;
+          deficit[queue] = min2(
+              int'(deficit[queue]) + int'(entry.weight) * int'(active_config.quantum), DEFICIT_MAX);
+          want = min2(int'(deficit[queue]), min2(remaining_demand, remaining_credit));
+          // The deficit loses the words granted, which capacity may cut below the request.
+          words = grant(queue, want);
+          deficit[queue] -= words;
+          if (words > 0) begin
+            round_words += words;
+            last_queue = queue;
+          end
+        end
+        if (round_words == 0) break;
+      end
+      if (last_queue >= 0) round_start[index] = (last_queue + 1) % NUM_QUEUES;
+    endfunction
+
+    function void final_sweep(int unsigned frame, output elw_model_record_t sweep[2][$]);
+      elw_model_record_t record;
+      int cap;
+      int dynamic;
+      int refund;
+      int added;
+
+      sweep[0].delete();
+      sweep[1].delete();
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        dynamic = total_dynamic(q);
+        refund = int'(refund_pool[q]);
+        cap = int'(service_active[q].burst_size) << CAP_SHIFT;
+
+        // Debit the bucket once, flooring and capping the net change
+        credit[q] = clamp(credit[q] - (dynamic << CAP_SHIFT) + (refund << CAP_SHIFT), cap);
+        fixed_credit[q] = clamp(fixed_credit[q] - (int'(fixed_words[q]) << CAP_SHIFT), cap);
+        allowance[q] = clamp(allowance[q] + (refund << CAP_SHIFT), cap);
+
+        // Move the words in flight
+        added = dynamic + int'(fixed_words[q]);
+        in_flight[q] = max2(int'(in_flight[q]) + added - refund, 0);
+
+        // A build with dynamic or fixed words for the queue sets its last grant frame.
+        if (added > 0) begin
+          grant_seen[q] = 1;
+          last_grant[q] = frame;
+        end
+        last_dynamic[q] = dynamic;
+
+        // Hand the dynamic words to placement
+        for (int c = 0; c < int'(num_channels); c++) begin
+          if (dynamic_words[c][q] == 0) continue;
+          record.grant = '0;
+          record.grant.rec_type = MAP_GRANT;
+          record.grant.queue = queue_t'(q);
+          record.grant.onu = service_active[q].onu;
+          record.grant.length = len_t'(dynamic_words[c][q]);
+          record.grant.profile = onu_active[service_active[q].onu].profile;
+          record.kind = ITEM_DYNAMIC;
+          sweep[c].push_back(record);
+        end
+        refund_pool[q] = 0;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Placement
+    // -------------------------------------------------------------------------
+
+    function void refund(int queue, int words);
+      elw_model_refund_t item;
+      if (words <= 0) return;
+      refund_pool[queue] += words;
+      item.queue = queue;
+      item.words = words;
+      build_refunds.push_back(item);
+      note_event(EVT_GRANT_REFUNDED, queue);
+    endfunction
+
+    function map_grant_t make_grant(int queue, int onu, int start, int length, bit first);
+      map_grant_t record;
+      record = '0;
+      record.rec_type = MAP_GRANT;
+      record.queue = queue_t'(queue);
+      record.onu = onu_t'(onu);
+      record.start_word = word_t'(start);
+      record.length = len_t'(length);
+      record.profile = profile_t'(onu_profile(onu));
+      record.flags.first = first;
+      return record;
+    endfunction
+
+    function void place(int channel, elw_model_item_t items[$], elw_model_record_t sweep[$],
+                        elw_model_map built);
+      elw_model_record_t placed[$];
+      elw_model_record_t record;
+      elw_model_gap_t gaps[$];
+      int unsigned total[NUM_ONUS];
+      bit appended[NUM_ONUS];
+      int next_start;
+      int position;
+      int records;
+      int limit;
+      int gap;
+      int cursor;
+      int payload;
+      int remaining;
+      int fit;
+      int taken;
+      int onu;
+      int tail;
+      bit open;
+      bit first;
+
+      limit = build_limit[channel];
+      for (int o = 0; o < NUM_ONUS; o++) begin
+        total[o] = 0;
+        appended[o] = 0;
+      end
+      foreach (sweep[i]) total[sweep[i].grant.onu] += sweep[i].grant.length;
+
+      // Reserved records
+      foreach (items[i]) begin
+        if (items[i].kind == ITEM_TAIL) continue;
+        record.kind = items[i].kind;
+        record.grant =
+            make_grant(items[i].queue, items[i].onu, items[i].offset, items[i].length, 1);
+        if (items[i].kind == ITEM_FIXED) record.grant.flags.fixed = 1;
+        if (items[i].kind == ITEM_FRONTHAUL) record.grant.flags.fronthaul = 1;
+        // A discovery window takes the profile of ONU 0, the ONU its record names.
+        if (items[i].kind == ITEM_WINDOW) begin
+          record.grant.queue = '0;
+          record.grant.flags.ranging = 1;
+          record.grant.flags.discovery = items[i].discovery;
+        end
+        placed.push_back(record);
+      end
+      records = placed.size();
+
+      // Appends
+      foreach (items[i]) begin
+        if (items[i].kind != ITEM_FIXED) continue;
+        onu = items[i].onu;
+        if (appended[onu] || total[onu] == 0) continue;
+        next_start = (i + 1 < items.size()) ? items[i+1].start : limit;
+        if (next_start - items[i].stop < int'(total[onu])) continue;
+        appended[onu] = 1;
+        position = items[i].offset + items[i].length;
+        foreach (sweep[k]) begin
+          if (int'(sweep[k].grant.onu) != onu) continue;
+          record = sweep[k];
+          record.grant.start_word = word_t'(position);
+          position += int'(sweep[k].grant.length);
+          placed.push_back(record);
+          records++;
+        end
+        items[i].stop += int'(total[onu]);
+      end
+
+      // Gap filling
+      find_gaps(items, limit, gaps);
+      gap = 0;
+      cursor = (gaps.size() > 0) ? gaps[0].start : limit;
+      tail = 0;
+      for (int k = 0; k < sweep.size(); k++) begin
+        onu = int'(sweep[k].grant.onu);
+        if (appended[onu]) continue;
+        open = (k > 0 && int'(sweep[k-1].grant.onu) == onu) ? open : 0;
+        remaining = int'(sweep[k].grant.length);
+        while (remaining > 0) begin
+          if (!open) begin
+            while (gap < gaps.size() && gaps[gap].stop - cursor < onu_overhead(
+                onu
+            ) + 1) begin
+              gap++;
+              if (gap < gaps.size()) cursor = gaps[gap].start;
+            end
+            if (gap >= gaps.size()) break;
+            open = 1;
+            first = 1;
+            payload = cursor + onu_pre(onu);
+          end
+          // A record with no room left in the gap moves on whole, so no empty record is sent.
+          fit = gaps[gap].stop - margin() - payload;
+          if (fit <= 0) begin
+            open = 0;
+            tail = max2(tail, gaps[gap].stop);
+            gap++;
+            if (gap < gaps.size()) cursor = gaps[gap].start;
+            continue;
+          end
+          // Unbooked fronthaul placeholders count toward the record limit.
+          if (records >= int'(MAX_GRANTS)) break;
+          taken = min2(remaining, fit);
+          record = sweep[k];
+          record.grant.start_word = word_t'(payload);
+          record.grant.length = len_t'(taken);
+          record.grant.flags.first = first;
+          placed.push_back(record);
+          records++;
+          first = 0;
+          payload += taken;
+          remaining -= taken;
+          if (remaining > 0) begin
+            open = 0;
+            tail = max2(tail, gaps[gap].stop);
+            gap++;
+            if (gap < gaps.size()) cursor = gaps[gap].start;
+          end
+        end
+        refund(int'(sweep[k].grant.queue), remaining);
+
+        // Close the burst after the ONU's last record
+        if (open && (k + 1 == sweep.size() || int'(sweep[k+1].grant.onu) != onu)) begin
+          open   = 0;
+          cursor = payload + margin();
+          tail   = max2(tail, cursor);
+        end
+      end
+
+      // Merge by start word
+      foreach (items[i]) tail = max2(tail, items[i].stop);
+      built.tail_end = tail;
+      for (int i = 1; i < placed.size(); i++) begin
+        record   = placed[i];
+        position = i - 1;
+        while (position >= 0 && placed[position].grant.start_word > record.grant.start_word) begin
+          placed[position+1] = placed[position];
+          position--;
+        end
+        placed[position+1] = record;
+      end
+      built.records = placed;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Map emission and replay
+    // -------------------------------------------------------------------------
+
+    function bit has_map(int unsigned ch, int unsigned frame);
+      return maps.exists(map_key(ch, frame));
+    endfunction
+
+    // Return the grant records as sent
+    function void sent_grants(elw_model_map built, bit fallback, output map_grant_t grants[$]);
+      grants.delete();
+      foreach (built.records[i]) begin
+        // Fronthaul placeholders stay out until bookings are modelled, as for an empty occurrence.
+        if (built.records[i].kind == ITEM_FRONTHAUL) continue;
+        if (fallback && built.records[i].kind != ITEM_FIXED) continue;
+        grants.push_back(built.records[i].grant);
+      end
+    endfunction
+
+    function void emit(int unsigned ch, int unsigned frame, bit fallback,
+                       output bit [63:0] records[$]);
+      elw_model_map built;
+      map_header_t  header;
+      map_grant_t   grants [$];
+      records.delete();
+      if (!has_map(ch, frame)) return;
+      built = maps[map_key(ch, frame)];
+      sent_grants(built, fallback, grants);
+      header = '0;
+      header.rec_type = MAP_HEADER;
+      header.kind = fallback ? MAP_FALLBACK : MAP_NORMAL;
+      header.count = 11'(built.eqd.size() + grants.size());
+      header.frame = frame;
+      records.push_back(header);
+      foreach (built.eqd[i]) records.push_back(built.eqd[i]);
+      foreach (grants[i]) records.push_back(grants[i]);
+    endfunction
+
+    function void get_map(int unsigned ch, int unsigned frame, output bit [63:0] records[$]);
+      emit(ch, frame, 0, records);
+    endfunction
+
+    function void get_fallback(int unsigned ch, int unsigned frame, output bit [63:0] records[$]);
+      emit(ch, frame, 1, records);
+    endfunction
+
+    function void get_abort(int unsigned frame, output bit [63:0] record);
+      map_abort_t abort_record;
+      abort_record = '0;
+      abort_record.rec_type = MAP_ABORT;
+      abort_record.frame = frame;
+      record = abort_record;
+    endfunction
+
+    // Group the sent records into bursts and windows
+    function void replay_list(elw_model_map built, bit fallback, output elw_expected_t list[$]);
+      map_grant_t grants[$];
+      elw_expected_t item;
+      profile_entry_t profile;
+      int start;
+      int last;
+      list.delete();
+      sent_grants(built, fallback, grants);
+      foreach (grants[i]) begin
+        if (!grants[i].flags.first) begin
+          last = list.size() - 1;
+          if (last >= 0) list[last].length += grants[i].length;
+          continue;
+        end
+        // A start past the frame end is given in the next frame.
+        start = int'(grants[i].start_word);
+        item.frame = built.frame + ((start >= FRAME_WORDS) ? 1 : 0);
+        item.word = (start >= FRAME_WORDS) ? start - FRAME_WORDS : start;
+        item.onu = grants[i].onu;
+        item.window = grants[i].flags.ranging;
+        item.length = grants[i].length;
+        item.deactivated = !grants[i].flags.ranging && !onu_active[grants[i].onu].active;
+        profile = profile_active[onu_profile(int'(grants[i].onu))];
+        // Windows drive no strobes, so they carry zero offsets.
+        item.rx_reset_offset = item.window ? 0 : profile.rx_reset_offset;
+        item.agc_reset_offset = item.window ? 0 : profile.agc_reset_offset;
+        item.cdr_lock_offset = item.window ? 0 : profile.cdr_lock_offset;
+        list.push_back(item);
+      end
+    endfunction
+
+    // Before its outcome is known, a map is predicted as committed normally
+    function void get_expected(int unsigned ch, int unsigned frame, output elw_expected_t list[$]);
+      elw_model_map built;
+      list.delete();
+      if (!has_map(ch, frame)) return;
+      built = maps[map_key(ch, frame)];
+      if (built.outcome == 2) return;
+      replay_list(built, built.outcome == 1, list);
+    endfunction
+
+    // Report the outcome of frame T before the tick that builds T + 1, so its refunds are netted in
+    // that build's sweep. Quiet windows are neither refunded nor counted as granted bytes.
+    function void map_outcome(int unsigned ch, int unsigned frame, int unsigned outcome);
+      elw_model_map built;
+      map_grant_t grants[$];
+      map_grant_t kept[$];
+      elw_model_arrival_t arrival;
+      elw_model_update_t update;
+      longint unsigned key;
+      int unsigned start;
+      int last;
+
+      if (!has_map(ch, frame)) return;
+      built = maps[map_key(ch, frame)];
+      if (built.outcome >= 0) return;
+      built.outcome = int'(outcome);
+      sent_grants(built, 0, grants);
+      sent_grants(built, outcome == 1, kept);
+
+      if (outcome == 2) begin
+        // Queue the updates again behind the others, and refund every grant
+        foreach (built.eqd[i]) begin
+          update.channel = int'(ch);
+          update.onu = int'(built.eqd[i].onu);
+          update.eqd = built.eqd[i].eqd;
+          update.ready_frame = 0;
+          updates_queued.push_back(update);
+        end
+        foreach (grants[i]) begin
+          if (grants[i].flags.ranging) continue;
+          refund_pool[grants[i].queue] += grants[i].length;
+        end
+        note_event(EVT_MAP_LOST, ch);
+        return;
+      end
+
+      // Refund the records a fallback drops
+      if (outcome == 1) begin
+        foreach (grants[i]) begin
+          if (grants[i].flags.ranging || grants[i].flags.fixed) continue;
+          refund_pool[grants[i].queue] += grants[i].length;
+        end
+        note_event(EVT_MAP_FALLBACK, ch);
+      end
+
+      // Commit the EqD table and notify the receiver
+      foreach (built.eqd[i]) begin
+        eqd_table[ch][built.eqd[i].onu]  = built.eqd[i].eqd;
+        zero_valid[ch][built.eqd[i].onu] = 1;
+        zero_frame[ch][built.eqd[i].onu] = built.frame;
+      end
+
+      // Count granted bytes
+      foreach (kept[i]) begin
+        if (!kept[i].flags.ranging) granted_bytes[kept[i].queue] += 64'(kept[i].length) * 8;
+      end
+
+      // Load the expected arrivals of the channel and frame
+      key = map_key(ch, frame);
+      if (!arrivals.exists(key)) arrival_keys.push_back(key);
+      foreach (kept[i]) begin
+        if (!kept[i].flags.first) begin
+          last = arrivals[key].size() - 1;
+          arrivals[key][last].length += kept[i].length;
+          continue;
+        end
+        start = kept[i].start_word;
+        arrival.channel = int'(ch);
+        arrival.map_frame = frame;
+        arrival.start = int'(start);
+        arrival.length = int'(kept[i].length);
+        arrival.onu = int'(kept[i].onu);
+        arrival.window = kept[i].flags.ranging;
+        arrival.matched = 0;
+        arrivals[key].push_back(arrival);
+      end
+      while (arrival_keys.size() > MAP_HISTORY) begin
+        arrivals.delete(arrival_keys[0]);
+        void'(arrival_keys.pop_front());
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Receiver matching and drift filter
+    // -------------------------------------------------------------------------
+
+    function int residual_at(int unsigned ch, int unsigned onu, int unsigned map_frame);
+      if (zero_valid[ch][onu] && frame_diff32(
+              map_frame, zero_frame[ch][onu]
+          ) >= 0 && !(track_valid[ch][onu] && frame_diff32(
+              track_frame[ch][onu], zero_frame[ch][onu]
+          ) >= 0)) begin
+        return 0;
+      end
+      return track_valid[ch][onu] ? track_value[ch][onu] : 0;
+    endfunction
+
+    // The residual is given for a burst of the latest receiver frame the model has seen.
+    function int residual(int unsigned ch, int unsigned onu);
+      return residual_at(ch, onu, rx_frame_q);
+    endfunction
+
+    // Only bursts of the pulse's frame and its neighbours can lie within two words of it
+    function void delimiter(int unsigned ch, int unsigned frame, int unsigned word);
+      elw_model_arrival_t arrival;
+      longint unsigned key;
+      longint pulse;
+      longint expected;
+      longint base;
+      int value;
+      int onu;
+
+      pulse = longint'(frame) * FRAME_WORDS + longint'(word);
+      if (frame_diff32(frame, rx_frame_q) > 0) rx_frame_q = frame;
+      for (int delta = -1; delta <= 1; delta++) begin
+        key = map_key(ch, frame + delta);
+        if (!arrivals.exists(key)) continue;
+        foreach (arrivals[key][i]) begin
+          arrival = arrivals[key][i];
+          if (arrival.window || arrival.matched) continue;
+          onu = arrival.onu;
+          base = longint'(arrival.map_frame) * FRAME_WORDS + longint'(arrival.start);
+          expected = base + residual_at(ch, onu, arrival.map_frame);
+          if (pulse < expected - 2 || pulse > expected + 2) continue;
+          arrivals[key][i].matched = 1;
+          value = int'(pulse - base);
+
+          // Track the residual unless a committed EqD update has passed this burst
+          if (!(zero_valid[ch][onu] && frame_diff32(
+                  arrival.map_frame, zero_frame[ch][onu]
+              ) < 0)) begin
+            track_value[ch][onu] = value;
+            track_valid[ch][onu] = 1;
+            track_frame[ch][onu] = arrival.map_frame;
+          end
+
+          // Feed the filter unless the burst precedes the latest update. The F + 2 rule counts from
+          // the receiver frame of the pulse, and the current EqD is the committed one.
+          if (update_seen[ch][onu] && frame_diff32(
+                  arrival.map_frame, update_frame[ch][onu]
+              ) < 0) begin
+            return;
+          end
+          filter(ch, onu, value, frame);
+          return;
+        end
+      end
+    endfunction
+
+    function void filter(int unsigned ch, int onu, int value, int unsigned frame);
+      elw_model_update_t update;
+      if (value == 0) filter_count[ch][onu] = 0;
+      else if (value == filter_previous[ch][onu]) filter_count[ch][onu]++;
+      else filter_count[ch][onu] = 1;
+      filter_previous[ch][onu] = value;
+      if (value == 0 || filter_count[ch][onu] < active_config.filter_count) return;
+
+      // EqD arithmetic wraps at the 18-bit field width.
+      update.channel = int'(ch);
+      update.onu = onu;
+      update.eqd = eqd_t'(int'(eqd_table[ch][onu]) - value);
+      update.ready_frame = frame + 2;
+      updates_waiting.push_back(update);
+      filter_count[ch][onu] = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Observers
+    // -------------------------------------------------------------------------
+
+    function int unsigned credit_words(int unsigned queue);
+      return credit_after_refill[queue];
+    endfunction
+
+    function int unsigned granted_dynamic(int unsigned queue);
+      return last_dynamic[queue];
+    endfunction
+
+    function int unsigned queue_demand(int unsigned queue);
+      return demand_words[queue];
+    endfunction
+
+    function int unsigned stored_backlog(int unsigned queue);
+      return report_valid[queue] ? backlog[queue] : 0;
+    endfunction
+
+    function int unsigned queue_deficit(int unsigned queue);
+      return deficit[queue];
+    endfunction
+
+    function bit has_event(event_type_e kind, int unsigned id);
+      foreach (events[i]) if (events[i].kind == kind && events[i].id == id) return 1;
+      return 0;
+    endfunction
+
+    function int unsigned words_in_flight(int unsigned queue);
+      return in_flight[queue];
+    endfunction
+
+    function int unsigned pending_refund(int unsigned queue);
+      return refund_pool[queue];
+    endfunction
+
+    function void bucket(int unsigned queue, output bucket_t value);
+      value.credit = CREDIT_W'(credit[queue]);
+      value.fixed_credit = CREDIT_W'(fixed_credit[queue]);
+      value.allowance = CREDIT_W'(allowance[queue]);
+    endfunction
+
+    function longint unsigned report_counter(int unsigned index);
+      return report_counters[index];
+    endfunction
+
+    function eqd_t eqd(int unsigned ch, int unsigned onu);
+      return eqd_table[ch][onu];
+    endfunction
+
+    function bit onu_blocked(int unsigned ch, int unsigned onu);
+      return blocked[ch][onu];
+    endfunction
+  endclass
+
+endpackage

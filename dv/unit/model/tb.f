@@ -1,0 +1,3 @@
+rtl/elw_pkg.sv
+dv/tb/elw_model_pkg.sv
+dv/unit/model/tb_model.sv

@@ -1,0 +1,672 @@
+// Reference model self-test
+
+module tb_model;
+  import elw_pkg::*;
+  import elw_model_pkg::*;
+
+  localparam bit [15:0] CONTROL = 16'h0008;
+  localparam bit [15:0] MAP_LEAD = 16'h0010;
+  localparam bit [15:0] ROUND_LIMIT = 16'h0020;
+  localparam bit [15:0] FILTER_COUNT = 16'h0028;
+  localparam bit [15:0] DISCOVERY = 16'h0034;
+  localparam bit [15:0] DISCOVERY_WINDOW = 16'h0038;
+
+  int passed;
+  int failed;
+
+  // Result checks
+
+  function automatic void check(string name, longint got, longint expected);
+    if (got == expected) begin
+      passed++;
+      $display("  pass  %s = %0d", name, got);
+    end else begin
+      failed++;
+      $display("  FAIL  %s = %0d, expected %0d", name, got, expected);
+    end
+  endfunction
+
+  function automatic void check_records(string name, bit [63:0] got[$], bit [63:0] expected[$]);
+    bit same;
+    same = got.size() == expected.size();
+    foreach (expected[i]) if (same && got[i] != expected[i]) same = 0;
+    if (same) begin
+      passed++;
+      $display("  pass  %s, %0d records", name, got.size());
+      return;
+    end
+    failed++;
+    $display("  FAIL  %s, %0d records, expected %0d", name, got.size(), expected.size());
+    foreach (got[i]) $display("        got      %016h", got[i]);
+    foreach (expected[i]) $display("        expected %016h", expected[i]);
+  endfunction
+
+  // Record builders
+
+  function automatic bit [63:0] header(map_kind_e kind, int count, int unsigned frame);
+    map_header_t record;
+    record = '0;
+    record.rec_type = MAP_HEADER;
+    record.kind = kind;
+    record.count = 11'(count);
+    record.frame = frame;
+    return record;
+  endfunction
+
+  function automatic bit [63:0] grant(int queue, int onu, int start, int length, int profile,
+                                      bit [4:0] flags);
+    map_grant_t record;
+    record = '0;
+    record.rec_type = MAP_GRANT;
+    record.queue = queue_t'(queue);
+    record.onu = onu_t'(onu);
+    record.start_word = word_t'(start);
+    record.length = len_t'(length);
+    record.profile = profile_t'(profile);
+    record.flags = flags;
+    return record;
+  endfunction
+
+  function automatic bit [63:0] eqd_record(int onu, int value, int unsigned frame);
+    map_eqd_t record;
+    record = '0;
+    record.rec_type = MAP_EQD;
+    record.onu = onu_t'(onu);
+    record.eqd = eqd_t'(value);
+    record.effective_frame = frame;
+    return record;
+  endfunction
+
+  // Flags in record order: fixed, fronthaul, ranging, discovery, first
+  localparam bit [4:0] FIRST = 5'b00001;
+  localparam bit [4:0] FIXED_FIRST = 5'b10001;
+  localparam bit [4:0] WINDOW_FIRST = 5'b00111;
+  localparam bit [4:0] NONE = 5'b00000;
+
+  // Host writes
+
+  function automatic void write_profile(elw_model model, int index, int guard, int preamble,
+                                        int delimiter, int rx_reset, int agc_reset, int cdr_lock);
+    profile_entry_t entry;
+    entry = '0;
+    entry.guard = 8'(guard);
+    entry.preamble = 8'(preamble);
+    entry.delimiter = 4'(delimiter);
+    entry.rx_reset_offset = 8'(rx_reset);
+    entry.agc_reset_offset = 8'(agc_reset);
+    entry.cdr_lock_offset = 8'(cdr_lock);
+    model.host_write(16'h1000 + 16'(8 * index), entry[31:0]);
+    model.host_write(16'h1004 + 16'(8 * index), entry[63:32]);
+  endfunction
+
+  function automatic void write_onu(elw_model model, int onu, int channels, int profile);
+    onu_entry_t entry;
+    entry.active   = 1;
+    entry.channels = 2'(channels);
+    entry.profile  = profile_t'(profile);
+    model.host_write(16'h2000 + 16'(4 * onu), {27'b0, entry});
+  endfunction
+
+  function automatic void write_periodic(elw_model model, int channel, int index,
+                                         periodic_kind_e kind, int queue, int period_log2,
+                                         int phase, int onu, int offset, int length);
+    periodic_entry_t entry;
+    bit [15:0] address;
+    entry = '0;
+    entry.kind = kind;
+    entry.queue = queue_t'(queue);
+    entry.period_log2 = 3'(period_log2);
+    entry.phase = 7'(phase);
+    entry.onu = onu_t'(onu);
+    entry.offset = word_t'(offset);
+    entry.length = len_t'(length);
+    address = 16'h3000 + 16'(channel * 16'h400) + 16'(8 * index);
+    model.host_write(address, entry[31:0]);
+    model.host_write(address + 4, entry[63:32]);
+  endfunction
+
+  function automatic void write_service(elw_model model, int queue, int onu, tier_e tier,
+                                        channel_policy_e policy, int weight, int fixed_rate,
+                                        int burst_size, int assured_rate, int max_rate);
+    service_entry_t entry;
+    bit [15:0] address;
+    entry = '0;
+    entry.valid = 1;
+    entry.onu = onu_t'(onu);
+    entry.tier = tier;
+    entry.policy = policy;
+    entry.weight = 8'(weight);
+    entry.fixed_rate = 16'(fixed_rate);
+    entry.burst_size = 16'(burst_size);
+    entry.assured_rate = 24'(assured_rate);
+    entry.max_rate = 24'(max_rate);
+    address = 16'h8000 + 16'(16 * queue);
+    for (int k = 0; k < 4; k++) model.host_write(address + 16'(4 * k), entry[32*k+:32]);
+  endfunction
+
+  function automatic bit [63:0] report(int queue, int frame, int bytes);
+    report_rec_t record;
+    record = '0;
+    record.kind = UP_REPORT;
+    record.queue = queue_t'(queue);
+    record.frame = rframe_t'(frame);
+    record.backlog_bytes = 32'(bytes);
+    return record;
+  endfunction
+
+  // Give profile 0 a pre of 21 and an overhead of 22 at the reset drift margin of 1
+  function automatic elw_model setup(int channels);
+    elw_model model;
+    model = new(channels);
+    write_profile(model, 0, 8, 10, 2, 16, 12, 4);
+    model.host_write(MAP_LEAD, 2);
+    return model;
+  endfunction
+
+  // Commit the tables, enable, and build frame 102 at receiver frame 100
+  function automatic void start(elw_model model);
+    model.commit_accepted();
+    model.host_write(CONTROL, 1);
+    model.frame_tick(100);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Cases
+  // -------------------------------------------------------------------------
+
+  // Budget of frame 118 with a 101-word tail, a window at 20000 and a head item of 119 at 79
+  task automatic case_budget();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case budget: tail, window and head item of the next frame");
+    model = setup(1);
+    write_onu(model, 1, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 11, 1, 1, 1, 100, 50);
+    write_periodic(model, 0, 1, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 1000);
+    write_periodic(model, 0, 2, PERIODIC_FIXED, 12, 1, 1, 1, 48500, 200);
+    model.host_write(DISCOVERY, 32'h0000_0101);
+    model.host_write(DISCOVERY_WINDOW, {16'd500, 16'd20000});
+    start(model);
+    for (int r = 101; r <= 116; r++) model.frame_tick(r);
+    check("built frame", model.last_built_frame(), 118);
+
+    // Gaps [101,20000), [20500,29979) and [31001,48679) hold 47056 words
+    check("limit", model.build_limit[0], 48679);
+    check("gaps", model.budget_gaps[0].size(), 3);
+    check("first gap start", model.budget_gaps[0][0].start, 101);
+    check("capacity", model.budget_capacity[0], 47056 - 3 * 22);
+    check("slots", model.budget_slots[0], 512 - 2 - 3);
+
+    model.get_map(0, 118, records);
+    expected = '{
+        header(MAP_NORMAL, 2, 118),
+        grant(0, 0, 20000, 500, 0, WINDOW_FIRST),
+        grant(10, 1, 30000, 1000, 0, FIXED_FIRST)
+    };
+    check_records("map of 118", records, expected);
+    model.get_fallback(0, 118, records);
+    expected = '{header(MAP_FALLBACK, 1, 118), grant(10, 1, 30000, 1000, 0, FIXED_FIRST)};
+    check_records("fallback of 118 drops the window", records, expected);
+  endtask
+
+  // Capacity 613 runs out on queue 6 in frame 102 and on queue 7 in frame 103
+  task automatic case_assured();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case assured: capacity runs out and the start pointer moves");
+    model = setup(1);
+    write_onu(model, 2, 1, 0);
+    for (int o = 3; o <= 5; o++) write_onu(model, o, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 900, 0, 0, 2, 100, 48000);
+    for (int q = 5; q <= 7; q++) begin
+      write_service(model, q, q - 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 4000, 300 << 8, 300 << 8);
+    end
+    model.commit_accepted();
+    model.frame_tick(99);
+    for (int q = 5; q <= 7; q++) model.upstream_record(0, report(q, 99, 8000));
+    model.host_write(CONTROL, 1);
+
+    // Gaps [0,79) and [48101,48679) give 657 words less two overheads
+    model.frame_tick(100);
+    check("capacity of 102", model.budget_capacity[0], 613);
+    check("queue 5 granted", model.granted_dynamic(5), 300);
+    check("queue 6 granted", model.granted_dynamic(6), 269);
+    check("queue 7 granted", model.granted_dynamic(7), 0);
+    check("pointer after 102", model.assured_start, 6);
+    check("queue 6 allowance", model.allowance[6], 31 << 8);
+
+    // Split queue 5 across both gaps
+    model.get_map(0, 102, records);
+    expected = '{
+        header(MAP_NORMAL, 4, 102),
+        grant(5, 3, 21, 57, 0, FIRST),
+        grant(900, 2, 100, 48000, 0, FIXED_FIRST),
+        grant(5, 3, 48122, 243, 0, FIRST),
+        grant(6, 4, 48387, 269, 0, FIRST)
+    };
+    check_records("map of 102 with a split", records, expected);
+
+    // The 57-word tail leaves gaps [57,79) and [48101,48679), so capacity is 556
+    model.frame_tick(101);
+    check("capacity of 103", model.budget_capacity[0], 556);
+    check("queue 6 granted", model.granted_dynamic(6), 331);
+    check("queue 7 granted", model.granted_dynamic(7), 181);
+    check("queue 5 granted", model.granted_dynamic(5), 0);
+    check("pointer after 103", model.assured_start, 7);
+    check("queue 7 credit", model.credit_words(7), 600);
+    model.get_map(0, 103, records);
+    expected = '{
+        header(MAP_NORMAL, 3, 103),
+        grant(900, 2, 100, 48000, 0, FIXED_FIRST),
+        grant(6, 4, 48122, 331, 0, FIRST),
+        grant(7, 5, 48475, 181, 0, FIRST)
+    };
+    check_records("map of 103 skips the short gap", records, expected);
+  endtask
+
+  // Weights 1 and 3 at quantum 64 over two rounds give 64+64 and 192+8 words
+  task automatic case_rounds();
+    elw_model model;
+
+    $display("case rounds: two weights over two rounds");
+    model = setup(1);
+    write_onu(model, 6, 1, 0);
+    write_onu(model, 7, 1, 0);
+    write_service(model, 20, 6, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 4000, 0, 1000 << 8);
+    write_service(model, 21, 7, TIER_BEST_EFFORT, POLICY_CH0, 3, 0, 4000, 0, 1000 << 8);
+    model.host_write(ROUND_LIMIT, 2);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.upstream_record(0, report(20, 99, 1600));
+    model.upstream_record(0, report(21, 99, 1600));
+    model.host_write(CONTROL, 1);
+    model.frame_tick(100);
+    check("capacity", model.budget_capacity[0], 48600 + 8192 - 22);
+    check("queue 20 granted", model.granted_dynamic(20), 128);
+    check("queue 21 granted", model.granted_dynamic(21), 200);
+    check("queue 20 deficit", model.queue_deficit(20), 0);
+    check("queue 21 deficit", model.queue_deficit(21), 184);
+    check("best-effort start", model.round_start[1], 22);
+
+    // Queue 21 has nothing left, so its deficit clears, and queue 20 takes 64 then 8
+    model.frame_tick(101);
+    check("queue 20 granted", model.granted_dynamic(20), 72);
+    check("queue 21 granted", model.granted_dynamic(21), 0);
+    check("queue 20 deficit", model.queue_deficit(20), 56);
+    check("queue 21 deficit", model.queue_deficit(21), 0);
+    check("best-effort start", model.round_start[1], 21);
+  endtask
+
+  // Queue 30 wants 1000 words, channel 0 has 591 after overhead, 409 spill to channel 1
+  task automatic case_bonded();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case bonded: home channel fills, the rest spills");
+    model = setup(2);
+    write_onu(model, 8, 3, 0);
+    write_onu(model, 9, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 901, 0, 0, 9, 100, 48000);
+    write_service(model, 30, 8, TIER_NON_ASSURED, POLICY_BOTH_CH0, 1, 0, 4000, 1000 << 8,
+                  1000 << 8);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.upstream_record(1, report(30, 99, 64000));
+    model.host_write(CONTROL, 1);
+    model.frame_tick(100);
+    check("channel 0 capacity", model.budget_capacity[0], 613);
+    check("channel 1 capacity", model.budget_capacity[1], 48600 + 8192 - 22);
+    check("queue 30 granted", model.granted_dynamic(30), 1000);
+    check("channel 0 words", model.dynamic_words[0][30], 591);
+    check("channel 1 words", model.dynamic_words[1][30], 409);
+    model.get_map(0, 102, records);
+    expected = '{
+        header(MAP_NORMAL, 3, 102),
+        grant(30, 8, 21, 57, 0, FIRST),
+        grant(901, 9, 100, 48000, 0, FIXED_FIRST),
+        grant(30, 8, 48122, 534, 0, FIRST)
+    };
+    check_records("channel 0 map", records, expected);
+    model.get_map(1, 102, records);
+    expected = '{header(MAP_NORMAL, 1, 102), grant(30, 8, 21, 409, 0, FIRST)};
+    check_records("channel 1 map", records, expected);
+  endtask
+
+  // ONU 10 has 250 dynamic words and 378 free words after its fixed grant, so they append
+  task automatic case_append();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case append: dynamic words follow the fixed grant");
+    model = setup(1);
+    write_onu(model, 10, 1, 0);
+    write_onu(model, 11, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 40, 0, 0, 10, 1000, 100);
+    write_periodic(model, 0, 1, PERIODIC_FIXED, 902, 0, 0, 11, 1500, 100);
+    write_service(model, 40, 10, TIER_NON_ASSURED, POLICY_CH0, 1, 100, 4000, 200 << 8, 300 << 8);
+    write_service(model, 41, 10, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 1000, 50 << 8, 50 << 8);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.upstream_record(0, report(40, 99, 2400));
+    model.upstream_record(0, report(41, 99, 400));
+    model.host_write(CONTROL, 1);
+    model.frame_tick(100);
+    check("queue 40 granted", model.granted_dynamic(40), 200);
+    check("queue 41 granted", model.granted_dynamic(41), 50);
+    model.get_map(0, 102, records);
+    expected = '{
+        header(MAP_NORMAL, 4, 102),
+        grant(40, 10, 1000, 100, 0, FIXED_FIRST),
+        grant(40, 10, 1100, 200, 0, NONE),
+        grant(41, 10, 1300, 50, 0, NONE),
+        grant(902, 11, 1500, 100, 0, FIXED_FIRST)
+    };
+    check_records("map of 102", records, expected);
+  endtask
+
+  // A fallback drops 100 dynamic words that return to credit, allowance and flight in frame 103
+  task automatic case_refund();
+    elw_model model;
+    bucket_t  state;
+
+    $display("case refund: a fallback refund is netted in the next sweep");
+    model = setup(1);
+    write_onu(model, 12, 1, 0);
+    write_service(model, 50, 12, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 1000, 100 << 8, 100 << 8);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.upstream_record(0, report(50, 99, 8000));
+    model.host_write(CONTROL, 1);
+    model.frame_tick(100);
+    check("queue 50 granted", model.granted_dynamic(50), 100);
+    check("in flight", model.words_in_flight(50), 100);
+    model.map_outcome(0, 102, 1);
+    check("refund pending", model.pending_refund(50), 100);
+    check("granted bytes", model.granted_bytes[50], 0);
+
+    model.frame_tick(101);
+    model.bucket(50, state);
+    check("demand of 103", model.queue_demand(50), 900);
+    check("queue 50 granted", model.granted_dynamic(50), 100);
+    check("credit", state.credit, 100 << 8);
+    check("allowance", state.allowance, 100 << 8);
+    check("in flight", model.words_in_flight(50), 100);
+    check("refund pending", model.pending_refund(50), 0);
+  endtask
+
+  // Fixed rate 100 against burst 300 leaves fixed credit 200, 300, 200 over frames 102 to 104
+  task automatic case_fixed_credit();
+    elw_model model;
+    bucket_t state;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case fixed credit: fixed words come from their own bucket");
+    model = setup(1);
+    write_onu(model, 13, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 60, 1, 0, 13, 2000, 100);
+    write_service(model, 60, 13, TIER_BEST_EFFORT, POLICY_CH0, 1, 100, 300, 0, 150 << 8);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.bucket(60, state);
+    check("fixed credit after commit", state.fixed_credit, 300 << 8);
+    model.upstream_record(0, report(60, 99, 1040));
+    model.host_write(CONTROL, 1);
+
+    // Demand 130 less 100 fixed words leaves 30 dynamic words
+    model.frame_tick(100);
+    model.bucket(60, state);
+    check("credit of 102", model.credit_words(60), 50);
+    check("granted of 102", model.granted_dynamic(60), 30);
+    check("fixed credit", state.fixed_credit, 200 << 8);
+    check("credit", state.credit, 20 << 8);
+    check("in flight", model.words_in_flight(60), 130);
+    model.get_map(0, 102, records);
+    expected = '{
+        header(MAP_NORMAL, 2, 102),
+        grant(60, 13, 2000, 100, 0, FIXED_FIRST),
+        grant(60, 13, 2100, 30, 0, NONE)
+    };
+    check_records("map of 102", records, expected);
+
+    model.frame_tick(101);
+    model.bucket(60, state);
+    check("credit of 103", model.credit_words(60), 70);
+    check("fixed credit", state.fixed_credit, 300 << 8);
+
+    model.frame_tick(102);
+    model.bucket(60, state);
+    check("credit of 104", model.credit_words(60), 120);
+    check("fixed credit", state.fixed_credit, 200 << 8);
+    check("in flight", model.words_in_flight(60), 230);
+  endtask
+
+  // Frame 0x0001 is newer than 0xFFFE across the wrap, so 0xFFFF after it is stale
+  task automatic case_stale();
+    elw_model model;
+    bit [63:0] record;
+
+    $display("case stale: serial comparison across the 16-bit wrap");
+    model = setup(1);
+    write_onu(model, 14, 1, 0);
+    write_service(model, 70, 14, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 1000, 0, 100 << 8);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.upstream_record(0, report(70, 16'hFFFE, 801));
+    check("backlog rounds up", model.stored_backlog(70), 101);
+    model.upstream_record(0, report(70, 16'h0001, 1600));
+    check("newer after the wrap", model.stored_backlog(70), 200);
+    model.upstream_record(0, report(70, 16'hFFFF, 8000));
+    check("stale keeps the backlog", model.stored_backlog(70), 200);
+    check("stale count", model.report_counter(2), 1);
+    check("accepted count", model.report_counter(4), 2);
+    check("stale event", model.has_event(EVT_REPORT_DROPPED, 2), 1);
+
+    // Drop a report with reserved bits and one for an unknown queue
+    record = report(70, 16'h0002, 80);
+    record[32] = 1'b1;
+    model.upstream_record(0, record);
+    model.upstream_record(0, report(71, 16'h0002, 80));
+    check("malformed count", model.report_counter(0), 1);
+    check("unknown count", model.report_counter(1), 1);
+    check("backlog unchanged", model.stored_backlog(70), 200);
+  endtask
+
+  // Residuals -2, -3, -3 from frames 102 to 104 reach a count of 2, so EqD 3 goes into frame 108
+  task automatic case_equalization();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+    int unsigned words[int unsigned];
+
+    $display("case equalization: filter, F + 2 rule and a blocked ONU");
+    model = setup(1);
+    write_profile(model, 1, 2, 4, 1, 5, 4, 2);
+    write_onu(model, 15, 1, 1);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 80, 0, 0, 15, 5000, 50);
+    model.host_write(FILTER_COUNT, 2);
+    words[102] = 4998;
+    words[103] = 4997;
+    words[104] = 4997;
+    start(model);
+    model.map_outcome(0, 102, 0);
+    for (int r = 101; r <= 106; r++) begin
+      model.frame_tick(r);
+      model.map_outcome(0, r + 2, 0);
+      if (words.exists(r)) model.delimiter(0, r, words[r]);
+    end
+    check("tracked residual", model.residual_at(0, 15, 105), -3);
+
+    model.get_map(0, 107, records);
+    expected = '{header(MAP_NORMAL, 1, 107), grant(80, 15, 5000, 50, 1, FIXED_FIRST)};
+    check_records("map of 107 has no update yet", records, expected);
+    model.get_map(0, 108, records);
+    expected = '{header(MAP_NORMAL, 1, 108), eqd_record(15, 3, 108)};
+    check_records("map of 108 has the update and no burst", records, expected);
+    check("fixed dropped event", model.has_event(EVT_FIXED_DROPPED, 80), 1);
+    check("committed EqD", model.eqd(0, 15), 3);
+    check("residual from 108", model.residual_at(0, 15, 108), 0);
+    check("residual before 108", model.residual_at(0, 15, 107), -3);
+  endtask
+
+  // The fallback keeps the header, the EqD record and the fixed grant, and refunds queue 91
+  task automatic case_fallback();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+    elw_expected_t arrivals[$];
+
+    $display("case fallback: content and replay");
+    model = setup(1);
+    write_onu(model, 16, 1, 0);
+    write_onu(model, 18, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 90, 0, 0, 16, 3000, 200);
+    write_service(model, 91, 18, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 1000, 100 << 8, 100 << 8);
+    model.host_write(16'h3800 + 4 * 17, 5);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.upstream_record(0, report(91, 99, 800));
+    model.host_write(CONTROL, 1);
+    model.frame_tick(100);
+
+    model.get_map(0, 102, records);
+    expected = '{
+        header(MAP_NORMAL, 3, 102),
+        eqd_record(17, 5, 102),
+        grant(91, 18, 21, 100, 0, FIRST),
+        grant(90, 16, 3000, 200, 0, FIXED_FIRST)
+    };
+    check_records("normal map", records, expected);
+    model.get_fallback(0, 102, records);
+    expected = '{
+        header(MAP_FALLBACK, 2, 102),
+        eqd_record(17, 5, 102),
+        grant(90, 16, 3000, 200, 0, FIXED_FIRST)
+    };
+    check_records("fallback map", records, expected);
+
+    model.map_outcome(0, 102, 1);
+    model.get_expected(0, 102, arrivals);
+    check("expected arrivals", arrivals.size(), 1);
+    check("arrival word", arrivals[0].word, 3000);
+    check("arrival length", arrivals[0].length, 200);
+    check("rx reset offset", arrivals[0].rx_reset_offset, 16);
+    check("refund of queue 91", model.pending_refund(91), 100);
+    check("EqD committed", model.eqd(0, 17), 5);
+    check("granted bytes of queue 90", model.granted_bytes[90], 1600);
+  endtask
+
+  // A lost map refunds every grant and queues its EqD update again for the next frame
+  task automatic case_lost();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case lost: refunds and the update comes back");
+    model = setup(1);
+    write_onu(model, 16, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 90, 0, 0, 16, 3000, 200);
+    model.host_write(16'h3800 + 4 * 17, 5);
+    start(model);
+    model.map_outcome(0, 102, 2);
+    check("refund of queue 90", model.pending_refund(90), 200);
+    check("EqD unchanged", model.eqd(0, 17), 0);
+    model.frame_tick(101);
+    model.get_map(0, 103, records);
+    expected = '{
+        header(MAP_NORMAL, 2, 103),
+        eqd_record(17, 5, 103),
+        grant(90, 16, 3000, 200, 0, FIXED_FIRST)
+    };
+    check_records("map of 103", records, expected);
+  endtask
+
+  // Queues 100 and 101 are not granted after 102, so receiver frame 104 clears 100 and 16 words
+  task automatic case_in_flight();
+    elw_model model;
+    int unsigned expected[int unsigned];
+
+    $display("case in flight: loss two frames after the last grant, and polling");
+    model = setup(1);
+    write_onu(model, 20, 1, 0);
+    write_onu(model, 21, 1, 0);
+    write_service(model, 100, 20, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 1000, 100 << 8, 100 << 8);
+    write_service(model, 101, 21, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 1000, 0, 50 << 8);
+    model.host_write(16'h0030, {16'd16, 16'd5});
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.upstream_record(0, report(100, 99, 8000));
+    model.host_write(CONTROL, 1);
+    model.frame_tick(100);
+    check("queue 100 granted", model.granted_dynamic(100), 100);
+
+    // Report 100 words behind the grant, so demand drops to zero
+    model.upstream_record(0, report(100, 101, 800));
+    check("in flight kept", model.words_in_flight(100), 100);
+
+    // Poll queue 101 every fifth frame with 16 words, after the loss rule has acted on queue 100
+    expected = '{102: 16, 103: 0, 104: 0, 105: 0, 106: 0, 107: 16};
+    check("poll of 102", model.granted_dynamic(101), expected[102]);
+    for (int r = 101; r <= 105; r++) begin
+      model.frame_tick(r);
+      check($sformatf("poll of %0d", r + 2), model.granted_dynamic(101), expected[r+2]);
+      if (r < 104) check($sformatf("queue 100 idle in %0d", r + 2), model.granted_dynamic(100), 0);
+      if (r == 104) check("queue 100 granted again in 106", model.granted_dynamic(100), 100);
+    end
+    check("lost words of both queues", model.report_counter(3), 100 + 16);
+    check("lost event", model.has_event(EVT_INFLIGHT_LOST, 100), 1);
+  endtask
+
+  // A restart at receiver frame 0 builds frame 2 with every stored report forgotten
+  task automatic case_restart();
+    elw_model model;
+
+    $display("case restart: a new timeline after a word reset");
+    model = setup(1);
+    write_onu(model, 22, 1, 0);
+    write_service(model, 110, 22, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 1000, 100 << 8, 100 << 8);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.upstream_record(0, report(110, 99, 8000));
+    model.host_write(CONTROL, 1);
+    model.frame_tick(100);
+    model.frame_tick(101);
+    check("built before restart", model.last_built_frame(), 103);
+    model.word_restart();
+    check("restart event", model.has_event(EVT_TIMELINE_RESTART, 0), 1);
+    model.frame_tick(0);
+    check("built after restart", model.last_built_frame(), 2);
+    check("demand forgotten", model.queue_demand(110), 0);
+    check("in flight cleared", model.words_in_flight(110), 0);
+    check("old map gone", model.has_map(0, 103), 0);
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    case_budget();
+    case_assured();
+    case_rounds();
+    case_bonded();
+    case_append();
+    case_refund();
+    case_fixed_credit();
+    case_stale();
+    case_equalization();
+    case_fallback();
+    case_lost();
+    case_in_flight();
+    case_restart();
+    $finish;
+  end
+
+  // Print the summary last, after the simulator's finish notice
+  final $display("%0d passed, %0d failed", passed, failed);
+
+endmodule
