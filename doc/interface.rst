@@ -434,7 +434,7 @@ Status                Check on the shadow banks
                       longest fixed periodic entry of its queue, and at least one frame
                       of ``max_rate``.
 ``ONU_RANGE``         Valid service entries of one ONU occupy one contiguous range of
-                      queue indices.
+                      queue indices. Entries that are not valid may lie inside it.
 ``PROFILE_OFFSET``    Every strobe offset is at most ``guard + preamble + delimiter``
                       of its profile.
 ``WINDOW_OVERLAP``    The discovery window does not overlap a fixed periodic entry.
@@ -687,6 +687,11 @@ Report ingest
 Report ingest takes the records of every channel, one at a time, and applies
 each atomically. The order between records of different channels is free.
 Records of one channel are applied in order.
+
+Frame numbers in records are the low 16 bits of the frame. Two of them are
+compared by their signed 16-bit difference, and a difference of exactly
+``-2^15`` counts as older. A frame ahead of the receiver frame never ages or
+expires.
 
 A record with status 3, or a report with non-zero reserved bits, is dropped as
 malformed. A record for a queue that is not valid or whose ONU is inactive is

@@ -1,0 +1,841 @@
+// Service table and token bucket unit testbench
+
+module tb_sla;
+  import elw_pkg::*;
+
+  localparam int unsigned CLEAR_CYCLES = NUM_QUEUES;
+  localparam int unsigned COPY_CYCLES = 2 * NUM_QUEUES;
+  localparam int unsigned SUM_LIMIT = 1 << CREDIT_W;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic                            clk;
+  logic                            rst_n;
+  onu_entry_t                      onu_active    [NUM_ONUS];
+  onu_entry_t                      onu_shadow    [NUM_ONUS];
+  logic                            check_start;
+  logic                            check_done;
+  commit_status_e                  check_status;
+  logic                            commit_swap;
+  logic           [NUM_QUEUES-1:0] queue_active;
+  logic                            busy;
+  logic                            request;
+  sla_req_t                        request_data;
+  logic                            response;
+  sla_rsp_t                        response_data;
+  table_req_t                      table_req;
+  table_rsp_t                      table_rsp;
+  event_t                          event_bus;
+
+  elw_sla u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .onu_active_i   (onu_active),
+      .onu_shadow_i   (onu_shadow),
+      .check_start_i  (check_start),
+      .check_done_o   (check_done),
+      .check_status_o (check_status),
+      .commit_swap_i  (commit_swap),
+      .queue_active_o (queue_active),
+      .busy_o         (busy),
+      .request_i      (request),
+      .request_data_i (request_data),
+      .response_o     (response),
+      .response_data_o(response_data),
+      .table_req_i    (table_req),
+      .table_rsp_o    (table_rsp),
+      .event_o        (event_bus)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model, written from the Tables, Commit and Allocation sections
+  // ---------------------------------------------------------------------------
+
+  service_entry_t                  m_shadow       [NUM_QUEUES];
+  service_entry_t                  m_active       [NUM_QUEUES];
+  bucket_t                         m_bucket       [NUM_QUEUES];
+  logic           [NUM_QUEUES-1:0] m_queue_active;
+  bit                              m_first_commit;
+
+  function automatic void model_reset();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      m_shadow[q] = '0;
+      m_active[q] = '0;
+      m_bucket[q] = '0;
+    end
+    m_queue_active = '0;
+    m_first_commit = 1'b1;
+  endfunction
+
+  function automatic logic [CREDIT_W-1:0] words_to_credit(int words);
+    return CREDIT_W'(words * 256);
+  endfunction
+
+  function automatic commit_status_e model_check();
+    bit rate_fail;
+    bit burst_fail;
+    bit range_fail;
+    bit seen[NUM_ONUS];
+    int previous;
+    rate_fail  = 1'b0;
+    burst_fail = 1'b0;
+    range_fail = 1'b0;
+    previous   = -1;
+    for (int o = 0; o < NUM_ONUS; o++) begin
+      seen[o] = 1'b0;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      service_entry_t entry;
+      entry = m_shadow[q];
+      if (entry.valid) begin
+        if (longint'(entry.fixed_rate) * 256 + longint'(entry.assured_rate) >
+            longint'(entry.max_rate)) begin
+          rate_fail = 1'b1;
+        end
+        if (longint'(entry.burst_size) * 256 < longint'(entry.max_rate)) begin
+          burst_fail = 1'b1;
+        end
+        if (previous >= 0 && int'(entry.onu) != previous && seen[entry.onu]) begin
+          range_fail = 1'b1;
+        end
+        seen[entry.onu] = 1'b1;
+        previous = int'(entry.onu);
+      end
+    end
+    if (rate_fail) return COMMIT_SERVICE_RATE;
+    if (burst_fail) return COMMIT_SERVICE_BURST;
+    if (range_fail) return COMMIT_ONU_RANGE;
+    return COMMIT_OK;
+  endfunction
+
+  function automatic void model_swap();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      service_entry_t old_entry;
+      old_entry   = m_active[q];
+      m_active[q] = m_shadow[q];
+      if (m_first_commit || m_active[q] != old_entry) begin
+        m_bucket[q].credit = '0;
+        m_bucket[q].allowance = '0;
+        m_bucket[q].fixed_credit = words_to_credit(int'(m_active[q].burst_size));
+      end
+      m_queue_active[q] = m_active[q].valid && onu_active[m_active[q].onu].active;
+    end
+    m_first_commit = 1'b0;
+  endfunction
+
+  function automatic logic [CREDIT_W-1:0] clamp_sum(longint sum, longint cap);
+    if (sum < 0) return '0;
+    if (sum > cap) return CREDIT_W'(cap);
+    return CREDIT_W'(sum);
+  endfunction
+
+  function automatic sla_rsp_t model_request(sla_req_t op);
+    service_entry_t entry;
+    bucket_t bucket;
+    longint cap;
+    sla_rsp_t result;
+    entry = m_active[op.queue];
+    bucket = m_bucket[op.queue];
+    cap = longint'(entry.burst_size) * 256;
+    case (op.op)
+      SLA_REFILL: begin
+        if (!entry.valid) begin
+          return '0;
+        end
+        bucket.credit = clamp_sum(
+            longint'(bucket.credit) + longint'(entry.max_rate) - longint'(entry.fixed_rate) * 256,
+            cap
+        );
+        bucket.fixed_credit =
+            clamp_sum(longint'(bucket.fixed_credit) + longint'(entry.fixed_rate) * 256, cap);
+        bucket.allowance =
+            clamp_sum(longint'(bucket.allowance) + longint'(entry.assured_rate), cap);
+      end
+      SLA_DEBIT: begin
+        bucket.credit = clamp_sum(
+            longint'(bucket.credit) - longint'(op.general_words) * 256 +
+                                  longint'(op.refund_words) * 256,
+            cap
+        );
+        bucket.allowance = clamp_sum(
+            longint'(bucket.allowance) -
+                                     longint'(op.assured_words) * 256 +
+                                     longint'(op.refund_words) * 256,
+            cap
+        );
+        bucket.fixed_credit = clamp_sum(
+            longint'(bucket.fixed_credit) - longint'(op.fixed_words) * 256, SUM_LIMIT - 1);
+      end
+      default: begin
+      end
+    endcase
+    m_bucket[op.queue] = bucket;
+    result.entry = entry;
+    result.credit = bucket.credit[CREDIT_W-1:RATE_FRAC_W];
+    result.allowance = bucket.allowance[CREDIT_W-1:RATE_FRAC_W];
+    result.fixed_credit = bucket.fixed_credit[CREDIT_W-1:RATE_FRAC_W];
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+
+  bit       response_pending          [SLA_LATENCY];
+  sla_rsp_t response_expected         [SLA_LATENCY];
+  queue_t   last_request_queue;
+  bit       last_request_valid = 1'b0;
+
+  // Predict every response when its request is sampled
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < SLA_LATENCY; k++) begin
+        response_pending[k] = 1'b0;
+      end
+      last_request_valid = 1'b0;
+    end else begin
+      if (response_pending[SLA_LATENCY-1]) begin
+        check(response, "response exactly SLA_LATENCY cycles after the request");
+        check(response_data == response_expected[SLA_LATENCY-1], $sformatf(
+              "queue %0d response credit %0d allowance %0d fixed %0d, expected %0d %0d %0d",
+              response_data.entry.onu,
+              response_data.credit,
+              response_data.allowance,
+              response_data.fixed_credit,
+              response_expected[SLA_LATENCY-1].credit,
+              response_expected[SLA_LATENCY-1].allowance,
+              response_expected[SLA_LATENCY-1].fixed_credit
+              ));
+      end else if (response) begin
+        check(1'b0, "response without a request");
+      end
+      for (int k = SLA_LATENCY - 1; k > 0; k--) begin
+        response_pending[k]  = response_pending[k-1];
+        response_expected[k] = response_expected[k-1];
+      end
+      response_pending[0] = request;
+      if (request) begin
+        if (last_request_valid && request_data.queue == last_request_queue) begin
+          check(1'b0, "stimulus sent one queue in consecutive cycles");
+        end
+        if (busy) begin
+          check(1'b0, "stimulus sent a request while busy");
+        end
+        response_expected[0] = model_request(request_data);
+      end
+      last_request_valid = request;
+      last_request_queue = request_data.queue;
+      if (event_bus.valid) begin
+        check(1'b0, "event raised");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus tasks
+  // ---------------------------------------------------------------------------
+
+  task automatic cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int unsigned guard;
+    guard = 0;
+    while (busy && guard < 10_000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 10_000, "busy drops");
+  endtask
+
+  task automatic table_access(bit write, int index, int word, logic [31:0] wdata,
+                              output logic [31:0] rdata, output int unsigned wait_cycles);
+    table_req.valid <= 1'b1;
+    table_req.write <= write;
+    table_req.table_id <= TBL_SERVICE;
+    table_req.channel <= 1'b0;
+    table_req.index <= 10'(index);
+    table_req.word <= 2'(word);
+    table_req.wdata <= wdata;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!table_rsp.ack && wait_cycles < 5000);
+    rdata = table_rsp.rdata;
+    table_req.valid <= 1'b0;
+    check(wait_cycles < 5000, "service access acknowledged");
+    @(posedge clk);
+    check(!table_rsp.ack, "table ack is one pulse");
+  endtask
+
+  task automatic host_write(int index, int word, logic [31:0] value);
+    logic [31:0] unused;
+    int unsigned wait_cycles;
+    table_access(1'b1, index, word, value, unused, wait_cycles);
+    m_shadow[index][32*word+:32] = value;
+  endtask
+
+  task automatic host_write_entry(int index, service_entry_t entry);
+    for (int word = 0; word < 4; word++) begin
+      host_write(index, word, entry[32*word+:32]);
+    end
+  endtask
+
+  task automatic host_check_entry(int index);
+    logic [31:0] value;
+    int unsigned wait_cycles;
+    for (int word = 0; word < 4; word++) begin
+      table_access(1'b0, index, word, '0, value, wait_cycles);
+      check(value == m_shadow[index][32*word+:32], $sformatf(
+            "service %0d word %0d is %0h, expected %0h",
+            index,
+            word,
+            value,
+            m_shadow[index][32*word+:32]
+            ));
+    end
+  endtask
+
+  // Run the commit check as the register block does, then swap on success
+  task automatic commit(output commit_status_e status, input bit swap);
+    int unsigned guard;
+    commit_status_e expected;
+    expected = model_check();
+    check_start <= 1'b1;
+    @(posedge clk);
+    check_start <= 1'b0;
+    @(posedge clk);
+    check(!check_done, "check_done low in the cycle after the start");
+    guard = 0;
+    while (!check_done && guard < 10_000) begin
+      @(posedge clk);
+      guard++;
+    end
+    status = check_status;
+    check(status == expected, $sformatf(
+          "check status %s, expected %s", status.name(), expected.name()));
+    cycles(3);
+    check(check_done && check_status == status, "check result held");
+    if (swap && status == COMMIT_OK) begin
+      commit_swap <= 1'b1;
+      @(posedge clk);
+      commit_swap <= 1'b0;
+      model_swap();
+      @(posedge clk);
+      check(busy, "busy after the swap");
+      wait_idle();
+      check(queue_active == m_queue_active, "queue_active recomputed");
+    end
+  endtask
+
+  task automatic commit_ok();
+    commit_status_e status;
+    commit(status, 1'b1);
+  endtask
+
+  // Issue bucket requests in back-to-back cycles, then let the responses land
+  // Drive one request for the next cycle, leaving it to the caller to stop
+  task automatic send_request(sla_req_t op);
+    request <= 1'b1;
+    request_data <= op;
+    @(posedge clk);
+  endtask
+
+  task automatic flush_requests();
+    request <= 1'b0;
+    cycles(SLA_LATENCY + 1);
+  endtask
+
+  function automatic sla_req_t make_request(sla_op_e op, queue_t q);
+    sla_req_t item;
+    item = '0;
+    item.op = op;
+    item.queue = q;
+    return item;
+  endfunction
+
+  // Build a debit that keeps the credit invariant of the allocator
+  function automatic sla_req_t random_debit(queue_t q);
+    sla_req_t item;
+    int credit_words;
+    item = make_request(SLA_DEBIT, q);
+    credit_words = int'(m_bucket[q].credit[CREDIT_W-1:RATE_FRAC_W]);
+    item.refund_words = ($urandom_range(3) == 0) ? (LEN_W + 1)'($urandom_range(3000)) : '0;
+    if (m_active[q].tier == TIER_FRONTHAUL && item.refund_words != '0) begin
+      item.general_words = (LEN_W + 1)'($urandom_range(6000));
+    end else begin
+      item.general_words = (LEN_W + 1)'($urandom_range(credit_words));
+    end
+    item.assured_words = (LEN_W + 1)'($urandom_range(3000));
+    item.fixed_words   = (LEN_W + 1)'($urandom_range(3000));
+    return item;
+  endfunction
+
+  function automatic service_entry_t random_entry(int onu, bit valid);
+    service_entry_t entry;
+    int unsigned fixed;
+    int unsigned assured;
+    int unsigned maximum;
+    entry = '0;
+    entry.valid = valid;
+    entry.onu = onu_t'(onu);
+    entry.tier = tier_e'($urandom_range(3));
+    entry.policy = channel_policy_e'($urandom_range(3));
+    entry.weight = 8'($urandom_range(255));
+    fixed = $urandom_range(40);
+    assured = $urandom_range(60 * 256);
+    maximum = fixed * 256 + assured + $urandom_range(300 * 256);
+    entry.fixed_rate = RATE_INT_W'(fixed);
+    entry.assured_rate = RATE_W'(assured);
+    entry.max_rate = RATE_W'(maximum);
+    entry.burst_size = BURST_W'((maximum + 255) / 256 + $urandom_range(200));
+    return entry;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reset_clear();
+    logic [31:0] value;
+    int unsigned wait_cycles;
+    $display("test reset_clear: service read in the first cycle after reset");
+    rst_n <= 1'b0;
+    cycles(2);
+    model_reset();
+    rst_n <= 1'b1;
+    table_access(1'b0, 5, 2, '0, value, wait_cycles);
+    check(value == 0, "service entry reads zero after reset");
+    check(wait_cycles >= CLEAR_CYCLES, $sformatf("service read waited %0d cycles", wait_cycles));
+    check(!busy, "busy low after the clear");
+    check(queue_active == '0, "no queue active after reset");
+    check(check_done && check_status == COMMIT_OK, "check idle after reset");
+    $display("  service read acknowledged after %0d cycles", wait_cycles);
+  endtask
+
+  task automatic test_host_access();
+    service_entry_t entry;
+    $display("test host_access: word writes merge into the shadow entry");
+    for (int k = 0; k < 40; k++) begin
+      int index;
+      index = $urandom_range(NUM_QUEUES - 1);
+      entry = random_entry($urandom_range(NUM_ONUS - 1), 1'($urandom_range(1)));
+      host_write_entry(index, entry);
+      host_write(index, $urandom_range(3), $urandom);
+      host_check_entry(index);
+    end
+
+    // Send a read and write to the active bank to show the shadow is apart
+    for (int q = 0; q < 4; q++) begin
+      send_request(make_request(SLA_READ, 10'(q)));
+    end
+    flush_requests();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      m_shadow[q] = '0;
+      host_write_entry(q, '0);
+    end
+  endtask
+
+  // Fill the shadow with one passing table of contiguous ONU ranges
+  task automatic load_table();
+    int onu;
+    onu = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if ($urandom_range(4) == 0 && onu < NUM_ONUS - 1) begin
+        onu++;
+      end
+      host_write_entry(q, random_entry(onu, ($urandom_range(4) != 0)));
+    end
+  endtask
+
+  task automatic test_checks();
+    commit_status_e status;
+    service_entry_t saved[3];
+    service_entry_t entry;
+    logic [31:0] value;
+    int unsigned wait_cycles;
+    $display("test checks: rate, burst and ONU range");
+    for (int o = 0; o < NUM_ONUS; o++) begin
+      onu_active[o].active   = 1'($urandom_range(3) != 0);
+      onu_active[o].channels = 2'($urandom_range(3));
+      onu_active[o].profile  = 2'($urandom_range(3));
+    end
+    load_table();
+    commit(status, 1'b0);
+    check(status == COMMIT_OK, "generated table passes");
+    for (int k = 0; k < 3; k++) begin
+      saved[k] = m_shadow[100+k];
+    end
+
+    // Fail the rate check by one fraction unit, then meet the maximum exactly
+    entry = saved[0];
+    entry.valid = 1'b1;
+    entry.max_rate = RATE_W'(entry.fixed_rate * 256 + entry.assured_rate - 1);
+    host_write_entry(100, entry);
+    commit(status, 1'b0);
+    check(status == COMMIT_SERVICE_RATE, "fixed plus assured over the maximum fails");
+    entry.max_rate = RATE_W'(entry.fixed_rate * 256 + entry.assured_rate);
+    host_write_entry(100, entry);
+    commit(status, 1'b0);
+    check(status == COMMIT_OK, "fixed plus assured at the maximum passes");
+
+    // Fail the burst check by one fraction unit, then meet it exactly
+    entry = saved[1];
+    entry.valid = 1'b1;
+    entry.fixed_rate = '0;
+    entry.assured_rate = '0;
+    entry.burst_size = 16'd100;
+    entry.max_rate = RATE_W'(100 * 256 + 1);
+    host_write_entry(101, entry);
+    commit(status, 1'b0);
+    check(status == COMMIT_SERVICE_BURST, "burst under one frame of the maximum fails");
+    entry.max_rate = RATE_W'(100 * 256);
+    host_write_entry(101, entry);
+    commit(status, 1'b0);
+    check(status == COMMIT_OK, "burst of exactly one frame passes");
+
+    // Fail both and expect the rate code, which comes first in the table
+    entry.max_rate = RATE_W'(100 * 256 + 1);
+    host_write_entry(101, entry);
+    entry = saved[2];
+    entry.valid = 1'b1;
+    entry.max_rate = RATE_W'(entry.fixed_rate * 256 + entry.assured_rate - 1);
+    host_write_entry(102, entry);
+    commit(status, 1'b0);
+    check(status == COMMIT_SERVICE_RATE, "rate reported before burst");
+    for (int k = 0; k < 3; k++) begin
+      host_write_entry(100 + k, saved[k]);
+    end
+
+    // Leave an unused entry inside one ONU range
+    entry = m_shadow[500];
+    entry.valid = 1'b1;
+    host_write_entry(500, entry);
+    entry.valid = 1'b0;
+    entry.onu   = 8'd255;
+    host_write_entry(501, entry);
+    entry = m_shadow[502];
+    entry.valid = 1'b1;
+    entry.onu = m_shadow[500].onu;
+    host_write_entry(502, entry);
+    commit(status, 1'b0);
+    check(status == COMMIT_OK, "an unused entry inside a range passes");
+
+    // Bring an earlier ONU back after other ONUs
+    saved[0] = m_shadow[700];
+    entry = m_shadow[700];
+    entry.valid = 1'b1;
+    entry.onu = m_shadow[300].onu;
+    host_write_entry(700, entry);
+    commit(status, 1'b0);
+    check(status == COMMIT_ONU_RANGE, "an ONU seen again after another ONU fails");
+    host_write_entry(700, saved[0]);
+
+    // Hold a host access while the check runs
+    check_start <= 1'b1;
+    @(posedge clk);
+    check_start <= 1'b0;
+    @(posedge clk);
+    table_access(1'b0, 7, 1, '0, value, wait_cycles);
+    check(wait_cycles >= NUM_QUEUES - 2, $sformatf(
+          "host read waited %0d cycles for the check", wait_cycles));
+    check(value == m_shadow[7][63:32], "host read after the check");
+    check(check_done && check_status == model_check(), "check status with a waiting host read");
+  endtask
+
+  task automatic test_swap();
+    commit_status_e status;
+    logic [31:0] value;
+    int unsigned wait_cycles;
+    int unsigned sweep;
+    $display("test swap: copy-back, active queues and first bucket initialization");
+    commit(status, 1'b0);
+    check(status == COMMIT_OK, "table to commit passes");
+    commit_swap <= 1'b1;
+    @(posedge clk);
+    commit_swap <= 1'b0;
+    model_swap();
+
+    // Read the shadow during the copy, which must wait for it
+    table_access(1'b0, 1000, 3, '0, value, wait_cycles);
+    check(wait_cycles >= COPY_CYCLES, $sformatf(
+          "host read waited %0d cycles for the copy", wait_cycles));
+    check(value == m_active[1000][127:96], "new shadow holds the committed entry");
+    sweep = wait_cycles;
+    check(!busy, "busy low after the copy");
+    check(queue_active == m_queue_active, "queue_active follows entry and ONU");
+    $display("  copy sweep and host read took %0d cycles", sweep);
+
+    // Read every bucket after the first commit
+    for (int q = 0; q < NUM_QUEUES; q += 2) begin
+      send_request(make_request(SLA_READ, 10'(q)));
+      send_request(make_request(SLA_READ, 10'(q + 1)));
+    end
+    flush_requests();
+    check(m_bucket[3].fixed_credit == words_to_credit(int'(m_active[3].burst_size)),
+          "model fixed credit starts at the burst size");
+
+    // Write the shadow after the commit and show the active entry unchanged
+    host_write(3, 0, 32'h00AB_CDEF);
+    send_request(make_request(SLA_READ, 10'd3));
+    flush_requests();
+    host_check_entry(3);
+    host_write_entry(3, m_active[3]);
+  endtask
+
+  // Read one bucket and return the response seen SLA_LATENCY cycles later
+  task automatic read_bucket(queue_t q, output sla_rsp_t value);
+    send_request(make_request(SLA_READ, q));
+    request <= 1'b0;
+    cycles(SLA_LATENCY - 1);
+    @(negedge clk);
+    value = response_data;
+    @(posedge clk);
+  endtask
+
+  task automatic test_bucket_init();
+    commit_status_e status;
+    service_entry_t changed;
+    sla_rsp_t kept[16];
+    sla_rsp_t after;
+    $display("test bucket_init: only changed entries restart their buckets");
+    for (int round = 0; round < 3; round++) begin
+      for (int q = 0; q < 64; q += 2) begin
+        send_request(make_request(SLA_REFILL, 10'(q)));
+        send_request(make_request(SLA_REFILL, 10'(q + 1)));
+      end
+    end
+    flush_requests();
+    for (int q = 0; q < 16; q++) begin
+      read_bucket(10'(q), kept[q]);
+    end
+    changed = m_shadow[10];
+    changed.valid = 1'b1;
+    changed.weight = changed.weight + 1'b1;
+    host_write_entry(10, changed);
+    changed = m_shadow[11];
+    changed.valid = !changed.valid;
+    host_write_entry(11, changed);
+    onu_active[m_shadow[12].onu].active = !onu_active[m_shadow[12].onu].active;
+    commit(status, 1'b1);
+    check(status == COMMIT_OK, "changed table passes");
+    for (int q = 0; q < 16; q++) begin
+      read_bucket(10'(q), after);
+      if (q == 10 || q == 11) begin
+        check(
+            after.credit == 0 && after.allowance == 0 &&
+              after.fixed_credit == m_active[q].burst_size,
+            $sformatf("changed queue %0d restarted its bucket", q));
+      end else begin
+        check(
+            after.credit == kept[q].credit && after.allowance == kept[q].allowance &&
+              after.fixed_credit == kept[q].fixed_credit,
+            $sformatf("unchanged queue %0d kept its bucket", q));
+      end
+    end
+    check(queue_active == m_queue_active, "queue_active follows the ONU change");
+  endtask
+
+  // Random refill, debit and read sequences with forwarding at distance two
+  task automatic test_random_buckets(int unsigned count);
+    queue_t previous;
+    $display("test random_buckets: refill, debit and read against the model");
+    previous = '0;
+    for (int k = 0; k < count; k++) begin
+      queue_t q;
+      int unsigned pick;
+      do begin
+        q = ($urandom_range(3) == 0) ? 10'($urandom_range(NUM_QUEUES - 1)) : 10'($urandom_range(7));
+      end while (k != 0 && q == previous);
+      previous = q;
+      pick = $urandom_range(99);
+      if (pick < 45) begin
+        request_data <= make_request(SLA_REFILL, q);
+      end else if (pick < 90) begin
+        request_data <= random_debit(q);
+      end else begin
+        request_data <= make_request(SLA_READ, q);
+      end
+      request <= ($urandom_range(9) != 0);
+      @(posedge clk);
+      if (!request) begin
+        previous = '1;
+      end
+    end
+    flush_requests();
+  endtask
+
+  task automatic test_caps_floors();
+    service_entry_t entry;
+    sla_req_t item;
+    sla_rsp_t value;
+    $display("test caps_floors: caps at the burst size and floors at zero");
+    entry = m_shadow[600];
+    entry.valid = 1'b1;
+    entry.tier = TIER_FRONTHAUL;
+    entry.fixed_rate = 16'd10;
+    entry.assured_rate = RATE_W'(5 * 256);
+    entry.max_rate = RATE_W'(50 * 256);
+    entry.burst_size = 16'd50;
+    host_write_entry(600, entry);
+    commit_ok();
+    for (int k = 0; k < 12; k++) begin
+      send_request(make_request(SLA_REFILL, 10'd600));
+      send_request(make_request(SLA_REFILL, 10'd601));
+    end
+    flush_requests();
+    read_bucket(10'd600, value);
+    check(value.credit == 50 && value.allowance == 50 && value.fixed_credit == 50, $sformatf(
+          "refills capped at 50 words, got %0d %0d %0d",
+          value.credit,
+          value.allowance,
+          value.fixed_credit
+          ));
+
+    // Take more than the bucket holds, with a refund so the invariant allows it
+    item = make_request(SLA_DEBIT, 10'd600);
+    item.general_words = 17'h1FFFF;
+    item.refund_words = 17'd1;
+    item.assured_words = 17'h1FFFF;
+    item.fixed_words = 17'h1FFFF;
+    send_request(item);
+    flush_requests();
+    read_bucket(10'd600, value);
+    check(value.credit == 0 && value.allowance == 0 && value.fixed_credit == 0,
+          "debit floored at zero");
+
+    // Refund more than the cap
+    item = make_request(SLA_DEBIT, 10'd600);
+    item.refund_words = 17'h1FFFF;
+    send_request(item);
+    flush_requests();
+    read_bucket(10'd600, value);
+    check(value.credit == 50 && value.allowance == 50 && value.fixed_credit == 0,
+          "refund capped at 50 words");
+
+    // Debit exactly the credit held
+    item = make_request(SLA_DEBIT, 10'd600);
+    item.general_words = 17'd50;
+    item.assured_words = 17'd20;
+    send_request(item);
+    flush_requests();
+    read_bucket(10'd600, value);
+    check(value.credit == 0 && value.allowance == 30, "debit of the whole credit");
+  endtask
+
+  task automatic test_invalid_refill();
+    int unused;
+    $display("test invalid_refill: unused entries are not refilled");
+    unused = -1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!m_active[q].valid && unused < 0) begin
+        unused = q;
+      end
+    end
+    check(unused >= 0, "an unused entry exists");
+    for (int k = 0; k < 8; k++) begin
+      send_request(make_request(SLA_REFILL, 10'(unused)));
+      send_request(make_request(SLA_READ, 10'((unused + 1) % NUM_QUEUES)));
+    end
+    send_request(make_request(SLA_READ, 10'(unused)));
+    flush_requests();
+  endtask
+
+  task automatic test_reset_traffic();
+    logic [31:0] value;
+    int unsigned wait_cycles;
+    $display("test reset_traffic: reset during requests and a read in the first cycle after");
+    fork
+      test_random_buckets(200);
+      begin
+        cycles(150);
+        rst_n <= 1'b0;
+      end
+    join
+    cycles(2);
+    model_reset();
+    rst_n <= 1'b1;
+    table_access(1'b0, 1000, 3, '0, value, wait_cycles);
+    check(value == 0, "service table cleared by reset");
+    check(queue_active == '0, "queue_active cleared by reset");
+    load_table();
+    commit_ok();
+    test_random_buckets(3000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_sla: seed %0d", seed);
+
+    rst_n = 1'b0;
+    for (int o = 0; o < NUM_ONUS; o++) begin
+      onu_active[o] = '0;
+      onu_shadow[o] = '0;
+    end
+    check_start = 1'b0;
+    commit_swap = 1'b0;
+    request = 1'b0;
+    request_data = '0;
+    table_req = '0;
+    model_reset();
+    cycles(3);
+
+    test_reset_clear();
+    test_host_access();
+    test_checks();
+    test_swap();
+    test_bucket_init();
+    test_random_buckets(5000);
+    test_caps_floors();
+    test_invalid_refill();
+    load_table();
+    commit_ok();
+    test_random_buckets(5000);
+    test_reset_traffic();
+
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #20_000_000;
+    $display("timeout");
+    failed++;
+    $finish;
+  end
+
+  // Report last, after the simulator's own finish message
+  final $display("%0d passed, %0d failed", passed, failed);
+
+endmodule

@@ -1,0 +1,653 @@
+// Service table and token buckets
+
+module elw_sla
+  import elw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ONU tables
+    input onu_entry_t onu_active_i[NUM_ONUS],
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The copy sweep runs after the ONU banks have swapped, so it reads the active bank
+    input onu_entry_t onu_shadow_i[NUM_ONUS],
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Commit
+    input  logic                            check_start_i,
+    output logic                            check_done_o,
+    output commit_status_e                  check_status_o,
+    input  logic                            commit_swap_i,
+    output logic           [NUM_QUEUES-1:0] queue_active_o,
+    output logic                            busy_o,
+
+    // Bucket operations from the allocator
+    input  logic     request_i,
+    input  sla_req_t request_data_i,
+    output logic     response_o,
+    output sla_rsp_t response_data_o,
+
+    // Host table and events
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The service table has one channel
+    input  table_req_t table_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output table_rsp_t table_rsp_o,
+    output event_t     event_o
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned SERVICE_W = $bits(service_entry_t);
+  localparam int unsigned BUCKET_W = $bits(bucket_t);
+  localparam int unsigned SUM_W = CREDIT_W + 3;
+
+  typedef enum logic [2:0] {
+    MODE_CLEAR,
+    MODE_IDLE,
+    MODE_HOST,
+    MODE_CHECK,
+    MODE_COPY
+  } sla_mode_e;
+
+  // Scale integer words to the 8-bit fraction of a bucket
+  function automatic logic signed [SUM_W-1:0] scale_words(logic [LEN_W:0] words);
+    return $signed(SUM_W'({words, RATE_FRAC_W'(0)}));
+  endfunction
+
+  // Hold a bucket sum within 0 and the cap
+  function automatic logic [CREDIT_W-1:0] clamp(logic signed [SUM_W-1:0] sum,
+                                                logic [CREDIT_W-1:0] cap);
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > $signed(SUM_W'(cap))) begin
+      return cap;
+    end else begin
+      return sum[CREDIT_W-1:0];
+    end
+  endfunction
+
+  // Hold a bucket sum at 0 and above
+  function automatic logic [CREDIT_W-1:0] floor_zero(logic signed [SUM_W-1:0] sum);
+    return (sum < 0) ? '0 : sum[CREDIT_W-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Mode sequencing
+  // ---------------------------------------------------------------------------
+
+  sla_mode_e mode_q;
+  queue_t    sweep_addr_q;
+  logic      sweep_last;
+  logic      copy_write_q;
+  logic      active_bank_q;
+  logic      first_commit_q;
+  logic      swap_pending_q;
+  logic      check_pending_q;
+  logic      check_reads_done_q;
+  logic      check_drained;
+  logic      host_start;
+  logic      host_write_q;
+  logic      table_busy_q;
+  logic      ack_q;
+  logic      c1_valid_q;
+  logic      c2_valid_q;
+  logic      apply_valid_q;
+
+  assign sweep_last = (sweep_addr_q == queue_t'(NUM_QUEUES - 1));
+  assign check_drained = check_reads_done_q && !c1_valid_q && !c2_valid_q;
+
+  // Serve a host access only when no commit work waits
+  assign host_start = (mode_q == MODE_IDLE) && !swap_pending_q && !check_pending_q &&
+      table_req_i.valid && (table_req_i.table_id == TBL_SERVICE) && !table_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= MODE_CLEAR;
+      sweep_addr_q <= '0;
+      copy_write_q <= 1'b0;
+      active_bank_q <= 1'b0;
+      first_commit_q <= 1'b1;
+      check_reads_done_q <= 1'b0;
+      host_write_q <= 1'b0;
+    end else begin
+      unique case (mode_q)
+        MODE_CLEAR: begin
+          sweep_addr_q <= sweep_addr_q + 1'b1;
+          if (sweep_last) begin
+            mode_q <= MODE_IDLE;
+          end
+        end
+        MODE_IDLE: begin
+          sweep_addr_q <= '0;
+          copy_write_q <= 1'b0;
+          check_reads_done_q <= 1'b0;
+          if (swap_pending_q) begin
+            mode_q <= MODE_COPY;
+            active_bank_q <= !active_bank_q;
+          end else if (check_pending_q) begin
+            mode_q <= MODE_CHECK;
+          end else if (host_start) begin
+            mode_q <= MODE_HOST;
+            host_write_q <= table_req_i.write;
+          end
+        end
+        MODE_HOST: begin
+          mode_q <= MODE_IDLE;
+        end
+        MODE_CHECK: begin
+          if (!check_reads_done_q) begin
+            sweep_addr_q <= sweep_addr_q + 1'b1;
+            check_reads_done_q <= sweep_last;
+          end else if (check_drained) begin
+            mode_q <= MODE_IDLE;
+          end
+        end
+        // Read both banks, then write the shadow, so each entry takes two cycles on its one port
+        MODE_COPY: begin
+          copy_write_q <= !copy_write_q;
+          if (copy_write_q) begin
+            sweep_addr_q <= sweep_addr_q + 1'b1;
+            if (sweep_last) begin
+              mode_q <= MODE_IDLE;
+              first_commit_q <= 1'b0;
+            end
+          end
+        end
+        default: begin
+          mode_q <= MODE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Hold commit requests until the current access finishes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_pending_q  <= 1'b0;
+      check_pending_q <= 1'b0;
+    end else begin
+      if (commit_swap_i) begin
+        swap_pending_q <= 1'b1;
+      end else if (mode_q == MODE_IDLE) begin
+        swap_pending_q <= 1'b0;
+      end
+
+      if (check_start_i) begin
+        check_pending_q <= 1'b1;
+      end else if ((mode_q == MODE_IDLE) && !swap_pending_q) begin
+        check_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // The last bucket initialization lands one cycle after the copy sweep
+  assign busy_o = commit_swap_i || swap_pending_q || (mode_q == MODE_CLEAR) ||
+      (mode_q == MODE_COPY) || apply_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Service banks
+  // ---------------------------------------------------------------------------
+
+  logic                           active_req;
+  queue_t                         active_addr;
+  logic                           shadow_req;
+  logic                           shadow_write;
+  queue_t                         shadow_addr;
+  logic           [SERVICE_W-1:0] shadow_wdata;
+  logic           [SERVICE_W-1:0] bank_rdata   [2];
+  service_entry_t                 active_entry;
+  service_entry_t                 shadow_entry;
+  logic           [SERVICE_W-1:0] host_merged;
+
+  // Merge one host word into the shadow entry
+  always_comb begin
+    host_merged = shadow_entry;
+    for (int k = 0; k < SERVICE_W / 32; k++) begin
+      if (table_req_i.word == 2'(k)) begin
+        host_merged[32*k+:32] = table_req_i.wdata;
+      end
+    end
+  end
+
+  // Drive the active port
+  always_comb begin
+    active_req  = request_i;
+    active_addr = request_data_i.queue;
+    if (mode_q == MODE_COPY) begin
+      active_req  = !copy_write_q;
+      active_addr = sweep_addr_q;
+    end
+  end
+
+  // Drive the shadow port
+  always_comb begin
+    shadow_req   = 1'b0;
+    shadow_write = 1'b0;
+    shadow_addr  = table_req_i.index;
+    shadow_wdata = host_merged;
+    unique case (mode_q)
+      MODE_IDLE: begin
+        shadow_req = host_start;
+      end
+      MODE_HOST: begin
+        shadow_req   = host_write_q;
+        shadow_write = host_write_q;
+      end
+      MODE_CHECK: begin
+        shadow_req  = !check_reads_done_q;
+        shadow_addr = sweep_addr_q;
+      end
+      MODE_COPY: begin
+        shadow_req   = 1'b1;
+        shadow_write = copy_write_q;
+        shadow_addr  = sweep_addr_q;
+        shadow_wdata = active_entry;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Map roles onto banks
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic                   is_active;
+    logic                   bank_req;
+    logic                   bank_write;
+    queue_t                 bank_addr;
+    logic   [SERVICE_W-1:0] bank_wdata;
+
+    assign is_active = (active_bank_q == 1'(b));
+
+    always_comb begin
+      if (mode_q == MODE_CLEAR) begin
+        bank_req   = 1'b1;
+        bank_write = 1'b1;
+        bank_addr  = sweep_addr_q;
+        bank_wdata = '0;
+      end else if (is_active) begin
+        bank_req   = active_req;
+        bank_write = 1'b0;
+        bank_addr  = active_addr;
+        bank_wdata = '0;
+      end else begin
+        bank_req   = shadow_req;
+        bank_write = shadow_write;
+        bank_addr  = shadow_addr;
+        bank_wdata = shadow_wdata;
+      end
+    end
+
+    elw_ram_1rw #(
+        .WIDTH(SERVICE_W),
+        .DEPTH(NUM_QUEUES)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .req_i  (bank_req),
+        .write_i(bank_write),
+        .addr_i (bank_addr),
+        .wdata_i(bank_wdata),
+        .rdata_o(bank_rdata[b])
+    );
+  end : g_bank
+
+  assign active_entry = service_entry_t'(bank_rdata[active_bank_q]);
+  assign shadow_entry = service_entry_t'(bank_rdata[!active_bank_q]);
+
+  // ---------------------------------------------------------------------------
+  // Host access
+  // ---------------------------------------------------------------------------
+
+  logic [31:0] rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_busy_q <= 1'b0;
+      ack_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      if (host_start) begin
+        table_busy_q <= 1'b1;
+      end else if (ack_q) begin
+        table_busy_q <= 1'b0;
+      end
+
+      ack_q <= (mode_q == MODE_HOST);
+      if (mode_q == MODE_HOST) begin
+        rdata_q <= host_write_q ? '0 : shadow_entry[32*table_req_i.word+:32];
+      end
+    end
+  end
+
+  assign table_rsp_o.ack   = ack_q;
+  assign table_rsp_o.rdata = rdata_q;
+
+  // ---------------------------------------------------------------------------
+  // Commit check
+  // ---------------------------------------------------------------------------
+
+  logic                          check_done_q;
+  commit_status_e                check_status_q;
+  logic                          c2_entry_valid_q;
+  logic           [  CREDIT_W:0] c2_rate_sum_q;
+  logic           [  RATE_W-1:0] c2_max_rate_q;
+  logic                          c2_burst_fail_q;
+  logic                          c2_range_fail_q;
+  logic                          rate_failed_q;
+  logic                          burst_failed_q;
+  logic                          range_failed_q;
+  logic           [NUM_ONUS-1:0] onu_seen_q;
+  onu_t                          previous_onu_q;
+  logic                          previous_valid_q;
+  logic                          range_break;
+
+  // An ONU already seen that follows a different ONU breaks its range
+  assign range_break = shadow_entry.valid && previous_valid_q &&
+      (shadow_entry.onu != previous_onu_q) && onu_seen_q[shadow_entry.onu];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_valid_q <= 1'b0;
+      c2_valid_q <= 1'b0;
+      onu_seen_q <= '0;
+      previous_onu_q <= '0;
+      previous_valid_q <= 1'b0;
+      rate_failed_q <= 1'b0;
+      burst_failed_q <= 1'b0;
+      range_failed_q <= 1'b0;
+      check_done_q <= 1'b1;
+      check_status_q <= COMMIT_OK;
+    end else begin
+      c1_valid_q <= (mode_q == MODE_CHECK) && !check_reads_done_q;
+      c2_valid_q <= c1_valid_q;
+
+      // Start a check from a clean ONU map
+      if ((mode_q == MODE_IDLE) && check_pending_q && !swap_pending_q) begin
+        onu_seen_q <= '0;
+        previous_valid_q <= 1'b0;
+        rate_failed_q <= 1'b0;
+        burst_failed_q <= 1'b0;
+        range_failed_q <= 1'b0;
+      end
+
+      // Track the ONU order of valid entries
+      if (c1_valid_q && shadow_entry.valid) begin
+        onu_seen_q[shadow_entry.onu] <= 1'b1;
+        previous_onu_q <= shadow_entry.onu;
+        previous_valid_q <= 1'b1;
+      end
+
+      // Collect failures of every entry
+      if (c2_valid_q && c2_entry_valid_q) begin
+        if (c2_rate_sum_q > (CREDIT_W + 1)'(c2_max_rate_q)) begin
+          rate_failed_q <= 1'b1;
+        end
+        if (c2_burst_fail_q) begin
+          burst_failed_q <= 1'b1;
+        end
+        if (c2_range_fail_q) begin
+          range_failed_q <= 1'b1;
+        end
+      end
+
+      // Report the first failing check in commit order
+      if (check_start_i) begin
+        check_done_q <= 1'b0;
+      end else if ((mode_q == MODE_CHECK) && check_drained) begin
+        check_done_q <= 1'b1;
+        check_status_q <= rate_failed_q ? COMMIT_SERVICE_RATE :
+            burst_failed_q ? COMMIT_SERVICE_BURST :
+            range_failed_q ? COMMIT_ONU_RANGE : COMMIT_OK;
+      end
+    end
+  end
+
+  // Add the fixed and assured rates
+  always_ff @(posedge clk_i) begin
+    c2_entry_valid_q <= shadow_entry.valid;
+    c2_rate_sum_q <= {1'b0, shadow_entry.fixed_rate, RATE_FRAC_W'(0)} +
+        (CREDIT_W + 1)'(shadow_entry.assured_rate);
+    c2_max_rate_q <= shadow_entry.max_rate;
+    // The burst against the longest fixed periodic entry is left to the periodic table check
+    c2_burst_fail_q <= ({shadow_entry.burst_size, RATE_FRAC_W'(0)} < shadow_entry.max_rate);
+    c2_range_fail_q <= range_break;
+  end
+
+  assign check_done_o   = check_done_q;
+  assign check_status_o = check_status_q;
+
+  // ---------------------------------------------------------------------------
+  // Copy sweep results
+  // ---------------------------------------------------------------------------
+
+  queue_t                  apply_addr_q;
+  logic                    apply_entry_valid_q;
+  onu_t                    apply_onu_q;
+  logic   [   BURST_W-1:0] apply_burst_q;
+  logic                    apply_init_q;
+  logic   [NUM_QUEUES-1:0] queue_active_q;
+
+  // Compare old and new entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_valid_q <= 1'b0;
+      apply_init_q  <= 1'b0;
+    end else begin
+      apply_valid_q <= (mode_q == MODE_COPY) && copy_write_q;
+      apply_init_q  <= first_commit_q || (active_entry != shadow_entry);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    apply_addr_q <= sweep_addr_q;
+    apply_entry_valid_q <= active_entry.valid;
+    apply_onu_q <= active_entry.onu;
+    apply_burst_q <= active_entry.burst_size;
+  end
+
+  // Recompute the active queues
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_active_q <= '0;
+    end else if (apply_valid_q) begin
+      queue_active_q[apply_addr_q] <= apply_entry_valid_q && onu_active_i[apply_onu_q].active;
+    end
+  end
+
+  assign queue_active_o = queue_active_q;
+
+  // ---------------------------------------------------------------------------
+  // Token buckets
+  // ---------------------------------------------------------------------------
+
+  logic                          q1_valid_q;
+  sla_req_t                      q1_request_q;
+  logic                          q2_valid_q;
+  sla_op_e                       q2_op_q;
+  queue_t                        q2_queue_q;
+  service_entry_t                q2_entry_q;
+  logic signed    [   SUM_W-1:0] q2_credit_sum_q;
+  logic signed    [   SUM_W-1:0] q2_fixed_sum_q;
+  logic signed    [   SUM_W-1:0] q2_allowance_sum_q;
+
+  logic           [BUCKET_W-1:0] bucket_rdata;
+  logic                          bucket_write;
+  queue_t                        bucket_waddr;
+  bucket_t                       bucket_wdata;
+  logic                          last_write_valid_q;
+  queue_t                        last_write_queue_q;
+  bucket_t                       last_write_bucket_q;
+  bucket_t                       bucket;
+  logic signed    [   SUM_W-1:0] credit_sum;
+  logic signed    [   SUM_W-1:0] fixed_sum;
+  logic signed    [   SUM_W-1:0] allowance_sum;
+  bucket_t                       updated;
+  logic           [CREDIT_W-1:0] cap;
+  logic                          refill_skipped;
+
+  logic                          response_q;
+  sla_rsp_t                      response_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q1_valid_q <= 1'b0;
+      q2_valid_q <= 1'b0;
+      q2_op_q <= SLA_READ;
+    end else begin
+      q1_valid_q <= request_i;
+      q2_valid_q <= q1_valid_q;
+      q2_op_q <= q1_request_q.op;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    q1_request_q <= request_data_i;
+  end
+
+  // Forward the bucket written in the cycle of this read
+  assign bucket = (last_write_valid_q && (last_write_queue_q == q1_request_q.queue)) ?
+      last_write_bucket_q : bucket_t'(bucket_rdata);
+
+  // Form the unclamped sums
+  always_comb begin
+    credit_sum = $signed(SUM_W'(bucket.credit));
+    fixed_sum = $signed(SUM_W'(bucket.fixed_credit));
+    allowance_sum = $signed(SUM_W'(bucket.allowance));
+    unique case (q1_request_q.op)
+      SLA_REFILL: begin
+        credit_sum = credit_sum + $signed(SUM_W'(active_entry.max_rate)) -
+            $signed(SUM_W'({active_entry.fixed_rate, RATE_FRAC_W'(0)}));
+        fixed_sum = fixed_sum + $signed(SUM_W'({active_entry.fixed_rate, RATE_FRAC_W'(0)}));
+        allowance_sum = allowance_sum + $signed(SUM_W'(active_entry.assured_rate));
+      end
+      SLA_DEBIT: begin
+        credit_sum = credit_sum - scale_words(q1_request_q.general_words) +
+            scale_words(q1_request_q.refund_words);
+        allowance_sum = allowance_sum - scale_words(q1_request_q.assured_words) +
+            scale_words(q1_request_q.refund_words);
+        fixed_sum = fixed_sum - scale_words(q1_request_q.fixed_words);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    q2_queue_q <= q1_request_q.queue;
+    q2_entry_q <= active_entry;
+    q2_credit_sum_q <= credit_sum;
+    q2_fixed_sum_q <= fixed_sum;
+    q2_allowance_sum_q <= allowance_sum;
+  end
+
+  // Clamp the sums and write the bucket back
+  assign cap = {q2_entry_q.burst_size, RATE_FRAC_W'(0)};
+  assign refill_skipped = (q2_op_q == SLA_REFILL) && !q2_entry_q.valid;
+
+  always_comb begin
+    updated.credit = clamp(q2_credit_sum_q, cap);
+    updated.allowance = clamp(q2_allowance_sum_q, cap);
+    updated.fixed_credit = (q2_op_q == SLA_DEBIT) ? floor_zero(q2_fixed_sum_q) :
+        clamp(q2_fixed_sum_q, cap);
+    if (q2_op_q == SLA_READ) begin
+      updated.credit = q2_credit_sum_q[CREDIT_W-1:0];
+      updated.allowance = q2_allowance_sum_q[CREDIT_W-1:0];
+      updated.fixed_credit = q2_fixed_sum_q[CREDIT_W-1:0];
+    end
+  end
+
+  // Share the bucket write port
+  always_comb begin
+    bucket_write = 1'b0;
+    bucket_waddr = q2_queue_q;
+    bucket_wdata = updated;
+    if (mode_q == MODE_CLEAR) begin
+      bucket_write = 1'b1;
+      bucket_waddr = sweep_addr_q;
+      bucket_wdata = '0;
+    end else if (apply_valid_q) begin
+      bucket_write = apply_init_q;
+      bucket_waddr = apply_addr_q;
+      bucket_wdata = '0;
+      bucket_wdata.fixed_credit = {apply_burst_q, RATE_FRAC_W'(0)};
+    end else if (q2_valid_q) begin
+      bucket_write = (q2_op_q != SLA_READ) && !refill_skipped;
+    end
+  end
+
+  elw_ram_1r1w #(
+      .WIDTH(BUCKET_W),
+      .DEPTH(NUM_QUEUES)
+  ) u_bucket_ram (
+      .clk_i  (clk_i),
+      .read_i (request_i),
+      .raddr_i(request_data_i.queue),
+      .rdata_o(bucket_rdata),
+      .write_i(bucket_write),
+      .waddr_i(bucket_waddr),
+      .wdata_i(bucket_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_write_valid_q <= 1'b0;
+    end else begin
+      last_write_valid_q <= bucket_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    last_write_queue_q  <= bucket_waddr;
+    last_write_bucket_q <= bucket_wdata;
+  end
+
+  // Respond with integer words
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_q <= 1'b0;
+      response_data_q <= '0;
+    end else begin
+      response_q <= q2_valid_q;
+      if (q2_valid_q) begin
+        if (refill_skipped) begin
+          response_data_q <= '0;
+        end else begin
+          response_data_q.entry <= q2_entry_q;
+          response_data_q.credit <= updated.credit[CREDIT_W-1:RATE_FRAC_W];
+          response_data_q.allowance <= updated.allowance[CREDIT_W-1:RATE_FRAC_W];
+          response_data_q.fixed_credit <= updated.fixed_credit[CREDIT_W-1:RATE_FRAC_W];
+        end
+      end
+    end
+  end
+
+  assign response_o = response_q;
+  assign response_data_o = response_data_q;
+  assign event_o = '0;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  logic debit_checked;
+  logic [LEN_W:0] credit_words;
+
+  // Fronthaul words are admitted against a mirror, so only debits without a refund bound them
+  assign debit_checked = q1_valid_q && (q1_request_q.op == SLA_DEBIT) &&
+      ((active_entry.tier != TIER_FRONTHAUL) || (q1_request_q.refund_words == '0));
+  assign credit_words = (LEN_W + 1)'(bucket.credit[CREDIT_W-1:RATE_FRAC_W]);
+
+  `ELW_ASSERT_F(debit_within_credit, clk_i, rst_ni,
+                !debit_checked || (q1_request_q.general_words <= credit_words))
+  `ELW_ASSERT(request_queues_apart, clk_i, rst_ni,
+              (request_i && q1_valid_q) |-> (request_data_i.queue != q1_request_q.queue))
+  `ELW_ASSERT(request_not_busy, clk_i, rst_ni, request_i |-> !busy_o)
+  `ELW_ASSERT(response_latency, clk_i, rst_ni, request_i |-> ##SLA_LATENCY response_o)
+  `ELW_ASSERT(swap_not_checking, clk_i, rst_ni, commit_swap_i |-> (mode_q != MODE_CHECK))
+  `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)
+  `ELW_ASSERT_F(table_ack_has_request, clk_i, rst_ni, !ack_q || table_busy_q)
+  `ELW_ASSERT_F(check_done_idle, clk_i, rst_ni, !(check_done_q && (mode_q == MODE_CHECK)))
+  `ELW_ASSERT_KNOWN(outputs_known, clk_i, rst_ni, {
+                    check_done_o, busy_o, response_o, table_rsp_o.ack})
+
+endmodule
