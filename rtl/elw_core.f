@@ -1,8 +1,18 @@
 -f rtl/elw_common.f
+rtl/elw_regs_axi.sv
+rtl/elw_regs_bus.sv
+rtl/elw_regs_seq.sv
+rtl/elw_regs_tables.sv
 rtl/elw_regs.sv
 rtl/elw_tod.sv
 rtl/elw_rpt.sv
 rtl/elw_sla.sv
+rtl/elw_dba_accum.sv
+rtl/elw_dba_ctrl.sv
+rtl/elw_dba_grant.sv
+rtl/elw_dba_pass.sv
+rtl/elw_dba_scan.sv
+rtl/elw_dba_sweep.sv
 rtl/elw_dba.sv
 rtl/elw_cts.sv
 rtl/elw_plc.sv
