@@ -1,0 +1,185 @@
+// AXI4-Lite host for the register tests
+
+interface tb_regs_axil_if (
+    input logic clk,
+    input logic rst_n
+);
+
+  logic        awvalid;
+  logic        awready;
+  logic [15:0] awaddr;
+  logic [ 2:0] awprot;
+  logic        wvalid;
+  logic        wready;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+  logic        bvalid;
+  logic        bready;
+  logic [ 1:0] bresp;
+  logic        arvalid;
+  logic        arready;
+  logic [15:0] araddr;
+  logic [ 2:0] arprot;
+  logic        rvalid;
+  logic        rready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+
+  // Cycles a response waits for ready, and the largest skew between AW and W
+  int          response_delay = 0;
+  int          channel_skew = 0;
+  int          protocol_errors = 0;
+  bit          aborted = 0;
+
+  task automatic clear();
+    awvalid <= 1'b0;
+    awaddr  <= '0;
+    awprot  <= '0;
+    wvalid  <= 1'b0;
+    wdata   <= '0;
+    wstrb   <= '0;
+    bready  <= 1'b0;
+    arvalid <= 1'b0;
+    araddr  <= '0;
+    arprot  <= '0;
+    rready  <= 1'b0;
+  endtask
+
+  // Send one address or data beat, giving up when reset comes
+  task automatic send_aw(input logic [15:0] addr);
+    awvalid <= 1'b1;
+    awaddr  <= addr;
+    awprot  <= 3'($urandom);
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        aborted = 1;
+        break;
+      end
+      if (awready) break;
+    end
+    awvalid <= 1'b0;
+  endtask
+
+  task automatic send_w(input logic [31:0] data, input logic [3:0] strb);
+    wvalid <= 1'b1;
+    wdata  <= data;
+    wstrb  <= strb;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        aborted = 1;
+        break;
+      end
+      if (wready) break;
+    end
+    wvalid <= 1'b0;
+  endtask
+
+  task automatic send_ar(input logic [15:0] addr);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    arprot  <= 3'($urandom);
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        aborted = 1;
+        break;
+      end
+      if (arready) break;
+    end
+    arvalid <= 1'b0;
+  endtask
+
+  // Take a response after holding ready low, checking that it holds
+  task automatic receive_b(output logic [1:0] resp);
+    int held = 0;
+    logic [1:0] first = '0;
+    resp = 2'bxx;
+    bready <= (response_delay == 0);
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        aborted = 1;
+        break;
+      end
+      if (bvalid && bready) begin
+        resp = bresp;
+        if (held > 0 && bresp != first) protocol_errors++;
+        break;
+      end
+      if (bvalid) begin
+        if (held == 0) first = bresp;
+        else if (bresp != first) protocol_errors++;
+        held++;
+        if (held >= response_delay) bready <= 1'b1;
+      end else if (held > 0) begin
+        protocol_errors++;
+      end
+    end
+    bready <= 1'b0;
+  endtask
+
+  task automatic receive_r(output logic [31:0] data, output logic [1:0] resp);
+    int held = 0;
+    logic [33:0] first = '0;
+    data = 'x;
+    resp = 2'bxx;
+    rready <= (response_delay == 0);
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        aborted = 1;
+        break;
+      end
+      if (rvalid && rready) begin
+        data = rdata;
+        resp = rresp;
+        if (held > 0 && {rresp, rdata} != first) protocol_errors++;
+        break;
+      end
+      if (rvalid) begin
+        if (held == 0) first = {rresp, rdata};
+        else if ({rresp, rdata} != first) protocol_errors++;
+        held++;
+        if (held >= response_delay) rready <= 1'b1;
+      end else if (held > 0) begin
+        protocol_errors++;
+      end
+    end
+    rready <= 1'b0;
+  endtask
+
+  // Full transactions
+  task automatic write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                       input logic [3:0] strb = 4'hF);
+    int aw_wait = 0;
+    int w_wait = 0;
+    aborted = 0;
+    resp = 2'bxx;
+    if (channel_skew > 0) begin
+      aw_wait = $urandom_range(0, channel_skew);
+      w_wait  = $urandom_range(0, channel_skew);
+    end
+    fork
+      begin
+        repeat (aw_wait) @(posedge clk);
+        send_aw(addr);
+      end
+      begin
+        repeat (w_wait) @(posedge clk);
+        send_w(data, strb);
+      end
+    join
+    if (!aborted) receive_b(resp);
+  endtask
+
+  task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    aborted = 0;
+    data = 'x;
+    resp = 2'bxx;
+    send_ar(addr);
+    if (!aborted) receive_r(data, resp);
+  endtask
+
+endinterface
