@@ -329,6 +329,11 @@ Offset   Name                  Type   Reset     Fields
 0x008C   ``PPS_COUNT``         RO     —         latched PPS count
 =======  ====================  =====  ========  ================================================
 
+Table accesses are answered by the unit that owns the table. If it does not
+answer within 4,096 core cycles, the access ends with ``SLVERR``. Reserved bits
+read as 0, address bits [1:0] are ignored, and reads of write-only registers
+return 0.
+
 A write of ``MAP_LEAD`` while ``CONTROL.enable`` is set is refused with
 ``SLVERR``, sets ``STATUS.lead_refused`` and raises ``EVT_LEAD_REFUSED``. A
 value outside its range in ``MAP_LEAD``, ``MAP_DEADLINE``, ``DRIFT_MARGIN``,
@@ -347,6 +352,7 @@ Offset   Table                Entries   Words    Access   Banks          Owner
 0x1000   profile              4         2        RW       shadow/active  regs
 0x1100   report counters      8         1        RO       —              rpt
 0x2000   ONU                  256       1        RW       shadow/active  regs
+0x1400   fronthaul queues     64        4        RO       —              cts
 0x2400   ONU statistics       258       1        RO       —              evt
 0x3000   periodic, channel 0  128       2        RW       shadow/active  plc
 0x3400   periodic, channel 1  128       2        RW       shadow/active  plc
@@ -395,6 +401,10 @@ Queue state (four words, read only)
   frame of the stored report in [15:0] and the last grant frame in [31:16],
   word 3 the demand in words.
 
+Fronthaul queues (four words, read only)
+  Word 0 gives the slot's valid bit in [31] and its queue in [9:0], word 1
+  the credit mirror in words and word 2 the outstanding admitted words.
+
 Report counters (read only)
   Index 0 malformed records, 1 records for unknown or inactive queues, 2 stale
   reports, 3 lost in-flight words, 4 accepted reports, 5 accepted arrival
@@ -409,7 +419,8 @@ Commit
 ------
 
 Writing 1 to ``COMMIT`` starts the table checks on the shadow banks.
-``COMMIT_STATUS`` reads ``COMMIT_PENDING`` until the outcome is known. A
+``COMMIT_STATUS`` reads ``COMMIT_PENDING`` while the checks run and then the
+outcome. ``STATUS.commit_pending`` stays set from the request until the swap. A
 request while one is pending returns ``SLVERR``. When every check passes, the
 shadow and active banks swap at the next frame tick, before the build of that
 tick reads any table, and ``EVT_COMMIT_DONE`` is raised with the frame of that
@@ -492,8 +503,10 @@ Frame schedule
 The word domain's frame start reaches the core as a frame tick that names the
 receiver frame ``R`` that has just begun. When ``CONTROL.enable`` is set and the
 word domain is up, every tick starts the build of one frame ``T``. The first
-build after enable, or after a timeline restart, builds ``T = R + L``, and every
-later build builds the frame after the previous one. A pending commit swaps the
+build after a tick that found the block disabled, or after a timeline restart,
+builds ``T = R + L``, and every later build builds the frame after the previous
+one. Clearing and setting ``CONTROL.enable`` between two ticks does not restart
+the count. A pending commit swaps the
 tables one cycle after the tick, and the build starts one cycle after that.
 
 The build of frame ``T`` runs these steps, on every channel at once:

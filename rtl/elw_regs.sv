@@ -325,6 +325,13 @@ module elw_regs
           table_index = 10'(access_addr[4:2]);
           table_port = PORT_W'(TPORT_RPT);
           table_read_only = 1'b1;
+        end else if (access_addr[11:10] == 2'd1) begin
+          target = TARGET_TABLE;
+          table_id = TBL_FRONTHAUL;
+          table_index = 10'(access_addr[9:4]);
+          table_word = access_addr[3:2];
+          table_port = PORT_W'(TPORT_CTS);
+          table_read_only = 1'b1;
         end
       end
 
@@ -332,10 +339,10 @@ module elw_regs
       4'h2: begin
         if (access_addr[11:10] == 2'd0) begin
           target = TARGET_ONU;
-        end else if (access_addr[11:10] == 2'd1) begin
+        end else if (access_addr[11:10] == 2'd1 || access_addr[11:10] == 2'd2) begin
           target = TARGET_TABLE;
           table_id = TBL_ONU_STATS;
-          table_index = 10'(access_addr[9:2]);
+          table_index = 10'({access_addr[11], access_addr[9:2]});
           table_read_only = 1'b1;
         end
       end

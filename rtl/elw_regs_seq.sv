@@ -98,7 +98,8 @@ module elw_regs_seq
         SEQ_CHECK: begin
           if (checks_finished) begin
             if (refuse_code == COMMIT_OK) begin
-              state_q <= SEQ_ARMED;
+              state_q  <= SEQ_ARMED;
+              status_q <= COMMIT_OK;
             end else begin
               state_q  <= SEQ_IDLE;
               status_q <= refuse_code;
@@ -203,9 +204,9 @@ module elw_regs_seq
   `ELW_ASSERT(build_after_tick, clk_i, rst_ni, build_start_o |-> $past(frame_tick_i, 2))
   `ELW_ASSERT_F(swap_not_checking, clk_i, rst_ni, !(commit_swap_o && check_start_q))
   `ELW_ASSERT_F(pending_status, clk_i, rst_ni,
-                (state_q == SEQ_IDLE) || (status_q == COMMIT_PENDING))
+                (state_q != SEQ_CHECK) || (status_q == COMMIT_PENDING))
   `ELW_ASSERT_F(idle_not_pending, clk_i, rst_ni,
-                (state_q != SEQ_IDLE) || (status_q != COMMIT_PENDING))
+                (state_q == SEQ_CHECK) || (status_q != COMMIT_PENDING))
   `ELW_ASSERT_F(build_one_per_tick, clk_i, rst_ni, !(build_start_q && build_select))
   `ELW_ASSERT_KNOWN(commit_known, clk_i, rst_ni, {check_start_o, commit_swap_o, build_start_o})
 

@@ -934,7 +934,7 @@ module tb_regs;
         16'h10FC,
         16'h1120,
         16'h1FFC,
-        16'h2800,
+        16'h2C00,
         16'h2FFC
     };
     begin_test("decode errors");
@@ -1209,7 +1209,8 @@ module tb_regs;
     read_expect(ADDR_STATUS, 32'h0000_0008, 32'h0000_0008, "STATUS.commit_pending");
     wait_cycles(50);
     check(check_start_cycles.size() == 1, "check_start pulses once");
-    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "still pending before the tick");
+    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_OK), 32'hF, "checks passed before the tick");
+    read_expect(ADDR_STATUS, 32'h0000_0008, 32'h0000_0008, "still pending before the tick");
     check(swap_cycles.size() == 0, "no swap before the tick");
     for (int i = 0; i < NUM_ONUS; i++) begin
       check(dual_onu_active[i] == '0, $sformatf("onu_active_o[%0d] waits for the tick", i));
@@ -1703,7 +1704,8 @@ module tb_regs;
     check_delay = '{4, 4, 4};
     write_expect(ADDR_COMMIT, 32'd1, OKAY, "commit after reset");
     wait_cycles(20);
-    read_expect(ADDR_COMMIT_STATUS, 32'd1, 32'hF, "commit armed after reset");
+    read_expect(ADDR_COMMIT_STATUS, 32'd0, 32'hF, "commit armed after reset");
+    read_expect(ADDR_STATUS, 32'h0000_0008, 32'h0000_0008, "commit pending after reset");
     tick(tick_frame + 1);
     read_expect(ADDR_COMMIT_STATUS, 32'd0, 32'hF, "commit done after reset");
     end_test();
