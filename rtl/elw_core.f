@@ -16,8 +16,19 @@ rtl/elw_dba_sweep.sv
 rtl/elw_dba.sv
 rtl/elw_cts.sv
 rtl/elw_plc.sv
+rtl/elw_rng_queue.sv
+rtl/elw_rng_filter.sv
+rtl/elw_rng_window.sv
 rtl/elw_rng.sv
+rtl/elw_map_reader.sv
+rtl/elw_map_track.sv
+rtl/elw_map_emit.sv
+rtl/elw_map_replay.sv
 rtl/elw_map.sv
 rtl/elw_brx.sv
+rtl/elw_evt_arbiter.sv
+rtl/elw_evt_queue_stats.sv
+rtl/elw_evt_onu_stats.sv
+rtl/elw_evt_fifo.sv
 rtl/elw_evt.sv
 rtl/elw_top.sv

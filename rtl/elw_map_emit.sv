@@ -1,0 +1,774 @@
+// Map emitter
+
+module elw_map_emit
+  import elw_pkg::*;
+#(
+    parameter  int unsigned CHANNEL     = 0,
+    localparam int unsigned ADDR_W      = $clog2(MAP_RECORDS),
+    localparam int unsigned COUNT_W     = $clog2(MAP_RECORDS + 1),
+    localparam int unsigned EQD_COUNT_W = $clog2(MAX_EQD_PER_FRAME + 1),
+    localparam int unsigned EQD_INDEX_W = $clog2(MAX_EQD_PER_FRAME)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Frame schedule
+    input logic   [DEADLINE_W-1:0] map_deadline_i,
+    input logic                    frame_tick_i,
+    input logic                    timeline_restart_i,
+    input logic                    build_start_i,
+    input frame_t                  build_frame_i,
+    input logic                    build_buffer_i,
+
+    // Buffer contents
+    input logic [            1:0] built_i,
+    input logic [    COUNT_W-1:0] record_count_i     [2],
+    input logic [    COUNT_W-1:0] fixed_count_i      [2],
+    input logic [    COUNT_W-1:0] placeholder_count_i[2],
+    input logic [EQD_COUNT_W-1:0] eqd_count_i        [2],
+    input onu_t                   eqd_onu_i          [2][MAX_EQD_PER_FRAME],
+    input eqd_t                   eqd_value_i        [2][MAX_EQD_PER_FRAME],
+
+    // Buffer port
+    output logic                    ram_request_o,
+    output logic                    ram_write_o,
+    output logic                    ram_buffer_o,
+    output logic       [ADDR_W-1:0] ram_address_o,
+    output map_entry_t              ram_wdata_o,
+    input  map_entry_t              ram_rdata_i,
+
+    // Framer stream
+    output logic        m_grant_tvalid_o,
+    input  logic        m_grant_tready_i,
+    output logic [63:0] m_grant_tdata_o,
+    output logic        m_grant_tlast_o,
+
+    // Booking store
+    output logic         seal_valid_o,
+    output frame_t       seal_frame_o,
+    output logic         booking_request_o,
+    output booking_ref_t booking_ref_o,
+    input  logic         booking_response_i,
+    input  len_t         booking_words_i,
+
+    // Outcome
+    output logic         commit_valid_o,
+    output map_commit_t  commit_o,
+    output logic         scan_valid_o,
+    output logic         scan_buffer_o,
+    output map_outcome_e scan_mode_o,
+    output frame_t       scan_frame_o,
+    output event_t       event_o
+);
+
+  `include "elw_assert.svh"
+
+  typedef enum logic [3:0] {
+    EMIT_IDLE,
+    EMIT_SEAL,
+    EMIT_READ,
+    EMIT_CHECK,
+    EMIT_BOOK,
+    EMIT_DECIDE,
+    EMIT_HEADER,
+    EMIT_EQD,
+    EMIT_GRANTS,
+    EMIT_LAST,
+    EMIT_FINISH
+  } emit_state_e;
+
+  localparam int unsigned MAX_MAP_RECORDS = MAX_GRANTS + MAX_EQD_PER_FRAME;
+
+  // Frame status from the tracker
+  logic [1:0] normal;
+  logic [1:0] fallback;
+  logic [1:0] lost;
+  logic [1:0] done;
+  logic [1:0] aged;
+  frame_t frame[2];
+  logic live_buffer;
+  logic lost_now;
+  logic overrun;
+  logic [1:0] assigned_q;
+  logic [1:0] assigned_d;
+  logic emit_normal;
+  logic emit_fallback;
+  logic emit_lost;
+  logic emit_done;
+
+  // Emitter sequence
+  emit_state_e state_q;
+  emit_state_e state_d;
+  logic emit_buffer_q;
+  logic emit_buffer_d;
+  map_kind_e kind_q;
+  map_kind_e kind_d;
+  logic [COUNT_W-1:0] index_q;
+  logic [COUNT_W-1:0] index_d;
+  logic [COUNT_W-1:0] resolved_q;
+  logic [COUNT_W-1:0] resolved_d;
+  logic [COUNT_W-1:0] unbooked_q;
+  logic [COUNT_W-1:0] unbooked_d;
+  map_entry_t held_entry_q;
+  logic [COUNT_W-1:0] remaining_q;
+  logic [COUNT_W-1:0] remaining_d;
+  logic [EQD_COUNT_W-1:0] eqd_index_q;
+  logic [EQD_COUNT_W-1:0] eqd_index_d;
+  logic [10:0] count_q;
+  logic [10:0] count_d;
+  logic booking_pending_q;
+  logic booking_stale_q;
+  logic booking_issue;
+
+  // Port register
+  logic out_valid_q;
+  logic [63:0] out_data_q;
+  logic out_last_q;
+  logic out_commit_q;
+  logic out_fallback_q;
+  logic open_q;
+  frame_t open_frame_q;
+  logic abort_owed_q;
+  frame_t abort_frame_q;
+  logic port_free;
+  logic commit_beat;
+
+  // Beat selection
+  logic load_abort;
+  logic load_header;
+  logic load_eqd;
+  logic load_grant;
+  logic load_record;
+  logic record_last;
+  logic interrupt;
+  logic in_map;
+  logic wanted;
+  logic [ADDR_W-1:0] ram_address;
+  logic ram_request;
+  logic ram_write;
+  logic seal_now;
+  logic scan_now;
+  map_outcome_e scan_mode;
+  logic reader_start;
+  logic reader_flush;
+  logic reader_busy;
+  logic reader_read;
+  logic [ADDR_W-1:0] reader_address;
+  logic reader_valid;
+  logic reader_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The entry index is needed only while resolving placeholders
+  map_entry_t reader_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic reader_last;
+  logic reader_keep;
+  frame_t emit_frame;
+
+  // Events
+  logic overrun_pending_q;
+  rframe_t overrun_frame_q;
+  logic lost_pending_q;
+  rframe_t lost_frame_q;
+  logic fallback_pending_q;
+  rframe_t fallback_frame_q;
+
+  // Port checker state
+  logic check_open_q;
+  logic [10:0] check_left_q;
+  logic check_prev_valid_q;
+  word_t check_prev_start_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Checker views of the port register, which look at a few fields only
+  map_header_t out_header;
+  map_grant_t out_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic out_is_record;
+  logic out_is_header;
+  logic out_is_grant;
+  logic check_last;
+
+  assign emit_frame  = frame[emit_buffer_q];
+  assign port_free   = !out_valid_q || m_grant_tready_i;
+  assign commit_beat = out_valid_q && m_grant_tready_i && out_commit_q;
+
+  // ---------------------------------------------------------------------------
+  // Frame status
+  // ---------------------------------------------------------------------------
+
+  elw_map_track u_track (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .map_deadline_i    (map_deadline_i),
+      .frame_tick_i      (frame_tick_i),
+      .timeline_restart_i(timeline_restart_i),
+      .build_start_i     (build_start_i),
+      .build_frame_i     (build_frame_i),
+      .build_buffer_i    (build_buffer_i),
+      .built_i           (built_i),
+      .commit_beat_i     (commit_beat),
+      .commit_buffer_i   (emit_buffer_q),
+      .normal_o          (normal),
+      .fallback_o        (fallback),
+      .lost_o            (lost),
+      .done_o            (done),
+      .aged_o            (aged),
+      .frame_o           (frame),
+      .live_buffer_o     (live_buffer),
+      .lost_now_o        (lost_now),
+      .overrun_o         (overrun)
+  );
+
+  assign emit_normal = normal[emit_buffer_q];
+  assign emit_fallback = fallback[emit_buffer_q];
+  assign emit_lost = lost[emit_buffer_q];
+  assign emit_done = done[emit_buffer_q];
+
+  // ---------------------------------------------------------------------------
+  // Emitter sequence
+  // ---------------------------------------------------------------------------
+
+  assign in_map = (state_q == EMIT_HEADER) || (state_q == EMIT_EQD) ||
+      (state_q == EMIT_GRANTS) || (state_q == EMIT_LAST);
+  assign wanted = (kind_q == MAP_NORMAL) ? emit_normal : emit_fallback;
+  assign interrupt = in_map && !wanted && !emit_done;
+
+  // Keep every unbooked placeholder out of a normal map and every record
+  // without the fixed flag out of a fallback
+  assign reader_keep = (kind_q == MAP_NORMAL) ?
+      !(reader_entry.placeholder && (reader_entry.grant.length == '0)) :
+      reader_entry.grant.flags.fixed;
+
+  assign record_last = (remaining_q == COUNT_W'(1));
+
+  always_comb begin
+    state_d = state_q;
+    emit_buffer_d = emit_buffer_q;
+    kind_d = kind_q;
+    index_d = index_q;
+    resolved_d = resolved_q;
+    unbooked_d = unbooked_q;
+    remaining_d = remaining_q;
+    eqd_index_d = eqd_index_q;
+    count_d = count_q;
+    assigned_d = assigned_q;
+    load_header = 1'b0;
+    load_eqd = 1'b0;
+    load_grant = 1'b0;
+    ram_request = 1'b0;
+    ram_write = 1'b0;
+    ram_address = index_q[ADDR_W-1:0];
+    booking_issue = 1'b0;
+    seal_now = 1'b0;
+    scan_now = 1'b0;
+    scan_mode = COMMIT_LOST;
+    reader_start = 1'b0;
+    reader_flush = 1'b0;
+    reader_ready = 1'b0;
+
+    if (build_start_i) begin
+      assigned_d[build_buffer_i] = 1'b1;
+    end
+
+    unique case (state_q)
+      EMIT_IDLE: begin
+        if (assigned_q[emit_buffer_q] && built_i[emit_buffer_q]) begin
+          state_d = EMIT_SEAL;
+        end
+      end
+
+      // Seal, then resolve the placeholders in place
+      EMIT_SEAL: begin
+        seal_now = 1'b1;
+        index_d = '0;
+        resolved_d = '0;
+        unbooked_d = '0;
+        state_d = (placeholder_count_i[emit_buffer_q] == '0) ? EMIT_DECIDE : EMIT_READ;
+      end
+
+      EMIT_READ: begin
+        ram_request = 1'b1;
+        state_d = EMIT_CHECK;
+      end
+
+      // Read data holds until the next read, so a wait here keeps the entry
+      EMIT_CHECK: begin
+        if (ram_rdata_i.placeholder) begin
+          if (!booking_pending_q) begin
+            booking_issue = 1'b1;
+            state_d = EMIT_BOOK;
+          end
+        end else if (index_q + 1'b1 < record_count_i[emit_buffer_q]) begin
+          index_d = index_q + 1'b1;
+          ram_request = 1'b1;
+          ram_address = ADDR_W'(index_q + 1'b1);
+        end else begin
+          state_d = EMIT_DECIDE;
+        end
+      end
+
+      EMIT_BOOK: begin
+        if (booking_response_i && !booking_stale_q) begin
+          ram_request = 1'b1;
+          ram_write   = 1'b1;
+          resolved_d  = resolved_q + 1'b1;
+          unbooked_d  = unbooked_q + COUNT_W'(booking_words_i == '0);
+          if ((resolved_q + 1'b1 == placeholder_count_i[emit_buffer_q]) ||
+              (index_q + 1'b1 >= record_count_i[emit_buffer_q])) begin
+            state_d = EMIT_DECIDE;
+          end else begin
+            index_d = index_q + 1'b1;
+            state_d = EMIT_READ;
+          end
+        end
+      end
+
+      // Choose the map that the frame still wants
+      EMIT_DECIDE: begin
+        if (emit_normal) begin
+          kind_d = MAP_NORMAL;
+          count_d = 11'(eqd_count_i[emit_buffer_q]) + 11'(record_count_i[emit_buffer_q]) -
+              11'(unbooked_q);
+          state_d = EMIT_HEADER;
+        end else if (emit_fallback) begin
+          kind_d  = MAP_FALLBACK;
+          count_d = 11'(eqd_count_i[emit_buffer_q]) + 11'(fixed_count_i[emit_buffer_q]);
+          state_d = EMIT_HEADER;
+        end else if (emit_lost) begin
+          scan_now  = 1'b1;
+          scan_mode = COMMIT_LOST;
+          state_d   = EMIT_FINISH;
+        end else begin
+          state_d = EMIT_FINISH;
+        end
+      end
+
+      EMIT_HEADER: begin
+        if (!interrupt && !abort_owed_q && port_free) begin
+          load_header = 1'b1;
+          remaining_d = COUNT_W'(count_q);
+          eqd_index_d = '0;
+          if (count_q != 11'(eqd_count_i[emit_buffer_q])) begin
+            reader_start = 1'b1;
+          end
+          if (count_q == '0) begin
+            state_d = EMIT_LAST;
+          end else if (eqd_count_i[emit_buffer_q] != '0) begin
+            state_d = EMIT_EQD;
+          end else begin
+            state_d = EMIT_GRANTS;
+          end
+        end
+      end
+
+      EMIT_EQD: begin
+        if (!interrupt && port_free) begin
+          load_eqd = 1'b1;
+          remaining_d = remaining_q - 1'b1;
+          eqd_index_d = eqd_index_q + 1'b1;
+          if (record_last) begin
+            reader_flush = 1'b1;
+            state_d = EMIT_LAST;
+          end else if (eqd_index_q + 1'b1 == eqd_count_i[emit_buffer_q]) begin
+            state_d = EMIT_GRANTS;
+          end
+        end
+      end
+
+      EMIT_GRANTS: begin
+        if (!interrupt && reader_valid) begin
+          if (!reader_keep) begin
+            reader_ready = 1'b1;
+          end else if (port_free) begin
+            load_grant   = 1'b1;
+            reader_ready = 1'b1;
+            remaining_d  = remaining_q - 1'b1;
+            if (record_last) begin
+              reader_flush = 1'b1;
+              state_d = EMIT_LAST;
+            end
+          end
+        end
+      end
+
+      EMIT_LAST: begin
+        if (emit_done) begin
+          scan_now  = 1'b1;
+          scan_mode = (kind_q == MAP_NORMAL) ? COMMIT_NORMAL : COMMIT_FALLBACK;
+          state_d   = EMIT_FINISH;
+        end
+      end
+
+      EMIT_FINISH: begin
+        assigned_d[emit_buffer_q] = 1'b0;
+        emit_buffer_d = !emit_buffer_q;
+        state_d = EMIT_IDLE;
+      end
+
+      default: begin
+        state_d = EMIT_IDLE;
+      end
+    endcase
+
+    // Leave the map on a deadline or a lost frame
+    if (interrupt) begin
+      reader_flush = 1'b1;
+      if (emit_fallback) begin
+        kind_d  = MAP_FALLBACK;
+        count_d = 11'(eqd_count_i[emit_buffer_q]) + 11'(fixed_count_i[emit_buffer_q]);
+        state_d = EMIT_HEADER;
+      end else begin
+        scan_now  = 1'b1;
+        scan_mode = COMMIT_LOST;
+        state_d   = EMIT_FINISH;
+      end
+    end
+
+    if (timeline_restart_i) begin
+      reader_flush = 1'b1;
+      reader_start = 1'b0;
+      booking_issue = 1'b0;
+      seal_now = 1'b0;
+      scan_now = 1'b0;
+      load_header = 1'b0;
+      load_eqd = 1'b0;
+      load_grant = 1'b0;
+      ram_request = 1'b0;
+      assigned_d = '0;
+      emit_buffer_d = 1'b0;
+      state_d = EMIT_IDLE;
+    end
+  end
+
+  assign load_record = load_eqd || load_grant;
+  assign load_abort  = abort_owed_q && port_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= EMIT_IDLE;
+      emit_buffer_q <= 1'b0;
+      kind_q <= MAP_NORMAL;
+      index_q <= '0;
+      resolved_q <= '0;
+      unbooked_q <= '0;
+      remaining_q <= '0;
+      eqd_index_q <= '0;
+      count_q <= '0;
+      assigned_q <= '0;
+      booking_pending_q <= 1'b0;
+      booking_stale_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      emit_buffer_q <= emit_buffer_d;
+      kind_q <= kind_d;
+      index_q <= index_d;
+      resolved_q <= resolved_d;
+      unbooked_q <= unbooked_d;
+      remaining_q <= remaining_d;
+      eqd_index_q <= eqd_index_d;
+      count_q <= count_d;
+      assigned_q <= assigned_d;
+
+      // Track the one booking request in flight, and drop the answer to a
+      // request abandoned by a timeline restart
+      if (booking_issue) begin
+        booking_pending_q <= 1'b1;
+        booking_stale_q   <= 1'b0;
+      end else if (booking_response_i) begin
+        booking_pending_q <= 1'b0;
+        booking_stale_q   <= 1'b0;
+      end
+      if (timeline_restart_i && (booking_pending_q || booking_issue) && !booking_response_i) begin
+        booking_stale_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (booking_issue) begin
+      held_entry_q <= ram_rdata_i;
+    end
+  end
+
+  // Write back the booked length of a placeholder
+  always_comb begin
+    ram_wdata_o = held_entry_q;
+    ram_wdata_o.grant.length = booking_words_i;
+  end
+
+  assign ram_request_o = ram_request || reader_read;
+  assign ram_write_o   = ram_write;
+  assign ram_buffer_o  = emit_buffer_q;
+  assign ram_address_o = ram_request ? ram_address : reader_address;
+
+  // ---------------------------------------------------------------------------
+  // Grant records
+  // ---------------------------------------------------------------------------
+
+  elw_map_reader u_reader (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (reader_start),
+      .count_i      (record_count_i[emit_buffer_q]),
+      .flush_i      (reader_flush),
+      .busy_o       (reader_busy),
+      .ram_read_o   (reader_read),
+      .ram_address_o(reader_address),
+      .ram_data_i   (ram_rdata_i),
+      .valid_o      (reader_valid),
+      .ready_i      (reader_ready),
+      .data_o       (reader_entry),
+      .last_o       (reader_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port register
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_last_q <= 1'b0;
+      out_commit_q <= 1'b0;
+      out_fallback_q <= 1'b0;
+      open_q <= 1'b0;
+      abort_owed_q <= 1'b0;
+    end else begin
+      if (commit_beat) begin
+        open_q <= 1'b0;
+      end
+
+      if (load_abort) begin
+        out_valid_q <= 1'b1;
+        out_last_q <= 1'b1;
+        out_commit_q <= 1'b0;
+        abort_owed_q <= 1'b0;
+        open_q <= 1'b0;
+      end else if (load_header || load_record) begin
+        out_valid_q <= 1'b1;
+        out_last_q <= load_header ? (count_q == '0) : record_last;
+        out_commit_q <= load_header ? (count_q == '0) : record_last;
+        out_fallback_q <= (kind_q == MAP_FALLBACK);
+      end else if (m_grant_tready_i) begin
+        out_valid_q <= 1'b0;
+      end
+
+      if (load_header) begin
+        open_q <= 1'b1;
+      end
+
+      // The held beat still goes out, but it no longer commits the map
+      if (interrupt || timeline_restart_i) begin
+        out_commit_q <= 1'b0;
+        if (open_q && !commit_beat) begin
+          abort_owed_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_header) begin
+      open_frame_q <= emit_frame;
+    end
+    if ((interrupt || timeline_restart_i) && open_q && !commit_beat) begin
+      abort_frame_q <= open_frame_q;
+    end
+
+    if (load_abort) begin
+      out_data_q <= map_abort_t'{rec_type: MAP_ABORT, reserved: '0, frame: abort_frame_q};
+    end else if (load_header) begin
+      out_data_q <= map_header_t'{
+          rec_type: MAP_HEADER,
+          kind: kind_q,
+          reserved: '0,
+          count: count_q,
+          frame: emit_frame
+      };
+    end else if (load_eqd) begin
+      out_data_q <= map_eqd_t'{
+          rec_type: MAP_EQD,
+          onu: eqd_onu_i[emit_buffer_q][eqd_index_q[EQD_INDEX_W-1:0]],
+          eqd: eqd_value_i[emit_buffer_q][eqd_index_q[EQD_INDEX_W-1:0]],
+          reserved: '0,
+          effective_frame: emit_frame
+      };
+    end else if (load_grant) begin
+      out_data_q <= reader_entry.grant;
+    end
+  end
+
+  assign m_grant_tvalid_o = out_valid_q;
+  assign m_grant_tdata_o  = out_data_q;
+  assign m_grant_tlast_o  = out_last_q;
+
+  // ---------------------------------------------------------------------------
+  // Seal, booking, commit and scan outputs
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seal_valid_o <= 1'b0;
+      booking_request_o <= 1'b0;
+      commit_valid_o <= 1'b0;
+      scan_valid_o <= 1'b0;
+    end else begin
+      seal_valid_o <= seal_now;
+      booking_request_o <= booking_issue;
+      commit_valid_o <= commit_beat || lost_now;
+      scan_valid_o <= scan_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seal_now) begin
+      seal_frame_o <= emit_frame;
+    end
+    if (booking_issue) begin
+      booking_ref_o <= booking_ref_t'{entry: ram_rdata_i.entry, frame: emit_frame};
+    end
+    if (commit_beat) begin
+      commit_o <= map_commit_t'{
+          outcome: out_fallback_q ? COMMIT_FALLBACK : COMMIT_NORMAL,
+          frame: emit_frame
+      };
+    end else if (lost_now) begin
+      commit_o <= map_commit_t'{outcome: COMMIT_LOST, frame: frame[live_buffer]};
+    end
+    if (scan_now) begin
+      scan_buffer_o <= emit_buffer_q;
+      scan_mode_o   <= scan_mode;
+      scan_frame_o  <= emit_frame;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overrun_pending_q <= 1'b0;
+      lost_pending_q <= 1'b0;
+      fallback_pending_q <= 1'b0;
+      event_o <= '0;
+    end else begin
+      event_o <= '0;
+      if (overrun_pending_q) begin
+        event_o <= event_t'{
+            valid: 1'b1,
+            event_type: EVT_BUILD_OVERRUN,
+            id: EVENT_ID_W'(CHANNEL),
+            frame: overrun_frame_q
+        };
+        overrun_pending_q <= 1'b0;
+      end else if (lost_pending_q) begin
+        event_o <= event_t'{
+            valid: 1'b1,
+            event_type: EVT_MAP_LOST,
+            id: EVENT_ID_W'(CHANNEL),
+            frame: lost_frame_q
+        };
+        lost_pending_q <= 1'b0;
+      end else if (fallback_pending_q) begin
+        event_o <= event_t'{
+            valid: 1'b1,
+            event_type: EVT_MAP_FALLBACK,
+            id: EVENT_ID_W'(CHANNEL),
+            frame: fallback_frame_q
+        };
+        fallback_pending_q <= 1'b0;
+      end
+
+      if (overrun) begin
+        overrun_pending_q <= 1'b1;
+      end
+      if (lost_now) begin
+        lost_pending_q <= 1'b1;
+      end
+      if (load_header && kind_q == MAP_FALLBACK) begin
+        fallback_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (overrun) begin
+      overrun_frame_q <= frame[live_buffer][RFRAME_W-1:0];
+    end
+    if (lost_now) begin
+      lost_frame_q <= frame[live_buffer][RFRAME_W-1:0];
+    end
+    if (load_header) begin
+      fallback_frame_q <= emit_frame[RFRAME_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  // Follow the accepted beats of the port for the checks below
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_open_q <= 1'b0;
+      check_left_q <= '0;
+      check_prev_valid_q <= 1'b0;
+      check_prev_start_q <= '0;
+    end else if (out_valid_q && m_grant_tready_i) begin
+      if (out_header.rec_type == MAP_HEADER) begin
+        check_open_q <= !out_last_q;
+        check_left_q <= out_header.count;
+        check_prev_valid_q <= 1'b0;
+      end else if (out_header.rec_type == MAP_ABORT || out_last_q) begin
+        check_open_q <= 1'b0;
+      end else begin
+        check_left_q <= check_left_q - 1'b1;
+      end
+      if (out_grant.rec_type == MAP_GRANT) begin
+        check_prev_valid_q <= 1'b1;
+        check_prev_start_q <= out_grant.start_word;
+      end
+    end
+  end
+
+  assign out_header = map_header_t'(out_data_q);
+  assign out_grant = map_grant_t'(out_data_q);
+  assign out_is_record = (out_grant.rec_type == MAP_GRANT) || (out_grant.rec_type == MAP_EQD);
+  assign out_is_header = out_valid_q && (out_header.rec_type == MAP_HEADER);
+  assign out_is_grant = out_valid_q && (out_grant.rec_type == MAP_GRANT);
+  assign check_last = (check_left_q == 11'd1);
+
+  `ELW_ASSERT_STREAM(grant_stream, clk_i, rst_ni, m_grant_tvalid_o, m_grant_tready_i, {
+                     m_grant_tdata_o, m_grant_tlast_o})
+
+  `ELW_ASSERT_F(header_count_bound, clk_i, rst_ni,
+                !(out_is_header && out_header.count > 11'(MAX_MAP_RECORDS)))
+
+  `ELW_ASSERT_F(header_last, clk_i, rst_ni,
+                !(out_is_header && (out_last_q != (out_header.count == '0))))
+
+  `ELW_ASSERT_F(record_in_map, clk_i, rst_ni, !(out_valid_q && out_is_record && !check_open_q))
+
+  `ELW_ASSERT_F(tlast_on_last_record, clk_i, rst_ni,
+                !(out_valid_q && out_is_record && check_open_q && (out_last_q != check_last)))
+
+  `ELW_ASSERT_F(abort_last, clk_i, rst_ni,
+                !(out_valid_q && out_header.rec_type == MAP_ABORT && !out_last_q))
+
+  `ELW_ASSERT_F(start_ascending, clk_i, rst_ni,
+                !(out_is_grant && check_prev_valid_q && out_grant.start_word <= check_prev_start_q))
+
+  // A map never goes on after the next tick
+  `ELW_ASSERT_F(no_map_after_tick, clk_i, rst_ni, !(aged[emit_buffer_q] && in_map))
+
+  `ELW_ASSERT(no_map_while_abort_owed, clk_i, rst_ni, !(load_header && abort_owed_q))
+  `ELW_ASSERT(no_beat_over_held, clk_i, rst_ni,
+              (load_header || load_record || load_abort) |-> port_free)
+  `ELW_ASSERT(grants_available, clk_i, rst_ni,
+              (state_q == EMIT_GRANTS && !interrupt) |-> (reader_busy || remaining_q == '0))
+  `ELW_ASSERT(reader_port_free, clk_i, rst_ni, !(ram_request && reader_read))
+  `ELW_ASSERT(reader_counts_match, clk_i, rst_ni,
+              (reader_valid && reader_ready && reader_last) |-> (load_grant && record_last))
+  `ELW_ASSERT(booking_answered, clk_i, rst_ni, booking_response_i |-> booking_pending_q)
+
+endmodule

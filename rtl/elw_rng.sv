@@ -1,0 +1,752 @@
+// Equalization and quiet windows
+
+module elw_rng
+  import elw_pkg::*;
+#(
+    parameter int unsigned CHANNEL = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration and frame schedule
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the equalization and discovery fields, the profile guard and the
+    // low receiver frame bits are used, and the tick is not needed here
+    input config_t        config_i,
+    input onu_entry_t     onu_active_i      [    NUM_ONUS],
+    input profile_entry_t profile_active_i  [NUM_PROFILES],
+    input frame_t         rx_frame_i,
+    input logic           frame_tick_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           timeline_restart_i,
+    input logic           build_start_i,
+    input frame_t         build_frame_i,
+    input logic           ranging_request_i,
+    input onu_t           ranging_onu_i,
+
+    // Windows and blocked ONUs for placement
+    output logic                        windows_valid_o,
+    output window_t                     window_this_o,
+    output window_t                     window_next_o,
+    output logic         [NUM_ONUS-1:0] blocked_onus_o,
+    output logic                        window_plan_valid_o,
+    output window_plan_t                window_plan_o,
+
+    // EqD update records to the map
+    output logic     eqd_valid_o,
+    input  logic     eqd_ready_i,
+    output map_eqd_t eqd_o,
+    output logic     eqd_last_o,
+
+    // Map outcome and receiver results
+    input logic        map_commit_valid_i,
+    input map_commit_t map_commit_i,
+    input logic        rx_event_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The deactivated flag and the word do not matter to equalization
+    input rx_event_t   rx_event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Host access to the EqD table
+    /* verilator lint_off UNUSEDSIGNAL */
+    // An EqD entry has one word, so the word field is not decoded
+    input  table_req_t table_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output table_rsp_t table_rsp_o,
+
+    output event_t event_o
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned SLOT_W = $clog2(MAX_EQD_PER_FRAME);
+  localparam int unsigned SLOT_COUNT_W = $clog2(MAX_EQD_PER_FRAME + 1);
+  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned QUEUE_DEPTH = NUM_ONUS;
+
+  typedef enum logic [2:0] {
+    BUILD_IDLE,
+    BUILD_WAIT,
+    BUILD_NEXT,
+    BUILD_TAKE,
+    BUILD_READ,
+    BUILD_CHECK,
+    BUILD_FINISH
+  } build_state_e;
+
+  typedef enum logic [1:0] {
+    LIST_EMPTY,
+    LIST_INFLIGHT,
+    LIST_RETRY
+  } list_state_e;
+
+  typedef enum logic [1:0] {
+    STREAM_IDLE,
+    STREAM_RECORDS,
+    STREAM_TERMINATOR
+  } stream_state_e;
+
+  typedef enum logic [2:0] {
+    HOST_IDLE,
+    HOST_READ,
+    HOST_READ_DATA,
+    HOST_WRITE,
+    HOST_ACK
+  } host_state_e;
+
+  typedef enum logic [1:0] {
+    READER_NONE,
+    READER_COMPLETE,
+    READER_BUILD,
+    READER_HOST
+  } reader_e;
+
+  // Update from the filter, eligible from the build at the tick of frame + 2
+  typedef struct packed {
+    onu_t onu;
+    eqd_t eqd;
+    rframe_t frame;
+    logic [STAMP_W-1:0] stamp;
+  } filter_update_t;
+
+  // Update written by the host, eligible at the next build
+  typedef struct packed {
+    onu_t onu;
+    eqd_t eqd;
+    logic [STAMP_W-1:0] stamp;
+  } host_update_t;
+
+  typedef struct packed {
+    onu_t onu;
+    rframe_t frame;
+    logic signed [RESIDUAL_W-1:0] residual;
+  } completion_t;
+
+  // EqD table
+  logic table_clearing_q;
+  onu_t table_clear_onu_q;
+  logic table_read;
+  onu_t table_read_onu;
+  eqd_t table_data;
+  logic table_write;
+  onu_t table_write_onu;
+  eqd_t table_write_data;
+  reader_e reader_q;
+  reader_e reader;
+
+  // Filter and completions
+  logic filter_busy;
+  logic control_valid;
+  logic control_ready;
+  logic control_take;
+  onu_t control_onu;
+  logic complete_valid;
+  completion_t complete;
+  logic completion_valid;
+  logic completion_pop;
+  completion_t completion;
+  logic completion_ready;
+  logic [3:0] completion_level;
+  completion_t pending_completion_q;
+  logic signed [EQD_W:0] corrected;
+  eqd_t corrected_eqd;
+
+  // Update queues
+  logic [STAMP_W-1:0] stamp_q;
+  logic filter_push;
+  filter_update_t filter_push_data;
+  logic filter_full;
+  logic filter_empty;
+  logic filter_head_valid;
+  filter_update_t filter_head;
+  logic filter_pop;
+  logic host_push;
+  host_update_t host_push_data;
+  logic host_full;
+  logic host_empty;
+  logic host_head_valid;
+  host_update_t host_head;
+  logic host_pop;
+  logic filter_eligible;
+  logic filter_older;
+
+  // Build and in-flight list
+  build_state_e build_state_q;
+  frame_t build_frame_q;
+  rframe_t tick_frame_q;
+  list_state_e list_state_q;
+  frame_t list_frame_q;
+  onu_t slot_onu_q[MAX_EQD_PER_FRAME];
+  eqd_t slot_eqd_q[MAX_EQD_PER_FRAME];
+  logic [SLOT_COUNT_W-1:0] slot_count_q;
+  logic [SLOT_COUNT_W-1:0] retry_count_q;
+  logic [SLOT_COUNT_W-1:0] slot_index_q;
+  logic [SLOT_W-1:0] slot;
+  logic [7:0] guard_q;
+  logic signed [EQD_W:0] move;
+  logic window_done_q;
+  logic window_done;
+  logic window_plan_done;
+  logic stream_start;
+
+  // Stream and apply
+  stream_state_e stream_state_q;
+  logic [SLOT_W-1:0] stream_index_q;
+  logic applying_q;
+  logic [SLOT_COUNT_W-1:0] apply_index_q;
+  logic commit_match;
+
+  // Host access
+  host_state_e host_state_q;
+  logic host_request;
+  logic host_in_range_q;
+  onu_t host_onu_q;
+  eqd_t host_wdata_q;
+  logic host_control;
+
+  // Events
+  logic ranging_event;
+  logic apply_event;
+  logic event_push;
+  event_t event_push_data;
+  logic event_ready;
+  logic event_valid;
+  event_t event_head;
+  logic [3:0] event_level;
+
+  assign slot = slot_index_q[SLOT_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // EqD table
+  // ---------------------------------------------------------------------------
+
+  // Completions first, so the filter path never backs up
+  always_comb begin
+    reader = READER_NONE;
+    table_read_onu = completion.onu;
+    if (!table_clearing_q) begin
+      if (completion_valid) begin
+        reader = READER_COMPLETE;
+        table_read_onu = completion.onu;
+      end else if (build_state_q == BUILD_READ) begin
+        reader = READER_BUILD;
+        table_read_onu = slot_onu_q[slot];
+      end else if (host_state_q == HOST_READ) begin
+        reader = READER_HOST;
+        table_read_onu = host_onu_q;
+      end
+    end
+  end
+
+  assign table_read = (reader != READER_NONE);
+  assign completion_pop = (reader == READER_COMPLETE);
+
+  assign table_write = table_clearing_q || apply_event;
+  assign table_write_onu = table_clearing_q ? table_clear_onu_q :
+      slot_onu_q[apply_index_q[SLOT_W-1:0]];
+  assign table_write_data = table_clearing_q ? '0 : slot_eqd_q[apply_index_q[SLOT_W-1:0]];
+
+  elw_ram_1r1w #(
+      .WIDTH(EQD_W),
+      .DEPTH(NUM_ONUS)
+  ) u_table (
+      .clk_i  (clk_i),
+      .read_i (table_read),
+      .raddr_i(table_read_onu),
+      .rdata_o(table_data),
+      .write_i(table_write),
+      .waddr_i(table_write_onu),
+      .wdata_i(table_write_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_clearing_q <= 1'b1;
+      table_clear_onu_q <= '0;
+      reader_q <= READER_NONE;
+    end else begin
+      reader_q <= reader;
+      if (table_clearing_q) begin
+        table_clear_onu_q <= table_clear_onu_q + 1'b1;
+        if (table_clear_onu_q == onu_t'(NUM_ONUS - 1)) begin
+          table_clearing_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Residual filter
+  // ---------------------------------------------------------------------------
+
+  assign control_valid = (build_state_q == BUILD_TAKE) || host_control;
+  assign control_take  = (build_state_q == BUILD_TAKE);
+  assign control_onu   = control_take ? slot_onu_q[slot] : host_onu_q;
+
+  elw_rng_filter u_filter (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (timeline_restart_i),
+      .filter_count_i     (config_i.filter_count),
+      .rx_frame_i         (rx_frame_i[RFRAME_W-1:0]),
+      .residual_valid_i   (rx_event_valid_i && rx_event_i.kind == RX_MATCH),
+      .residual_onu_i     (rx_event_i.onu),
+      .residual_frame_i   (rx_event_i.frame),
+      .residual_i         (rx_event_i.residual),
+      .control_valid_i    (control_valid),
+      .control_ready_o    (control_ready),
+      .control_take_i     (control_take),
+      .control_onu_i      (control_onu),
+      .control_frame_i    (build_frame_q[RFRAME_W-1:0]),
+      .complete_valid_o   (complete_valid),
+      .complete_onu_o     (complete.onu),
+      .complete_frame_o   (complete.frame),
+      .complete_residual_o(complete.residual),
+      .busy_o             (filter_busy)
+  );
+
+  elw_fifo_sync #(
+      .WIDTH($bits(completion_t)),
+      .DEPTH(8)
+  ) u_completions (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (timeline_restart_i),
+      .wr_valid_i(complete_valid),
+      .wr_ready_o(completion_ready),
+      .wr_data_i (complete),
+      .rd_valid_o(completion_valid),
+      .rd_ready_i(completion_pop),
+      .rd_data_o (completion),
+      .level_o   (completion_level)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (completion_pop) begin
+      pending_completion_q <= completion;
+    end
+  end
+
+  // Queue an update to the current EqD less the residual, kept inside the field
+  assign corrected = $signed({1'b0, table_data}) - (EQD_W + 1)'(pending_completion_q.residual);
+  assign corrected_eqd = (corrected < 0) ? '0 : corrected[EQD_W-1:0];
+
+  assign filter_push = (reader_q == READER_COMPLETE) && !timeline_restart_i;
+  assign filter_push_data = filter_update_t'{
+          onu: pending_completion_q.onu,
+          eqd: corrected_eqd,
+          frame: pending_completion_q.frame,
+          stamp: stamp_q
+      };
+
+  // ---------------------------------------------------------------------------
+  // Update queues
+  // ---------------------------------------------------------------------------
+
+  elw_rng_queue #(
+      .WIDTH($bits(filter_update_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_filter_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (timeline_restart_i),
+      .push_i      (filter_push),
+      .push_data_i (filter_push_data),
+      .full_o      (filter_full),
+      .empty_o     (filter_empty),
+      .head_valid_o(filter_head_valid),
+      .head_o      (filter_head),
+      .pop_i       (filter_pop)
+  );
+
+  assign host_push = (host_state_q == HOST_WRITE) && host_in_range_q && !host_full &&
+      control_ready && !control_take && !timeline_restart_i;
+  assign host_push_data = host_update_t'{
+          onu: host_onu_q,
+          eqd: host_wdata_q,
+          stamp: stamp_q + STAMP_W'(filter_push)
+      };
+
+  elw_rng_queue #(
+      .WIDTH($bits(host_update_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_host_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (timeline_restart_i),
+      .push_i      (host_push),
+      .push_data_i (host_push_data),
+      .full_o      (host_full),
+      .empty_o     (host_empty),
+      .head_valid_o(host_head_valid),
+      .head_o      (host_head),
+      .pop_i       (host_pop)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + STAMP_W'(filter_push) + STAMP_W'(host_push);
+    end
+  end
+
+  // An update from a burst of frame F waits for the build at the tick of F + 2
+  assign filter_eligible = filter_head_valid && $signed(
+      tick_frame_q - filter_head.frame - 16'd2
+  ) >= 0;
+  assign filter_older = $signed(filter_head.stamp - host_head.stamp) < 0;
+
+  // ---------------------------------------------------------------------------
+  // Build with retried updates first, then the oldest eligible ones
+  // ---------------------------------------------------------------------------
+
+  assign window_done = window_done_q;
+  assign move = $signed({1'b0, slot_eqd_q[slot]}) - $signed({1'b0, table_data});
+
+  always_comb begin
+    filter_pop = 1'b0;
+    host_pop   = 1'b0;
+    if (build_state_q == BUILD_NEXT && slot_index_q >= retry_count_q &&
+        slot_index_q != SLOT_COUNT_W'(MAX_EQD_PER_FRAME)) begin
+      if (filter_eligible && (!host_head_valid || filter_older)) begin
+        filter_pop = host_head_valid || host_empty;
+      end else if (host_head_valid) begin
+        host_pop = filter_head_valid || filter_empty;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_state_q <= BUILD_IDLE;
+      list_state_q <= LIST_EMPTY;
+      slot_count_q <= '0;
+      retry_count_q <= '0;
+      slot_index_q <= '0;
+      window_done_q <= 1'b0;
+      windows_valid_o <= 1'b0;
+      blocked_onus_o <= '0;
+      applying_q <= 1'b0;
+      apply_index_q <= '0;
+    end else begin
+      windows_valid_o <= 1'b0;
+      if (window_plan_done) begin
+        window_done_q <= 1'b1;
+      end
+
+      unique case (build_state_q)
+        BUILD_IDLE: begin
+          if (build_start_i) begin
+            blocked_onus_o <= '0;
+            window_done_q  <= 1'b0;
+            build_state_q  <= BUILD_WAIT;
+          end
+        end
+
+        // Take a list that never committed again, ahead of the queues
+        BUILD_WAIT: begin
+          if (!table_clearing_q && !filter_busy && !applying_q &&
+              stream_state_q == STREAM_IDLE) begin
+            slot_index_q  <= '0;
+            retry_count_q <= (list_state_q == LIST_EMPTY) ? '0 : slot_count_q;
+            slot_count_q  <= (list_state_q == LIST_EMPTY) ? '0 : slot_count_q;
+            list_state_q  <= LIST_EMPTY;
+            build_state_q <= BUILD_NEXT;
+          end
+        end
+
+        BUILD_NEXT: begin
+          if (slot_index_q < retry_count_q) begin
+            build_state_q <= BUILD_TAKE;
+          end else if (slot_index_q == SLOT_COUNT_W'(MAX_EQD_PER_FRAME)) begin
+            build_state_q <= BUILD_FINISH;
+          end else if (filter_pop || host_pop) begin
+            build_state_q <= BUILD_TAKE;
+          end else if ((filter_head_valid || filter_empty) && (host_head_valid || host_empty)) begin
+            build_state_q <= BUILD_FINISH;
+          end
+        end
+
+        BUILD_TAKE: begin
+          if (control_ready) begin
+            build_state_q <= BUILD_READ;
+          end
+        end
+
+        BUILD_READ: begin
+          if (reader == READER_BUILD) begin
+            build_state_q <= BUILD_CHECK;
+          end
+        end
+
+        // Block the ONU for this frame when the update moves it past its guard
+        BUILD_CHECK: begin
+          if (move > $signed({11'b0, guard_q}) || move < -$signed({11'b0, guard_q})) begin
+            blocked_onus_o[slot_onu_q[slot]] <= 1'b1;
+          end
+          slot_index_q  <= slot_index_q + 1'b1;
+          build_state_q <= BUILD_NEXT;
+        end
+
+        BUILD_FINISH: begin
+          if (window_done) begin
+            windows_valid_o <= 1'b1;
+            slot_count_q <= slot_index_q;
+            list_state_q <= LIST_INFLIGHT;
+            build_state_q <= BUILD_IDLE;
+          end
+        end
+
+        default: build_state_q <= BUILD_IDLE;
+      endcase
+
+      // Apply a committed list, or keep it for the next build when the map is lost
+      if (commit_match && map_commit_i.outcome == COMMIT_LOST) begin
+        list_state_q <= LIST_RETRY;
+      end else if (commit_match) begin
+        applying_q <= 1'b1;
+        apply_index_q <= '0;
+      end
+      if (applying_q && apply_index_q == slot_count_q) begin
+        applying_q   <= 1'b0;
+        list_state_q <= LIST_EMPTY;
+        slot_count_q <= '0;
+      end else if (apply_event) begin
+        apply_index_q <= apply_index_q + 1'b1;
+      end
+
+      if (timeline_restart_i) begin
+        build_state_q <= BUILD_IDLE;
+        list_state_q <= LIST_EMPTY;
+        slot_count_q <= '0;
+        retry_count_q <= '0;
+        applying_q <= 1'b0;
+        blocked_onus_o <= '0;
+      end
+    end
+  end
+
+  assign commit_match = map_commit_valid_i && (map_commit_i.frame == list_frame_q) &&
+      (list_state_q == LIST_INFLIGHT) && !applying_q;
+
+  always_ff @(posedge clk_i) begin
+    if (build_start_i && build_state_q == BUILD_IDLE) begin
+      build_frame_q <= build_frame_i;
+      tick_frame_q  <= rx_frame_i[RFRAME_W-1:0];
+    end
+    if (filter_pop) begin
+      slot_onu_q[slot] <= filter_head.onu;
+      slot_eqd_q[slot] <= filter_head.eqd;
+    end else if (host_pop) begin
+      slot_onu_q[slot] <= host_head.onu;
+      slot_eqd_q[slot] <= host_head.eqd;
+    end
+    if (build_state_q == BUILD_TAKE) begin
+      guard_q <= profile_active_i[onu_active_i[slot_onu_q[slot]].profile].guard;
+    end
+    if (build_state_q == BUILD_FINISH) begin
+      list_frame_q <= build_frame_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Quiet windows
+  // ---------------------------------------------------------------------------
+
+  elw_rng_window u_window (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .enable_i           (config_i.enable),
+      .discovery_enable_i (config_i.discovery_enable),
+      .discovery_period_i (config_i.discovery_period),
+      .discovery_offset_i (config_i.discovery_offset),
+      .discovery_length_i (config_i.discovery_length),
+      .timeline_restart_i (timeline_restart_i),
+      .ranging_request_i  (ranging_request_i),
+      .ranging_onu_i      (ranging_onu_i),
+      .plan_start_i       (build_start_i && build_state_q == BUILD_IDLE),
+      .plan_frame_i       (build_frame_i),
+      .plan_done_o        (window_plan_done),
+      .window_this_o      (window_this_o),
+      .window_next_o      (window_next_o),
+      .window_plan_valid_o(window_plan_valid_o),
+      .window_plan_o      (window_plan_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // EqD record stream
+  // ---------------------------------------------------------------------------
+
+  assign stream_start = (build_state_q == BUILD_FINISH) && window_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_state_q <= STREAM_IDLE;
+      stream_index_q <= '0;
+    end else if (timeline_restart_i) begin
+      stream_state_q <= STREAM_IDLE;
+      stream_index_q <= '0;
+    end else begin
+      unique case (stream_state_q)
+        STREAM_IDLE: begin
+          stream_index_q <= '0;
+          if (stream_start) begin
+            stream_state_q <= (slot_index_q == '0) ? STREAM_TERMINATOR : STREAM_RECORDS;
+          end
+        end
+        STREAM_RECORDS: begin
+          if (eqd_ready_i) begin
+            stream_index_q <= stream_index_q + 1'b1;
+            if (SLOT_COUNT_W'(stream_index_q) + 1'b1 == slot_count_q) begin
+              stream_state_q <= STREAM_TERMINATOR;
+            end
+          end
+        end
+        STREAM_TERMINATOR: begin
+          if (eqd_ready_i) begin
+            stream_state_q <= STREAM_IDLE;
+          end
+        end
+        default: stream_state_q <= STREAM_IDLE;
+      endcase
+    end
+  end
+
+  assign eqd_valid_o = (stream_state_q != STREAM_IDLE);
+  assign eqd_last_o  = (stream_state_q == STREAM_TERMINATOR);
+  always_comb begin
+    eqd_o = '0;
+    if (stream_state_q == STREAM_RECORDS) begin
+      eqd_o = map_eqd_t'{
+          rec_type: MAP_EQD,
+          onu: slot_onu_q[stream_index_q],
+          eqd: slot_eqd_q[stream_index_q],
+          reserved: '0,
+          effective_frame: list_frame_q
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host access
+  // ---------------------------------------------------------------------------
+
+  assign host_request = table_req_i.valid && table_req_i.table_id == TBL_EQD &&
+      table_req_i.channel == 1'(CHANNEL) && !table_rsp_o.ack;
+  assign host_control = (host_state_q == HOST_WRITE) && host_in_range_q && !host_full;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_state_q <= HOST_IDLE;
+      table_rsp_o  <= '0;
+    end else begin
+      table_rsp_o.ack <= 1'b0;
+      unique case (host_state_q)
+        HOST_IDLE: begin
+          if (host_request) begin
+            host_state_q <= table_req_i.write ? HOST_WRITE :
+                (table_req_i.index < 10'(NUM_ONUS)) ? HOST_READ : HOST_ACK;
+          end
+        end
+        HOST_READ: begin
+          if (reader == READER_HOST) begin
+            host_state_q <= HOST_READ_DATA;
+          end
+        end
+        HOST_READ_DATA: begin
+          table_rsp_o  <= table_rsp_t'{ack: 1'b1, rdata: 32'(table_data)};
+          host_state_q <= HOST_IDLE;
+        end
+
+        // A full queue drops the write, which only a host writing faster than
+        // eight updates a frame for a long time can cause
+        HOST_WRITE: begin
+          if (!host_in_range_q || host_full || (control_ready && !control_take)) begin
+            host_state_q <= HOST_ACK;
+          end
+        end
+        HOST_ACK: begin
+          table_rsp_o  <= table_rsp_t'{ack: 1'b1, rdata: '0};
+          host_state_q <= HOST_IDLE;
+        end
+        default: host_state_q <= HOST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (host_state_q == HOST_IDLE && host_request) begin
+      host_in_range_q <= (table_req_i.index < 10'(NUM_ONUS));
+      host_onu_q <= table_req_i.index[ONU_W-1:0];
+      host_wdata_q <= table_req_i.wdata[EQD_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  assign ranging_event = rx_event_valid_i && rx_event_i.kind == RX_RANGING;
+  assign apply_event = applying_q && event_ready && !ranging_event &&
+      (apply_index_q != slot_count_q);
+  assign event_push = ranging_event || apply_event;
+
+  always_comb begin
+    if (ranging_event) begin
+      event_push_data = event_t'{
+          valid: 1'b1,
+          event_type: EVT_RANGING_RESULT,
+          id: EVENT_ID_W'(rx_event_i.onu),
+          frame: rx_event_i.frame
+      };
+    end else begin
+      event_push_data = event_t'{
+          valid: 1'b1,
+          event_type: EVT_EQD_UPDATE,
+          id: EVENT_ID_W'(slot_onu_q[apply_index_q[SLOT_W-1:0]]),
+          frame: list_frame_q[RFRAME_W-1:0]
+      };
+    end
+  end
+
+  elw_fifo_sync #(
+      .WIDTH($bits(event_t)),
+      .DEPTH(8)
+  ) u_events (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (1'b0),
+      .wr_valid_i(event_push),
+      .wr_ready_o(event_ready),
+      .wr_data_i (event_push_data),
+      .rd_valid_o(event_valid),
+      .rd_ready_i(1'b1),
+      .rd_data_o (event_head),
+      .level_o   (event_level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_o <= '0;
+    end else begin
+      event_o <= event_valid ? event_head : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `ELW_ASSERT(eqd_held, clk_i, rst_ni,
+              (eqd_valid_o && !eqd_ready_i && !timeline_restart_i) |=> (eqd_valid_o && $stable
+              ({eqd_o, eqd_last_o})))
+  `ELW_ASSERT(completion_kept, clk_i, rst_ni, complete_valid |-> completion_ready)
+  `ELW_ASSERT(filter_update_kept, clk_i, rst_ni, filter_push |-> !filter_full)
+  `ELW_ASSERT(ranging_event_kept, clk_i, rst_ni, ranging_event |-> event_ready)
+  `ELW_ASSERT(build_when_idle, clk_i, rst_ni, build_start_i |-> (build_state_q == BUILD_IDLE))
+  `ELW_ASSERT_F(slot_bound, clk_i, rst_ni, slot_count_q <= SLOT_COUNT_W'(MAX_EQD_PER_FRAME))
+  `ELW_ASSERT_F(completion_level_bound, clk_i, rst_ni, completion_level <= 4'd8)
+  `ELW_ASSERT_F(event_level_bound, clk_i, rst_ni, event_level <= 4'd8)
+
+endmodule
