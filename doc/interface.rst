@@ -684,7 +684,10 @@ header of kind fallback, the EqD update records and the fixed grant records
 only. If the fallback is not committed by the next tick, the emitter finishes
 the beat it holds, sends an abort record for ``T``, and ``T`` is lost. An
 abort always follows the held beat, even when that beat completed the map.
-The emitter never starts a map while an abort is owed.
+An abort is owed only for a map whose header has been sent, and the emitter
+never starts a map while an abort is owed. A map whose build is not done by the
+deadline is lost with ``EVT_BUILD_OVERRUN``, and nothing of it is sent. A
+fallback map carries no quiet window.
 
 A committed map, normal or fallback, is replayed. Each burst gives an expected
 arrival with the strobe offsets of its profile at replay time, flagged
@@ -740,9 +743,11 @@ build, up to ``MAX_EQD_PER_FRAME`` queued updates, oldest first, take effect in
 the frame being built and go into its map. When an update moves an
 ONU's EqD by more than its profile's guard, that ONU is blocked for the frame:
 it gets no burst in it. The table changes when the map commits, normal or
-fallback. When the map is lost, its updates are queued again. Residuals of an
-ONU from bursts of maps before the effective frame of its latest update are
-ignored.
+fallback. When the map is lost, its updates are queued again ahead of every
+other update. While an update of an ONU waits in the queue, and for bursts of
+maps before the effective frame of its latest update, the ONU's residuals are
+ignored. An update that would take the EqD below 0 sets it to 0. A host write
+does not change the filter.
 
 Quiet windows
 -------------
