@@ -1,0 +1,121 @@
+// Data bundle synchronizer
+
+module elw_sync_bundle #(
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic             src_clk_i,
+    input  logic             src_rst_ni,
+    input  logic             src_valid_i,
+    output logic             src_ready_o,
+    input  logic [WIDTH-1:0] src_data_i,
+    input  logic             dst_clk_i,
+    input  logic             dst_rst_ni,
+    output logic             dst_valid_o,
+    output logic [WIDTH-1:0] dst_data_o
+);
+
+  `include "elw_assert.svh"
+
+  // Reset both sides together. A side that restarted alone could take a
+  // stale acknowledge for its next request, after which the handshake runs
+  // half a phase out of step and loses or repeats records. Each side runs
+  // from a reset that asserts with either pin and releases two of its own
+  // cycles after both are high, so a record in flight is dropped and the
+  // handshake restarts from idle.
+  logic both_rst_n;
+  logic src_rst_n;
+  logic dst_rst_n;
+
+  assign both_rst_n = src_rst_ni && dst_rst_ni;
+
+  elw_reset_sync u_src_reset_sync (
+      .clk_i (src_clk_i),
+      .rst_ni(both_rst_n),
+      .rst_no(src_rst_n)
+  );
+
+  elw_reset_sync u_dst_reset_sync (
+      .clk_i (dst_clk_i),
+      .rst_ni(both_rst_n),
+      .rst_no(dst_rst_n)
+  );
+
+  // Hold the data from the request until the acknowledge has returned low
+  logic src_active_q;
+  logic request_q;
+  logic [WIDTH-1:0] src_data_q;
+  logic acknowledge_q;
+  logic acknowledge_sync;
+  logic src_accept;
+
+  assign src_ready_o = src_active_q && !request_q && !acknowledge_sync;
+  assign src_accept  = src_valid_i && src_ready_o;
+
+  elw_sync_2ff #(
+      .WIDTH(1)
+  ) u_acknowledge_sync (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_n),
+      .d_i   (acknowledge_q),
+      .q_o   (acknowledge_sync)
+  );
+
+  always_ff @(posedge src_clk_i or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      src_active_q <= 1'b0;
+      request_q <= 1'b0;
+    end else begin
+      src_active_q <= 1'b1;
+      if (src_accept) begin
+        request_q <= 1'b1;
+      end else if (request_q && acknowledge_sync) begin
+        request_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge src_clk_i) begin
+    if (src_accept) begin
+      src_data_q <= src_data_i;
+    end
+  end
+
+  // Capture on the rising request and answer with its level
+  logic request_sync;
+  logic capture;
+  logic dst_valid_q;
+  logic [WIDTH-1:0] dst_data_q;
+
+  elw_sync_2ff #(
+      .WIDTH(1)
+  ) u_request_sync (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_n),
+      .d_i   (request_q),
+      .q_o   (request_sync)
+  );
+
+  assign capture = request_sync && !acknowledge_q;
+
+  always_ff @(posedge dst_clk_i or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      acknowledge_q <= 1'b0;
+      dst_valid_q <= 1'b0;
+      dst_data_q <= '0;
+    end else begin
+      acknowledge_q <= request_sync;
+      dst_valid_q   <= capture;
+      if (capture) begin
+        dst_data_q <= src_data_q;
+      end
+    end
+  end
+
+  assign dst_valid_o = dst_valid_q;
+  assign dst_data_o  = dst_data_q;
+
+  `ELW_ASSERT(source_data_held, src_clk_i, src_rst_n && both_rst_n, request_q |=> $stable
+                                                                    (src_data_q))
+  `ELW_ASSERT(destination_pulse, dst_clk_i, dst_rst_n && both_rst_n, dst_valid_q |=> !dst_valid_q)
+
+endmodule
