@@ -12,6 +12,7 @@ package elw_model_pkg;
     bit window;
     int unsigned length;
     bit deactivated;
+    int unsigned map_frame;
   } elw_expected_t;
 
   typedef enum int {
@@ -32,6 +33,7 @@ package elw_model_pkg;
     int offset;
     int length;
     bit discovery;
+    int entry;
   } elw_model_item_t;
 
   typedef struct {
@@ -43,6 +45,7 @@ package elw_model_pkg;
   typedef struct {
     map_grant_t grant;
     elw_model_item_e kind;
+    int entry;
   } elw_model_record_t;
 
   typedef struct {
@@ -72,6 +75,12 @@ package elw_model_pkg;
     event_type_e kind;
     int unsigned id;
   } elw_model_event_t;
+
+  // Words booked in one fronthaul occurrence
+  typedef struct {
+    int queue;
+    int words;
+  } elw_model_booking_t;
 
   localparam int FRAME_WORDS = WORDS_PER_FRAME;
   localparam int CAP_SHIFT = RATE_FRAC_W;
@@ -193,6 +202,7 @@ package elw_model_pkg;
     int unsigned track_frame[2][NUM_ONUS];
     bit zero_valid[2][NUM_ONUS];
     int unsigned zero_frame[2][NUM_ONUS];
+    int unsigned mute_frame[2][NUM_ONUS];
     elw_model_arrival_t arrivals[longint unsigned][$];
     longint unsigned arrival_keys[$];
 
@@ -201,6 +211,27 @@ package elw_model_pkg;
     longint unsigned map_keys[$];
 
     elw_model_event_t events[$];
+
+    // Time snapshot as the core holds it
+    bit snapshot_valid;
+    int unsigned snapshot_step;
+    int unsigned snapshot_frame;
+    int unsigned snapshot_word;
+    longint unsigned snapshot_seconds;
+    int unsigned snapshot_nanoseconds;
+    int snapshot_trim;
+    bit step_pending;
+
+    // Cooperative path
+    int unsigned tick_frame_q;
+    bit seal_valid[2];
+    int unsigned seal_frame[2];
+    elw_model_booking_t bookings[longint unsigned];
+    int unsigned fh_mirror[NUM_QUEUES];
+    int unsigned fh_outstanding[NUM_QUEUES];
+    int unsigned fh_sealed[NUM_QUEUES];
+    int unsigned deadline_misses[NUM_QUEUES];
+    longint last_deadline_word;
 
     function new(int unsigned num_channels);
       this.num_channels = num_channels;
@@ -347,6 +378,10 @@ package elw_model_pkg;
         last_dynamic[q] = 0;
         dynamic_words[0][q] = 0;
         dynamic_words[1][q] = 0;
+        fh_mirror[q] = 0;
+        fh_outstanding[q] = 0;
+        fh_sealed[q] = 0;
+        deadline_misses[q] = 0;
       end
       for (int i = 0; i < 6; i++) report_counters[i] = 0;
       assured_start  = 0;
@@ -371,6 +406,18 @@ package elw_model_pkg;
       end
       ranging_requests.delete();
       events.delete();
+
+      // Forget the snapshot until the word domain sends the next one
+      snapshot_valid = 0;
+      snapshot_step = 0;
+      snapshot_frame = 0;
+      snapshot_word = 0;
+      snapshot_seconds = 0;
+      snapshot_nanoseconds = 0;
+      snapshot_trim = 0;
+      step_pending = 0;
+      tick_frame_q = 0;
+      last_deadline_word = 0;
       clear_timeline();
     endfunction
 
@@ -402,6 +449,11 @@ package elw_model_pkg;
       updates_queued.delete();
       maps.delete();
       map_keys.delete();
+      bookings.delete();
+      for (int c = 0; c < 2; c++) begin
+        seal_valid[c] = 0;
+        seal_frame[c] = 0;
+      end
     endfunction
 
     // Drop the receiver control state of the word domain
@@ -413,6 +465,7 @@ package elw_model_pkg;
           track_frame[c][o] = 0;
           zero_valid[c][o]  = 0;
           zero_frame[c][o]  = 0;
+          mute_frame[c][o]  = 0;
         end
       end
       arrivals.delete();
@@ -423,21 +476,30 @@ package elw_model_pkg;
     // Host interface
     // -------------------------------------------------------------------------
 
+    // Reserved bits read as 0, so they are not kept and never count as a table change.
     function void host_write(bit [15:0] address, bit [31:0] data);
       int index;
       int word;
+
+      // Ignore the byte offset
+      address[1:0] = 2'b00;
 
       // Decode tables
       if (address >= 16'h8000 && address < 16'hC000) begin
         index = int'(address - 16'h8000) >> 4;
         word = int'(address[3:2]);
         service_shadow[index][32*word+:32] = data;
+        service_shadow[index].reserved3 = '0;
+        service_shadow[index].reserved1 = '0;
+        service_shadow[index].reserved0 = '0;
         return;
       end
       if (address >= 16'h1000 && address < 16'h1020) begin
         index = int'(address - 16'h1000) >> 3;
         word = int'(address[2]);
         profile_shadow[index][32*word+:32] = data;
+        profile_shadow[index].reserved1 = '0;
+        profile_shadow[index].reserved0 = '0;
         return;
       end
       if (address >= 16'h2000 && address < 16'h2400) begin
@@ -449,6 +511,7 @@ package elw_model_pkg;
         index = int'(address - 16'h3000) >> 3;
         word = int'(address[2]);
         periodic_shadow[index/PERIODIC_ENTRIES][index%PERIODIC_ENTRIES][32*word+:32] = data;
+        periodic_shadow[index/PERIODIC_ENTRIES][index%PERIODIC_ENTRIES].reserved = '0;
         return;
       end
       if (address >= 16'h3800 && address < 16'h4000) begin
@@ -498,7 +561,9 @@ package elw_model_pkg;
     function void apply_commit();
       bit discovery_was_enabled;
 
-      // Any bit of the entry, reserved bits included, counts as a change.
+      // Drop bookings on fronthaul entries the swap changes
+      drop_changed_bookings();
+
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (service_shadow[q].valid && service_shadow[q] != service_active[q]) begin
           credit[q] = 0;
@@ -546,7 +611,8 @@ package elw_model_pkg;
       int unsigned frame;
       bit first;
 
-      rx_frame_q = rx_frame;
+      rx_frame_q   = rx_frame;
+      tick_frame_q = rx_frame;
       if (commit_requested) apply_commit();
       latch_registers();
       promote_updates(rx_frame);
@@ -556,7 +622,8 @@ package elw_model_pkg;
         return;
       end
 
-      // Pick the frame to build
+      // Pick the frame to build. The model sees CONTROL only at ticks, so clearing and setting
+      // enable between two ticks keeps the count.
       first = !enabled_q || restart_pending;
       if (first) begin
         frame = rx_frame + int'(active_config.map_lead);
@@ -578,13 +645,22 @@ package elw_model_pkg;
     endfunction
 
     function void word_restart();
+      longint unsigned keys[$];
+
+      // Count every open booking as a deadline miss
+      foreach (bookings[key]) keys.push_back(key);
+      foreach (keys[i]) drop_booking(keys[i], EVT_DEADLINE_MISS);
+
       clear_timeline();
       clear_receiver();
       restart_pending = 1;
+      snapshot_valid = 0;
+      tick_frame_q = 0;
       note_event(EVT_TIMELINE_RESTART, 0);
     endfunction
 
-    // The word domain keeps running, so tracked residuals and loaded arrivals stay.
+    // The word domain keeps running, so tracked residuals and loaded arrivals stay. The core holds
+    // no snapshot until the next one crosses.
     function void core_reset();
       reset_all();
     endfunction
@@ -627,6 +703,7 @@ package elw_model_pkg;
       build_refunds.delete();
       for (int c = 0; c < int'(num_channels); c++) begin
         place(c, items[c], sweep[c], built[c]);
+        seal(c, frame, built[c]);
         tail_valid[c] = 1;
         tail_frame[c] = frame;
         tail_end[c]   = built[c].tail_end;
@@ -720,6 +797,17 @@ package elw_model_pkg;
       updates_queued.push_back(update);
     endfunction
 
+    // An update counts as waiting from the filter or host write until a build takes it
+    function bit update_waiting(int channel, int onu);
+      foreach (updates_waiting[i]) begin
+        if (updates_waiting[i].channel == channel && updates_waiting[i].onu == onu) return 1;
+      end
+      foreach (updates_queued[i]) begin
+        if (updates_queued[i].channel == channel && updates_queued[i].onu == onu) return 1;
+      end
+      return 0;
+    endfunction
+
     // Queue filter updates whose F + 2 tick has come, behind host writes already queued
     function void promote_updates(int unsigned rx_frame);
       elw_model_update_t waiting[$];
@@ -766,7 +854,6 @@ package elw_model_pkg;
         record.eqd = updates_queued[i].eqd;
         record.effective_frame = frame;
         built.eqd.push_back(record);
-        // Residuals are ignored from here on, not while the update waits in the queue.
         update_seen[channel][updates_queued[i].onu]  = 1;
         update_frame[channel][updates_queued[i].onu] = frame;
         note_event(EVT_EQD_UPDATE, updates_queued[i].onu);
@@ -835,10 +922,11 @@ package elw_model_pkg;
       note_event(EVT_REPORT_DROPPED, reason);
     endfunction
 
-    // Age the backlog and clear overdue words in flight
+    // Age the backlog and clear overdue words in flight. Each distance is the stored frame less the
+    // receiver frame, so a stored frame exactly 2^15 away counts as older and a later one never ages.
     function void form_demand(int unsigned rx_frame);
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (in_flight[q] != 0 && grant_seen[q] && frame_diff16(rx_frame, last_grant[q]) >= 2) begin
+        if (in_flight[q] != 0 && grant_seen[q] && frame_diff16(last_grant[q], rx_frame) <= -2) begin
           report_counters[COUNT_LOST] += in_flight[q];
           if (report_counters[COUNT_LOST] > 64'hFFFF_FFFF)
             report_counters[COUNT_LOST] = 64'hFFFF_FFFF;
@@ -847,8 +935,8 @@ package elw_model_pkg;
         end
         if (!report_valid[q]) demand_words[q] = 0;
         else if (active_config.age_limit != 0 && frame_diff16(
-                rx_frame, report_frame[q]
-            ) >= int'(active_config.age_limit)) begin
+                report_frame[q], rx_frame
+            ) <= -int'(active_config.age_limit)) begin
           demand_words[q] = 0;
         end else begin
           demand_words[q] = (backlog[q] > in_flight[q]) ? backlog[q] - in_flight[q] : 0;
@@ -882,7 +970,8 @@ package elw_model_pkg;
             onu: 0,
             offset: 0,
             length: 0,
-            discovery: 0
+            discovery: 0,
+            entry: -1
         };
         items.push_back(item);
       end
@@ -898,7 +987,8 @@ package elw_model_pkg;
             onu: int'(window.onu),
             offset: int'(window.start),
             length: int'(window.length),
-            discovery: window.discovery
+            discovery: window.discovery,
+            entry: -1
         };
         items.push_back(item);
       end
@@ -916,7 +1006,8 @@ package elw_model_pkg;
             onu: int'(entry.onu),
             offset: int'(entry.offset),
             length: int'(entry.length),
-            discovery: 0
+            discovery: 0,
+            entry: e
         };
         if (entry.kind == PERIODIC_FIXED) begin
           if (!onu_on_channel(int'(entry.onu), channel)) continue;
@@ -1176,6 +1267,7 @@ package elw_model_pkg;
       elw_model_record_t record;
       int cap;
       int dynamic;
+      int sealed;
       int refund;
       int added;
 
@@ -1183,24 +1275,31 @@ package elw_model_pkg;
       sweep[1].delete();
       for (int q = 0; q < NUM_QUEUES; q++) begin
         dynamic = total_dynamic(q);
+        sealed = int'(fh_sealed[q]);
         refund = int'(refund_pool[q]);
         cap = int'(service_active[q].burst_size) << CAP_SHIFT;
 
         // Debit the bucket once, flooring and capping the net change
-        credit[q] = clamp(credit[q] - (dynamic << CAP_SHIFT) + (refund << CAP_SHIFT), cap);
+        credit[q] =
+            clamp(credit[q] - ((dynamic + sealed) << CAP_SHIFT) + (refund << CAP_SHIFT), cap);
         fixed_credit[q] = clamp(fixed_credit[q] - (int'(fixed_words[q]) << CAP_SHIFT), cap);
         allowance[q] = clamp(allowance[q] + (refund << CAP_SHIFT), cap);
 
         // Move the words in flight
-        added = dynamic + int'(fixed_words[q]);
+        added = dynamic + int'(fixed_words[q]) + sealed;
         in_flight[q] = max2(int'(in_flight[q]) + added - refund, 0);
 
-        // A build with dynamic or fixed words for the queue sets its last grant frame.
+        // A build that adds dynamic, fixed or sealed fronthaul words sets the last grant frame.
         if (added > 0) begin
           grant_seen[q] = 1;
           last_grant[q] = frame;
         end
         last_dynamic[q] = dynamic;
+
+        // Settle the sealed words and refresh the credit mirror
+        fh_outstanding[q] = (fh_outstanding[q] > fh_sealed[q]) ? fh_outstanding[q] - fh_sealed[q] : 0;
+        fh_sealed[q] = 0;
+        fh_mirror[q] = credit[q] >> CAP_SHIFT;
 
         // Hand the dynamic words to placement
         for (int c = 0; c < int'(num_channels); c++) begin
@@ -1212,6 +1311,7 @@ package elw_model_pkg;
           record.grant.length = len_t'(dynamic_words[c][q]);
           record.grant.profile = onu_active[service_active[q].onu].profile;
           record.kind = ITEM_DYNAMIC;
+          record.entry = -1;
           sweep[c].push_back(record);
         end
         refund_pool[q] = 0;
@@ -1278,6 +1378,7 @@ package elw_model_pkg;
       foreach (items[i]) begin
         if (items[i].kind == ITEM_TAIL) continue;
         record.kind = items[i].kind;
+        record.entry = items[i].entry;
         record.grant =
             make_grant(items[i].queue, items[i].onu, items[i].offset, items[i].length, 1);
         if (items[i].kind == ITEM_FIXED) record.grant.flags.fixed = 1;
@@ -1400,8 +1501,7 @@ package elw_model_pkg;
     function void sent_grants(elw_model_map built, bit fallback, output map_grant_t grants[$]);
       grants.delete();
       foreach (built.records[i]) begin
-        // Fronthaul placeholders stay out until bookings are modelled, as for an empty occurrence.
-        if (built.records[i].kind == ITEM_FRONTHAUL) continue;
+        if (built.records[i].kind == ITEM_FRONTHAUL && built.records[i].grant.length == 0) continue;
         if (fallback && built.records[i].kind != ITEM_FIXED) continue;
         grants.push_back(built.records[i].grant);
       end
@@ -1457,8 +1557,9 @@ package elw_model_pkg;
           if (last >= 0) list[last].length += grants[i].length;
           continue;
         end
-        // A start past the frame end is given in the next frame.
+        // Give a start past the frame end in the next frame, keeping the map frame
         start = int'(grants[i].start_word);
+        item.map_frame = built.frame;
         item.frame = built.frame + ((start >= FRAME_WORDS) ? 1 : 0);
         item.word = (start >= FRAME_WORDS) ? start - FRAME_WORDS : start;
         item.onu = grants[i].onu;
@@ -1485,7 +1586,8 @@ package elw_model_pkg;
     endfunction
 
     // Report the outcome of frame T before the tick that builds T + 1, so its refunds are netted in
-    // that build's sweep. Quiet windows are neither refunded nor counted as granted bytes.
+    // that build's sweep. Quiet windows are neither refunded nor counted as granted bytes. A booked
+    // fronthaul record that is not delivered counts one deadline miss, however many requests share it.
     function void map_outcome(int unsigned ch, int unsigned frame, int unsigned outcome);
       elw_model_map built;
       map_grant_t grants[$];
@@ -1495,6 +1597,7 @@ package elw_model_pkg;
       longint unsigned key;
       int unsigned start;
       int last;
+      int onu;
 
       if (!has_map(ch, frame)) return;
       built = maps[map_key(ch, frame)];
@@ -1504,17 +1607,20 @@ package elw_model_pkg;
       sent_grants(built, outcome == 1, kept);
 
       if (outcome == 2) begin
-        // Queue the updates again behind the others, and refund every grant
-        foreach (built.eqd[i]) begin
+        // Queue the updates again ahead of every other, keeping their map order
+        for (int i = built.eqd.size() - 1; i >= 0; i--) begin
           update.channel = int'(ch);
           update.onu = int'(built.eqd[i].onu);
           update.eqd = built.eqd[i].eqd;
           update.ready_frame = 0;
-          updates_queued.push_back(update);
+          updates_queued.push_front(update);
         end
+
+        // Refund every grant and lose the bookings
         foreach (grants[i]) begin
           if (grants[i].flags.ranging) continue;
           refund_pool[grants[i].queue] += grants[i].length;
+          if (grants[i].flags.fronthaul) miss_booking(grants[i].queue, EVT_BOOKING_LOST);
         end
         note_event(EVT_MAP_LOST, ch);
         return;
@@ -1525,15 +1631,23 @@ package elw_model_pkg;
         foreach (grants[i]) begin
           if (grants[i].flags.ranging || grants[i].flags.fixed) continue;
           refund_pool[grants[i].queue] += grants[i].length;
+          if (grants[i].flags.fronthaul) miss_booking(grants[i].queue, EVT_DEADLINE_MISS);
         end
         note_event(EVT_MAP_FALLBACK, ch);
       end
 
-      // Commit the EqD table and notify the receiver
+      // Commit the EqD table and notify the receiver. A second notice before any burst of the
+      // first one's maps has matched keeps the zero residual from the earlier effective frame.
       foreach (built.eqd[i]) begin
-        eqd_table[ch][built.eqd[i].onu]  = built.eqd[i].eqd;
-        zero_valid[ch][built.eqd[i].onu] = 1;
-        zero_frame[ch][built.eqd[i].onu] = built.frame;
+        onu = int'(built.eqd[i].onu);
+        eqd_table[ch][onu] = built.eqd[i].eqd;
+        if (!zero_valid[ch][onu] || (track_valid[ch][onu] && frame_diff32(
+                track_frame[ch][onu], zero_frame[ch][onu]
+            ) >= 0)) begin
+          zero_frame[ch][onu] = built.frame;
+        end
+        zero_valid[ch][onu] = 1;
+        mute_frame[ch][onu] = built.frame;
       end
 
       // Count granted bytes
@@ -1581,7 +1695,8 @@ package elw_model_pkg;
       return track_valid[ch][onu] ? track_value[ch][onu] : 0;
     endfunction
 
-    // The residual is given for a burst of the latest receiver frame the model has seen.
+    // The map frame is taken as the latest receiver frame the model has seen. A burst that starts
+    // in the frame after its map needs residual_at with the map frame of its expected arrival.
     function int residual(int unsigned ch, int unsigned onu);
       return residual_at(ch, onu, rx_frame_q);
     endfunction
@@ -1613,41 +1728,302 @@ package elw_model_pkg;
 
           // Track the residual unless a committed EqD update has passed this burst
           if (!(zero_valid[ch][onu] && frame_diff32(
-                  arrival.map_frame, zero_frame[ch][onu]
+                  arrival.map_frame, mute_frame[ch][onu]
               ) < 0)) begin
             track_value[ch][onu] = value;
             track_valid[ch][onu] = 1;
             track_frame[ch][onu] = arrival.map_frame;
           end
 
-          // Feed the filter unless the burst precedes the latest update. The F + 2 rule counts from
-          // the receiver frame of the pulse, and the current EqD is the committed one.
+          // Feed the filter unless an update of the ONU waits or the burst precedes the latest one.
+          // The current EqD is the committed one, since a residual that reaches the filter comes
+          // from a map at or after the latest update's commit.
+          if (update_waiting(int'(ch), onu)) return;
           if (update_seen[ch][onu] && frame_diff32(
                   arrival.map_frame, update_frame[ch][onu]
               ) < 0) begin
             return;
           end
-          filter(ch, onu, value, frame);
+          filter(ch, onu, value, arrival.map_frame);
           return;
         end
       end
     endfunction
 
-    function void filter(int unsigned ch, int onu, int value, int unsigned frame);
+    // The F + 2 rule counts from the map frame of the burst that completes the count.
+    function void filter(int unsigned ch, int onu, int value, int unsigned map_frame);
       elw_model_update_t update;
+      int target;
       if (value == 0) filter_count[ch][onu] = 0;
       else if (value == filter_previous[ch][onu]) filter_count[ch][onu]++;
       else filter_count[ch][onu] = 1;
       filter_previous[ch][onu] = value;
       if (value == 0 || filter_count[ch][onu] < active_config.filter_count) return;
 
-      // EqD arithmetic wraps at the 18-bit field width.
+      // Floor the new EqD at 0. Above the 18-bit field it wraps, which the text leaves open.
+      target = max2(int'(eqd_table[ch][onu]) - value, 0);
       update.channel = int'(ch);
       update.onu = onu;
-      update.eqd = eqd_t'(int'(eqd_table[ch][onu]) - value);
-      update.ready_frame = frame + 2;
+      update.eqd = eqd_t'(target);
+      update.ready_frame = map_frame + 2;
       updates_waiting.push_back(update);
       filter_count[ch][onu] = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Cooperative path
+    // -------------------------------------------------------------------------
+
+    static function longint unsigned booking_key(int channel, int unsigned frame, int entry);
+      return (longint'(channel) << 40) | (longint'(frame) << 8) | longint'(entry);
+    endfunction
+
+    static function int key_channel(longint unsigned key);
+      return int'(key >> 40);
+    endfunction
+
+    static function int unsigned key_frame(longint unsigned key);
+      return int'((key >> 8) & 64'hFFFF_FFFF);
+    endfunction
+
+    static function int key_entry(longint unsigned key);
+      return int'(key & 64'hFF);
+    endfunction
+
+    function void time_snapshot(bit valid, int unsigned step_count, int unsigned frame,
+                                int unsigned word, longint unsigned seconds,
+                                int unsigned nanoseconds, int trim);
+      snapshot_valid = valid;
+      snapshot_step = step_count;
+      snapshot_frame = frame;
+      snapshot_word = word;
+      snapshot_seconds = seconds;
+      snapshot_nanoseconds = nanoseconds;
+      snapshot_trim = trim;
+    endfunction
+
+    // The testbench holds this high while a load, step or slew is crossing to the core
+    function void step_crossing(bit crossing);
+      step_pending = crossing;
+    endfunction
+
+    function bit fronthaul_queue(int queue);
+      for (int c = 0; c < int'(num_channels); c++) begin
+        for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+          if (periodic_active[c][e].kind == PERIODIC_FRONTHAUL &&
+              int'(periodic_active[c][e].queue) == queue) begin
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
+    function void miss_booking(int queue, event_type_e kind);
+      deadline_misses[queue]++;
+      note_event(kind, queue);
+    endfunction
+
+    // Remove an unsealed booking, whose words then leave the outstanding count without a debit
+    function void drop_booking(longint unsigned key, event_type_e kind);
+      elw_model_booking_t booking;
+      booking = bookings[key];
+      fh_outstanding[booking.queue] = (fh_outstanding[booking.queue] > booking.words) ?
+          fh_outstanding[booking.queue] - booking.words : 0;
+      miss_booking(booking.queue, kind);
+      bookings.delete(key);
+    endfunction
+
+    // A swap that changes a booked entry leaves nothing to deliver its bookings.
+    function void drop_changed_bookings();
+      longint unsigned keys[$];
+      int channel;
+      int entry;
+      foreach (bookings[key]) begin
+        channel = key_channel(key);
+        entry   = key_entry(key);
+        if (periodic_shadow[channel][entry] != periodic_active[channel][entry]) keys.push_back(key);
+      end
+      foreach (keys[i]) drop_booking(keys[i], EVT_DEADLINE_MISS);
+    endfunction
+
+    // Seal frame T of one channel. Bookings left in frames the build count skipped are lost.
+    function void seal(int channel, int unsigned frame, elw_model_map built);
+      longint unsigned key;
+      longint unsigned stale[$];
+
+      // Give each placeholder its booked words
+      foreach (built.records[i]) begin
+        if (built.records[i].kind != ITEM_FRONTHAUL) continue;
+        key = booking_key(channel, frame, built.records[i].entry);
+        built.records[i].grant.length = '0;
+        if (!bookings.exists(key)) continue;
+        built.records[i].grant.length = len_t'(bookings[key].words);
+        fh_sealed[bookings[key].queue] += bookings[key].words;
+        bookings.delete(key);
+      end
+
+      // Drop what can no longer be sent
+      foreach (bookings[held]) begin
+        if (key_channel(held) == channel && frame_diff32(key_frame(held), frame) <= 0) begin
+          stale.push_back(held);
+        end
+      end
+      foreach (stale[i]) drop_booking(stale[i], EVT_DEADLINE_MISS);
+
+      seal_valid[channel] = 1;
+      seal_frame[channel] = frame;
+    endfunction
+
+    function bit occurrence_blocked(int channel, int unsigned frame, periodic_entry_t entry);
+      window_t window;
+      int start;
+      int stop;
+      planned_window(channel, frame, window);
+      if (!window.valid) return 0;
+      start = int'(entry.offset) - onu_pre(int'(entry.onu));
+      stop  = int'(entry.offset) + int'(entry.length) + margin();
+      return start < int'(window.start) + int'(window.length) && int'(window.start) < stop;
+    endfunction
+
+    // Convert a deadline to an absolute receiver word with the latest snapshot
+    function longint deadline_word(longint delta);
+      longint k;
+      longint r;
+      longint span;
+      k = longint'(WORDS_PER_NS_Q32);
+      r = (longint'(snapshot_trim) * k) >>> 32;
+      span = (delta * (k - ((k * r) >>> 32))) >>> 32;
+      return longint'(snapshot_frame) * FRAME_WORDS + longint'(snapshot_word) + span -
+          longint'(active_config.fronthaul_margin);
+    endfunction
+
+    function bit [63:0] reject(verdict_rec_t verdict, verdict_reason_e reason);
+      verdict.reason = reason;
+      return verdict;
+    endfunction
+
+    // A beat 0 with tlast high ends its request there, so the testbench treats beat 1 as the next
+    // request. Candidates with no seal yet start after the receiver frame of the latest tick.
+    function bit [63:0] du_request(bit [63:0] beat0, bit beat0_last, bit [63:0] beat1,
+                                   bit beat1_last);
+      coop_req0_t head;
+      coop_req1_t tail;
+      verdict_rec_t verdict;
+      periodic_entry_t entry;
+      logic [31:0] seconds_gap;
+      longint delta;
+      longint deadline;
+      longint finish;
+      longint position;
+      longint best_position;
+      int queue;
+      int words;
+      int booked;
+      int unsigned lowest;
+      int unsigned horizon;
+      int unsigned frame;
+      bit found;
+      bit any_blocked;
+      bit any_in_time;
+      bit room;
+      bit in_time;
+      int best_channel;
+      int unsigned best_frame;
+      int best_entry;
+      longint unsigned key;
+
+      head = beat0;
+      tail = beat1;
+      queue = int'(head.queue);
+      verdict = '0;
+      verdict.tag = head.tag;
+      verdict.queue = head.queue;
+
+      // Check the request in order
+      if (beat0_last || !beat1_last || head.reserved != '0 || tail.reserved != '0 ||
+          tail.nanoseconds >= NS_PER_SECOND || head.bytes == '0) begin
+        return reject(verdict, REASON_MALFORMED);
+      end
+      if (!fronthaul_queue(queue)) return reject(verdict, REASON_UNKNOWN_QUEUE);
+      if (!snapshot_valid) return reject(verdict, REASON_TIME_INVALID);
+      if (step_pending) return reject(verdict, REASON_TIME_STEPPED);
+
+      // Take the deadline seconds as the nearest value with the same low 32 bits
+      seconds_gap = tail.seconds - snapshot_seconds[31:0];
+      delta = longint'($signed(seconds_gap)) * 1_000_000_000 + longint'(tail.nanoseconds) -
+          longint'(snapshot_nanoseconds);
+      if (delta < 0) return reject(verdict, REASON_DEADLINE_PAST);
+      if (delta > (longint'(1) << 31)) return reject(verdict, REASON_BEYOND_HORIZON);
+
+      deadline = deadline_word(delta);
+      last_deadline_word = deadline;
+      words = int'((longint'(head.bytes) + 7) >> 3);
+      if (longint'(fh_mirror[queue]) - longint'(fh_outstanding[queue]) < longint'(words)) begin
+        return reject(verdict, REASON_RATE_EXCEEDED);
+      end
+
+      // Compare every occurrence in the horizon and keep the latest that fits
+      found = 0;
+      any_blocked = 0;
+      any_in_time = 0;
+      best_position = 0;
+      best_channel = 0;
+      best_frame = 0;
+      best_entry = 0;
+      horizon = tick_frame_q + BOOKING_HORIZON;
+      for (int c = 0; c < int'(num_channels); c++) begin
+        lowest = seal_valid[c] ? seal_frame[c] : tick_frame_q;
+        for (frame = lowest + 1; frame_diff32(frame, horizon) <= 0; frame++) begin
+          for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+            entry = periodic_active[c][e];
+            if (entry.kind != PERIODIC_FRONTHAUL || int'(entry.queue) != queue) continue;
+            if (!occurs(entry, frame)) continue;
+            key = booking_key(c, frame, e);
+            booked = bookings.exists(key) ? bookings[key].words : 0;
+            position = longint'(frame) * FRAME_WORDS + longint'(entry.offset);
+            finish = position + longint'(booked) + longint'(words);
+            in_time = finish <= deadline;
+            room = booked + words <= int'(entry.length);
+            if (in_time) any_in_time = 1;
+            if (!in_time || !room) continue;
+            if (occurrence_blocked(c, frame, entry)) begin
+              any_blocked = 1;
+              continue;
+            end
+            // Keep the earlier channel on a tie
+            if (!found || position > best_position) begin
+              found = 1;
+              best_position = position;
+              best_channel = c;
+              best_frame = frame;
+              best_entry = e;
+            end
+          end
+        end
+      end
+
+      if (!found) begin
+        if (any_blocked) return reject(verdict, REASON_BLOCKED);
+        if (any_in_time) return reject(verdict, REASON_NO_ROOM);
+        return reject(verdict, REASON_DEADLINE_PAST);
+      end
+
+      // Book the chosen occurrence
+      key = booking_key(best_channel, best_frame, best_entry);
+      if (!bookings.exists(key)) begin
+        bookings[key].queue = queue;
+        bookings[key].words = 0;
+      end
+      bookings[key].words += words;
+      fh_outstanding[queue] += words;
+
+      verdict.admit = 1;
+      verdict.reason = REASON_ADMITTED;
+      verdict.channel = best_channel[0];
+      verdict.frame = rframe_t'(best_frame);
+      verdict.start_word = periodic_active[best_channel][best_entry].offset;
+      return verdict;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1703,6 +2079,24 @@ package elw_model_pkg;
 
     function bit onu_blocked(int unsigned ch, int unsigned onu);
       return blocked[ch][onu];
+    endfunction
+
+    function int unsigned credit_mirror(int unsigned queue);
+      return fh_mirror[queue];
+    endfunction
+
+    function int unsigned outstanding_words(int unsigned queue);
+      return fh_outstanding[queue];
+    endfunction
+
+    function int unsigned booked_words(int unsigned ch, int unsigned frame, int unsigned entry);
+      longint unsigned key;
+      key = booking_key(int'(ch), frame, int'(entry));
+      return bookings.exists(key) ? bookings[key].words : 0;
+    endfunction
+
+    function int unsigned queue_deadline_misses(int unsigned queue);
+      return deadline_misses[queue];
     endfunction
   endclass
 

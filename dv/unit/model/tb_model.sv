@@ -7,9 +7,13 @@ module tb_model;
   localparam bit [15:0] CONTROL = 16'h0008;
   localparam bit [15:0] MAP_LEAD = 16'h0010;
   localparam bit [15:0] ROUND_LIMIT = 16'h0020;
+  localparam bit [15:0] AGE_LIMIT = 16'h0024;
   localparam bit [15:0] FILTER_COUNT = 16'h0028;
+  localparam bit [15:0] FRONTHAUL_MARGIN = 16'h002C;
+  localparam bit [15:0] REPORT_POLL = 16'h0030;
   localparam bit [15:0] DISCOVERY = 16'h0034;
   localparam bit [15:0] DISCOVERY_WINDOW = 16'h0038;
+  localparam bit [15:0] EQD_TABLE = 16'h3800;
 
   int passed;
   int failed;
@@ -81,7 +85,75 @@ module tb_model;
   localparam bit [4:0] FIRST = 5'b00001;
   localparam bit [4:0] FIXED_FIRST = 5'b10001;
   localparam bit [4:0] WINDOW_FIRST = 5'b00111;
+  localparam bit [4:0] FRONTHAUL_FIRST = 5'b01001;
   localparam bit [4:0] NONE = 5'b00000;
+
+  // Cooperative records
+
+  function automatic bit [63:0] request_head(int tag, int queue, longint bytes);
+    coop_req0_t record;
+    record = '0;
+    record.tag = 16'(tag);
+    record.queue = queue_t'(queue);
+    record.bytes = 32'(bytes);
+    return record;
+  endfunction
+
+  function automatic bit [63:0] request_tail(longint seconds, longint nanoseconds);
+    coop_req1_t record;
+    record = '0;
+    record.seconds = 32'(seconds);
+    record.nanoseconds = 30'(nanoseconds);
+    return record;
+  endfunction
+
+  function automatic bit [63:0] verdict(int tag, int queue, verdict_reason_e reason,
+                                        int channel = 0, int frame = 0, int start = 0);
+    verdict_rec_t record;
+    record = '0;
+    record.tag = 16'(tag);
+    record.queue = queue_t'(queue);
+    record.admit = reason == REASON_ADMITTED;
+    record.reason = reason;
+    record.channel = 1'(channel);
+    record.frame = rframe_t'(frame);
+    record.start_word = word_t'(start);
+    return record;
+  endfunction
+
+  function automatic void check_verdict(string name, bit [63:0] got, bit [63:0] expected);
+    verdict_rec_t seen;
+    verdict_rec_t wanted;
+    seen   = got;
+    wanted = expected;
+    if (got == expected) begin
+      passed++;
+      $display("  pass  %s, reason %0d frame %0d start %0d", name, seen.reason, seen.frame,
+               seen.start_word);
+      return;
+    end
+    failed++;
+    $display("  FAIL  %s, reason %0d admit %0d ch %0d frame %0d start %0d", name, seen.reason,
+             seen.admit, seen.channel, seen.frame, seen.start_word);
+    $display("        expected reason %0d admit %0d ch %0d frame %0d start %0d", wanted.reason,
+             wanted.admit, wanted.channel, wanted.frame, wanted.start_word);
+  endfunction
+
+  // Send one well-formed request with a deadline in ns after second 1000
+  function automatic bit [63:0] request(elw_model model, int tag, int queue, longint bytes,
+                                        longint delta);
+    longint seconds;
+    longint nanoseconds;
+    seconds = 1000 + delta / 1_000_000_000;
+    nanoseconds = delta % 1_000_000_000;
+    if (nanoseconds < 0) begin
+      seconds -= 1;
+      nanoseconds += 1_000_000_000;
+    end
+    return model.du_request(
+        request_head(tag, queue, bytes), 0, request_tail(seconds, nanoseconds), 1
+    );
+  endfunction
 
   // Host writes
 
@@ -647,6 +719,562 @@ module tb_model;
     check("old map gone", model.has_map(0, 103), 0);
   endtask
 
+  // The burst of ONU 41 in the map of 102 starts at word 48602, which is word 2 of frame 103
+  task automatic case_map_frame();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+    elw_expected_t arrivals[$];
+
+    $display("case map frame: a burst past the frame end belongs to its map");
+    model = setup(1);
+    write_onu(model, 40, 1, 0);
+    write_onu(model, 41, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 300, 1, 0, 40, 21, 48559);
+    write_service(model, 301, 41, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 100, 0, 10 << 8);
+    model.host_write(REPORT_POLL, {16'd10, 16'd2});
+    model.host_write(FILTER_COUNT, 2);
+    start(model);
+    model.map_outcome(0, 102, 0);
+
+    // Even frames hold the fixed footprint [0,48581), so the 10 polled words open at 48581
+    model.get_map(0, 102, records);
+    expected = '{
+        header(MAP_NORMAL, 2, 102),
+        grant(300, 40, 21, 48559, 0, FIXED_FIRST),
+        grant(301, 41, 48602, 10, 0, FIRST)
+    };
+    check_records("map of 102", records, expected);
+    model.get_expected(0, 102, arrivals);
+    check("expected arrivals", arrivals.size(), 2);
+    check("arrival frame", arrivals[1].frame, 103);
+    check("arrival word", arrivals[1].word, 2);
+    check("arrival map frame", arrivals[1].map_frame, 102);
+
+    // Residuals -1 from the maps of 102 and 104 complete the filter in receiver frame 105.
+    // Counting F + 2 from map frame 104 puts the update into the build at tick 106, frame 108.
+    // Pulses in the first words of a frame come before the commit of the map built at its tick.
+    for (int r = 101; r <= 111; r++) begin
+      model.frame_tick(r);
+      case (r)
+        103: model.delimiter(0, 103, 1);
+        105: model.delimiter(0, 105, 1);
+        107: model.delimiter(0, 107, 1);
+        109: model.delimiter(0, 109, 2);
+        110: model.host_write(EQD_TABLE + 4 * 41, 2);
+        111: model.delimiter(0, 111, 3);
+        default: ;
+      endcase
+      model.map_outcome(0, r + 2, 0);
+    end
+    model.get_map(0, 107, records);
+    expected = '{header(MAP_NORMAL, 0, 107)};
+    check_records("map of 107 has no update", records, expected);
+    model.get_map(0, 108, records);
+    expected = '{
+        header(MAP_NORMAL, 3, 108),
+        eqd_record(41, 1, 108),
+        grant(300, 40, 21, 48559, 0, FIXED_FIRST),
+        grant(301, 41, 48602, 10, 0, FIRST)
+    };
+    check_records("map of 108 has the update", records, expected);
+
+    // The host update takes effect in 113, and the burst of map 112 in frame 113 keeps +1
+    model.get_map(0, 113, records);
+    expected = '{header(MAP_NORMAL, 1, 113), eqd_record(41, 2, 113)};
+    check_records("map of 113 has the host update", records, expected);
+    check("residual of map 112", model.residual_at(0, 41, 112), 1);
+    check("residual of map 113", model.residual_at(0, 41, 113), 0);
+  endtask
+
+  // With a filter count of 1, the update from map 102 waits until tick 104 and map 103 is ignored
+  task automatic case_waiting();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case waiting: residuals are ignored while an update waits");
+    model = setup(1);
+    write_profile(model, 1, 2, 4, 1, 5, 4, 2);
+    write_onu(model, 15, 1, 1);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 80, 0, 0, 15, 5000, 50);
+    model.host_write(FILTER_COUNT, 1);
+    start(model);
+    model.map_outcome(0, 102, 0);
+    for (int r = 101; r <= 107; r++) begin
+      model.frame_tick(r);
+      model.map_outcome(0, r + 2, 0);
+      if (r >= 102) model.delimiter(0, r, (r < 106) ? 4999 : 5000);
+    end
+
+    model.get_map(0, 106, records);
+    expected = '{
+        header(MAP_NORMAL, 2, 106),
+        eqd_record(15, 1, 106),
+        grant(80, 15, 5000, 50, 1, FIXED_FIRST)
+    };
+    check_records("map of 106 has the update", records, expected);
+    model.get_map(0, 107, records);
+    expected = '{header(MAP_NORMAL, 1, 107), grant(80, 15, 5000, 50, 1, FIXED_FIRST)};
+    check_records("map of 107 has no second update", records, expected);
+    check("committed EqD", model.eqd(0, 15), 1);
+    check("residual after the update", model.residual(0, 15), 0);
+  endtask
+
+  // ONU 17's update from the lost map of 102 goes ahead of ONU 19's host write
+  task automatic case_lost_order();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case lost order: a lost map's updates go first");
+    model = setup(1);
+    write_onu(model, 16, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 90, 0, 0, 16, 3000, 200);
+    model.host_write(EQD_TABLE + 4 * 17, 5);
+    start(model);
+    model.host_write(EQD_TABLE + 4 * 19, 7);
+    model.map_outcome(0, 102, 2);
+    model.frame_tick(101);
+    model.get_map(0, 103, records);
+    expected = '{
+        header(MAP_NORMAL, 3, 103),
+        eqd_record(17, 5, 103),
+        eqd_record(19, 7, 103),
+        grant(90, 16, 3000, 200, 0, FIXED_FIRST)
+    };
+    check_records("map of 103", records, expected);
+  endtask
+
+  // EqD 1 less a residual of +2 would be -1, so the update of map 106 carries 0
+  task automatic case_eqd_floor();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case EqD floor: an update below 0 sets 0");
+    model = setup(1);
+    write_onu(model, 20, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 110, 0, 0, 20, 5000, 50);
+    model.host_write(EQD_TABLE + 4 * 20, 1);
+    model.host_write(FILTER_COUNT, 1);
+    start(model);
+    model.map_outcome(0, 102, 0);
+    for (int r = 101; r <= 104; r++) begin
+      model.frame_tick(r);
+      model.map_outcome(0, r + 2, 0);
+      if (r == 102) model.delimiter(0, 102, 5002);
+    end
+    model.get_map(0, 106, records);
+    expected = '{
+        header(MAP_NORMAL, 2, 106),
+        eqd_record(20, 0, 106),
+        grant(110, 20, 5000, 50, 0, FIXED_FIRST)
+    };
+    check_records("map of 106 floors the EqD", records, expected);
+  endtask
+
+  // A residual of -1 before a host write and one after it reach the count of 2 together
+  task automatic case_host_filter();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case host filter: a host write keeps the filter");
+    model = setup(1);
+    write_onu(model, 21, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 111, 0, 0, 21, 5000, 50);
+    model.host_write(FILTER_COUNT, 2);
+    start(model);
+    model.map_outcome(0, 102, 0);
+    for (int r = 101; r <= 107; r++) begin
+      model.frame_tick(r);
+      model.map_outcome(0, r + 2, 0);
+      if (r >= 102 && r <= 105) model.delimiter(0, r, 4999);
+      if (r == 102) model.host_write(EQD_TABLE + 4 * 21, 4);
+    end
+
+    // Maps 103 and 104 precede the host update of 105 and do not count
+    model.get_map(0, 105, records);
+    expected = '{
+        header(MAP_NORMAL, 2, 105),
+        eqd_record(21, 4, 105),
+        grant(111, 21, 5000, 50, 0, FIXED_FIRST)
+    };
+    check_records("map of 105 has the host update", records, expected);
+    model.get_map(0, 109, records);
+    expected = '{
+        header(MAP_NORMAL, 2, 109),
+        eqd_record(21, 5, 109),
+        grant(111, 21, 5000, 50, 0, FIXED_FIRST)
+    };
+    check_records("map of 109 has the filter update", records, expected);
+  endtask
+
+  // EqD notices for 104 and 105 commit before any burst of map 104 matches, so 104 reads 0
+  task automatic case_two_updates();
+    elw_model model;
+
+    $display("case two updates: the earlier effective frame keeps its zero residual");
+    model = setup(1);
+    write_onu(model, 24, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 112, 0, 0, 24, 5000, 50);
+    model.host_write(FILTER_COUNT, 15);
+    start(model);
+    model.map_outcome(0, 102, 0);
+    for (int r = 101; r <= 103; r++) begin
+      model.frame_tick(r);
+      if (r >= 102) model.delimiter(0, r, 4999);
+      if (r <= 102) model.host_write(EQD_TABLE + 4 * 24, r - 100);
+      model.map_outcome(0, r + 2, 0);
+    end
+    check("residual of map 103", model.residual_at(0, 24, 103), -1);
+    check("residual of map 104", model.residual_at(0, 24, 104), 0);
+    check("residual of map 105", model.residual_at(0, 24, 105), 0);
+    check("committed EqD", model.eqd(0, 24), 2);
+  endtask
+
+  // The fallback of 118 keeps the fixed burst and replays no window
+  task automatic case_fallback_window();
+    elw_model model;
+    elw_expected_t arrivals[$];
+
+    $display("case fallback window: a fallback carries no quiet window");
+    model = setup(1);
+    write_onu(model, 1, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 1000);
+    model.host_write(DISCOVERY, 32'h0000_0101);
+    model.host_write(DISCOVERY_WINDOW, {16'd500, 16'd20000});
+    start(model);
+    for (int r = 101; r <= 117; r++) model.frame_tick(r);
+    model.get_expected(0, 118, arrivals);
+    check("normal replay", arrivals.size(), 2);
+    check("normal replay has the window", arrivals[0].window, 1);
+    model.map_outcome(0, 118, 1);
+    model.get_expected(0, 118, arrivals);
+    check("fallback replay", arrivals.size(), 1);
+    check("fallback replay has no window", arrivals[0].window, 0);
+    check("fallback replay word", arrivals[0].word, 30000);
+
+    // A build overrun is reported as a lost frame, so every grant comes back
+    model.map_outcome(0, 119, 2);
+    check("overrun refunds the fixed grant", model.pending_refund(10), 1000);
+  endtask
+
+  // Discovery every 4 frames starts at 118, and again at 18 after a restart at receiver frame 0
+  task automatic case_discovery_restart();
+    elw_model model;
+    window_t  window;
+
+    $display("case discovery restart: the cadence restarts, and a period of 0 means 1");
+    model = setup(1);
+    model.host_write(DISCOVERY, 32'h0000_0401);
+    model.host_write(DISCOVERY_WINDOW, {16'd100, 16'd20000});
+    start(model);
+    model.frame_tick(101);
+    model.planned_window(0, 118, window);
+    check("118 is a discovery frame", window.valid && window.discovery, 1);
+    model.planned_window(0, 119, window);
+    check("119 has no window", window.valid, 0);
+
+    model.word_restart();
+    for (int r = 0; r <= 4; r++) model.frame_tick(r);
+    model.planned_window(0, 18, window);
+    check("18 is a discovery frame", window.valid && window.discovery, 1);
+    model.planned_window(0, 19, window);
+    check("19 has no window", window.valid, 0);
+    model.planned_window(0, 22, window);
+    check("22 is a discovery frame", window.valid && window.discovery, 1);
+
+    model = setup(1);
+    model.host_write(DISCOVERY, 32'h0000_0001);
+    model.host_write(DISCOVERY_WINDOW, {16'd100, 16'd20000});
+    start(model);
+    model.frame_tick(101);
+    model.frame_tick(102);
+    for (int f = 118; f <= 120; f++) begin
+      model.planned_window(0, f, window);
+      check($sformatf("%0d is a discovery frame at period 0", f), window.valid && window.discovery,
+            1);
+    end
+  endtask
+
+  // Toggling enable between ticks keeps building 103, while a disabled tick restarts at R + L
+  task automatic case_enable_toggle();
+    elw_model model;
+    window_t  window;
+
+    $display("case enable toggle: only a disabled tick restarts the count");
+    model = setup(1);
+    model.host_write(DISCOVERY, 32'h0000_0401);
+    model.host_write(DISCOVERY_WINDOW, {16'd100, 16'd20000});
+    start(model);
+    model.host_write(CONTROL, 0);
+    model.host_write(CONTROL, 1);
+    model.frame_tick(101);
+    check("built after a toggle", model.last_built_frame(), 103);
+    model.planned_window(0, 118, window);
+    check("window of 118 kept", window.valid, 1);
+    model.planned_window(0, 119, window);
+    check("119 has no window", window.valid, 0);
+
+    model.host_write(CONTROL, 0);
+    model.frame_tick(102);
+    model.host_write(CONTROL, 1);
+    model.frame_tick(103);
+    check("built after a disabled tick", model.last_built_frame(), 105);
+    model.planned_window(0, 118, window);
+    check("window of 118 dropped", window.valid, 0);
+    model.planned_window(0, 121, window);
+    check("121 is a discovery frame", window.valid && window.discovery, 1);
+  endtask
+
+  // A report exactly 2^15 frames behind the receiver frame has aged, one ahead of it has not
+  task automatic case_frame_compare();
+    elw_model model;
+
+    $display("case frame compare: the 2^15 distance counts as older");
+    model = setup(1);
+    write_onu(model, 22, 1, 0);
+    write_service(model, 120, 22, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 1000, 0, 0);
+    write_service(model, 121, 22, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 1000, 0, 0);
+    model.host_write(AGE_LIMIT, 200);
+    model.commit_accepted();
+    model.frame_tick(16);
+    model.upstream_record(0, report(120, 16, 8000));
+    model.upstream_record(0, report(121, 16 + 32768 + 5, 8000));
+    model.host_write(CONTROL, 1);
+    model.frame_tick(16 + 32768);
+    check("aged at 2^15", model.queue_demand(120), 0);
+    check("ahead never ages", model.queue_demand(121), 1000);
+  endtask
+
+  // Byte offsets are ignored, and a write that only sets reserved bits changes nothing
+  task automatic case_host_bits();
+    elw_model model;
+
+    $display("case host bits: byte offset and reserved bits");
+    model = setup(1);
+    write_onu(model, 23, 1, 0);
+    write_service(model, 130, 23, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 1000, 0, 100 << 8);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.host_write(CONTROL + 3, 1);
+    model.frame_tick(100);
+    check("enabled through byte 3", model.last_built_frame(), 102);
+    check("credit of 102", model.credit_words(130), 100);
+    model.host_write(16'h8000 + 16 * 130 + 4, 32'hFF00_0000);
+    model.commit_accepted();
+    model.frame_tick(101);
+    check("credit of 103 kept", model.credit_words(130), 200);
+  endtask
+
+  // Fronthaul queue 200 has entries at 10000 and 30000 in every frame, queue 202 one at 20000
+  // in frame 118 under the discovery window [19990,20040), and both refill 200 words a frame.
+  function automatic elw_model coop_setup();
+    elw_model model;
+    model = setup(1);
+    write_onu(model, 30, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FRONTHAUL, 200, 0, 0, 30, 10000, 100);
+    write_periodic(model, 0, 1, PERIODIC_FRONTHAUL, 202, 7, 118, 30, 20000, 100);
+    write_periodic(model, 0, 2, PERIODIC_FRONTHAUL, 200, 0, 0, 30, 30000, 100);
+    write_service(model, 200, 30, TIER_FRONTHAUL, POLICY_CH0, 1, 0, 1000, 0, 200 << 8);
+    write_service(model, 202, 30, TIER_FRONTHAUL, POLICY_CH0, 1, 0, 1000, 0, 200 << 8);
+    model.host_write(DISCOVERY, 32'h0000_4001);
+    model.host_write(DISCOVERY_WINDOW, {16'd50, 16'd19990});
+    start(model);
+    model.frame_tick(101);
+    return model;
+  endfunction
+
+  // Each check passes the ones before it and would fail a later one
+  task automatic case_coop_checks();
+    elw_model model;
+    bit [63:0] head;
+    bit [63:0] tail;
+    bit [63:0] got;
+
+    $display("case cooperative checks: every reason in check order");
+    model = coop_setup();
+    head  = request_head(1, 200, 800);
+    tail  = request_tail(1000, 926441);
+
+    got   = model.du_request(head, 1, tail, 1);
+    check_verdict("tlast on beat 0", got, verdict(1, 200, REASON_MALFORMED));
+    got = model.du_request(head, 0, tail, 0);
+    check_verdict("no tlast on beat 1", got, verdict(1, 200, REASON_MALFORMED));
+    got = model.du_request(head | 64'h0000_0001_0000_0000, 0, tail, 1);
+    check_verdict("reserved bit of beat 0", got, verdict(1, 200, REASON_MALFORMED));
+    got = model.du_request(head, 0, tail | 64'h0000_0000_4000_0000, 1);
+    check_verdict("reserved bit of beat 1", got, verdict(1, 200, REASON_MALFORMED));
+    got = model.du_request(head, 0, request_tail(1000, 1_000_000_000), 1);
+    check_verdict("nanoseconds out of range", got, verdict(1, 200, REASON_MALFORMED));
+    got = model.du_request(request_head(2, 201, 0), 0, tail, 1);
+    check_verdict("zero bytes for an unknown queue", got, verdict(2, 201, REASON_MALFORMED));
+    got = model.du_request(request_head(3, 201, 800), 0, tail, 1);
+    check_verdict("unknown queue without time", got, verdict(3, 201, REASON_UNKNOWN_QUEUE));
+    got = model.du_request(request_head(4, 200, 800), 0, request_tail(999, 0), 1);
+    check_verdict("no snapshot yet", got, verdict(4, 200, REASON_TIME_INVALID));
+
+    model.time_snapshot(1, 0, 101, 0, 1000, 0, 0);
+    model.step_crossing(1);
+    got = model.du_request(request_head(5, 200, 800), 0, request_tail(999, 0), 1);
+    check_verdict("step crossing", got, verdict(5, 200, REASON_TIME_STEPPED));
+    model.step_crossing(0);
+
+    // 8000 bytes need 1000 words against a mirror of 400
+    got = request(model, 6, 200, 8000, -1);
+    check_verdict("deadline 1 ns past", got, verdict(6, 200, REASON_DEADLINE_PAST));
+    got = request(model, 7, 200, 8000, (longint'(1) << 31) + 1);
+    check_verdict("2^31 + 1 ns away", got, verdict(7, 200, REASON_BEYOND_HORIZON));
+    got = request(model, 8, 200, 8000, longint'(1) << 31);
+    check_verdict("2^31 ns away", got, verdict(8, 200, REASON_RATE_EXCEEDED));
+
+    // 808 bytes need 101 words, more than any occurrence holds
+    got = request(model, 9, 200, 808, 926441);
+    check_verdict("longer than the entry", got, verdict(9, 200, REASON_NO_ROOM));
+
+    // 50000 ns give 19440 words, which ends before frame 104 opens
+    got = request(model, 10, 200, 80, 50000);
+    check_verdict("no occurrence by the deadline", got, verdict(10, 200, REASON_DEADLINE_PAST));
+
+    // At receiver frame 102 the horizon reaches 118, where queue 202 sits under the window
+    model.frame_tick(102);
+    model.time_snapshot(1, 0, 102, 0, 1000, 0, 0);
+    got = request(model, 11, 202, 80, longint'(1) << 31);
+    check_verdict("only a blocked occurrence", got, verdict(11, 202, REASON_BLOCKED));
+    check("nothing outstanding", model.outstanding_words(202), 0);
+  endtask
+
+  // With the snapshot at word 0 of frame 101, 926441 ns give 360200 words, word 20000 of 108,
+  // and 426441 ns give 165800 words, word 20000 of 104.
+  task automatic case_coop_booking();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+    bit [63:0] got;
+    bit [63:0] wanted;
+    bucket_t state;
+
+    $display("case cooperative booking: latest occurrence, outstanding count and debit");
+    model = coop_setup();
+    model.time_snapshot(1, 0, 101, 0, 1000, 0, 0);
+    check("mirror of 103", model.credit_mirror(200), 400);
+
+    got = request(model, 1, 200, 400, 926441);
+    wanted = verdict(1, 200, REASON_ADMITTED, 0, 108, 10000);
+    check_verdict("50 words go to the latest fit", got, wanted);
+    check("deadline word", model.last_deadline_word, 101 * 48600 + 360200);
+    got = request(model, 2, 200, 480, 926441);
+    wanted = verdict(2, 200, REASON_ADMITTED, 0, 107, 30000);
+    check_verdict("60 more words move to 107", got, wanted);
+    got = request(model, 3, 200, 64, 426441);
+    check_verdict("8 words in 104", got, verdict(3, 200, REASON_ADMITTED, 0, 104, 10000));
+    check("booked in 108", model.booked_words(0, 108, 0), 50);
+    check("outstanding", model.outstanding_words(200), 118);
+
+    // The mirror of 400 less 118 outstanding leaves 282 words, and 2300 bytes need 288
+    got = request(model, 4, 200, 2300, 926441);
+    check_verdict("rate with the outstanding count", got, verdict(4, 200, REASON_RATE_EXCEEDED));
+    got = request(model, 5, 200, 2256, 926441);
+    check_verdict("282 words pass the rate check", got, verdict(5, 200, REASON_NO_ROOM));
+
+    // Seal 104 with 8 words at 10000 and nothing at 30000
+    model.frame_tick(102);
+    model.get_map(0, 104, records);
+    expected = '{header(MAP_NORMAL, 1, 104), grant(200, 30, 10000, 8, 0, FRONTHAUL_FIRST)};
+    check_records("map of 104", records, expected);
+    check("mirror of 104", model.credit_mirror(200), 600);
+    check("outstanding after the seal", model.outstanding_words(200), 118);
+
+    // The sweep of 105 debits the 8 sealed words from 800
+    model.frame_tick(103);
+    model.bucket(200, state);
+    check("credit of 105", state.credit, 792 << 8);
+    check("mirror of 105", model.credit_mirror(200), 792);
+    check("outstanding after the debit", model.outstanding_words(200), 110);
+    check("in flight", model.words_in_flight(200), 8);
+    model.get_map(0, 105, records);
+    expected = '{header(MAP_NORMAL, 0, 105)};
+    check_records("map of 105 has no booking", records, expected);
+  endtask
+
+  // The 926441 ns deadline moves with the trim, and the margin comes off at the next tick
+  task automatic case_coop_trim();
+    elw_model model;
+    bit [63:0] got;
+
+    $display("case cooperative trim: the first-order correction and the margin");
+    model = coop_setup();
+
+    // Trim 2^30 gives r = 417470821 and a factor of 1507570630, so 325188 words, 107:33588
+    model.time_snapshot(1, 0, 101, 0, 1000, 0, 1 << 30);
+    got = request(model, 1, 200, 80, 926441);
+    check_verdict("trim 2^30", got, verdict(1, 200, REASON_ADMITTED, 0, 107, 30000));
+    check("deadline word at trim 2^30", model.last_deadline_word, 101 * 48600 + 325188);
+
+    // Trim -2^30 gives r = -417470822 and a factor of 1832195941, so 395211 words, 109:6411
+    model.time_snapshot(1, 0, 101, 0, 1000, 0, -(1 << 30));
+    got = request(model, 2, 200, 80, 926441);
+    check_verdict("trim -2^30", got, verdict(2, 200, REASON_ADMITTED, 0, 108, 30000));
+    check("deadline word at trim -2^30", model.last_deadline_word, 101 * 48600 + 395211);
+
+    // A margin of 20000 words moves 109:20000 to 109:0
+    model.host_write(FRONTHAUL_MARGIN, 20000);
+    model.frame_tick(102);
+    model.time_snapshot(1, 0, 102, 0, 1000, 0, 0);
+    got = request(model, 3, 200, 80, 926441);
+    check_verdict("margin", got, verdict(3, 200, REASON_ADMITTED, 0, 108, 30000));
+    check("deadline word with the margin", model.last_deadline_word, 109 * 48600);
+    check("booked in 108", model.booked_words(0, 108, 2), 20);
+  endtask
+
+  // Bookings lost with a map, dropped by a fallback and cleared by a restart each count one miss
+  task automatic case_coop_lost();
+    elw_model model;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+    bit [63:0] got;
+
+    $display("case cooperative loss: deadline misses and refunds");
+    model = coop_setup();
+    model.time_snapshot(1, 0, 101, 0, 1000, 0, 0);
+    got = request(model, 1, 200, 64, 426441);
+    check_verdict("8 words in 104", got, verdict(1, 200, REASON_ADMITTED, 0, 104, 10000));
+    model.frame_tick(102);
+    model.map_outcome(0, 104, 2);
+    check("refund of the lost booking", model.pending_refund(200), 8);
+    check("miss of the lost map", model.queue_deadline_misses(200), 1);
+    check("booking lost event", model.has_event(EVT_BOOKING_LOST, 200), 1);
+
+    // Refill 600 to 800, then the debit of 8 and the refund of 8 cancel
+    model.frame_tick(103);
+    check("mirror after the loss", model.credit_mirror(200), 800);
+    check("outstanding after the loss", model.outstanding_words(200), 0);
+    check("in flight after the loss", model.words_in_flight(200), 0);
+
+    model.time_snapshot(1, 0, 103, 0, 1000, 0, 0);
+    got = request(model, 2, 200, 64, 426441);
+    check_verdict("8 words in 106", got, verdict(2, 200, REASON_ADMITTED, 0, 106, 10000));
+    model.frame_tick(104);
+    model.map_outcome(0, 106, 1);
+    model.get_fallback(0, 106, records);
+    expected = '{header(MAP_FALLBACK, 0, 106)};
+    check_records("fallback of 106 drops the booking", records, expected);
+    check("miss of the fallback", model.queue_deadline_misses(200), 2);
+    check("deadline miss event", model.has_event(EVT_DEADLINE_MISS, 200), 1);
+
+    model.time_snapshot(1, 0, 104, 0, 1000, 0, 0);
+    got = request(model, 3, 200, 64, 926441);
+    check_verdict("8 words in 111", got, verdict(3, 200, REASON_ADMITTED, 0, 111, 10000));
+    model.word_restart();
+    check("miss of the restart", model.queue_deadline_misses(200), 3);
+    check("booking cleared", model.booked_words(0, 111, 0), 0);
+    check("outstanding after the restart", model.outstanding_words(200), 8);
+    got = request(model, 4, 200, 64, 426441);
+    check_verdict("time invalid after the restart", got, verdict(4, 200, REASON_TIME_INVALID));
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -663,6 +1291,21 @@ module tb_model;
     case_lost();
     case_in_flight();
     case_restart();
+    case_map_frame();
+    case_waiting();
+    case_lost_order();
+    case_eqd_floor();
+    case_host_filter();
+    case_two_updates();
+    case_fallback_window();
+    case_discovery_restart();
+    case_enable_toggle();
+    case_frame_compare();
+    case_host_bits();
+    case_coop_checks();
+    case_coop_booking();
+    case_coop_trim();
+    case_coop_lost();
     $finish;
   end
 
