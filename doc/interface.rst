@@ -221,7 +221,10 @@ Request in cycle n     Effect
 ``tod_trim_valid_i``   The trim takes the new value.
 =====================  ===========================================================
 
-A load at a PPS edge overrides a step or slew increment in the same cycle.
+A load at a PPS edge overrides a step or slew increment in the same cycle,
+but the step still counts and the remaining slew still counts down. A load
+requested in the cycle of a PPS edge waits for the next edge. After a word
+reset the time of day counts from zero and is invalid.
 ``pps_i`` passes through a two-flop synchronizer. Its rising edge is seen in the
 second word clock cycle after the first cycle in which the pin is sampled
 high. In that cycle the PPS capture takes ``T(m)`` and the PPS count
@@ -253,15 +256,18 @@ CDR lock        High in exactly one word, ``cdr_lock_offset[p]`` words before
 ==============  ================================================================
 
 The residual used for a burst is its ONU's tracked residual in the word
-before the burst's earliest strobe word.
+before the burst's earliest strobe word. A match changes the tracked residual
+three words after its pulse.
 
 The PHY raises ``phy_delimiter_i`` for one word in the word that carries the
 first payload word of a burst. A pulse within two words of an expected
 arrival matches that burst. The residual of the match is the pulse word less
 the start word, and it becomes the ONU's tracked residual from then on. An
 expected arrival without a pulse in its window counts a missing burst. A
-pulse outside every window counts an unexpected delimiter. A pulse inside a
-quiet window gives a ranging measurement. When an EqD update record is
+pulse outside every window counts an unexpected delimiter. A pulse that lies
+in several windows goes to the oldest open one, and a matched burst takes no
+further pulse. Every pulse inside a quiet window gives a ranging measurement,
+and a quiet window without one reports silence. When an EqD update record is
 committed for an ONU, its tracked residual is zero for every burst of the map
 of the effective frame and later maps, and matches of bursts of earlier maps
 no longer change it. A burst always belongs to the map of its grant, even when
@@ -773,7 +779,8 @@ or a snapshot with a new step count landed while the request was converted),
 ``RATE_EXCEEDED``, then the occurrence choice.
 
 The deadline becomes a receiver word with the latest snapshot. Let ``delta``
-be the deadline less the snapshot's time of day in ns, ``k =
+be the deadline less the snapshot's time of day in ns, with the seconds taken
+as the signed 32-bit difference of their low 32 bits, ``k =
 WORDS_PER_NS_Q32`` and ``r = (trim * k) >>> 32``. The word count is ``(delta *
 (k - ((k * r) >>> 32))) >> 32``, and the deadline word is the snapshot's
 frame and word plus that count less ``FRONTHAUL_MARGIN``. The request needs
@@ -785,7 +792,8 @@ channel, in frames after the channel's seal pointer and at most
 words booked fits a request of ``w`` words when ``B + w`` is at most its length
 and word ``offset + B + w`` of its frame is at or before the deadline word. The
 latest occurrence that fits, is not blocked by a quiet window and has room is
-booked, and its words become ``B + w``. When none fits the reason is
+booked, and its words become ``B + w``. Between two occurrences in the same
+frame and at the same offset, channel 0 wins. When none fits the reason is
 ``BLOCKED`` if only blocked occurrences would fit, ``NO_ROOM`` if some end by
 the deadline, and ``DEADLINE_PAST`` otherwise. A request whose chosen frame
 is sealed in the same cycle is tried once more.
