@@ -75,8 +75,9 @@ word reset alone  Time of day is invalid until loaded. The frame  The core sees 
                                                                   a valid time snapshot arrives.
 ================  ==============================================  =========================================================
 
-The first word clock cycle after word reset shows word 0 of frame 0 on
-``word_count_o`` and ``word_frame_o``.
+While the word domain is in reset, including the two cycles of its internal
+release, ``word_count_o`` and ``word_frame_o`` show word 0 of frame 0. They
+still show it in the first cycle after the release and count from there.
 
 Ports
 -----
