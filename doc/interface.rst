@@ -455,7 +455,8 @@ Status                Check on the shadow banks
                       queue indices. Entries that are not valid may lie inside it.
 ``PROFILE_OFFSET``    Every strobe offset is at most ``guard + preamble + delimiter``
                       of its profile.
-``WINDOW_OVERLAP``    The discovery window does not overlap a fixed periodic entry.
+``WINDOW_OVERLAP``    The window position of ``DISCOVERY_WINDOW``, used by discovery and
+                      ranging windows alike, does not overlap a fixed periodic entry.
 ====================  =============================================================
 
 Events and interrupts
@@ -557,7 +558,8 @@ The reserved items of ``T`` on channel ``c`` are:
 The build limit is ``48600 + min(h, MAX_SPAN)``, where ``h`` is the smallest
 footprint start among the quiet window of ``T + 1`` and the periodic entries of
 channel ``c`` that occur in ``T + 1`` (with no entry left out), or ``MAX_SPAN``
-when there are none. The gaps are the maximal runs of words in ``[0, limit)``
+when there are none. ``h`` is negative when such an entry's footprint starts in
+frame ``T``, and the limit is then below 48,600. The gaps are the maximal runs of words in ``[0, limit)``
 that no reserved footprint covers, in ascending order, each with a start
 ``gs`` and an end ``ge``. Footprint starts below 0 count as 0.
 

@@ -15,6 +15,14 @@ rtl/elw_dba_scan.sv
 rtl/elw_dba_sweep.sv
 rtl/elw_dba.sv
 rtl/elw_cts.sv
+rtl/elw_plc_table.sv
+rtl/elw_plc_check.sv
+rtl/elw_plc_gaps.sv
+rtl/elw_plc_reserve.sv
+rtl/elw_plc_sweep.sv
+rtl/elw_plc_appends.sv
+rtl/elw_plc_cursor.sv
+rtl/elw_plc_merge.sv
 rtl/elw_plc.sv
 rtl/elw_rng_queue.sv
 rtl/elw_rng_filter.sv

@@ -1036,9 +1036,9 @@ package elw_model_pkg;
       for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
         entry = periodic_active[channel][e];
         if (entry.kind == PERIODIC_UNUSED || !occurs(entry, frame + 1)) continue;
-        head = min2(head, max2(int'(entry.offset) - onu_pre(int'(entry.onu)), 0));
+        head = min2(head, int'(entry.offset) - onu_pre(int'(entry.onu)));
       end
-      build_limit[channel] = FRAME_WORDS + min2(max2(head, 0), MAX_SPAN);
+      build_limit[channel] = FRAME_WORDS + min2(head, MAX_SPAN);
 
       // Budget
       find_gaps(items, build_limit[channel], budget_gaps[channel]);

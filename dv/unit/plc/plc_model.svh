@@ -1,0 +1,465 @@
+// Placement reference model
+
+typedef struct {
+  queue_t queue;
+  onu_t onu;
+  int words;
+} sweep_rec_t;
+
+typedef struct {
+  int start;
+  int stop;
+} span_t;
+
+// Reserved item kinds in list order on equal starts
+typedef enum int {
+  ITEM_TAIL   = 0,
+  ITEM_WINDOW = 1,
+  ITEM_ENTRY  = 2
+} item_kind_e;
+
+typedef struct {
+  item_kind_e kind;
+  int index;
+  int start;
+  int stop;
+  map_entry_t record;
+} reserved_item_t;
+
+class plc_model;
+
+  int channel;
+  int margin;
+  periodic_entry_t periodic[PERIODIC_ENTRIES];
+  onu_entry_t onu[NUM_ONUS];
+  profile_entry_t profile[NUM_PROFILES];
+
+  // Tail carried from the last build
+  bit have_tail;
+  int unsigned tail_frame;
+  int tail_end;
+
+  // Reserved list of the current build
+  int unsigned frame;
+  window_t window_this;
+  reserved_item_t items[$];
+  int limit;
+  span_t gaps[$];
+  int reserved_records;
+  channel_budget_t budget;
+  fixed_preload_t preloads[$];
+  queue_t drops[$];
+
+  // Placement of the current build
+  map_entry_t records[$];
+  refund_t refunds[$];
+  int appended_count;
+
+  function new(int channel);
+    this.channel = channel;
+    have_tail = 0;
+  endfunction
+
+  function int pre(profile_t p);
+    return margin + int'(profile[p].guard) + int'(profile[p].preamble) + int'(profile[p].delimiter);
+  endfunction
+
+  function int ovh(profile_t p);
+    return pre(p) + margin;
+  endfunction
+
+  function int ovh_max();
+    int best = 0;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      if (ovh(profile_t'(p)) > best) best = ovh(profile_t'(p));
+    end
+    return best;
+  endfunction
+
+  static function bit used(periodic_entry_t e);
+    return (e.kind == PERIODIC_FIXED) || (e.kind == PERIODIC_FRONTHAUL);
+  endfunction
+
+  // An entry occurs in frame F when F and phase agree modulo the period
+  static function bit occurs(periodic_entry_t e, int unsigned f);
+    int unsigned period = 1 << e.period_log2;
+    return used(e) && ((f % period) == (int'(e.phase) % period));
+  endfunction
+
+  function int foot_start(periodic_entry_t e, profile_t p);
+    int s = int'(e.offset) - pre(p);
+    return (s < 0) ? 0 : s;
+  endfunction
+
+  function int foot_end(periodic_entry_t e);
+    return int'(e.offset) + int'(e.length) + margin;
+  endfunction
+
+  static function bit overlaps(int a0, int a1, int b0, int b1);
+    return (a1 > a0) && (b1 > b0) && (a0 < b1) && (b0 < a1);
+  endfunction
+
+  // Gaps are the runs of [0, limit) that no footprint covers
+  function void find_gaps();
+    bit covered[];
+    covered = new[limit];
+    foreach (items[k]) begin
+      for (int w = items[k].start; w < items[k].stop && w < limit; w++) begin
+        if (w >= 0) covered[w] = 1;
+      end
+    end
+    gaps.delete();
+    for (int w = 0; w < limit; w++) begin
+      if (!covered[w]) begin
+        span_t g;
+        g.start = w;
+        while (w < limit && !covered[w]) w++;
+        g.stop = w;
+        gaps.push_back(g);
+      end
+    end
+  endfunction
+
+  function void sort_items();
+    items.sort() with (item.start * 4096 + int'(item.kind) * 256 + item.index);
+  endfunction
+
+  // Reserved list, gaps, budget and preload of frame T
+  function void reserve(int unsigned t, window_t win_this, window_t win_next,
+                        bit [NUM_ONUS-1:0] blocked);
+    int h;
+    int total;
+    frame = t;
+    window_this = win_this;
+    items.delete();
+    preloads.delete();
+    drops.delete();
+    reserved_records = 0;
+
+    if (have_tail && (tail_frame + 1 == t) && (tail_end > WORDS_PER_FRAME)) begin
+      reserved_item_t it;
+      it.kind   = ITEM_TAIL;
+      it.index  = 0;
+      it.start  = 0;
+      it.stop   = tail_end - WORDS_PER_FRAME;
+      it.record = '0;
+      items.push_back(it);
+    end
+
+    if (win_this.valid) begin
+      reserved_item_t it;
+      it.kind = ITEM_WINDOW;
+      it.index = 0;
+      it.start = win_this.start;
+      it.stop = int'(win_this.start) + int'(win_this.length);
+      it.record = '0;
+      it.record.grant.rec_type = MAP_GRANT;
+      it.record.grant.onu = win_this.onu;
+      it.record.grant.start_word = win_this.start;
+      it.record.grant.length = win_this.length;
+      it.record.grant.profile = onu[win_this.onu].profile;
+      it.record.grant.flags.ranging = 1;
+      it.record.grant.flags.discovery = win_this.discovery;
+      it.record.grant.flags.first = 1;
+      items.push_back(it);
+      reserved_records++;
+    end
+
+    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+      periodic_entry_t e = periodic[i];
+      profile_t p = onu[e.onu].profile;
+      reserved_item_t it;
+      if (!occurs(e, t)) continue;
+      it.kind = ITEM_ENTRY;
+      it.index = i;
+      it.start = foot_start(e, p);
+      it.stop = foot_end(e);
+      it.record = '0;
+      it.record.grant.rec_type = MAP_GRANT;
+      it.record.grant.queue = e.queue;
+      it.record.grant.onu = e.onu;
+      it.record.grant.start_word = e.offset;
+      it.record.grant.length = e.length;
+      it.record.grant.profile = p;
+      it.record.grant.flags.first = 1;
+      if (e.kind == PERIODIC_FIXED) begin
+        if (!onu[e.onu].active || !onu[e.onu].channels[channel]) continue;
+        if (blocked[e.onu]) begin
+          drops.push_back(e.queue);
+          continue;
+        end
+        it.record.grant.flags.fixed = 1;
+        preloads.push_back('{queue: e.queue, words: e.length});
+      end else begin
+        if (win_this.valid && overlaps(
+                it.start,
+                it.stop,
+                int'(win_this.start),
+                int'(win_this.start) + int'(win_this.length)
+            ))
+          continue;
+        it.record.placeholder = 1;
+        it.record.entry = entry_index_t'(i);
+        it.record.grant.flags.fronthaul = 1;
+      end
+      items.push_back(it);
+      reserved_records++;
+    end
+    sort_items();
+
+    // Build limit from the head of the next frame
+    h = MAX_SPAN;
+    if (win_next.valid && int'(win_next.start) < h) h = win_next.start;
+    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+      if (occurs(periodic[i], t + 1)) begin
+        // Leave the head start unfloored, it may lie before word 48,600
+        int s = int'(periodic[i].offset) - pre(onu[periodic[i].onu].profile);
+        if (s < h) h = s;
+      end
+    end
+    limit = WORDS_PER_FRAME + h;
+    find_gaps();
+
+    total = 0;
+    foreach (gaps[k]) total += gaps[k].stop - gaps[k].start;
+    total -= gaps.size() * ovh_max();
+    budget.capacity = (total > 0) ? total : 0;
+    total = MAX_GRANTS - reserved_records - gaps.size();
+    budget.slots = (total > 0) ? total : 0;
+  endfunction
+
+  // Appends, gap filling, refunds and merge of the current build
+  function void place(sweep_rec_t sweep[$]);
+    int totals[int];
+    int count[int];
+    onu_t order[$];
+    bit appended[int];
+    map_entry_t placed[$];
+    int gi;
+    int cursor;
+    int max_end;
+
+    records.delete();
+    refunds.delete();
+    appended_count = 0;
+
+    // Total per ONU, keeping the ONU order of the sweep
+    foreach (sweep[k]) begin
+      if (!totals.exists(sweep[k].onu)) begin
+        totals[sweep[k].onu] = 0;
+        count[sweep[k].onu]  = 0;
+        order.push_back(sweep[k].onu);
+      end
+      totals[sweep[k].onu] += sweep[k].words;
+      count[sweep[k].onu]++;
+    end
+
+    // Appends in start order
+    foreach (items[k]) begin
+      int   next;
+      onu_t o;
+      if (items[k].kind != ITEM_ENTRY || !items[k].record.grant.flags.fixed) continue;
+      o = items[k].record.grant.onu;
+      if (!totals.exists(o) || appended.exists(o)) continue;
+      next = (k + 1 < items.size()) ? items[k+1].start : limit;
+      if (next - items[k].stop < totals[o]) continue;
+      appended[o] = 1;
+      appended_count += count[o];
+      begin
+        int at = int'(items[k].record.grant.start_word) + int'(items[k].record.grant.length);
+        foreach (sweep[r]) begin
+          if (sweep[r].onu != o) continue;
+          begin
+            map_entry_t m = '0;
+            m.grant.rec_type = MAP_GRANT;
+            m.grant.queue = sweep[r].queue;
+            m.grant.onu = o;
+            m.grant.start_word = word_t'(at);
+            m.grant.length = len_t'(sweep[r].words);
+            m.grant.profile = onu[o].profile;
+            placed.push_back(m);
+            at += sweep[r].words;
+          end
+        end
+      end
+      items[k].stop += totals[o];
+    end
+    find_gaps();
+
+    // Cursor over the gaps left
+    gi = 0;
+    cursor = (gaps.size() > 0) ? gaps[0].start : 0;
+    foreach (order[n]) begin
+      onu_t o = order[n];
+      profile_t p = onu[o].profile;
+      bit open = 0;
+      int pos = 0;
+      if (appended.exists(o)) continue;
+      foreach (sweep[r]) begin
+        int rem;
+        bit first;
+        if (sweep[r].onu != o) continue;
+        rem = sweep[r].words;
+        while (rem > 0) begin
+          int take;
+          if (gi >= gaps.size() ||
+              reserved_records + appended_count + records.size() >= MAX_GRANTS) begin
+            refunds.push_back('{queue: sweep[r].queue, words: len_t'(rem)});
+            rem = 0;
+            break;
+          end
+          if (!open) begin
+            if (gaps[gi].stop - cursor >= ovh(p) + 1) begin
+              open  = 1;
+              first = 1;
+              pos   = cursor + pre(p);
+            end else begin
+              gi++;
+              if (gi < gaps.size()) cursor = gaps[gi].start;
+              continue;
+            end
+          end
+          take = gaps[gi].stop - margin - pos;
+          if (take > rem) take = rem;
+          if (take <= 0) begin
+            open = 0;
+            gi++;
+            if (gi < gaps.size()) cursor = gaps[gi].start;
+            continue;
+          end
+          begin
+            map_entry_t m = '0;
+            m.grant.rec_type = MAP_GRANT;
+            m.grant.queue = sweep[r].queue;
+            m.grant.onu = o;
+            m.grant.start_word = word_t'(pos);
+            m.grant.length = len_t'(take);
+            m.grant.profile = p;
+            m.grant.flags.first = first;
+            records.push_back(m);
+          end
+          first = 0;
+          pos += take;
+          rem -= take;
+          if (rem > 0) begin
+            open = 0;
+            gi++;
+            if (gi < gaps.size()) cursor = gaps[gi].start;
+          end
+        end
+      end
+      if (open) cursor = pos + margin;
+    end
+
+    // Merge reserved records, appended records and cursor records by start word
+    foreach (items[k]) begin
+      if (items[k].kind != ITEM_TAIL) placed.push_back(items[k].record);
+    end
+    foreach (records[k]) placed.push_back(records[k]);
+    placed.sort() with (int'(item.grant.start_word) * 2 + (item.grant.flags.first ? 0 : 1));
+    records = placed;
+
+    // The largest footprint end is carried into the next frame
+    max_end = 0;
+    foreach (records[k]) begin
+      int e = int'(records[k].grant.start_word) + int'(records[k].grant.length) +
+          (records[k].grant.flags.ranging ? 0 : margin);
+      if (e > max_end) max_end = e;
+    end
+    have_tail  = 1;
+    tail_frame = frame;
+    tail_end   = max_end;
+  endfunction
+
+  // Commit checks on a shadow table
+  function bit share_frame(periodic_entry_t a, periodic_entry_t b, int shift);
+    int span = 1 << ((a.period_log2 > b.period_log2) ? a.period_log2 : b.period_log2);
+    for (int f = 0; f < span; f++) begin
+      if (occurs(a, f) && occurs(b, f + shift)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit entries_clash(periodic_entry_t a, periodic_entry_t b, bit same);
+    int as0 = foot_start(a, onu[a.onu].profile);
+    int as1 = foot_end(a);
+    int bs0 = foot_start(b, onu[b.onu].profile);
+    int bs1 = foot_end(b);
+    // Take the start of an entry in the following frame unfloored
+    int ar0 = int'(a.offset) - pre(onu[a.onu].profile);
+    int br0 = int'(b.offset) - pre(onu[b.onu].profile);
+    if (!same && share_frame(a, b, 0) && overlaps(as0, as1, bs0, bs1)) return 1;
+    if (share_frame(a, b, 1) && overlaps(as0, as1, br0 + WORDS_PER_FRAME, bs1 + WORDS_PER_FRAME))
+      return 1;
+    if (!same && share_frame(
+            b, a, 1
+        ) && overlaps(
+            bs0, bs1, ar0 + WORDS_PER_FRAME, as1 + WORDS_PER_FRAME
+        ))
+      return 1;
+    return 0;
+  endfunction
+
+  function bit window_clash(periodic_entry_t e, int ws, int wl);
+    int s = foot_start(e, onu[e.onu].profile);
+    int f = foot_end(e);
+    if (wl == 0 || e.kind != PERIODIC_FIXED) return 0;
+    return overlaps(
+        ws, ws + wl, s, f
+    ) || overlaps(
+        ws, ws + wl, s + WORDS_PER_FRAME, f + WORDS_PER_FRAME
+    ) || overlaps(
+        ws + WORDS_PER_FRAME, ws + wl + WORDS_PER_FRAME, s, f
+    );
+  endfunction
+
+  function commit_status_e check(periodic_entry_t shadow[PERIODIC_ENTRIES], bit discovery, int ws,
+                                 int wl, bit tail_live);
+    periodic_entry_t keep[PERIODIC_ENTRIES];
+    bit seen_unused = 0;
+    int last = -1;
+    commit_status_e status = COMMIT_OK;
+    keep = periodic;
+    periodic = shadow;
+    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+      if (!used(shadow[i])) begin
+        seen_unused = 1;
+      end else begin
+        if (seen_unused || int'(shadow[i].offset) < last) begin
+          periodic = keep;
+          return COMMIT_PERIODIC_ORDER;
+        end
+        last = shadow[i].offset;
+      end
+    end
+    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+      for (int j = i; j < PERIODIC_ENTRIES; j++) begin
+        if (used(shadow[i]) && used(shadow[j]) && entries_clash(shadow[i], shadow[j], i == j)) begin
+          periodic = keep;
+          return COMMIT_PERIODIC_OVERLAP;
+        end
+      end
+    end
+    if (tail_live && have_tail && tail_end > WORDS_PER_FRAME) begin
+      for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+        if (occurs(
+                shadow[i], tail_frame + 1
+            ) && foot_start(
+                shadow[i], onu[shadow[i].onu].profile
+            ) < tail_end - WORDS_PER_FRAME) begin
+          periodic = keep;
+          return COMMIT_CARRIED_TAIL;
+        end
+      end
+    end
+    // Ranging windows use the same position, so check whether or not discovery is on
+    begin
+      for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+        if (window_clash(shadow[i], ws, wl)) status = COMMIT_WINDOW_OVERLAP;
+      end
+    end
+    periodic = keep;
+    return status;
+  endfunction
+
+endclass

@@ -1,0 +1,1329 @@
+// Placement unit testbench
+
+module tb_plc;
+  import elw_pkg::*;
+
+  `include "plc_model.svh"
+
+  localparam int unsigned CHANNEL = 0;
+  localparam int unsigned QUEUES_PER_ONU = NUM_QUEUES / NUM_ONUS;
+  localparam int unsigned WAIT_LIMIT = 200_000;
+
+  logic clk;
+  logic rst_n;
+
+  config_t config_active;
+  config_t config_shadow;
+  onu_entry_t onu_active[NUM_ONUS];
+  onu_entry_t onu_shadow[NUM_ONUS];
+  profile_entry_t profile_active[NUM_PROFILES];
+  profile_entry_t profile_shadow[NUM_PROFILES];
+  logic check_start;
+  logic check_done;
+  commit_status_e check_status;
+  logic commit_swap;
+  logic build_start;
+  frame_t build_frame;
+  logic timeline_restart;
+  logic windows_valid;
+  window_t window_this;
+  window_t window_next;
+  logic [NUM_ONUS-1:0] blocked_onus;
+  logic preload_valid;
+  logic preload_ready;
+  fixed_preload_t preload;
+  logic budget_valid;
+  channel_budget_t budget;
+  logic sweep_valid;
+  logic sweep_ready;
+  sweep_grant_t sweep;
+  logic refund_valid;
+  logic refund_ready;
+  refund_t refund;
+  logic build_valid;
+  logic build_ready;
+  map_entry_t build_entry;
+  logic build_last;
+  logic fh_entry_valid;
+  fh_entry_t fh_entry;
+  table_req_t table_req;
+  table_rsp_t table_rsp;
+  event_t event_bus;
+
+  elw_plc #(
+      .CHANNEL(CHANNEL)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .config_i          (config_active),
+      .config_shadow_i   (config_shadow),
+      .onu_active_i      (onu_active),
+      .onu_shadow_i      (onu_shadow),
+      .profile_active_i  (profile_active),
+      .profile_shadow_i  (profile_shadow),
+      .check_start_i     (check_start),
+      .check_done_o      (check_done),
+      .check_status_o    (check_status),
+      .commit_swap_i     (commit_swap),
+      .build_start_i     (build_start),
+      .build_frame_i     (build_frame),
+      .timeline_restart_i(timeline_restart),
+      .windows_valid_i   (windows_valid),
+      .window_this_i     (window_this),
+      .window_next_i     (window_next),
+      .blocked_onus_i    (blocked_onus),
+      .preload_valid_o   (preload_valid),
+      .preload_ready_i   (preload_ready),
+      .preload_o         (preload),
+      .budget_valid_o    (budget_valid),
+      .budget_o          (budget),
+      .sweep_valid_i     (sweep_valid),
+      .sweep_ready_o     (sweep_ready),
+      .sweep_i           (sweep),
+      .refund_valid_o    (refund_valid),
+      .refund_ready_i    (refund_ready),
+      .refund_o          (refund),
+      .build_valid_o     (build_valid),
+      .build_ready_i     (build_ready),
+      .build_o           (build_entry),
+      .build_last_o      (build_last),
+      .fh_entry_valid_o  (fh_entry_valid),
+      .fh_entry_o        (fh_entry),
+      .table_req_i       (table_req),
+      .table_rsp_o       (table_rsp),
+      .event_o           (event_bus)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock, score and random helpers
+  // ---------------------------------------------------------------------------
+
+  // Take reset before the first clock edge, so no flop is sampled with its random start value
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b1;
+    #2 rst_n = 1'b0;
+    #3 forever #1 clk = !clk;
+  end
+
+  int passed = 0;
+  int failed = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void score(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0s (cycle %0d)", what, cycle);
+    end
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  plc_model model;
+
+  // Ready percentages of the sinks
+  int preload_ready_pct = 70;
+  int build_ready_pct = 70;
+  int refund_ready_pct = 70;
+  int sweep_valid_pct = 80;
+
+  // ---------------------------------------------------------------------------
+  // Sinks and monitors
+  // ---------------------------------------------------------------------------
+
+  fixed_preload_t seen_preloads[$];
+  map_entry_t seen_records[$];
+  int seen_last = 0;
+  refund_t seen_refunds[$];
+  event_t seen_events[$];
+  fh_entry_t seen_fh[$];
+  channel_budget_t seen_budget;
+  int seen_budgets = 0;
+  int budget_cycle = 0;
+  int last_record_cycle = 0;
+
+  always @(negedge clk) begin
+    preload_ready <= chance(preload_ready_pct);
+    build_ready   <= chance(build_ready_pct);
+    refund_ready  <= chance(refund_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (preload_valid && preload_ready) seen_preloads.push_back(preload);
+      if (budget_valid) begin
+        seen_budget = budget;
+        seen_budgets++;
+        budget_cycle = cycle;
+      end
+      if (build_valid && build_ready) begin
+        if (build_last) begin
+          score(build_entry == '0, "terminator beat carries no record");
+          seen_last++;
+          last_record_cycle = cycle;
+        end else begin
+          seen_records.push_back(build_entry);
+        end
+      end
+      if (refund_valid && refund_ready) seen_refunds.push_back(refund);
+      if (event_bus.valid) seen_events.push_back(event_bus);
+      if (fh_entry_valid) seen_fh.push_back(fh_entry);
+    end
+  end
+
+  function automatic void clear_seen();
+    seen_preloads.delete();
+    seen_records.delete();
+    seen_refunds.delete();
+    seen_events.delete();
+    seen_budgets = 0;
+    seen_last = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration and tables
+  // ---------------------------------------------------------------------------
+
+  bit swap_pending = 0;
+  bit use_override = 0;
+  bit refunds_any_order = 0;
+  sweep_rec_t sweep_override[$];
+  int want_max = 600;
+  int window_offset;
+  int window_length;
+  int window_rate;
+  bit [NUM_ONUS-1:0] blocked_plan[int unsigned];
+  window_t window_plan[int unsigned];
+
+  function automatic void random_profiles(bit wide);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      profile_active[p] = '0;
+      profile_active[p].guard = wide ? 8'(rand_range(1, 255)) : 8'(rand_range(1, 48));
+      profile_active[p].preamble = wide ? 8'(rand_range(1, 255)) : 8'(rand_range(1, 48));
+      profile_active[p].delimiter = 4'(rand_range(1, wide ? 15 : 8));
+      profile_shadow[p] = profile_active[p];
+      model.profile[p] = profile_active[p];
+    end
+  endfunction
+
+  function automatic void random_onus(int active_pct, int channel_pct);
+    for (int o = 0; o < NUM_ONUS; o++) begin
+      onu_active[o].active = chance(active_pct);
+      onu_active[o].channels = {chance(50), chance(channel_pct)};
+      onu_active[o].profile = profile_t'($urandom);
+      onu_shadow[o] = onu_active[o];
+      model.onu[o] = onu_active[o];
+    end
+  endfunction
+
+  function automatic void set_margin(int m);
+    config_active.drift_margin = MARGIN_W'(m);
+    config_shadow.drift_margin = MARGIN_W'(m);
+    model.margin = m;
+  endfunction
+
+  function automatic void set_discovery(bit enable, int offset, int length);
+    window_offset = offset;
+    window_length = length;
+    config_shadow.discovery_enable = enable;
+    config_shadow.discovery_offset = word_t'(offset);
+    config_shadow.discovery_length = len_t'(length);
+    config_active.discovery_enable = enable;
+    config_active.discovery_offset = word_t'(offset);
+    config_active.discovery_length = len_t'(length);
+  endfunction
+
+  // Plan a window and blocked ONUs once per frame, as the ranging unit would
+  function automatic window_t plan_window(int unsigned f);
+    if (!window_plan.exists(f)) begin
+      window_t w = '0;
+      if (window_length != 0 && chance(window_rate)) begin
+        w.valid = 1;
+        w.discovery = chance(50);
+        w.onu = w.discovery ? '0 : onu_t'($urandom);
+        w.start = word_t'(window_offset);
+        w.length = len_t'(window_length);
+      end
+      window_plan[f] = w;
+    end
+    return window_plan[f];
+  endfunction
+
+  function automatic bit [NUM_ONUS-1:0] plan_blocked(int unsigned f, int per_mille);
+    if (!blocked_plan.exists(f)) begin
+      bit [NUM_ONUS-1:0] b = '0;
+      for (int o = 0; o < NUM_ONUS; o++) b[o] = (int'($urandom % 1000) < per_mille);
+      blocked_plan[f] = b;
+    end
+    return blocked_plan[f];
+  endfunction
+
+  // Build a table that the commit checks accept: sorted, no clash, clear of the window
+  function automatic void random_table(output periodic_entry_t t[PERIODIC_ENTRIES], input int count,
+                                       input int max_length, input int max_log2,
+                                       input int fronthaul_pct, input int head_pct);
+    periodic_entry_t keep[PERIODIC_ENTRIES];
+    periodic_entry_t accepted[$];
+    keep = model.periodic;
+    for (int attempt = 0; attempt < count * 20 && accepted.size() < count; attempt++) begin
+      periodic_entry_t e = '0;
+      int place = rand_range(0, 99);
+      bit ok = 1;
+      e.kind = chance(fronthaul_pct) ? PERIODIC_FRONTHAUL : PERIODIC_FIXED;
+      e.onu = onu_t'($urandom);
+      e.queue = queue_t'(e.onu * QUEUES_PER_ONU + rand_range(0, QUEUES_PER_ONU - 1));
+      e.period_log2 = 3'(rand_range(0, max_log2));
+      e.phase = 7'($urandom);
+      e.length = len_t'(rand_range(1, max_length));
+      if (place < head_pct) begin
+        e.offset = word_t'(rand_range(0, 3000));
+      end else if (place < 2 * head_pct) begin
+        e.offset = word_t'(rand_range(WORDS_PER_FRAME - 3000, WORDS_PER_FRAME - 1));
+      end else begin
+        e.offset = word_t'(rand_range(0, WORDS_PER_FRAME - 1));
+      end
+      if (model.entries_clash(e, e, 1)) ok = 0;
+      foreach (accepted[k]) begin
+        if (ok && model.entries_clash(e, accepted[k], 0)) ok = 0;
+      end
+      if (ok && model.window_clash(e, window_offset, window_length)) ok = 0;
+
+      // Windows are deferred away from fronthaul occurrences that cross into their frame
+      if (ok && e.kind == PERIODIC_FRONTHAUL && window_length != 0 && plc_model::overlaps(
+              model.foot_start(
+                  e, model.onu[e.onu].profile
+              ),
+              model.foot_end(
+                  e
+              ),
+              window_offset + WORDS_PER_FRAME,
+              window_offset + window_length + WORDS_PER_FRAME
+          )) begin
+        ok = 0;
+      end
+      if (ok) accepted.push_back(e);
+    end
+    accepted.sort() with (int'(item.offset));
+    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+      t[i] = (i < accepted.size()) ? accepted[i] : '0;
+    end
+    model.periodic = keep;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Host table bus and commit
+  // ---------------------------------------------------------------------------
+
+  task automatic host_access(input bit write, input int index, input int word,
+                             input logic [31:0] wdata, output logic [31:0] rdata);
+    int waited = 0;
+    @(negedge clk);
+    table_req.valid = 1;
+    table_req.write = write;
+    table_req.table_id = TBL_PERIODIC;
+    table_req.channel = 1'(CHANNEL);
+    table_req.index = 10'(index);
+    table_req.word = 2'(word);
+    table_req.wdata = wdata;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!table_rsp.ack && waited < 4096);
+    rdata = table_rsp.rdata;
+    score(table_rsp.ack, "host access acknowledged within 4096 cycles");
+    @(negedge clk);
+    table_req = '0;
+  endtask
+
+  task automatic write_shadow(input periodic_entry_t t[PERIODIC_ENTRIES]);
+    logic [31:0] unused_data;
+    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+      host_access(1, i, 0, t[i][31:0], unused_data);
+      host_access(1, i, 1, t[i][63:32], unused_data);
+    end
+  endtask
+
+  task automatic run_check(output commit_status_e status);
+    int waited = 0;
+    @(negedge clk);
+    check_start = 1;
+    @(negedge clk);
+    check_start = 0;
+    score(!check_done, "check done drops after the start");
+    while (!check_done && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    score(check_done, "check finishes");
+    status = check_status;
+  endtask
+
+  // Check the shadow table against the model and swap it in when it passes
+  task automatic commit_table(input periodic_entry_t t[PERIODIC_ENTRIES], input bit tail_live,
+                              input bit swap, output commit_status_e status);
+    commit_status_e expected;
+    write_shadow(t);
+    expected =
+        model.check(t, config_shadow.discovery_enable, window_offset, window_length, tail_live);
+    run_check(status);
+    score(status == expected, $sformatf(
+          "commit check status %0s, model %0s", status.name(), expected.name()));
+    if (swap && status == COMMIT_OK) begin
+      seen_fh.delete();
+      swap_pending   = 1;
+      model.periodic = t;
+    end
+  endtask
+
+  // Swap on its own, with no build following
+  task automatic swap_now();
+    if (swap_pending) begin
+      @(negedge clk);
+      commit_swap = 1;
+      @(negedge clk);
+      commit_swap  = 0;
+      swap_pending = 0;
+    end
+  endtask
+
+  // The cooperative path gets every fronthaul entry of the new table, or one empty last beat
+  task automatic check_fh_stream();
+    fh_entry_t expected[$];
+    int waited = 0;
+    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+      if (model.periodic[i].kind == PERIODIC_FRONTHAUL) begin
+        expected.push_back('{last: 1'b0, index: entry_index_t'(i), entry: model.periodic[i]});
+      end
+    end
+    if (expected.size() == 0) begin
+      expected.push_back('{last: 1'b1, index: '0, entry: '0});
+    end else begin
+      expected[$].last = 1;
+    end
+    while ((seen_fh.size() < expected.size()) && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    score(seen_fh == expected, $sformatf("fronthaul stream of %0d beats", expected.size()));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Builds
+  // ---------------------------------------------------------------------------
+
+  int forced_pct = 0;
+  int sweep_fill_pct = 95;
+  int blocked_per_mille = 10;
+  int measure = 0;
+  int cycles_reserve = 0;
+  int cycles_sweep = 0;
+  int cycles_place = 0;
+  int sweep_end_cycle = 0;
+  int build_count = 0;
+  int refund_builds = 0;
+  int split_records = 0;
+  int appended_records = 0;
+  int boundary_builds = 0;
+  int tail_builds = 0;
+  int last_sweep_beats = 0;
+  int last_start_cycle = 0;
+
+  // Grant like the allocator: overhead once per ONU, one slot per queue
+  function automatic void make_sweep(output sweep_rec_t s[$], input channel_budget_t b,
+                                     input bit forced, input bit [NUM_ONUS-1:0] blocked);
+    int capacity = b.capacity;
+    int slots = b.slots;
+    s.delete();
+    for (int o = 0; o < NUM_ONUS; o++) begin
+      bit opened = 0;
+      if (!onu_active[o].active || !onu_active[o].channels[CHANNEL] || blocked[o]) continue;
+      if (!chance(sweep_fill_pct)) continue;
+      for (int k = 0; k < QUEUES_PER_ONU; k++) begin
+        int want;
+        int cost;
+        int words;
+        if (!chance(60)) continue;
+        want = (chance(20) && want_max > 100) ? rand_range(1, 4000) : rand_range(1, want_max);
+        cost = opened ? 0 : model.ovh(onu_active[o].profile);
+        if (slots < 1) continue;
+        if (forced) begin
+          words = want;
+        end else begin
+          if (capacity <= cost) continue;
+          words = (want < capacity - cost) ? want : capacity - cost;
+          capacity -= words + cost;
+        end
+        slots--;
+        opened = 1;
+        s.push_back('{queue: queue_t'(o * QUEUES_PER_ONU + k), onu: onu_t'(o), words: words});
+      end
+    end
+  endfunction
+
+  task automatic drive_sweep(input sweep_rec_t s[$]);
+    int k = 0;
+    int waited = 0;
+    bit hold = 0;
+    while (k <= s.size() && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      if (k < s.size()) begin
+        sweep_valid = hold || chance(sweep_valid_pct);
+        sweep = '{
+            channel: 1'(CHANNEL),
+            queue: s[k].queue,
+            onu: s[k].onu,
+            words: len_t'(s[k].words),
+            last: 1'b0
+        };
+      end else begin
+        sweep_valid = 1;
+        sweep = '{channel: 1'(CHANNEL), queue: '0, onu: '0, words: '0, last: 1'b1};
+      end
+      @(posedge clk);
+      if (sweep_valid && sweep_ready) begin
+        k++;
+        hold = 0;
+      end else begin
+        hold = sweep_valid;
+      end
+      waited++;
+    end
+    sweep_end_cycle = cycle;
+    @(negedge clk);
+    sweep_valid = 0;
+    last_sweep_beats = s.size();
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Check the merged map the way the receiver would see it
+  function automatic void check_invariants(int unsigned t, map_entry_t recs[$], int tail_length,
+                                           window_t win, int limit);
+    int prev_end = tail_length;
+    int prev_start = -1;
+    bit ok_order = 1;
+    bit ok_overlap = 1;
+    bit ok_window = 1;
+    bit ok_limit = 1;
+    foreach (recs[k]) begin
+      map_grant_t g = recs[k].grant;
+      bit is_window = g.flags.ranging;
+      int s = g.start_word;
+      int fs = (is_window || !g.flags.first) ? s : s - model.pre(g.profile);
+      int fe = s + int'(g.length) + (is_window ? 0 : model.margin);
+      if (fs < 0) fs = 0;
+      if (s <= prev_start) ok_order = 0;
+      if (g.flags.first ? (fs < prev_end) : (s + model.margin != prev_end)) begin
+        if (ok_overlap) begin
+          $display("  overlap at record %0d: start %0d footprint %0d..%0d after end %0d, flags %b",
+                   k, s, fs, fe, prev_end, g.flags);
+        end
+        ok_overlap = 0;
+      end
+      if (!is_window && win.valid && plc_model::overlaps(
+              fs, fe, win.start, int'(win.start) + int'(win.length)
+          )) begin
+        ok_window = 0;
+      end
+      if (!g.flags.fixed && !g.flags.fronthaul && !is_window && fe > limit) ok_limit = 0;
+      prev_end   = fe;
+      prev_start = s;
+    end
+    score(ok_order, $sformatf("frame %0d map in strictly ascending start word", t));
+    score(ok_overlap, $sformatf("frame %0d footprints do not overlap", t));
+    score(ok_window, $sformatf("frame %0d quiet window kept empty", t));
+    score(ok_limit, $sformatf("frame %0d dynamic bursts end by the limit", t));
+    score(recs.size() <= MAX_GRANTS, $sformatf("frame %0d at most MAX_GRANTS records", t));
+  endfunction
+
+  task automatic run_build(input int unsigned t);
+    window_t win_this = plan_window(t);
+    window_t win_next = plan_window(t + 1);
+    bit [NUM_ONUS-1:0] blocked = plan_blocked(t, blocked_per_mille);
+    bit forced = chance(forced_pct);
+    sweep_rec_t s[$];
+    int waited = 0;
+    int start_cycle;
+    int tail_length;
+    queue_t drop_events[$];
+    queue_t refund_events[$];
+    queue_t refund_queues[$];
+
+    tail_length = (model.have_tail && model.tail_frame + 1 == t &&
+                   model.tail_end > WORDS_PER_FRAME) ? model.tail_end - WORDS_PER_FRAME : 0;
+    model.reserve(t, win_this, win_next, blocked);
+    clear_seen();
+
+    // Swap one cycle before the build starts, as at a frame tick
+    if (swap_pending) begin
+      @(negedge clk);
+      commit_swap  = 1;
+      swap_pending = 0;
+    end
+
+    // Start the build and plan its windows a few cycles later
+    @(negedge clk);
+    commit_swap = 0;
+    build_start = 1;
+    build_frame = t;
+    blocked_onus = blocked;
+    start_cycle = cycle;
+    last_start_cycle = cycle;
+    @(negedge clk);
+    build_start = 0;
+    fork
+      begin
+        wait_cycles(rand_range(0, 12));
+        windows_valid = 1;
+        window_this   = win_this;
+        window_next   = win_next;
+        @(negedge clk);
+        windows_valid = 0;
+      end
+    join_none
+
+    while (seen_budgets == 0 && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (measure) cycles_reserve = budget_cycle - start_cycle;
+    score(seen_budgets == 1, $sformatf("frame %0d budget arrives once", t));
+    score(seen_budget == model.budget, $sformatf(
+          "frame %0d budget %0d/%0d, model %0d/%0d",
+          t,
+          seen_budget.capacity,
+          seen_budget.slots,
+          model.budget.capacity,
+          model.budget.slots
+          ));
+    score(seen_preloads == model.preloads, $sformatf(
+          "frame %0d fixed preload of %0d entries", t, model.preloads.size()));
+
+    // Sweep and place
+    if (use_override) begin
+      s = sweep_override;
+    end else begin
+      make_sweep(s, model.budget, forced, blocked);
+    end
+    model.place(s);
+    drive_sweep(s);
+    if (measure) cycles_sweep = sweep_end_cycle - budget_cycle;
+    waited = 0;
+    while (seen_last == 0 && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (measure) cycles_place = last_record_cycle - sweep_end_cycle;
+    waited = 0;
+    while (seen_refunds.size() < model.refunds.size() && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    wait_cycles(4);
+
+    score(seen_last == 1, $sformatf("frame %0d map ends with one terminator", t));
+    score(seen_records.size() == model.records.size(), $sformatf(
+          "frame %0d map of %0d records, model %0d", t, seen_records.size(), model.records.size()));
+    begin
+      bit same = (seen_records.size() == model.records.size());
+      foreach (seen_records[k]) begin
+        if (same && seen_records[k] != model.records[k]) begin
+          same = 0;
+          $display("  record %0d: rtl queue %0d onu %0d start %0d length %0d flags %b", k,
+                   seen_records[k].grant.queue, seen_records[k].grant.onu,
+                   seen_records[k].grant.start_word, seen_records[k].grant.length,
+                   seen_records[k].grant.flags);
+          $display("  record %0d: model queue %0d onu %0d start %0d length %0d flags %b", k,
+                   model.records[k].grant.queue, model.records[k].grant.onu,
+                   model.records[k].grant.start_word, model.records[k].grant.length,
+                   model.records[k].grant.flags);
+        end
+      end
+      score(same, $sformatf("frame %0d every merged record matches the model", t));
+    end
+    if (refunds_any_order) begin
+      refund_t expected_refunds[$] = model.refunds;
+      seen_refunds.sort() with (item.queue);
+      expected_refunds.sort() with (item.queue);
+      score(seen_refunds == expected_refunds, $sformatf(
+            "frame %0d refunds %0d in any order, model %0d",
+            t,
+            seen_refunds.size(),
+            model.refunds.size()
+            ));
+    end else begin
+      score(seen_refunds == model.refunds, $sformatf(
+            "frame %0d refunds %0d, model %0d", t, seen_refunds.size(), model.refunds.size()));
+    end
+
+    foreach (seen_events[k]) begin
+      score(seen_events[k].frame == rframe_t'(t), "event carries the low bits of the frame");
+      if (seen_events[k].event_type == EVT_FIXED_DROPPED) begin
+        drop_events.push_back(queue_t'(seen_events[k].id));
+      end else if (seen_events[k].event_type == EVT_GRANT_REFUNDED) begin
+        refund_events.push_back(queue_t'(seen_events[k].id));
+      end else begin
+        score(0, "unexpected event type");
+      end
+    end
+    foreach (model.refunds[k]) refund_queues.push_back(model.refunds[k].queue);
+    if (refunds_any_order) begin
+      refund_events.sort();
+      refund_queues.sort();
+    end
+    score(drop_events == model.drops, $sformatf("frame %0d fixed-dropped events", t));
+    score(refund_events == refund_queues, $sformatf("frame %0d refund events", t));
+    check_invariants(t, seen_records, tail_length, win_this, model.limit);
+    if (!forced && !use_override) begin
+      score(model.refunds.size() == 0, $sformatf(
+            "frame %0d sweep inside the budget is placed whole", t));
+    end
+
+    // Count what the build exercised
+    build_count++;
+    if (model.refunds.size() != 0) refund_builds++;
+    if (model.appended_count != 0) appended_records += model.appended_count;
+    if (tail_length != 0) tail_builds++;
+    if (model.tail_end > WORDS_PER_FRAME) boundary_builds++;
+    foreach (s[k]) begin
+      int pieces = 0;
+      foreach (model.records[r]) begin
+        if (model.records[r].grant.queue == s[k].queue && !model.records[r].grant.flags.fixed &&
+            !model.records[r].grant.flags.fronthaul && !model.records[r].grant.flags.ranging) begin
+          pieces++;
+        end
+      end
+      if (pieces > 1) split_records += pieces - 1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_dut();
+    rst_n = 0;
+    wait_cycles(5);
+    rst_n = 1;
+    model.have_tail = 0;
+    foreach (model.periodic[i]) model.periodic[i] = '0;
+  endtask
+
+  task automatic clear_after_reset();
+    logic [31:0] data;
+    bit zero = 1;
+    $display("test: table reads back empty after reset, first access right after reset");
+    reset_dut();
+    host_access(0, 5, 1, '0, data);
+    if (data != 0) zero = 0;
+    for (int i = 0; i < PERIODIC_ENTRIES; i += 17) begin
+      host_access(0, i, 0, '0, data);
+      if (data != 0) zero = 0;
+    end
+    score(zero, "periodic table empty after reset");
+  endtask
+
+  task automatic host_readback();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    logic [31:0] low;
+    logic [31:0] high;
+    bit same = 1;
+    $display("test: host writes and reads back the shadow table");
+    random_table(t, 40, 900, 3, 30, 10);
+    write_shadow(t);
+    for (int i = 0; i < PERIODIC_ENTRIES; i += 3) begin
+      host_access(0, i, 0, '0, low);
+      host_access(0, i, 1, '0, high);
+      if ({high, low} != t[i]) same = 0;
+    end
+    score(same, "shadow table reads back what was written");
+  endtask
+
+  // Random builds over consecutive frames with commits in between
+  task automatic random_builds(int builds, int unsigned first_frame, int table_entries,
+                               int max_length, int commit_pct);
+    int unsigned t = first_frame;
+    for (int b = 0; b < builds; b++) begin
+      bit swapped = 0;
+      if (b == 0 || chance(commit_pct)) begin
+        for (int attempt = 0; attempt < 5 && !swapped; attempt++) begin
+          periodic_entry_t next_table[PERIODIC_ENTRIES];
+          commit_status_e  status;
+          random_table(next_table, rand_range(table_entries / 4, table_entries), max_length, chance(
+                       30) ? 7 : 2, 30, 15);
+          commit_table(next_table, 1, 1, status);
+          swapped = (status == COMMIT_OK);
+          if (b != 0) break;
+        end
+      end
+
+      // Sometimes the swap comes alone and the build later, while the copy-back runs
+      if (swapped && chance(20)) begin
+        swap_now();
+        wait_cycles(rand_range(0, 200));
+      end
+      run_build(t);
+      if (swapped) check_fh_stream();
+      t = chance(10) ? t + 2 : t + 1;
+      if (b % 20 == 19) begin
+        $display("  %0d builds, %0d passed, %0d failed", b + 1, passed, failed);
+      end
+    end
+  endtask
+
+  // Commit checks, each failure code and a pass
+  task automatic commit_checks();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    periodic_entry_t good[PERIODIC_ENTRIES];
+    commit_status_e status;
+    $display("test: commit checks");
+    set_discovery(0, 20000, 500);
+
+    // Pass
+    foreach (t[i]) t[i] = '0;
+    t[0] = '{
+        kind: PERIODIC_FIXED,
+        queue: 10'd4,
+        period_log2: 3'd1,
+        phase: 7'd0,
+        onu: 8'd1,
+        reserved: '0,
+        offset: 16'd1000,
+        length: 16'd300
+    };
+    t[1] = '{
+        kind: PERIODIC_FRONTHAUL,
+        queue: 10'd8,
+        period_log2: 3'd1,
+        phase: 7'd1,
+        onu: 8'd2,
+        reserved: '0,
+        offset: 16'd1100,
+        length: 16'd300
+    };
+    t[2] = '{
+        kind: PERIODIC_FIXED,
+        queue: 10'd12,
+        period_log2: 3'd2,
+        phase: 7'd2,
+        onu: 8'd3,
+        reserved: '0,
+        offset: 16'd5000,
+        length: 16'd100
+    };
+    good = t;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_OK, "commit check passes a clean table");
+
+    // Unsorted, and an unused entry in the middle
+    t = good;
+    t[1].offset = 16'd900;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_PERIODIC_ORDER, "commit check refuses an unsorted table");
+    t = good;
+    t[3] = t[2];
+    t[2] = '0;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_PERIODIC_ORDER, "commit check refuses a gap in the used entries");
+
+    // Overlap within a frame, with periods 2 and 4 sharing frames, and apart
+    t = good;
+    t[1].phase = 7'd0;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_PERIODIC_OVERLAP, "commit check refuses entries overlapping in a frame");
+    t = good;
+    t[1].period_log2 = 3'd2;
+    t[1].phase = 7'd2;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_PERIODIC_OVERLAP, "commit check sees shared frames of periods 2 and 4");
+    t = good;
+    t[1].period_log2 = 3'd2;
+    t[1].phase = 7'd3;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_OK, "commit check keeps periods 2 and 4 in different frames");
+
+    // Overlap across the frame boundary, and the same entries in frames that do not follow
+    foreach (t[i]) t[i] = '0;
+    t[0] = '{
+        kind: PERIODIC_FIXED,
+        queue: 10'd4,
+        period_log2: 3'd1,
+        phase: 7'd1,
+        onu: 8'd1,
+        reserved: '0,
+        offset: 16'd100,
+        length: 16'd200
+    };
+    t[1] = '{
+        kind: PERIODIC_FIXED,
+        queue: 10'd8,
+        period_log2: 3'd1,
+        phase: 7'd0,
+        onu: 8'd2,
+        reserved: '0,
+        offset: 16'd48500,
+        length: 16'd400
+    };
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_PERIODIC_OVERLAP, "commit check refuses an overlap across the boundary");
+    t[0].phase = 7'd0;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_OK, "commit check passes a crossing into a frame without the entry");
+
+    // Order wins over overlap
+    t = good;
+    t[1].phase = 7'd0;
+    t[2].offset = 16'd10;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_PERIODIC_ORDER, "order is reported before overlap");
+
+    // Discovery window over a fixed entry, only when discovery is enabled
+    set_discovery(1, 1050, 100);
+    commit_table(good, 0, 0, status);
+    score(status == COMMIT_WINDOW_OVERLAP, "commit check refuses a window over a fixed entry");
+    set_discovery(1, 48550, 600);
+    foreach (t[i]) t[i] = '0;
+    t[0] = '{
+        kind: PERIODIC_FIXED,
+        queue: 10'd4,
+        period_log2: 3'd0,
+        phase: 7'd0,
+        onu: 8'd1,
+        reserved: '0,
+        offset: 16'd200,
+        length: 16'd100
+    };
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_WINDOW_OVERLAP,
+          "window crossing the boundary meets an entry at the start");
+    t[0].kind = PERIODIC_FRONTHAUL;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_OK, "a fronthaul entry under the window is allowed");
+    set_discovery(0, 1050, 100);
+    commit_table(good, 0, 0, status);
+    score(status == COMMIT_WINDOW_OVERLAP, "window is checked while discovery is off");
+    set_discovery(0, 0, 0);
+    set_discovery(0, 20000, 500);
+  endtask
+
+  // A tail carried past the frame end refuses an entry that starts inside it
+  task automatic carried_tail_check();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    periodic_entry_t base[PERIODIC_ENTRIES];
+    commit_status_e status;
+    int unsigned f = 1000;
+    $display("test: carried tail commit check");
+    window_rate = 0;
+    set_discovery(0, 0, 0);
+    foreach (t[i]) t[i] = '0;
+    t[0] = '{
+        kind: PERIODIC_FIXED,
+        queue: 10'd40,
+        period_log2: 3'd1,
+        phase: 7'd0,
+        onu: 8'd10,
+        reserved: '0,
+        offset: 16'd48000,
+        length: 16'd1200
+    };
+    base = t;
+    onu_active[10].active = 1;
+    onu_active[10].channels[CHANNEL] = 1;
+    onu_shadow[10] = onu_active[10];
+    model.onu[10] = onu_active[10];
+    commit_table(t, 1, 1, status);
+    score(status == COMMIT_OK, "crossing entry accepted");
+    run_build(f);
+    check_fh_stream();
+    score(model.tail_end > WORDS_PER_FRAME, "build leaves a tail past the frame end");
+
+    // Frame f + 1 is odd, and an entry there at word 10 starts inside the tail
+    foreach (t[i]) t[i] = '0;
+    t[0] = '{
+        kind: PERIODIC_FIXED,
+        queue: 10'd44,
+        period_log2: 3'd1,
+        phase: 7'd1,
+        onu: 8'd11,
+        reserved: '0,
+        offset: 16'd10,
+        length: 16'd100
+    };
+    commit_table(t, 1, 0, status);
+    score(status == COMMIT_CARRIED_TAIL, "commit check refuses an entry under the carried tail");
+
+    // An entry whose footprint starts on the tail end is clear, one word earlier it is not
+    t[0].offset = word_t'(model.tail_end - WORDS_PER_FRAME + model.pre(model.onu[11].profile));
+    commit_table(t, 1, 0, status);
+    score(status == COMMIT_OK, "entry starting at the tail end passes");
+    t[0].offset = t[0].offset - 1'b1;
+    commit_table(t, 1, 0, status);
+    score(status == COMMIT_CARRIED_TAIL, "entry starting one word inside the tail is refused");
+
+    // Near the next tick the check waits, and once a frame passes without a build the tail
+    // no longer applies
+    write_shadow(t);
+    while (cycle < last_start_cycle + CORE_CYCLES_PER_FRAME - 1500) @(negedge clk);
+    run_check(status);
+    score(status == COMMIT_OK, "expired tail is not checked");
+    score(cycle > last_start_cycle + CORE_CYCLES_PER_FRAME + 1000,
+          "check near the tick waits until the tail has expired");
+    model.have_tail = 0;
+    window_rate = 30;
+    set_discovery(0, 20000, 500);
+  endtask
+
+  // A host read during a long check is served and the check still completes
+  task automatic read_during_check();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e expected;
+    logic [31:0] low;
+    logic [31:0] high;
+    int waited = 0;
+    $display("test: host read during a full-table check");
+    random_table(t, 128, 150, 0, 20, 0);
+    write_shadow(t);
+    expected = model.check(t, config_shadow.discovery_enable, window_offset, window_length, 0);
+    @(negedge clk);
+    check_start = 1;
+    @(negedge clk);
+    check_start = 0;
+    wait_cycles(3000);
+    host_access(0, 77, 0, '0, low);
+    host_access(0, 77, 1, '0, high);
+    score({high, low} == t[77], "read during the check returns the shadow entry");
+    score(!check_done, "check still running after the read");
+    while (!check_done && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    $display("  full-table check took about %0d cycles", waited + 3000 + 20);
+    score(check_status == expected, $sformatf("full-table check status %0s", check_status.name()));
+  endtask
+
+  // A restart or a new build start in mid-build drops the build and the tail
+  task automatic abort_builds();
+    window_t w;
+    $display("test: timeline restart and build start in mid-build");
+    @(negedge clk);
+    build_start = 1;
+    build_frame = 5000;
+    @(negedge clk);
+    build_start = 0;
+    w = plan_window(5000);
+    windows_valid = 1;
+    window_this = w;
+    window_next = plan_window(5001);
+    @(negedge clk);
+    windows_valid = 0;
+    wait_cycles(rand_range(100, 400));
+    restart_timeline();
+    run_build(5001);
+    score(1, "build after a restart");
+    run_build(5002);
+
+    // New start during the sweep of the previous build
+    begin
+      @(negedge clk);
+      build_start = 1;
+      build_frame = 5003;
+      @(negedge clk);
+      build_start   = 0;
+      windows_valid = 1;
+      window_this   = plan_window(5003);
+      window_next   = plan_window(5004);
+      @(negedge clk);
+      windows_valid = 0;
+      wait_cycles(600);
+      model.have_tail = 0;
+      run_build(5004);
+    end
+  endtask
+
+  // Reset in mid-build, then a clean build from the cleared table
+  task automatic reset_mid_build();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e status;
+    $display("test: reset in mid-build");
+    @(negedge clk);
+    build_start = 1;
+    build_frame = 7000;
+    @(negedge clk);
+    build_start = 0;
+    wait_cycles(50);
+    reset_dut();
+    run_build(7001);
+    random_table(t, 60, 800, 2, 30, 10);
+    commit_table(t, 1, 1, status);
+    run_build(7002);
+    check_fh_stream();
+    run_build(7003);
+  endtask
+
+  task automatic restart_timeline();
+    @(negedge clk);
+    timeline_restart = 1;
+    @(negedge clk);
+    timeline_restart = 0;
+    model.have_tail  = 0;
+  endtask
+
+  // Gaps of exactly ovh and ovh + 1 words, a burst that fills its gap exactly and an append that
+  // fits exactly. Every profile has pre 23 and ovh 24 here.
+  task automatic boundary_cases();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e status;
+    int starts[7] = '{0, 148, 297, 524, 682, 9977, 10151};
+    $display("test: gaps and appends on exact boundaries");
+    new_phase();
+    window_rate = 0;
+    blocked_per_mille = 0;
+    set_margin(1);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      profile_active[p] = '0;
+      profile_active[p].guard = 8'd10;
+      profile_active[p].preamble = 8'd10;
+      profile_active[p].delimiter = 4'd2;
+      profile_shadow[p] = profile_active[p];
+      model.profile[p] = profile_active[p];
+    end
+    for (int o = 0; o < NUM_ONUS; o++) begin
+      onu_active[o] = '{active: 1'b1, channels: 2'b01, profile: profile_t'(o)};
+      onu_shadow[o] = onu_active[o];
+      model.onu[o]  = onu_active[o];
+    end
+    foreach (t[i]) t[i] = '0;
+    for (int i = 0; i < 7; i++) begin
+      onu_t o = (i == 5) ? onu_t'(7) : onu_t'(200 + i);
+      t[i] = '{
+          kind: PERIODIC_FIXED,
+          queue: queue_t'(o * QUEUES_PER_ONU),
+          period_log2: 3'd0,
+          phase: 7'd0,
+          onu: o,
+          reserved: '0,
+          offset: word_t'(starts[i] + 23),
+          length: 16'd100
+      };
+    end
+    commit_table(t, 1, 1, status);
+    sweep_override = '{
+        '{queue: 10'd20, onu: 8'd5, words: 40},
+        '{queue: 10'd21, onu: 8'd5, words: 40},
+        '{queue: 10'd24, onu: 8'd6, words: 10},
+        '{queue: 10'd25, onu: 8'd6, words: 5},
+        '{queue: 10'd28, onu: 8'd7, words: 20},
+        '{queue: 10'd29, onu: 8'd7, words: 30}
+    };
+    use_override = 1;
+    run_build(8500);
+    use_override = 0;
+    score(model.records.size() == 7 + 7, "boundary build has the expected record count");
+    score(model.appended_count == 2, "exact fit is appended");
+    score(model.records[2].grant.start_word == 295 && model.records[2].grant.length == 1,
+          "gap of ovh words is skipped and ovh + 1 words take one word");
+    score(model.records[9].grant.start_word == 829 && model.records[9].grant.flags.first,
+          "record after an exactly filled gap opens a new burst in the next gap");
+    window_rate = 30;
+    blocked_per_mille = 10;
+    new_phase();
+    random_profiles(0);
+    random_onus(90, 85);
+  endtask
+
+  // More sweep records than the map can take: the buffer keeps MAX_GRANTS, the rest are refunded
+  task automatic sweep_overflow();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e status;
+    $display("test: sweep longer than MAX_GRANTS records");
+    new_phase();
+    window_rate = 0;
+    for (int o = 0; o < 140; o++) begin
+      onu_active[o] = '{active: 1'b1, channels: 2'b01, profile: profile_t'(o)};
+      onu_shadow[o] = onu_active[o];
+      model.onu[o]  = onu_active[o];
+    end
+    // Ten fronthaul entries count as records, so the cursor reaches the limit before the buffer
+    foreach (t[i]) t[i] = '0;
+    for (int i = 0; i < 10; i++) begin
+      t[i] = '{
+          kind: PERIODIC_FRONTHAUL,
+          queue: queue_t'(1000 + i),
+          period_log2: 3'd0,
+          phase: 7'd0,
+          onu: onu_t'(240 + i),
+          reserved: '0,
+          offset: word_t'(40000 + 600 * i),
+          length: 16'd200
+      };
+    end
+    commit_table(t, 1, 1, status);
+    sweep_override.delete();
+    for (int k = 0; k < MAX_GRANTS + 8; k++) begin
+      sweep_override.push_back('{queue: queue_t'(k), onu: onu_t'(k / QUEUES_PER_ONU), words: 1});
+    end
+    use_override = 1;
+    refunds_any_order = 1;
+    run_build(8000);
+    check_fh_stream();
+    use_override = 0;
+    refunds_any_order = 0;
+    score(model.refunds.size() == 18, "records past MAX_GRANTS are refunded");
+    window_rate = 30;
+    new_phase();
+    random_onus(90, 85);
+  endtask
+
+  // Empty the active table before the configuration changes under it
+  task automatic new_phase();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e status;
+    restart_timeline();
+    foreach (t[i]) t[i] = '0;
+    commit_table(t, 1, 1, status);
+    swap_now();
+    check_fh_stream();
+  endtask
+
+  // Cycle counts with every ready high, for a full table and for a sparse one with many grants
+  task automatic measure_cycles();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e status;
+    int unsigned f = 9000;
+    $display("test: cycle counts with ready always high");
+    preload_ready_pct = 100;
+    build_ready_pct = 100;
+    refund_ready_pct = 100;
+    sweep_valid_pct = 100;
+    sweep_fill_pct = 100;
+    window_rate = 100;
+    forced_pct = 0;
+    measure = 1;
+    new_phase();
+    random_profiles(0);
+    random_onus(100, 100);
+    for (int k = 0; k < 4; k++) begin
+      if (k == 0) want_max = 30;
+      if (k == 0) random_table(t, 128, 120, 0, 10, 0);
+      if (k == 2) random_table(t, 8, 400, 0, 10, 0);
+      if (k == 0 || k == 2) begin
+        int used = 0;
+        foreach (t[i]) used += plc_model::used(t[i]);
+        commit_table(t, 1, 1, status);
+        $display("  table of %0d entries, commit %0s", used, status.name());
+      end
+      run_build(f + k);
+      if (k == 0 || k == 2) check_fh_stream();
+      $display(
+          "  %0d reserved records: reserved list to budget %0d cycles, %0d sweep beats in %0d cycles, then %0d cycles to the last of %0d records",
+          model.reserved_records, cycles_reserve, last_sweep_beats, cycles_sweep, cycles_place,
+          model.records.size());
+    end
+    measure = 0;
+    want_max = 600;
+    window_rate = 30;
+    preload_ready_pct = 70;
+    build_ready_pct = 70;
+    refund_ready_pct = 70;
+    sweep_valid_pct = 80;
+    sweep_fill_pct = 95;
+  endtask
+
+  initial begin
+    static int seed = 1;
+    commit_status_e status;
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    void'($urandom(seed));
+    model = new(CHANNEL);
+    $display("tb_plc: seed %0d", seed);
+
+    config_active = '0;
+    config_shadow = '0;
+    check_start = 0;
+    commit_swap = 0;
+    build_start = 0;
+    build_frame = '0;
+    timeline_restart = 0;
+    windows_valid = 0;
+    window_this = '0;
+    window_next = '0;
+    blocked_onus = '0;
+    sweep_valid = 0;
+    sweep = '0;
+    table_req = '0;
+    window_rate = 30;
+    set_margin(2);
+    set_discovery(0, 20000, 500);
+    random_profiles(0);
+    random_onus(90, 85);
+    wait_cycles(3);
+
+    clear_after_reset();
+    host_readback();
+    commit_checks();
+
+    $display("test: random builds, moderate tables");
+    new_phase();
+    set_margin(rand_range(1, 7));
+    set_discovery(0, rand_range(0, 3000), rand_range(50, 1500));
+    random_builds(60, 100, 40, 2000, 30);
+
+    $display("test: dense tables with short gaps and splits");
+    new_phase();
+    set_discovery(0, rand_range(0, 2000), rand_range(50, 600));
+    random_builds(40, 400, 128, 300, 40);
+
+    $display("test: forced refunds over the budget");
+    forced_pct = 100;
+    random_builds(25, 600, 30, 1500, 30);
+    forced_pct = 0;
+
+    $display("test: wide profiles and many blocked ONUs");
+    new_phase();
+    random_profiles(1);
+    set_margin(7);
+    blocked_per_mille = 150;
+    random_onus(80, 70);
+    random_builds(25, 800, 60, 1200, 40);
+    blocked_per_mille = 10;
+    new_phase();
+    random_profiles(0);
+    set_margin(1);
+    random_onus(90, 85);
+
+    carried_tail_check();
+    read_during_check();
+    abort_builds();
+    reset_mid_build();
+    boundary_cases();
+    sweep_overflow();
+    measure_cycles();
+
+    $display("coverage: %0d builds, %0d with refunds, %0d split pieces, %0d appended records",
+             build_count, refund_builds, split_records, appended_records);
+    $display("coverage: %0d builds carried a tail in, %0d ran past the frame end", tail_builds,
+             boundary_builds);
+    score(refund_builds > 0, "some builds refunded words");
+    score(split_records > 0, "some allocations were split across gaps");
+    score(appended_records > 0, "some dynamic records were appended to fixed grants");
+    score(tail_builds > 0, "some builds started with a carried tail");
+    $finish;
+  end
+
+  // Print the result after the simulator's finish notice
+  final $display("%0d passed, %0d failed", passed, failed);
+
+endmodule

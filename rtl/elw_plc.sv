@@ -1,0 +1,693 @@
+// Timeline placement
+
+module elw_plc
+  import elw_pkg::*;
+#(
+    parameter int unsigned CHANNEL = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration and tables
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Placement reads the drift margin, the checks also the discovery window
+    input config_t        config_i,
+    input config_t        config_shadow_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input onu_entry_t     onu_active_i    [    NUM_ONUS],
+    input onu_entry_t     onu_shadow_i    [    NUM_ONUS],
+    input profile_entry_t profile_active_i[NUM_PROFILES],
+    input profile_entry_t profile_shadow_i[NUM_PROFILES],
+
+    // Commit
+    input  logic           check_start_i,
+    output logic           check_done_o,
+    output commit_status_e check_status_o,
+    input  logic           commit_swap_i,
+
+    // Frame schedule
+    input logic   build_start_i,
+    input frame_t build_frame_i,
+    input logic   timeline_restart_i,
+
+    // Quiet windows and blocked ONUs
+    input logic                   windows_valid_i,
+    input window_t                window_this_i,
+    input window_t                window_next_i,
+    input logic    [NUM_ONUS-1:0] blocked_onus_i,
+
+    // Allocator
+    output logic            preload_valid_o,
+    input  logic            preload_ready_i,
+    output fixed_preload_t  preload_o,
+    output logic            budget_valid_o,
+    output channel_budget_t budget_o,
+    input  logic            sweep_valid_i,
+    output logic            sweep_ready_o,
+    input  sweep_grant_t    sweep_i,
+    output logic            refund_valid_o,
+    input  logic            refund_ready_i,
+    output refund_t         refund_o,
+
+    // Map buffer
+    output logic       build_valid_o,
+    input  logic       build_ready_i,
+    output map_entry_t build_o,
+    output logic       build_last_o,
+
+    // Fronthaul entries to the cooperative path
+    output logic      fh_entry_valid_o,
+    output fh_entry_t fh_entry_o,
+
+    // Host tables and events
+    input  table_req_t table_req_i,
+    output table_rsp_t table_rsp_o,
+    output event_t     event_o
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned POS_W = LEN_W + 2;
+  localparam int unsigned RL_DEPTH = PERIODIC_ENTRIES + 2;
+  localparam int unsigned RL_INDEX_W = $clog2(RL_DEPTH);
+  localparam int unsigned GAP_DEPTH = PERIODIC_ENTRIES + 3;
+  localparam int unsigned GAP_INDEX_W = $clog2(GAP_DEPTH);
+  localparam int unsigned SWEEP_INDEX_W = $clog2(MAX_GRANTS);
+  localparam int unsigned TOTAL_W = LEN_W + 1;
+  localparam int unsigned REFUND_DEPTH = 4;
+  localparam logic [POS_W-1:0] FRAME_WORDS = POS_W'(WORDS_PER_FRAME);
+
+  typedef enum logic [2:0] {
+    PHASE_IDLE,
+    PHASE_RESERVE,
+    PHASE_SWEEP,
+    PHASE_APPEND,
+    PHASE_PLACE
+  } build_phase_e;
+
+  typedef struct packed {
+    map_entry_t record;
+    logic [POS_W-1:0] start;
+    logic [POS_W-1:0] stop;
+    logic appended;
+    logic [SWEEP_INDEX_W-1:0] first;
+    logic [GRANT_COUNT_W-1:0] count;
+  } list_word_t;
+
+  typedef struct packed {
+    logic [POS_W-1:0] start;
+    logic [POS_W-1:0] length;
+  } gap_word_t;
+
+  build_phase_e phase_q;
+  frame_t frame_q;
+  logic abort;
+  logic sweep_start_q;
+  logic append_start_q;
+  logic place_start_q;
+
+  // Costs of the build
+  logic [POS_W-1:0] margin_q;
+  logic [POS_W-1:0] pre_q[NUM_PROFILES];
+  logic [POS_W-1:0] ovh_q[NUM_PROFILES];
+  logic [POS_W-1:0] ovh_max_q;
+  logic [POS_W-1:0] ovh_max;
+
+  // Plan of the build
+  logic windows_ready_q;
+  window_t window_this_q;
+  window_t window_next_q;
+
+  // Carried tail
+  logic tail_valid_q;
+  frame_t tail_frame_q;
+  logic [POS_W-1:0] tail_end_q;
+  logic [POS_W-1:0] tail_length;
+  logic [POS_W-1:0] build_tail_q;
+
+  // Periodic table
+  logic table_ready;
+  logic shadow_busy;
+  logic walk_valid;
+  logic walk_build;
+  entry_index_t walk_index;
+  periodic_entry_t walk_entry;
+  logic active_req;
+  entry_index_t active_addr;
+  periodic_entry_t active_rdata;
+  logic check_active;
+  logic check_req;
+  entry_index_t check_addr;
+  logic check_grant;
+  periodic_entry_t shadow_rdata;
+
+  // Reserved list
+  logic reserve_done;
+  logic [POS_W-1:0] limit;
+  logic [RL_INDEX_W-1:0] item_count;
+  logic [GRANT_COUNT_W-1:0] reserved_records;
+  logic reserved_overlap;
+  logic reserve_write;
+  logic [RL_INDEX_W-1:0] reserve_write_addr;
+  map_entry_t reserve_record;
+  logic [POS_W-1:0] reserve_start;
+  logic [POS_W-1:0] reserve_end;
+  logic drop_valid;
+  queue_t drop_queue;
+
+  // Sweep
+  logic sweep_done;
+  logic store;
+  logic [SWEEP_INDEX_W-1:0] store_addr;
+  sweep_grant_t store_data;
+  logic onu_read;
+  onu_t onu_addr;
+  logic [TOTAL_W-1:0] onu_total;
+  logic [SWEEP_INDEX_W-1:0] onu_first;
+  logic [GRANT_COUNT_W-1:0] onu_count;
+  logic [NUM_ONUS-1:0] present;
+  logic [GRANT_COUNT_W-1:0] record_total;
+  logic overflow_valid;
+  logic overflow_ready;
+  refund_t overflow_refund;
+
+  // Appends
+  logic appends_done;
+  logic append_read;
+  logic [RL_INDEX_W-1:0] append_read_addr;
+  logic append_write;
+  logic [RL_INDEX_W-1:0] append_write_addr;
+  list_word_t append_word;
+  logic [NUM_ONUS-1:0] appended;
+  logic gap_write;
+  logic [GAP_INDEX_W-1:0] gap_write_addr;
+  gap_word_t gap_write_word;
+  logic [GAP_INDEX_W-1:0] gap_count;
+  logic [GRANT_COUNT_W-1:0] placed_records;
+
+  // Cursor and merge
+  logic cursor_done;
+  logic cursor_sweep_read;
+  logic [SWEEP_INDEX_W-1:0] cursor_sweep_addr;
+  sweep_grant_t cursor_sweep_rdata;
+  logic cursor_gap_read;
+  logic [GAP_INDEX_W-1:0] cursor_gap_addr;
+  gap_word_t cursor_gap_word;
+  logic dynamic_valid;
+  logic dynamic_ready;
+  map_grant_t dynamic_record;
+  logic cursor_refund_valid;
+  logic cursor_refund_ready;
+  refund_t cursor_refund;
+  logic merge_done;
+  logic merge_read;
+  logic [RL_INDEX_W-1:0] merge_read_addr;
+  logic merge_sweep_read;
+  logic [SWEEP_INDEX_W-1:0] merge_sweep_addr;
+  sweep_grant_t merge_sweep_rdata;
+  logic [POS_W-1:0] merge_tail_end;
+
+  // Reserved list storage
+  logic list_write;
+  logic [RL_INDEX_W-1:0] list_write_addr;
+  list_word_t list_write_word;
+  logic list_read;
+  logic [RL_INDEX_W-1:0] list_read_addr;
+  list_word_t list_read_word;
+
+  // Refunds and events
+  logic refund_push;
+  logic refund_push_ready;
+  refund_t refund_push_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The refund queue drains freely, its level is of no interest
+  logic [$clog2(REFUND_DEPTH+1)-1:0] refund_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  event_t event_q;
+
+  assign abort = build_start_i || timeline_restart_i;
+
+  // Register the costs of each profile
+  always_ff @(posedge clk_i) begin
+    margin_q <= POS_W'(config_i.drift_margin);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      pre_q[p] <= POS_W'(config_i.drift_margin) + POS_W'(profile_active_i[p].guard) +
+          POS_W'(profile_active_i[p].preamble) + POS_W'(profile_active_i[p].delimiter);
+      ovh_q[p] <= 2 * POS_W'(config_i.drift_margin) + POS_W'(profile_active_i[p].guard) +
+          POS_W'(profile_active_i[p].preamble) + POS_W'(profile_active_i[p].delimiter);
+    end
+    ovh_max_q <= ovh_max;
+  end
+
+  // Pick the largest overhead of the four profiles
+  always_comb begin
+    ovh_max = ovh_q[0];
+    for (int p = 1; p < NUM_PROFILES; p++) begin
+      if (ovh_q[p] > ovh_max) begin
+        ovh_max = ovh_q[p];
+      end
+    end
+  end
+
+  // Latch the windows of the build
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      windows_ready_q <= 1'b0;
+      window_this_q   <= '0;
+      window_next_q   <= '0;
+    end else if (abort) begin
+      windows_ready_q <= 1'b0;
+    end else if (windows_valid_i) begin
+      windows_ready_q <= 1'b1;
+      window_this_q   <= window_this_i;
+      window_next_q   <= window_next_i;
+    end
+  end
+
+  // Step the build
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PHASE_IDLE;
+      frame_q <= '0;
+      sweep_start_q <= 1'b0;
+      append_start_q <= 1'b0;
+      place_start_q <= 1'b0;
+    end else begin
+      sweep_start_q  <= 1'b0;
+      append_start_q <= 1'b0;
+      place_start_q  <= 1'b0;
+      unique case (phase_q)
+        PHASE_IDLE: begin
+        end
+        PHASE_RESERVE: begin
+          if (reserve_done) begin
+            phase_q <= PHASE_SWEEP;
+            sweep_start_q <= 1'b1;
+          end
+        end
+        PHASE_SWEEP: begin
+          if (sweep_done && !sweep_start_q) begin
+            phase_q <= PHASE_APPEND;
+            append_start_q <= 1'b1;
+          end
+        end
+        PHASE_APPEND: begin
+          if (appends_done && !append_start_q) begin
+            phase_q <= PHASE_PLACE;
+            place_start_q <= 1'b1;
+          end
+        end
+        PHASE_PLACE: begin
+          if (merge_done && !place_start_q) begin
+            phase_q <= PHASE_IDLE;
+          end
+        end
+        default: begin
+          phase_q <= PHASE_IDLE;
+        end
+      endcase
+      if (timeline_restart_i) begin
+        phase_q <= PHASE_IDLE;
+      end
+      if (build_start_i) begin
+        phase_q <= PHASE_RESERVE;
+        frame_q <= build_frame_i;
+      end
+    end
+  end
+
+  // Carry the tail into the next frame when that frame is built next
+  assign tail_length = (tail_end_q > FRAME_WORDS) ? tail_end_q - FRAME_WORDS : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_valid_q <= 1'b0;
+      tail_frame_q <= '0;
+      tail_end_q   <= '0;
+      build_tail_q <= '0;
+    end else begin
+      if ((phase_q == PHASE_PLACE) && merge_done && !place_start_q) begin
+        tail_valid_q <= 1'b1;
+        tail_frame_q <= frame_q;
+        tail_end_q   <= merge_tail_end;
+      end
+      if (build_start_i) begin
+        tail_valid_q <= 1'b0;
+        build_tail_q <= (tail_valid_q && (build_frame_i == tail_frame_q + 1'b1)) ? tail_length : '0;
+      end
+      if (timeline_restart_i) begin
+        tail_valid_q <= 1'b0;
+        build_tail_q <= '0;
+      end
+    end
+  end
+
+  // Periodic table and its checks
+  elw_plc_table #(
+      .CHANNEL(CHANNEL)
+  ) u_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .commit_swap_i   (commit_swap_i),
+      .walk_build_i    (build_start_i),
+      .ready_o         (table_ready),
+      .shadow_busy_o   (shadow_busy),
+      .walk_valid_o    (walk_valid),
+      .walk_build_o    (walk_build),
+      .walk_index_o    (walk_index),
+      .walk_entry_o    (walk_entry),
+      .active_req_i    (active_req),
+      .active_addr_i   (active_addr),
+      .active_rdata_o  (active_rdata),
+      .check_active_i  (check_active),
+      .check_req_i     (check_req),
+      .check_addr_i    (check_addr),
+      .check_grant_o   (check_grant),
+      .shadow_rdata_o  (shadow_rdata),
+      .table_req_i     (table_req_i),
+      .table_rsp_o     (table_rsp_o),
+      .fh_entry_valid_o(fh_entry_valid_o),
+      .fh_entry_o      (fh_entry_o)
+  );
+
+  elw_plc_check u_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .check_start_i   (check_start_i),
+      .check_done_o    (check_done_o),
+      .check_status_o  (check_status_o),
+      .check_active_o  (check_active),
+      .config_shadow_i (config_shadow_i),
+      .onu_shadow_i    (onu_shadow_i),
+      .profile_shadow_i(profile_shadow_i),
+      .read_req_o      (check_req),
+      .read_addr_o     (check_addr),
+      .read_grant_i    (check_grant),
+      .read_data_i     (shadow_rdata),
+      .build_start_i   (build_start_i),
+      .build_busy_i    (phase_q != PHASE_IDLE),
+      .tail_valid_i    (tail_valid_q),
+      .tail_phase_i    (tail_frame_q[PHASE_W-1:0] + 1'b1),
+      .tail_length_i   (tail_length)
+  );
+
+  // Reserved list, gaps and budget
+  elw_plc_reserve #(
+      .CHANNEL(CHANNEL)
+  ) u_reserve (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (build_start_i),
+      .abort_i        (abort),
+      .phase_i        (build_frame_i[PHASE_W-1:0]),
+      .margin_i       (margin_q),
+      .pre_i          (pre_q),
+      .ovh_max_i      (ovh_max_q),
+      .onu_active_i   (onu_active_i),
+      .blocked_onus_i (blocked_onus_i),
+      .windows_ready_i(windows_ready_q),
+      .window_this_i  (window_this_q),
+      .window_next_i  (window_next_q),
+      .tail_length_i  (build_tail_q),
+      .walk_valid_i   (walk_valid),
+      .walk_build_i   (walk_build),
+      .walk_index_i   (walk_index),
+      .walk_entry_i   (walk_entry),
+      .active_req_o   (active_req),
+      .active_addr_o  (active_addr),
+      .active_rdata_i (active_rdata),
+      .rl_write_o     (reserve_write),
+      .rl_write_addr_o(reserve_write_addr),
+      .rl_record_o    (reserve_record),
+      .rl_start_o     (reserve_start),
+      .rl_end_o       (reserve_end),
+      .preload_valid_o(preload_valid_o),
+      .preload_ready_i(preload_ready_i),
+      .preload_o      (preload_o),
+      .budget_valid_o (budget_valid_o),
+      .budget_o       (budget_o),
+      .drop_valid_o   (drop_valid),
+      .drop_queue_o   (drop_queue),
+      .done_o         (reserve_done),
+      .limit_o        (limit),
+      .item_count_o   (item_count),
+      .record_count_o (reserved_records),
+      .overlap_o      (reserved_overlap)
+  );
+
+  // Sweep buffer and ONU totals
+  elw_plc_sweep #(
+      .CHANNEL(CHANNEL)
+  ) u_sweep (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (sweep_start_q),
+      .abort_i       (abort),
+      .sweep_valid_i (sweep_valid_i),
+      .sweep_ready_o (sweep_ready_o),
+      .sweep_i       (sweep_i),
+      .store_o       (store),
+      .store_addr_o  (store_addr),
+      .store_data_o  (store_data),
+      .onu_read_i    (onu_read),
+      .onu_addr_i    (onu_addr),
+      .onu_total_o   (onu_total),
+      .onu_first_o   (onu_first),
+      .onu_count_o   (onu_count),
+      .present_o     (present),
+      .refund_valid_o(overflow_valid),
+      .refund_ready_i(overflow_ready),
+      .refund_o      (overflow_refund),
+      .record_count_o(record_total),
+      .done_o        (sweep_done)
+  );
+
+  // Keep one copy of the sweep for the cursor and one for the appended records
+  elw_ram_1r1w #(
+      .WIDTH($bits(sweep_grant_t)),
+      .DEPTH(MAX_GRANTS)
+  ) u_cursor_sweep_ram (
+      .clk_i  (clk_i),
+      .read_i (cursor_sweep_read),
+      .raddr_i(cursor_sweep_addr),
+      .rdata_o(cursor_sweep_rdata),
+      .write_i(store),
+      .waddr_i(store_addr),
+      .wdata_i(store_data)
+  );
+
+  elw_ram_1r1w #(
+      .WIDTH($bits(sweep_grant_t)),
+      .DEPTH(MAX_GRANTS)
+  ) u_merge_sweep_ram (
+      .clk_i  (clk_i),
+      .read_i (merge_sweep_read),
+      .raddr_i(merge_sweep_addr),
+      .rdata_o(merge_sweep_rdata),
+      .write_i(store),
+      .waddr_i(store_addr),
+      .wdata_i(store_data)
+  );
+
+  // Reserved list, written by the builder and the appends, read by the appends and the merge
+  assign list_write = reserve_write || append_write;
+  assign list_write_addr = reserve_write ? reserve_write_addr : append_write_addr;
+  assign list_write_word = reserve_write ?
+      '{
+          record: reserve_record,
+          start: reserve_start,
+          stop: reserve_end,
+          appended: 1'b0,
+          first: '0,
+          count: '0
+      }
+      : append_word;
+  assign list_read = append_read || merge_read;
+  assign list_read_addr = append_read ? append_read_addr : merge_read_addr;
+
+  elw_ram_1r1w #(
+      .WIDTH($bits(list_word_t)),
+      .DEPTH(RL_DEPTH)
+  ) u_list_ram (
+      .clk_i  (clk_i),
+      .read_i (list_read),
+      .raddr_i(list_read_addr),
+      .rdata_o(list_read_word),
+      .write_i(list_write),
+      .waddr_i(list_write_addr),
+      .wdata_i(list_write_word)
+  );
+
+  // Appends pass
+  elw_plc_appends u_appends (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (append_start_q),
+      .abort_i        (abort),
+      .item_count_i   (item_count),
+      .limit_i        (limit),
+      .ovh_max_i      (ovh_max_q),
+      .record_base_i  (reserved_records),
+      .rl_read_o      (append_read),
+      .rl_read_addr_o (append_read_addr),
+      .rl_record_i    (list_read_word.record),
+      .rl_start_i     (list_read_word.start),
+      .rl_end_i       (list_read_word.stop),
+      .rl_write_o     (append_write),
+      .rl_write_addr_o(append_write_addr),
+      .rl_record_o    (append_word.record),
+      .rl_start_o     (append_word.start),
+      .rl_end_o       (append_word.stop),
+      .rl_appended_o  (append_word.appended),
+      .rl_first_o     (append_word.first),
+      .rl_count_o     (append_word.count),
+      .onu_read_o     (onu_read),
+      .onu_addr_o     (onu_addr),
+      .onu_total_i    (onu_total),
+      .onu_first_i    (onu_first),
+      .onu_count_i    (onu_count),
+      .present_i      (present),
+      .appended_o     (appended),
+      .gap_write_o    (gap_write),
+      .gap_addr_o     (gap_write_addr),
+      .gap_start_o    (gap_write_word.start),
+      .gap_length_o   (gap_write_word.length),
+      .gap_count_o    (gap_count),
+      .record_count_o (placed_records),
+      .done_o         (appends_done)
+  );
+
+  elw_ram_1r1w #(
+      .WIDTH($bits(gap_word_t)),
+      .DEPTH(GAP_DEPTH)
+  ) u_gap_ram (
+      .clk_i  (clk_i),
+      .read_i (cursor_gap_read),
+      .raddr_i(cursor_gap_addr),
+      .rdata_o(cursor_gap_word),
+      .write_i(gap_write),
+      .waddr_i(gap_write_addr),
+      .wdata_i(gap_write_word)
+  );
+
+  // Gap filling
+  elw_plc_cursor u_cursor (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (place_start_q),
+      .abort_i       (abort),
+      .record_total_i(record_total),
+      .gap_count_i   (gap_count),
+      .record_base_i (placed_records),
+      .margin_i      (margin_q),
+      .pre_i         (pre_q),
+      .ovh_i         (ovh_q),
+      .onu_active_i  (onu_active_i),
+      .appended_i    (appended),
+      .sweep_read_o  (cursor_sweep_read),
+      .sweep_addr_o  (cursor_sweep_addr),
+      .sweep_rdata_i (cursor_sweep_rdata),
+      .gap_read_o    (cursor_gap_read),
+      .gap_addr_o    (cursor_gap_addr),
+      .gap_start_i   (cursor_gap_word.start),
+      .gap_length_i  (cursor_gap_word.length),
+      .out_valid_o   (dynamic_valid),
+      .out_ready_i   (dynamic_ready),
+      .out_o         (dynamic_record),
+      .refund_valid_o(cursor_refund_valid),
+      .refund_ready_i(cursor_refund_ready),
+      .refund_o      (cursor_refund),
+      .done_o        (cursor_done)
+  );
+
+  // Merge into the map buffer
+  elw_plc_merge u_merge (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (place_start_q),
+      .abort_i       (abort),
+      .item_count_i  (item_count),
+      .margin_i      (margin_q),
+      .pre_i         (pre_q),
+      .limit_i       (limit),
+      .window_i      (window_this_q),
+      .tail_length_i (build_tail_q),
+      .overlap_i     (reserved_overlap),
+      .rl_read_o     (merge_read),
+      .rl_read_addr_o(merge_read_addr),
+      .rl_record_i   (list_read_word.record),
+      .rl_appended_i (list_read_word.appended),
+      .rl_first_i    (list_read_word.first),
+      .rl_count_i    (list_read_word.count),
+      .sweep_read_o  (merge_sweep_read),
+      .sweep_addr_o  (merge_sweep_addr),
+      .sweep_rdata_i (merge_sweep_rdata),
+      .dyn_valid_i   (dynamic_valid),
+      .dyn_ready_o   (dynamic_ready),
+      .dyn_i         (dynamic_record),
+      .dyn_done_i    (cursor_done),
+      .build_valid_o (build_valid_o),
+      .build_ready_i (build_ready_i),
+      .build_o       (build_o),
+      .build_last_o  (build_last_o),
+      .done_o        (merge_done),
+      .tail_end_o    (merge_tail_end)
+  );
+
+  // Queue refunds, records past the sweep buffer first
+  assign refund_push = overflow_valid || cursor_refund_valid;
+  assign refund_push_data = overflow_valid ? overflow_refund : cursor_refund;
+  assign overflow_ready = refund_push_ready;
+  assign cursor_refund_ready = refund_push_ready && !overflow_valid;
+
+  elw_fifo_sync #(
+      .WIDTH($bits(refund_t)),
+      .DEPTH(REFUND_DEPTH)
+  ) u_refund_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (1'b0),
+      .wr_valid_i(refund_push),
+      .wr_ready_o(refund_push_ready),
+      .wr_data_i (refund_push_data),
+      .rd_valid_o(refund_valid_o),
+      .rd_ready_i(refund_ready_i),
+      .rd_data_o (refund_o),
+      .level_o   (refund_level)
+  );
+
+  // Raise events, a refund when it is queued
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      event_q <= '0;
+      if (drop_valid) begin
+        event_q.valid <= 1'b1;
+        event_q.event_type <= EVT_FIXED_DROPPED;
+        event_q.id <= EVENT_ID_W'(drop_queue);
+        event_q.frame <= rframe_t'(frame_q);
+      end else if (refund_push && refund_push_ready) begin
+        event_q.valid <= 1'b1;
+        event_q.event_type <= EVT_GRANT_REFUNDED;
+        event_q.id <= EVENT_ID_W'(refund_push_data.queue);
+        event_q.frame <= rframe_t'(frame_q);
+      end
+    end
+  end
+
+  assign event_o = event_q;
+
+  // Placement checks. Drops come from the reserved list and refunds after the sweep, so the two
+  // never meet in one cycle.
+  `ELW_ASSERT_F(events_apart, clk_i, rst_ni, !(drop_valid && refund_push))
+  `ELW_ASSERT_F(build_after_clear, clk_i, rst_ni, table_ready || (phase_q != PHASE_PLACE))
+  `ELW_ASSERT_F(list_ports_apart, clk_i, rst_ni, !(reserve_write && append_write))
+  `ELW_ASSERT_F(list_reads_apart, clk_i, rst_ni, !(append_read && merge_read))
+  `ELW_ASSERT_F(preload_in_reserve, clk_i, rst_ni, !preload_valid_o || (phase_q == PHASE_RESERVE))
+  `ELW_ASSERT(check_waits_for_copy, clk_i, rst_ni, shadow_busy |-> !check_grant)
+  `ELW_ASSERT_STREAM(refund_held, clk_i, rst_ni, refund_valid_o, refund_ready_i, refund_o)
+  `ELW_ASSERT_KNOWN(build_valid_known, clk_i, rst_ni, build_valid_o)
+  `ELW_ASSERT_KNOWN(event_known, clk_i, rst_ni, event_o.valid)
+
+endmodule

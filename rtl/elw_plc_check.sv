@@ -1,0 +1,464 @@
+// Periodic table commit checks
+
+module elw_plc_check
+  import elw_pkg::*;
+#(
+    localparam int unsigned POS_W = LEN_W + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Commit sequencer
+    input  logic           check_start_i,
+    output logic           check_done_o,
+    output commit_status_e check_status_o,
+    output logic           check_active_o,
+
+    // Shadow tables
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the drift margin and the discovery window take part in these checks
+    input config_t        config_shadow_i,
+    input onu_entry_t     onu_shadow_i    [    NUM_ONUS],
+    input profile_entry_t profile_shadow_i[NUM_PROFILES],
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Shadow bank reads
+    output logic            read_req_o,
+    output entry_index_t    read_addr_o,
+    input  logic            read_grant_i,
+    input  periodic_entry_t read_data_i,
+
+    // Build state for the carried tail
+    input logic               build_start_i,
+    input logic               build_busy_i,
+    input logic               tail_valid_i,
+    input logic [PHASE_W-1:0] tail_phase_i,
+    input logic [  POS_W-1:0] tail_length_i
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned ENTRY_COUNT_W = ENTRY_W + 1;
+  localparam logic [ENTRY_COUNT_W-1:0] ENTRY_COUNT = ENTRY_COUNT_W'(PERIODIC_ENTRIES);
+  localparam logic [POS_W-1:0] FRAME_WORDS = POS_W'(WORDS_PER_FRAME);
+
+  // A tick follows a build start by one frame. Near that point the frame built at the swap is not
+  // known, so the tail check waits until a build starts or the tail has expired.
+  localparam int unsigned SINCE_W = 17;
+  localparam int unsigned TICK_GUARD = 1024;
+  localparam logic [SINCE_W-1:0] TAIL_WALK_LATEST = SINCE_W'(CORE_CYCLES_PER_FRAME - 2 * TICK_GUARD);
+  localparam logic [SINCE_W-1:0] TAIL_ABORT = SINCE_W'(CORE_CYCLES_PER_FRAME - TICK_GUARD);
+  localparam logic [SINCE_W-1:0] TAIL_EXPIRED = SINCE_W'(CORE_CYCLES_PER_FRAME + TICK_GUARD);
+
+  typedef enum logic [2:0] {
+    CHECK_IDLE,
+    CHECK_WALK,
+    CHECK_PAIRS,
+    CHECK_TAIL_WAIT,
+    CHECK_TAIL,
+    CHECK_DRAIN,
+    CHECK_DONE
+  } check_state_e;
+
+  typedef enum logic [1:0] {
+    ROLE_WALK,
+    ROLE_FIRST,
+    ROLE_SECOND,
+    ROLE_TAIL
+  } read_role_e;
+
+  check_state_e state_q;
+  commit_status_e status_q;
+  logic done_q;
+
+  // Shadow costs
+  logic [POS_W-1:0] margin_q;
+  logic [POS_W-1:0] pre_q[NUM_PROFILES];
+  logic [POS_W-1:0] window_start_q;
+  logic [POS_W-1:0] window_end_q;
+  logic [POS_W-1:0] window_start_next_q;
+  logic [POS_W-1:0] window_end_next_q;
+  logic window_check_q;
+
+  // Read issue
+  logic [ENTRY_COUNT_W-1:0] issue_addr_q;
+  logic [ENTRY_COUNT_W-1:0] first_addr_q;
+  logic issue_first_q;
+  logic [ENTRY_COUNT_W-1:0] used_count_q;
+  logic issue_valid;
+  read_role_e issue_role;
+  entry_index_t issue_index;
+  logic issue_done;
+
+  // Read pipeline
+  logic read_valid_q;
+  read_role_e read_role_q;
+  entry_index_t read_index_q;
+  logic lookup_valid_q;
+  read_role_e lookup_role_q;
+  entry_index_t lookup_index_q;
+  periodic_entry_t lookup_entry_q;
+  logic [POS_W-1:0] lookup_pre_q;
+  logic [POS_W-1:0] lookup_rest_q;
+  logic foot_valid_q;
+  read_role_e foot_role_q;
+  entry_index_t foot_index_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue, ONU and length are spent on the footprint one stage earlier
+  periodic_entry_t foot_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic foot_used_q;
+  logic [POS_W-1:0] foot_start_q;
+  logic [POS_W-1:0] foot_end_q;
+  logic [POS_W-1:0] foot_start_next_q;
+  logic [POS_W-1:0] foot_end_next_q;
+  logic pipe_empty;
+
+  // Held first entry of a pair
+  entry_index_t held_index_q;
+  logic [PHASE_W-1:0] held_phase_q;
+  logic [PERIOD_LOG2_W-1:0] held_log2_q;
+  logic [POS_W-1:0] held_start_q;
+  logic [POS_W-1:0] held_end_q;
+
+  // Findings
+  logic seen_unused_q;
+  logic have_offset_q;
+  word_t last_offset_q;
+  logic order_fail_q;
+  logic overlap_fail_q;
+  logic tail_fail_q;
+  logic window_fail_q;
+  logic tail_spoiled_q;
+  logic [PHASE_W-1:0] tail_phase_q;
+
+  logic [SINCE_W-1:0] since_build_q;
+  logic tail_live;
+
+  // Test a frame against an entry's period and phase
+  function automatic logic occurs_in(input logic [PHASE_W-1:0] phase,
+                                     input logic [PERIOD_LOG2_W-1:0] period_log2,
+                                     input logic [PHASE_W-1:0] frame_low);
+    logic [PHASE_W-1:0] mask;
+    mask = ~({PHASE_W{1'b1}} << period_log2);
+    return ((phase ^ frame_low) & mask) == '0;
+  endfunction
+
+  // Test two entries for a common frame, the second shifted by a frame
+  function automatic logic share_frame(
+      input logic [PHASE_W-1:0] first_phase, input logic [PERIOD_LOG2_W-1:0] first_log2,
+      input logic [PHASE_W-1:0] second_phase, input logic [PERIOD_LOG2_W-1:0] second_log2,
+      input logic shift);
+    logic [PERIOD_LOG2_W-1:0] shorter;
+    logic [PHASE_W-1:0] mask;
+    shorter = (first_log2 < second_log2) ? first_log2 : second_log2;
+    mask = ~({PHASE_W{1'b1}} << shorter);
+    return (((first_phase + PHASE_W'(shift)) ^ second_phase) & mask) == '0;
+  endfunction
+
+  // Register the shadow costs
+  always_ff @(posedge clk_i) begin
+    margin_q <= POS_W'(config_shadow_i.drift_margin);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      pre_q[p] <= POS_W'(config_shadow_i.drift_margin) + POS_W'(profile_shadow_i[p].guard) +
+          POS_W'(profile_shadow_i[p].preamble) + POS_W'(profile_shadow_i[p].delimiter);
+    end
+    window_start_q <= POS_W'(config_shadow_i.discovery_offset);
+    window_end_q <= POS_W'(config_shadow_i.discovery_offset) +
+        POS_W'(config_shadow_i.discovery_length);
+    window_start_next_q <= POS_W'(config_shadow_i.discovery_offset) + FRAME_WORDS;
+    window_end_next_q <= POS_W'(config_shadow_i.discovery_offset) +
+        POS_W'(config_shadow_i.discovery_length) + FRAME_WORDS;
+    window_check_q <= (config_shadow_i.discovery_length != '0);
+  end
+
+  // Count cycles since the last build start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_build_q <= '1;
+    end else if (build_start_i) begin
+      since_build_q <= '0;
+    end else if (since_build_q != '1) begin
+      since_build_q <= since_build_q + 1'b1;
+    end
+  end
+
+  assign tail_live = tail_valid_i && (tail_length_i != '0) && (since_build_q < TAIL_EXPIRED);
+
+  // Choose the next read
+  always_comb begin
+    issue_valid = 1'b0;
+    issue_role  = ROLE_WALK;
+    issue_index = entry_index_t'(issue_addr_q);
+    issue_done  = 1'b0;
+    unique case (state_q)
+      CHECK_WALK: begin
+        issue_valid = (issue_addr_q < ENTRY_COUNT);
+      end
+      CHECK_PAIRS: begin
+        issue_valid = !overlap_fail_q;
+        if (issue_first_q) begin
+          issue_role  = ROLE_FIRST;
+          issue_index = entry_index_t'(first_addr_q);
+        end else begin
+          issue_role = ROLE_SECOND;
+        end
+      end
+      CHECK_TAIL: begin
+        issue_valid = (issue_addr_q < used_count_q);
+        issue_role  = ROLE_TAIL;
+      end
+      default: begin
+      end
+    endcase
+    issue_done = issue_valid && read_grant_i && (issue_role == ROLE_SECOND) &&
+        (issue_addr_q == used_count_q - 1'b1) && (first_addr_q == used_count_q - 1'b1);
+  end
+
+  assign read_req_o  = issue_valid;
+  assign read_addr_o = issue_index;
+  assign pipe_empty  = !read_valid_q && !lookup_valid_q && !foot_valid_q;
+
+  // Step the check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CHECK_IDLE;
+      status_q <= COMMIT_OK;
+      done_q <= 1'b1;
+      issue_addr_q <= '0;
+      first_addr_q <= '0;
+      issue_first_q <= 1'b0;
+      tail_spoiled_q <= 1'b0;
+      tail_phase_q <= '0;
+    end else begin
+      if (build_start_i) begin
+        tail_spoiled_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        CHECK_IDLE: begin
+        end
+        CHECK_WALK: begin
+          if (issue_valid && read_grant_i) begin
+            issue_addr_q <= issue_addr_q + 1'b1;
+          end
+          if (!issue_valid && pipe_empty) begin
+            issue_addr_q  <= '0;
+            first_addr_q  <= '0;
+            issue_first_q <= 1'b1;
+            if (order_fail_q) begin
+              state_q <= CHECK_DRAIN;
+            end else if (used_count_q == '0) begin
+              state_q <= CHECK_TAIL_WAIT;
+            end else begin
+              state_q <= CHECK_PAIRS;
+            end
+          end
+        end
+        CHECK_PAIRS: begin
+          if (overlap_fail_q) begin
+            state_q <= CHECK_DRAIN;
+          end else if (issue_valid && read_grant_i) begin
+            if (issue_first_q) begin
+              issue_first_q <= 1'b0;
+              issue_addr_q  <= '0;
+            end else if (issue_addr_q == used_count_q - 1'b1) begin
+              issue_first_q <= 1'b1;
+              first_addr_q  <= first_addr_q + 1'b1;
+            end else begin
+              issue_addr_q <= issue_addr_q + 1'b1;
+            end
+            if (issue_done) begin
+              state_q <= CHECK_DRAIN;
+            end
+          end
+        end
+        CHECK_TAIL_WAIT: begin
+          issue_addr_q <= '0;
+          if (!tail_live) begin
+            state_q <= CHECK_DRAIN;
+          end else if (!build_busy_i && !build_start_i && (since_build_q < TAIL_WALK_LATEST)) begin
+            state_q <= CHECK_TAIL;
+            tail_spoiled_q <= 1'b0;
+            tail_phase_q <= tail_phase_i;
+          end
+        end
+        CHECK_TAIL: begin
+          if (issue_valid && read_grant_i) begin
+            issue_addr_q <= issue_addr_q + 1'b1;
+          end
+          if (tail_spoiled_q || build_start_i || (since_build_q >= TAIL_ABORT)) begin
+            state_q <= CHECK_TAIL_WAIT;
+          end else if (!issue_valid && pipe_empty) begin
+            state_q <= CHECK_DONE;
+          end
+        end
+        CHECK_DRAIN: begin
+          if (pipe_empty) begin
+            state_q <= (overlap_fail_q || order_fail_q || !tail_live) ? CHECK_DONE : CHECK_TAIL_WAIT;
+          end
+        end
+        CHECK_DONE: begin
+          state_q <= CHECK_IDLE;
+          done_q  <= 1'b1;
+          if (order_fail_q) begin
+            status_q <= COMMIT_PERIODIC_ORDER;
+          end else if (overlap_fail_q) begin
+            status_q <= COMMIT_PERIODIC_OVERLAP;
+          end else if (tail_fail_q) begin
+            status_q <= COMMIT_CARRIED_TAIL;
+          end else if (window_fail_q) begin
+            status_q <= COMMIT_WINDOW_OVERLAP;
+          end else begin
+            status_q <= COMMIT_OK;
+          end
+        end
+        default: begin
+          state_q <= CHECK_IDLE;
+        end
+      endcase
+
+      if (check_start_i) begin
+        state_q <= CHECK_WALK;
+        done_q <= 1'b0;
+        issue_addr_q <= '0;
+        first_addr_q <= '0;
+        issue_first_q <= 1'b0;
+      end
+    end
+  end
+
+  assign check_done_o   = done_q;
+  assign check_status_o = status_q;
+  assign check_active_o = (state_q != CHECK_IDLE);
+
+  // Track granted reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q   <= 1'b0;
+      lookup_valid_q <= 1'b0;
+      foot_valid_q   <= 1'b0;
+    end else begin
+      read_valid_q   <= issue_valid && read_grant_i && !check_start_i;
+      lookup_valid_q <= read_valid_q && !check_start_i;
+      foot_valid_q   <= lookup_valid_q && !check_start_i;
+    end
+  end
+
+  // Look up the profile
+  always_ff @(posedge clk_i) begin
+    read_role_q <= issue_role;
+    read_index_q <= issue_index;
+    lookup_role_q <= read_role_q;
+    lookup_index_q <= read_index_q;
+    lookup_entry_q <= read_data_i;
+    lookup_pre_q <= pre_q[onu_shadow_i[read_data_i.onu].profile];
+    lookup_rest_q <= FRAME_WORDS - pre_q[onu_shadow_i[read_data_i.onu].profile];
+  end
+
+  // Work out the footprint, a start below zero reaching into the frame before
+  always_ff @(posedge clk_i) begin
+    foot_role_q <= lookup_role_q;
+    foot_index_q <= lookup_index_q;
+    foot_entry_q <= lookup_entry_q;
+    foot_used_q <= (lookup_entry_q.kind == PERIODIC_FIXED) ||
+        (lookup_entry_q.kind == PERIODIC_FRONTHAUL);
+    foot_start_q <= (POS_W'(lookup_entry_q.offset) > lookup_pre_q) ?
+        POS_W'(lookup_entry_q.offset) - lookup_pre_q : '0;
+    foot_start_next_q <= POS_W'(lookup_entry_q.offset) + lookup_rest_q;
+    foot_end_q <= POS_W'(lookup_entry_q.offset) + POS_W'(lookup_entry_q.length) + margin_q;
+    foot_end_next_q <= POS_W'(lookup_entry_q.offset) + POS_W'(lookup_entry_q.length) +
+        (margin_q + FRAME_WORDS);
+  end
+
+  // Compare and record findings
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_unused_q <= 1'b0;
+      have_offset_q <= 1'b0;
+      last_offset_q <= '0;
+      used_count_q <= '0;
+      order_fail_q <= 1'b0;
+      overlap_fail_q <= 1'b0;
+      tail_fail_q <= 1'b0;
+      window_fail_q <= 1'b0;
+      held_index_q <= '0;
+      held_phase_q <= '0;
+      held_log2_q <= '0;
+      held_start_q <= '0;
+      held_end_q <= '0;
+    end else if (check_start_i) begin
+      seen_unused_q <= 1'b0;
+      have_offset_q <= 1'b0;
+      last_offset_q <= '0;
+      used_count_q <= '0;
+      order_fail_q <= 1'b0;
+      overlap_fail_q <= 1'b0;
+      tail_fail_q <= 1'b0;
+      window_fail_q <= 1'b0;
+    end else begin
+      if (state_q == CHECK_TAIL_WAIT) begin
+        tail_fail_q <= 1'b0;
+      end
+
+      if (foot_valid_q) begin
+        unique case (foot_role_q)
+          ROLE_WALK: begin
+            if (foot_used_q) begin
+              used_count_q  <= used_count_q + 1'b1;
+              have_offset_q <= 1'b1;
+              last_offset_q <= foot_entry_q.offset;
+              if (seen_unused_q || (have_offset_q && (foot_entry_q.offset < last_offset_q))) begin
+                order_fail_q <= 1'b1;
+              end
+            end else begin
+              seen_unused_q <= 1'b1;
+            end
+            if (window_check_q && (foot_entry_q.kind == PERIODIC_FIXED) &&
+                (((window_start_q < foot_end_q) && (foot_start_q < window_end_q)) ||
+                 ((window_start_q < foot_end_next_q) && (foot_start_next_q < window_end_q)) ||
+                 ((window_start_next_q < foot_end_q) && (foot_start_q < window_end_next_q)))) begin
+              window_fail_q <= 1'b1;
+            end
+          end
+          ROLE_FIRST: begin
+            held_index_q <= foot_index_q;
+            held_phase_q <= foot_entry_q.phase;
+            held_log2_q  <= foot_entry_q.period_log2;
+            held_start_q <= foot_start_q;
+            held_end_q   <= foot_end_q;
+          end
+          ROLE_SECOND: begin
+            if ((held_index_q != foot_index_q) && share_frame(
+                    held_phase_q, held_log2_q, foot_entry_q.phase, foot_entry_q.period_log2, 1'b0
+                ) && (held_start_q < foot_end_q) && (foot_start_q < held_end_q)) begin
+              overlap_fail_q <= 1'b1;
+            end
+            if (share_frame(
+                    held_phase_q, held_log2_q, foot_entry_q.phase, foot_entry_q.period_log2, 1'b1
+                ) && (held_start_q < foot_end_next_q) && (foot_start_next_q < held_end_q)) begin
+              overlap_fail_q <= 1'b1;
+            end
+          end
+          ROLE_TAIL: begin
+            if ((state_q == CHECK_TAIL) && foot_used_q && occurs_in(
+                    foot_entry_q.phase, foot_entry_q.period_log2, tail_phase_q
+                ) && (foot_start_q < tail_length_i)) begin
+              tail_fail_q <= 1'b1;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Check sequencing
+  `ELW_ASSERT_F(done_when_idle, clk_i, rst_ni, (state_q == CHECK_IDLE) == done_q)
+  `ELW_ASSERT_F(pairs_within_used, clk_i, rst_ni,
+                (state_q != CHECK_PAIRS) || (first_addr_q < used_count_q))
+  `ELW_ASSERT_F(status_settled, clk_i, rst_ni, !done_q || (status_q != COMMIT_PENDING))
+  `ELW_ASSERT(done_drops_after_start, clk_i, rst_ni, check_start_i |=> !check_done_o)
+
+endmodule

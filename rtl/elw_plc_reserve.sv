@@ -1,0 +1,547 @@
+// Reserved list builder
+
+module elw_plc_reserve
+  import elw_pkg::*;
+#(
+    parameter int unsigned CHANNEL = 0,
+    localparam int unsigned POS_W = LEN_W + 2,
+    localparam int unsigned RL_DEPTH = PERIODIC_ENTRIES + 2,
+    localparam int unsigned RL_INDEX_W = $clog2(RL_DEPTH),
+    localparam int unsigned GAP_INDEX_W = $clog2(PERIODIC_ENTRIES + 3)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Build control
+    input logic               start_i,
+    input logic               abort_i,
+    input logic [PHASE_W-1:0] phase_i,
+
+    // Costs of the build
+    input logic [POS_W-1:0] margin_i,
+    input logic [POS_W-1:0] pre_i    [NUM_PROFILES],
+    input logic [POS_W-1:0] ovh_max_i,
+
+    // Tables and plan of the build
+    input onu_entry_t                onu_active_i   [NUM_ONUS],
+    input logic       [NUM_ONUS-1:0] blocked_onus_i,
+    input logic                      windows_ready_i,
+    input window_t                   window_this_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the start of the next frame's window bounds this build
+    input window_t                   window_next_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [   POS_W-1:0] tail_length_i,
+
+    // Walk over the active bank
+    input logic            walk_valid_i,
+    input logic            walk_build_i,
+    input entry_index_t    walk_index_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The head of the next frame needs only where each entry starts
+    input periodic_entry_t walk_entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Active bank reads
+    output logic            active_req_o,
+    output entry_index_t    active_addr_o,
+    input  periodic_entry_t active_rdata_i,
+
+    // Reserved list writes
+    output logic                        rl_write_o,
+    output logic       [RL_INDEX_W-1:0] rl_write_addr_o,
+    output map_entry_t                  rl_record_o,
+    output logic       [     POS_W-1:0] rl_start_o,
+    output logic       [     POS_W-1:0] rl_end_o,
+
+    // Allocator
+    output logic            preload_valid_o,
+    input  logic            preload_ready_i,
+    output fixed_preload_t  preload_o,
+    output logic            budget_valid_o,
+    output channel_budget_t budget_o,
+
+    // Dropped fixed entries
+    output logic   drop_valid_o,
+    output queue_t drop_queue_o,
+
+    // Results
+    output logic                     done_o,
+    output logic [        POS_W-1:0] limit_o,
+    output logic [   RL_INDEX_W-1:0] item_count_o,
+    output logic [GRANT_COUNT_W-1:0] record_count_o,
+    output logic                     overlap_o
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned SCAN_W = ENTRY_W + 1;
+  localparam int unsigned INFLIGHT_W = 2;
+  localparam entry_index_t LAST_ENTRY = entry_index_t'(PERIODIC_ENTRIES - 1);
+  localparam logic [POS_W-1:0] FRAME_WORDS = POS_W'(WORDS_PER_FRAME);
+
+  typedef enum logic [2:0] {
+    RESERVE_IDLE,
+    RESERVE_WALK,
+    RESERVE_LIMIT,
+    RESERVE_SCAN,
+    RESERVE_GAPS,
+    RESERVE_BUDGET,
+    RESERVE_DONE
+  } reserve_state_e;
+
+  typedef struct packed {
+    map_entry_t record;
+    logic [POS_W-1:0] start;
+    logic [POS_W-1:0] stop;
+  } item_t;
+
+  reserve_state_e state_q;
+  logic [PHASE_W-1:0] this_phase_q;
+  logic [PHASE_W-1:0] next_phase_q;
+
+  // Head of the next frame
+  entry_index_t expect_q;
+  logic head_valid_q;
+  logic head_last_q;
+  logic head_use_q;
+  logic [POS_W-1:0] head_offset_q;
+  logic [POS_W-1:0] head_pre_q;
+  logic head_start_valid_q;
+  logic head_start_last_q;
+  logic [POS_W-1:0] head_start_q;
+  logic head_done_q;
+  logic [POS_W-1:0] span_q;
+  logic [POS_W-1:0] limit_q;
+
+  // Scan of the frame
+  logic [SCAN_W-1:0] scan_addr_q;
+  logic [INFLIGHT_W-1:0] inflight_q;
+  logic scan_issue;
+  logic read_valid_q;
+  entry_index_t read_index_q;
+  logic entry_valid_q;
+  entry_index_t entry_index_q;
+  periodic_entry_t entry_q;
+  onu_entry_t entry_onu_q;
+  logic entry_blocked_q;
+  logic foot_valid_q;
+  entry_index_t foot_index_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Period and phase are settled one stage earlier
+  periodic_entry_t foot_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  onu_entry_t foot_onu_q;
+  logic foot_blocked_q;
+  logic foot_occurs_q;
+  logic [POS_W-1:0] foot_start_q;
+  logic [POS_W-1:0] foot_end_q;
+  logic scan_finished;
+  logic keep_fixed;
+  logic keep_fronthaul;
+  logic drop_fixed;
+  map_entry_t foot_record;
+
+  // Item and preload queues
+  item_t item_push;
+  logic item_ready;
+  logic item_valid;
+  logic item_pop;
+  item_t item_head;
+  logic [LEVEL_W-1:0] item_level;
+  logic preload_push;
+  logic preload_ready;
+  logic [LEVEL_W-1:0] preload_level;
+  fixed_preload_t preload_push_data;
+
+  // Writer
+  logic tail_pending_q;
+  logic window_pending_q;
+  logic [POS_W-1:0] window_start;
+  logic [POS_W-1:0] window_end;
+  map_entry_t window_record;
+  logic write_tail;
+  logic write_window;
+  logic write_item;
+  logic write_finish;
+  logic [RL_INDEX_W-1:0] write_count_q;
+  logic [GRANT_COUNT_W-1:0] record_count_q;
+  item_t write_data;
+
+  // Gap totals
+  logic gaps_clear;
+  logic gaps_done;
+  logic gaps_overlap;
+  logic [GAP_INDEX_W-1:0] gap_count;
+  logic [POS_W-1:0] gap_words;
+  logic [POS_W-1:0] gap_overhead;
+  logic budget_valid_q;
+  channel_budget_t budget_q;
+  logic [GRANT_COUNT_W:0] slots_used;
+  logic done_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The budget needs only the gap totals, the gaps themselves are built again after the appends
+  logic unused_gap_valid;
+  logic [GAP_INDEX_W-1:0] unused_gap_index;
+  logic [POS_W-1:0] unused_gap_start;
+  logic [POS_W-1:0] unused_gap_length;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Test a frame against a used entry's period and phase
+  function automatic logic occurs_in(input periodic_kind_e kind, input logic [PHASE_W-1:0] phase,
+                                     input logic [PERIOD_LOG2_W-1:0] period_log2,
+                                     input logic [PHASE_W-1:0] frame_low);
+    logic [PHASE_W-1:0] mask;
+    mask = ~({PHASE_W{1'b1}} << period_log2);
+    return ((kind == PERIODIC_FIXED) || (kind == PERIODIC_FRONTHAUL)) &&
+        (((phase ^ frame_low) & mask) == '0);
+  endfunction
+
+  // Step the builder
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RESERVE_IDLE;
+      this_phase_q <= '0;
+      next_phase_q <= '0;
+      limit_q <= '0;
+      done_q <= 1'b0;
+      budget_valid_q <= 1'b0;
+      budget_q <= '0;
+    end else begin
+      budget_valid_q <= 1'b0;
+      unique case (state_q)
+        RESERVE_IDLE: begin
+        end
+        RESERVE_WALK: begin
+          if (head_done_q && windows_ready_i) begin
+            state_q <= RESERVE_LIMIT;
+          end
+        end
+        RESERVE_LIMIT: begin
+          state_q <= RESERVE_SCAN;
+          limit_q <= span_q;
+        end
+        RESERVE_SCAN: begin
+          if (write_finish) begin
+            state_q <= RESERVE_GAPS;
+          end
+        end
+        RESERVE_GAPS: begin
+          if (gaps_done) begin
+            state_q <= RESERVE_BUDGET;
+            budget_q.capacity <= (gap_words > gap_overhead) ?
+                DEMAND_W'(gap_words - gap_overhead) : '0;
+            budget_q.slots <= (slots_used < (GRANT_COUNT_W + 1)'(MAX_GRANTS)) ?
+                (GRANT_COUNT_W + 1)'(MAX_GRANTS) - slots_used : '0;
+          end
+        end
+        RESERVE_BUDGET: begin
+          if (!preload_valid_o) begin
+            state_q <= RESERVE_DONE;
+            budget_valid_q <= 1'b1;
+            done_q <= 1'b1;
+          end
+        end
+        RESERVE_DONE: begin
+        end
+        default: begin
+          state_q <= RESERVE_IDLE;
+        end
+      endcase
+
+      if (abort_i) begin
+        state_q <= RESERVE_IDLE;
+        done_q <= 1'b0;
+        budget_valid_q <= 1'b0;
+      end
+      if (start_i) begin
+        state_q <= RESERVE_WALK;
+        this_phase_q <= phase_i;
+        next_phase_q <= phase_i + 1'b1;
+      end
+    end
+  end
+
+  assign slots_used = (GRANT_COUNT_W + 1)'(record_count_q) + (GRANT_COUNT_W + 1)'(gap_count);
+
+  // Take walk beats in order from entry 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+      head_valid_q <= 1'b0;
+      head_start_valid_q <= 1'b0;
+      head_done_q <= 1'b0;
+      span_q <= FRAME_WORDS + POS_W'(MAX_SPAN);
+    end else begin
+      head_valid_q <= (state_q == RESERVE_WALK) && walk_valid_i && walk_build_i &&
+          (walk_index_i == expect_q) && !start_i && !abort_i;
+      if ((state_q == RESERVE_WALK) && walk_valid_i && walk_build_i && (walk_index_i == expect_q)) begin
+        expect_q <= expect_q + 1'b1;
+      end
+
+      // Keep the smallest head position, which may lie before word 48,600
+      head_start_valid_q <= head_valid_q && !start_i && !abort_i;
+      if (head_start_valid_q && head_start_last_q) begin
+        head_done_q <= 1'b1;
+      end
+      if (head_start_valid_q && (head_start_q < span_q)) begin
+        span_q <= head_start_q;
+      end
+      if ((state_q == RESERVE_WALK) && head_done_q && windows_ready_i && window_next_i.valid &&
+          (FRAME_WORDS + POS_W'(window_next_i.start) < span_q)) begin
+        span_q <= FRAME_WORDS + POS_W'(window_next_i.start);
+      end
+
+      if (start_i || abort_i) begin
+        expect_q <= '0;
+        head_done_q <= 1'b0;
+        span_q <= FRAME_WORDS + POS_W'(MAX_SPAN);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_last_q <= (walk_index_i == LAST_ENTRY);
+    head_use_q <= occurs_in(
+        walk_entry_i.kind, walk_entry_i.phase, walk_entry_i.period_log2, next_phase_q
+    );
+    head_offset_q <= FRAME_WORDS + POS_W'(walk_entry_i.offset);
+    head_pre_q <= pre_i[onu_active_i[walk_entry_i.onu].profile];
+    head_start_last_q <= head_last_q;
+    head_start_q <= !head_use_q ? FRAME_WORDS + POS_W'(MAX_SPAN) : head_offset_q - head_pre_q;
+  end
+
+  // Issue scan reads while both queues have room for everything in flight
+  assign scan_issue = (state_q == RESERVE_SCAN) && (scan_addr_q < SCAN_W'(PERIODIC_ENTRIES)) &&
+      ((LEVEL_W + 1)'(item_level) + (LEVEL_W + 1)'(inflight_q) < (LEVEL_W + 1)'(FIFO_DEPTH)) &&
+      ((LEVEL_W + 1)'(preload_level) + (LEVEL_W + 1)'(inflight_q) < (LEVEL_W + 1)'(FIFO_DEPTH));
+  assign scan_finished = (scan_addr_q == SCAN_W'(PERIODIC_ENTRIES)) && (inflight_q == '0);
+  assign active_req_o = scan_issue;
+  assign active_addr_o = entry_index_t'(scan_addr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_addr_q <= '0;
+      inflight_q <= '0;
+      read_valid_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+      foot_valid_q <= 1'b0;
+    end else if (start_i || abort_i) begin
+      scan_addr_q <= '0;
+      inflight_q <= '0;
+      read_valid_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+      foot_valid_q <= 1'b0;
+    end else begin
+      read_valid_q  <= scan_issue;
+      entry_valid_q <= read_valid_q;
+      foot_valid_q  <= entry_valid_q;
+      if (scan_issue) begin
+        scan_addr_q <= scan_addr_q + 1'b1;
+      end
+      inflight_q <= inflight_q + INFLIGHT_W'(scan_issue) - INFLIGHT_W'(foot_valid_q);
+    end
+  end
+
+  // Look up the entry's ONU
+  always_ff @(posedge clk_i) begin
+    read_index_q <= entry_index_t'(scan_addr_q);
+    entry_index_q <= read_index_q;
+    entry_q <= active_rdata_i;
+    entry_onu_q <= onu_active_i[active_rdata_i.onu];
+    entry_blocked_q <= blocked_onus_i[active_rdata_i.onu];
+  end
+
+  // Work out the footprint, starts below zero counting as zero
+  always_ff @(posedge clk_i) begin
+    foot_index_q <= entry_index_q;
+    foot_entry_q <= entry_q;
+    foot_onu_q <= entry_onu_q;
+    foot_blocked_q <= entry_blocked_q;
+    foot_occurs_q <= occurs_in(entry_q.kind, entry_q.phase, entry_q.period_log2, this_phase_q);
+    foot_start_q <= (POS_W'(entry_q.offset) > pre_i[entry_onu_q.profile]) ?
+        POS_W'(entry_q.offset) - pre_i[entry_onu_q.profile] : '0;
+    foot_end_q <= POS_W'(entry_q.offset) + POS_W'(entry_q.length) + margin_i;
+  end
+
+  // Keep, leave out or drop the entry
+  assign window_start = POS_W'(window_this_i.start);
+  assign window_end = POS_W'(window_this_i.start) + POS_W'(window_this_i.length);
+  assign keep_fixed = foot_valid_q && foot_occurs_q && (foot_entry_q.kind == PERIODIC_FIXED) &&
+      foot_onu_q.active && foot_onu_q.channels[CHANNEL] && !foot_blocked_q;
+  assign drop_fixed = foot_valid_q && foot_occurs_q && (foot_entry_q.kind == PERIODIC_FIXED) &&
+      foot_onu_q.active && foot_onu_q.channels[CHANNEL] && foot_blocked_q;
+  assign keep_fronthaul = foot_valid_q && foot_occurs_q &&
+      (foot_entry_q.kind == PERIODIC_FRONTHAUL) &&
+      !(window_this_i.valid && (window_this_i.length != '0) && (window_start < foot_end_q) &&
+        (foot_start_q < window_end));
+
+  always_comb begin
+    foot_record = '0;
+    foot_record.placeholder = (foot_entry_q.kind == PERIODIC_FRONTHAUL);
+    foot_record.entry = (foot_entry_q.kind == PERIODIC_FRONTHAUL) ? foot_index_q : '0;
+    foot_record.grant.rec_type = MAP_GRANT;
+    foot_record.grant.queue = foot_entry_q.queue;
+    foot_record.grant.onu = foot_entry_q.onu;
+    foot_record.grant.start_word = foot_entry_q.offset;
+    foot_record.grant.length = foot_entry_q.length;
+    foot_record.grant.profile = foot_onu_q.profile;
+    foot_record.grant.flags.fixed = (foot_entry_q.kind == PERIODIC_FIXED);
+    foot_record.grant.flags.fronthaul = (foot_entry_q.kind == PERIODIC_FRONTHAUL);
+    foot_record.grant.flags.first = 1'b1;
+  end
+
+  assign item_push = '{record: foot_record, start: foot_start_q, stop: foot_end_q};
+  assign preload_push = keep_fixed;
+  assign preload_push_data = '{queue: foot_entry_q.queue, words: foot_entry_q.length};
+  assign drop_valid_o = drop_fixed;
+  assign drop_queue_o = foot_entry_q.queue;
+
+  elw_fifo_sync #(
+      .WIDTH($bits(item_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_item_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (start_i || abort_i),
+      .wr_valid_i(keep_fixed || keep_fronthaul),
+      .wr_ready_o(item_ready),
+      .wr_data_i (item_push),
+      .rd_valid_o(item_valid),
+      .rd_ready_i(item_pop),
+      .rd_data_o (item_head),
+      .level_o   (item_level)
+  );
+
+  elw_fifo_sync #(
+      .WIDTH($bits(fixed_preload_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_preload_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (start_i || abort_i),
+      .wr_valid_i(preload_push),
+      .wr_ready_o(preload_ready),
+      .wr_data_i (preload_push_data),
+      .rd_valid_o(preload_valid_o),
+      .rd_ready_i(preload_ready_i),
+      .rd_data_o (preload_o),
+      .level_o   (preload_level)
+  );
+
+  // Write the tail first, then the window before the first entry that does not start earlier
+  always_comb begin
+    window_record = '0;
+    window_record.grant.rec_type = MAP_GRANT;
+    window_record.grant.onu = window_this_i.onu;
+    window_record.grant.start_word = window_this_i.start;
+    window_record.grant.length = window_this_i.length;
+    window_record.grant.profile = onu_active_i[window_this_i.onu].profile;
+    window_record.grant.flags.ranging = 1'b1;
+    window_record.grant.flags.discovery = window_this_i.discovery;
+    window_record.grant.flags.first = 1'b1;
+  end
+
+  assign write_tail = (state_q == RESERVE_SCAN) && tail_pending_q;
+  assign write_window = (state_q == RESERVE_SCAN) && !tail_pending_q && window_pending_q &&
+      (item_valid ? (window_start <= item_head.start) : scan_finished);
+  assign write_item = (state_q == RESERVE_SCAN) && !tail_pending_q && !write_window && item_valid;
+  assign write_finish = (state_q == RESERVE_SCAN) && !tail_pending_q && !window_pending_q &&
+      !item_valid && scan_finished;
+  assign item_pop = write_item;
+
+  always_comb begin
+    write_data = item_head;
+    if (write_tail) begin
+      write_data = '{record: '0, start: '0, stop: tail_length_i};
+    end else if (write_window) begin
+      write_data = '{record: window_record, start: window_start, stop: window_end};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_pending_q <= 1'b0;
+      window_pending_q <= 1'b0;
+      write_count_q <= '0;
+      record_count_q <= '0;
+    end else begin
+      if (state_q == RESERVE_LIMIT) begin
+        tail_pending_q   <= (tail_length_i != '0);
+        window_pending_q <= window_this_i.valid;
+      end
+      if (write_tail) begin
+        tail_pending_q <= 1'b0;
+      end
+      if (write_window) begin
+        window_pending_q <= 1'b0;
+      end
+      if (write_tail || write_window || write_item) begin
+        write_count_q <= write_count_q + 1'b1;
+      end
+      if (write_window || write_item) begin
+        record_count_q <= record_count_q + 1'b1;
+      end
+      if (start_i || abort_i) begin
+        tail_pending_q <= 1'b0;
+        window_pending_q <= 1'b0;
+        write_count_q <= '0;
+        record_count_q <= '0;
+      end
+    end
+  end
+
+  assign rl_write_o = write_tail || write_window || write_item;
+  assign rl_write_addr_o = write_count_q;
+  assign rl_record_o = write_data.record;
+  assign rl_start_o = write_data.start;
+  assign rl_end_o = write_data.stop;
+
+  // Total the gaps for the budget
+  assign gaps_clear = start_i || abort_i;
+
+  elw_plc_gaps u_gaps (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (gaps_clear),
+      .limit_i     (limit_q),
+      .ovh_max_i   (ovh_max_i),
+      .item_valid_i(rl_write_o),
+      .item_start_i(write_data.start),
+      .item_end_i  (write_data.stop),
+      .finish_i    (write_finish),
+      .gap_valid_o (unused_gap_valid),
+      .gap_index_o (unused_gap_index),
+      .gap_start_o (unused_gap_start),
+      .gap_length_o(unused_gap_length),
+      .count_o     (gap_count),
+      .words_o     (gap_words),
+      .overhead_o  (gap_overhead),
+      .overlap_o   (gaps_overlap),
+      .done_o      (gaps_done)
+  );
+
+  assign budget_valid_o = budget_valid_q;
+  assign budget_o = budget_q;
+  assign done_o = done_q;
+  assign limit_o = limit_q;
+  assign item_count_o = write_count_q;
+  assign record_count_o = record_count_q;
+  assign overlap_o = gaps_overlap;
+
+  // Builder checks. A new start flushes both queues, and the push in that cycle is dropped.
+  `ELW_ASSERT(item_room, clk_i, rst_ni,
+              (keep_fixed || keep_fronthaul) && !start_i && !abort_i |-> item_ready)
+  `ELW_ASSERT(preload_room, clk_i, rst_ni, preload_push && !start_i && !abort_i |-> preload_ready)
+  `ELW_ASSERT_F(list_bound, clk_i, rst_ni, write_count_q <= RL_INDEX_W'(RL_DEPTH))
+  `ELW_ASSERT_F(span_bound, clk_i, rst_ni, span_q <= FRAME_WORDS + POS_W'(MAX_SPAN))
+  `ELW_ASSERT(
+      preload_held, clk_i, rst_ni,
+      preload_valid_o && !preload_ready_i && !start_i && !abort_i |=> preload_valid_o && $stable
+      (preload_o))
+  `ELW_ASSERT(budget_pulse, clk_i, rst_ni, budget_valid_o |=> !budget_valid_o)
+
+endmodule

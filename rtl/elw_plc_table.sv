@@ -1,0 +1,349 @@
+// Periodic table banks
+
+module elw_plc_table
+  import elw_pkg::*;
+#(
+    parameter int unsigned CHANNEL = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Swap and build requests
+    input  logic commit_swap_i,
+    input  logic walk_build_i,
+    output logic ready_o,
+    output logic shadow_busy_o,
+
+    // Walk over the active bank
+    output logic            walk_valid_o,
+    output logic            walk_build_o,
+    output entry_index_t    walk_index_o,
+    output periodic_entry_t walk_entry_o,
+
+    // Active bank reads of the reserved-list scan
+    input  logic            active_req_i,
+    input  entry_index_t    active_addr_i,
+    output periodic_entry_t active_rdata_o,
+
+    // Shadow bank reads of the commit check
+    input  logic            check_active_i,
+    input  logic            check_req_i,
+    input  entry_index_t    check_addr_i,
+    output logic            check_grant_o,
+    output periodic_entry_t shadow_rdata_o,
+
+    // Host table bus
+    input  table_req_t table_req_i,
+    output table_rsp_t table_rsp_o,
+
+    // Fronthaul entries to the cooperative path
+    output logic      fh_entry_valid_o,
+    output fh_entry_t fh_entry_o
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned NUM_WORDS = 2;
+  localparam entry_index_t LAST_ENTRY = entry_index_t'(PERIODIC_ENTRIES - 1);
+
+  // Bank ports
+  logic [NUM_BANKS-1:0][NUM_WORDS-1:0] bank_req;
+  logic [NUM_BANKS-1:0] bank_write;
+  entry_index_t [NUM_BANKS-1:0] bank_addr;
+  logic [NUM_BANKS-1:0][NUM_WORDS-1:0][31:0] bank_wdata;
+  logic [NUM_BANKS-1:0][NUM_WORDS-1:0][31:0] bank_rdata;
+
+  // Role ports
+  logic [NUM_WORDS-1:0] active_op_req;
+  logic active_op_write;
+  entry_index_t active_op_addr;
+  logic [NUM_WORDS-1:0] shadow_op_req;
+  logic shadow_op_write;
+  entry_index_t shadow_op_addr;
+  logic [NUM_WORDS-1:0][31:0] shadow_op_wdata;
+
+  logic active_bank_q;
+  logic active_read_bank_q;
+  logic shadow_read_bank_q;
+
+  // Clear after reset
+  logic clear_q;
+  entry_index_t clear_addr_q;
+
+  // Walk
+  logic walk_active_q;
+  entry_index_t walk_addr_q;
+  logic walk_copy_q;
+  logic walk_build_q;
+  logic copy_pending_q;
+  logic build_pending_q;
+  logic walk_start;
+  logic beat_valid_q;
+  logic beat_copy_q;
+  logic beat_build_q;
+  entry_index_t beat_index_q;
+  periodic_entry_t beat_entry;
+
+  // Fronthaul stream
+  logic fh_hold_valid_q;
+  entry_index_t fh_hold_index_q;
+  periodic_entry_t fh_hold_entry_q;
+  logic fh_flush_q;
+  logic fh_valid_q;
+  fh_entry_t fh_q;
+
+  // Host access
+  logic host_hit;
+  logic host_go;
+  logic host_in_range;
+  logic host_ack_q;
+  logic host_guard_q;
+  logic host_read_q;
+  logic host_range_q;
+  logic host_word_q;
+  logic [31:0] host_rdata;
+
+  // Instantiate the banks
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    for (genvar w = 0; w < NUM_WORDS; w++) begin : g_word
+      elw_ram_1rw #(
+          .WIDTH(32),
+          .DEPTH(PERIODIC_ENTRIES)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (bank_req[b][w]),
+          .write_i(bank_write[b]),
+          .addr_i (bank_addr[b]),
+          .wdata_i(bank_wdata[b][w]),
+          .rdata_o(bank_rdata[b][w])
+      );
+    end
+  end
+
+  // Route role ports to banks
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (1'(b) == active_bank_q) begin
+        bank_req[b]   = active_op_req;
+        bank_write[b] = active_op_write;
+        bank_addr[b]  = active_op_addr;
+        bank_wdata[b] = '0;
+      end else begin
+        bank_req[b]   = shadow_op_req;
+        bank_write[b] = shadow_op_write;
+        bank_addr[b]  = shadow_op_addr;
+        bank_wdata[b] = shadow_op_wdata;
+      end
+    end
+  end
+
+  // Read data follows the bank that was read, so a swap between request and data is harmless
+  assign active_rdata_o = periodic_entry_t'(bank_rdata[active_read_bank_q]);
+  assign shadow_rdata_o = periodic_entry_t'(bank_rdata[shadow_read_bank_q]);
+  assign beat_entry = active_rdata_o;
+
+  // Swap banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_bank_q <= 1'b0;
+      active_read_bank_q <= 1'b0;
+      shadow_read_bank_q <= 1'b1;
+    end else begin
+      active_read_bank_q <= active_bank_q;
+      shadow_read_bank_q <= !active_bank_q;
+      if (commit_swap_i) begin
+        active_bank_q <= !active_bank_q;
+      end
+    end
+  end
+
+  // Clear both banks after reset, because the table resets to all entries unused
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b1;
+      clear_addr_q <= '0;
+    end else if (clear_q) begin
+      clear_addr_q <= clear_addr_q + 1'b1;
+      if (clear_addr_q == LAST_ENTRY) begin
+        clear_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ready_o = !clear_q;
+
+  // Start a walk for a copy-back, a build or both
+  assign walk_start = !walk_active_q && !clear_q &&
+      (copy_pending_q || build_pending_q || walk_build_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      walk_addr_q <= '0;
+      walk_copy_q <= 1'b0;
+      walk_build_q <= 1'b0;
+      copy_pending_q <= 1'b0;
+      build_pending_q <= 1'b0;
+    end else begin
+      if (commit_swap_i) begin
+        copy_pending_q <= 1'b1;
+      end
+      if (walk_build_i && !walk_start) begin
+        build_pending_q <= 1'b1;
+      end
+
+      if (walk_start) begin
+        walk_active_q <= 1'b1;
+        walk_addr_q <= '0;
+        walk_copy_q <= copy_pending_q;
+        walk_build_q <= build_pending_q || walk_build_i;
+        copy_pending_q <= commit_swap_i;
+        build_pending_q <= 1'b0;
+      end else if (walk_active_q) begin
+        walk_addr_q <= walk_addr_q + 1'b1;
+        if (walk_addr_q == LAST_ENTRY) begin
+          walk_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Register walk beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_copy_q  <= 1'b0;
+      beat_build_q <= 1'b0;
+      beat_index_q <= '0;
+    end else begin
+      beat_valid_q <= walk_active_q;
+      beat_copy_q  <= walk_active_q && walk_copy_q;
+      beat_build_q <= walk_active_q && walk_build_q;
+      beat_index_q <= walk_addr_q;
+    end
+  end
+
+  assign walk_valid_o = beat_valid_q;
+  assign walk_build_o = beat_build_q;
+  assign walk_index_o = beat_index_q;
+  assign walk_entry_o = beat_entry;
+
+  // Drive the active port
+  always_comb begin
+    active_op_req   = '0;
+    active_op_write = 1'b0;
+    active_op_addr  = active_addr_i;
+    if (clear_q) begin
+      active_op_req   = '1;
+      active_op_write = 1'b1;
+      active_op_addr  = clear_addr_q;
+    end else if (walk_active_q) begin
+      active_op_req  = '1;
+      active_op_addr = walk_addr_q;
+    end else if (active_req_i) begin
+      active_op_req = '1;
+    end
+  end
+
+  // Serve the host
+  assign host_hit = table_req_i.valid && (table_req_i.table_id == TBL_PERIODIC) &&
+      (table_req_i.channel == 1'(CHANNEL));
+  assign shadow_busy_o = clear_q || copy_pending_q || (walk_active_q && walk_copy_q) || beat_copy_q;
+  assign host_go = host_hit && !shadow_busy_o && !host_ack_q && !host_guard_q &&
+      !(table_req_i.write && check_active_i);
+  assign host_in_range = (table_req_i.index < 10'(PERIODIC_ENTRIES)) &&
+      (table_req_i.word < 2'(NUM_WORDS));
+
+  // Drive the shadow port
+  always_comb begin
+    shadow_op_req   = '0;
+    shadow_op_write = 1'b0;
+    shadow_op_addr  = check_addr_i;
+    shadow_op_wdata = '0;
+    check_grant_o   = 1'b0;
+    if (clear_q) begin
+      shadow_op_req   = '1;
+      shadow_op_write = 1'b1;
+      shadow_op_addr  = clear_addr_q;
+    end else if (beat_copy_q) begin
+      shadow_op_req   = '1;
+      shadow_op_write = 1'b1;
+      shadow_op_addr  = beat_index_q;
+      shadow_op_wdata = beat_entry;
+    end else if (host_go && host_in_range) begin
+      shadow_op_req[table_req_i.word[0]] = 1'b1;
+      shadow_op_write = table_req_i.write;
+      shadow_op_addr = entry_index_t'(table_req_i.index);
+      shadow_op_wdata = {2{table_req_i.wdata}};
+    end else if (check_req_i && !shadow_busy_o && !host_go) begin
+      shadow_op_req = '1;
+      check_grant_o = 1'b1;
+    end
+  end
+
+  // Acknowledge the host one cycle later and skip the cycle after, while the bus drops the request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_ack_q   <= 1'b0;
+      host_guard_q <= 1'b0;
+      host_read_q  <= 1'b0;
+      host_range_q <= 1'b0;
+      host_word_q  <= 1'b0;
+    end else begin
+      host_ack_q   <= host_go;
+      host_guard_q <= host_ack_q;
+      if (host_go) begin
+        host_read_q  <= !table_req_i.write;
+        host_range_q <= host_in_range;
+        host_word_q  <= table_req_i.word[0];
+      end
+    end
+  end
+
+  assign host_rdata = bank_rdata[shadow_read_bank_q][host_word_q];
+  assign table_rsp_o.ack = host_ack_q;
+  assign table_rsp_o.rdata = (host_read_q && host_range_q) ? host_rdata : '0;
+
+  // Stream fronthaul entries after a swap, holding one back to mark the last
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fh_hold_valid_q <= 1'b0;
+      fh_hold_index_q <= '0;
+      fh_hold_entry_q <= '0;
+      fh_flush_q <= 1'b0;
+      fh_valid_q <= 1'b0;
+      fh_q <= '0;
+    end else begin
+      fh_valid_q <= 1'b0;
+      fh_flush_q <= beat_copy_q && (beat_index_q == LAST_ENTRY);
+      if (beat_copy_q && (beat_entry.kind == PERIODIC_FRONTHAUL)) begin
+        fh_valid_q <= fh_hold_valid_q;
+        fh_q <= '{last: 1'b0, index: fh_hold_index_q, entry: fh_hold_entry_q};
+        fh_hold_valid_q <= 1'b1;
+        fh_hold_index_q <= beat_index_q;
+        fh_hold_entry_q <= beat_entry;
+      end
+      if (fh_flush_q) begin
+        fh_valid_q <= 1'b1;
+        fh_hold_valid_q <= 1'b0;
+        if (fh_hold_valid_q) begin
+          fh_q <= '{last: 1'b1, index: fh_hold_index_q, entry: fh_hold_entry_q};
+        end else begin
+          fh_q <= '{last: 1'b1, index: '0, entry: '0};
+        end
+      end
+    end
+  end
+
+  assign fh_entry_valid_o = fh_valid_q;
+  assign fh_entry_o = fh_q;
+
+  // Port and walk checks
+  `ELW_ASSERT_F(host_ack_pulse, clk_i, rst_ni, !(host_ack_q && host_guard_q))
+  `ELW_ASSERT_F(check_after_copy, clk_i, rst_ni, !(check_grant_o && shadow_busy_o))
+  `ELW_ASSERT_F(walk_idle_in_clear, clk_i, rst_ni, !(clear_q && walk_active_q))
+  `ELW_ASSERT(fh_stream_last, clk_i, rst_ni, fh_flush_q |-> !beat_valid_q)
+  `ELW_ASSERT_KNOWN(host_ack_known, clk_i, rst_ni, table_rsp_o.ack)
+
+endmodule
