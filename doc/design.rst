@@ -58,9 +58,9 @@ Between units, every transfer that may wait uses a valid and ready pair.
 Transfers that always complete in a fixed number of cycles (demand reads,
 bucket operations, fronthaul debits) use a request pulse and a response a
 fixed latency later, named ``RPT_LATENCY``, ``SLA_LATENCY`` and ``FH_LATENCY``
-in the package. Streams that must mark their end (the fixed preload, the
-final sweep, the build stream and the EqD stream) close with a terminator
-beat, so a frame with nothing to send still completes its handshake.
+in the package. Streams that must mark their end (the final sweep, the build stream and the
+EqD stream) close with a terminator beat, so a frame with nothing to send
+still completes its handshake. The fixed preload ends with the budget pulse.
 
 Host access to tables goes through one table bus from the register block.
 The owning unit acknowledges each request with a one-cycle pulse, and may
@@ -81,13 +81,25 @@ Storage                            Entries     Kind       Unit
 service table, two banks           1,024       1RW        sla
 token buckets                      1,024       1R1W       sla
 queue state                        1,024       1R1W       rpt
-allocator state                    1,024       1R1W       dba
+allocator queue state              1,024       1R1W       dba
+deficits                           1,024       1R1W       dba
+last grant frames                  1,024       1R1W       dba
+fixed words of the build           1,024       1R1W       dba
 refund accumulator                 1,024       1R1W       dba
 periodic table, two banks          128         1RW        plc
-sweep buffer                       512         1R1W       plc
+reserved list                      130         1R1W       plc
+gap list                           131         1R1W       plc
+ONU totals                         256         1R1W       plc
+sweep buffer, two copies           512         1R1W       plc
+EqD table                          256         1R1W       rng
+residual filters                   256         1R1W       rng
+update queues, two                 256         1R1W       rng
+window plans                       32          1R1W       rng
 map buffers, two                   1,024       1RW        map
 expected-arrival table             5,120       1R1W       brx
 queue counters                     1,024       1R1W       evt
+ONU counters                       256         1R1W       evt
+event FIFO                         64          1R1W       evt
 =================================  ==========  =========  ======
 
 Clock-domain crossings
@@ -107,7 +119,22 @@ core up                      core, word   two-flop synchronizer of the core rese
 The asynchronous FIFO uses Gray-coded pointers. Each side sees the other
 side's reset through a synchronizer and empties itself while either side is
 in reset, so a reset of one domain alone never leaves a stale or duplicated
-record behind.
+record behind. The bundle and toggle synchronizers flush the same way, and a
+transfer in flight at a reset is dropped. The time base holds a frame tick
+that falls in a core reset and delivers it afterwards.
+
+Receiver results carry these fields.
+
+==================  =================  ==============================  =========
+Kind                Frame              Word                            Residual
+==================  =================  ==============================  =========
+match               map frame          start word plus residual        measured,
+                                                                       saturated
+missing             map frame          start word plus residual used   0
+unexpected          pulse frame        pulse word                      0
+ranging             map frame          pulse word less window start    0
+silent window       map frame          window start                    0
+==================  =================  ==============================  =========
 
 Resets
 ------
