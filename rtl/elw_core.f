@@ -14,6 +14,21 @@ rtl/elw_dba_pass.sv
 rtl/elw_dba_scan.sv
 rtl/elw_dba_sweep.sv
 rtl/elw_dba.sv
+rtl/elw_cts_ingest.sv
+rtl/elw_cts_multiply.sv
+rtl/elw_cts_divide.sv
+rtl/elw_cts_convert.sv
+rtl/elw_cts_windows.sv
+rtl/elw_cts_regions.sv
+rtl/elw_cts_credit.sv
+rtl/elw_cts_occurrence.sv
+rtl/elw_cts_pick.sv
+rtl/elw_cts_limits.sv
+rtl/elw_cts_walk.sv
+rtl/elw_cts_decide.sv
+rtl/elw_cts_store.sv
+rtl/elw_cts_events.sv
+rtl/elw_cts_control.sv
 rtl/elw_cts.sv
 rtl/elw_plc_table.sv
 rtl/elw_plc_check.sv

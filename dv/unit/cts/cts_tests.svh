@@ -1,0 +1,516 @@
+// Cooperative path tests
+
+periodic_entry_t plan_a[2][$];
+periodic_entry_t plan_b[2][$];
+
+task automatic build_plans();
+  plan_a[0] = {
+    entry(PERIODIC_FIXED, 300, 3, 500, 400, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 10, 1, 2000, 1200, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 11, 2, 6000, 800, 1, 1),
+    entry(PERIODIC_FRONTHAUL, 10, 1, 12000, 600, 1, 0),
+    entry(PERIODIC_FRONTHAUL, 12, 4, 20000, 3000, 2, 2),
+    entry(PERIODIC_FIXED, 301, 7, 24000, 300, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 13, 5, 30000, 1000, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 20, 9, 40000, 1000, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 21, 10, 45000, 1500, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 22, 11, 46800, 1500, 1, 1)
+  };
+  plan_a[1] = {
+    entry(PERIODIC_FRONTHAUL, 10, 1, 2000, 1000, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 11, 2, 9000, 500, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 14, 6, 25000, 2000, 0, 0)
+  };
+
+  // Queue 15 arrives first, queue 11 leaves channel 0, one region of queue 10 shrinks
+  plan_b[0] = {
+    entry(PERIODIC_FIXED, 300, 3, 500, 400, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 15, 8, 1000, 500, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 10, 1, 2000, 1200, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 10, 1, 12000, 500, 1, 0),
+    entry(PERIODIC_FRONTHAUL, 12, 4, 20000, 3000, 2, 6),
+    entry(PERIODIC_FIXED, 301, 7, 24000, 300, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 13, 5, 30000, 1000, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 20, 9, 40000, 1000, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 21, 10, 45000, 1500, 0, 0),
+    entry(PERIODIC_FRONTHAUL, 22, 11, 46800, 1500, 1, 0)
+  };
+  plan_b[1] = plan_a[1];
+  fh_queues = {10, 11, 12, 13, 14, 15, 20, 21, 22};
+endtask
+
+function automatic cts_model::region_t region_of(int c, int queue);
+  foreach (table_regions[c][i]) begin
+    if (table_regions[c][i].entry.queue == queue) return table_regions[c][i];
+  end
+  return '{default: 0};
+endfunction
+
+// Deadline a given time after the snapshot
+function automatic cts_model::request_t after(int queue, longint bytes, longint delay_ns);
+  longint target = snapshot_ns + delay_ns;
+  return make_request(
+      queue, bytes, (target / 1_000_000_000) & 64'hFFFF_FFFF, target % 1_000_000_000
+  );
+endfunction
+
+function automatic cts_model::request_t far(int queue, longint bytes);
+  return after(queue, bytes, 64'd1_000_000_000);
+endfunction
+
+function automatic cts_model::request_t by_word(int queue, longint bytes, longint frame,
+                                                longint word);
+  longint target = time_of(frame, word + model.margin);
+  return make_request(
+      queue, bytes, (target / 1_000_000_000) & 64'hFFFF_FFFF, target % 1_000_000_000
+  );
+endfunction
+
+task automatic test_reset();
+  int closed = 0;
+  $display("[%0d ch] test reset: the request port stays closed while the store clears",
+           NUM_CHANNELS);
+  rst_n = 1'b0;
+  cycles(5);
+  @(negedge clk);
+  rst_n = 1'b1;
+  while (!coop_ready && (closed < 1000)) begin
+    @(negedge clk);
+    closed++;
+  end
+  check((closed > 2 * FH_QUEUES) && coop_ready, $sformatf(
+        "port closed for %0d cycles after reset", closed));
+  $display("[%0d ch]   port closed for %0d cycles", NUM_CHANNELS, closed);
+  check_table();
+endtask
+
+task automatic test_setup();
+  $display("[%0d ch] test setup: commit, mirrors and no booking before the first seal",
+           NUM_CHANNELS);
+  set_rx_frame(1000);
+  publish_snapshot(1000, 0, 1'b1, step_count);
+  commit_tables(plan_a);
+  final_sweep();
+  send(far(10, 800));
+  settle();
+  check(last_verdict.reason == REASON_DEADLINE_PAST, "booking before the first seal");
+  next_frame();
+  next_frame();
+  check_table();
+  table_write_and_range();
+endtask
+
+task automatic test_reasons();
+  cts_model::request_t r;
+
+  $display("[%0d ch] test reasons: every reason of the check order", NUM_CHANNELS);
+  send(far(10, 800));
+  settle();
+  check(last_verdict.admit, "plain request admitted");
+
+  // Malformed framing and fields
+  send(far(10, 800), 1);
+  send(far(11, 800), 2);
+  r = far(10, 800);
+  r.reserved0 = 5;
+  send(r);
+  r = far(10, 800);
+  r.reserved1 = 1;
+  send(r);
+  r = far(10, 800);
+  r.nanoseconds = 1_000_000_007;
+  send(r);
+  send(far(10, 0));
+  settle();
+  check(last_verdict.reason == REASON_MALFORMED, "zero bytes malformed");
+
+  // Queue without a fronthaul entry
+  send(far(999, 800));
+  settle();
+  check(last_verdict.reason == REASON_UNKNOWN_QUEUE, "unknown queue");
+
+  // Invalid and stepped time
+  publish_snapshot(frame_now, 0, 1'b0, step_count);
+  send(far(10, 800));
+  settle();
+  check(last_verdict.reason == REASON_TIME_INVALID, "invalid snapshot");
+  publish_snapshot(frame_now, 0, 1'b1, step_count);
+  @(negedge clk);
+  step_pending = 1'b1;
+  r = far(10, 800);
+  r.stepped = 1;
+  send(r);
+  settle();
+  step_pending = 1'b0;
+  check(last_verdict.reason == REASON_TIME_STEPPED, "step pending");
+
+  // Deadlines
+  send(after(10, 800, -64'd1_000_000));
+  settle();
+  check(last_verdict.reason == REASON_DEADLINE_PAST, "deadline before the snapshot");
+  send(after(10, 800, 64'd3_000_000_000));
+  settle();
+  check(last_verdict.reason == REASON_BEYOND_HORIZON, "deadline beyond the horizon");
+  send(after(10, 800, 64'd2_147_483_000));
+  send(after(10, 800, 64'd20_000));
+  settle();
+  check(last_verdict.reason == REASON_DEADLINE_PAST, "deadline before every occurrence");
+
+  // Credit
+  mirror_credit[12] = 50;
+  final_sweep();
+  send(far(12, 800));
+  settle();
+  check(last_verdict.reason == REASON_RATE_EXCEEDED, "rate exceeded");
+  mirror_credit[12] = 30000;
+  final_sweep();
+
+  // Room and quiet windows
+  send(far(13, 8008));
+  settle();
+  check(last_verdict.reason == REASON_NO_ROOM, "no room");
+  for (int f = 1; f <= 16; f++) plan_window(0, frame_now + f, 29800, 400);
+  send(far(13, 800));
+  settle();
+  check(last_verdict.reason == REASON_BLOCKED, "blocked by the quiet window");
+  send(far(12, 64'hFFFF_FFFF));
+  settle();
+endtask
+
+// R5: every occurrence but the earliest is full
+task automatic test_earliest();
+  int latency_before;
+  $display("[%0d ch] test earliest: only the first of twelve occurrences has room", NUM_CHANNELS);
+  for (int i = 0; i < 11; i++) send(far(20, 8000), 0, 1, 0, i > 0);
+  settle();
+  latency_before = latency_max;
+  latency_max = 0;
+  send(far(20, 8000));
+  settle();
+  check(last_verdict.admit && (int'(last_verdict.frame) == int'(16'(model.seal[0] + 1))), $sformatf(
+        "earliest occurrence booked in frame %0d", last_verdict.frame));
+  $display("[%0d ch]   earliest occurrence admitted in frame %0d after %0d cycles", NUM_CHANNELS,
+           last_verdict.frame, latency_max);
+  if (latency_before > latency_max) latency_max = latency_before;
+  send(far(20, 8));
+  settle();
+  check(last_verdict.reason == REASON_NO_ROOM, "all occurrences full");
+endtask
+
+task automatic random_request(int shape_weight, bit back_to_back);
+  int queues[$] = {10, 11, 12, 14, 15, 20, 21, 22, 999};
+  cts_model::request_t r;
+  longint delay_ns;
+  longint bytes;
+
+  // Deadlines inside the booking horizon, across the whole range, past and beyond
+  case ($urandom_range(
+      0, 9
+  ))
+    0, 1, 2, 3, 4: delay_ns = longint'($urandom_range(0, 2_400_000));
+    5, 6, 7: delay_ns = longint'($urandom_range(0, 2_147_483_000));
+    8:
+    delay_ns = longint'($urandom_range(2_147_483_000, 2_147_484_000)) +
+        64'd1_000_000_000 * longint'($urandom_range(0, 1));
+    default: delay_ns = -longint'($urandom_range(0, 2_000_000));
+  endcase
+  bytes = longint'($urandom_range(1, 12000));
+  if ($urandom_range(0, 19) == 0) bytes = longint'($urandom());
+  r = after(queues[$urandom_range(0, queues.size()-1)], bytes, delay_ns);
+  if ($urandom_range(0, 99) < shape_weight) r.reserved0 = 1;
+  send(r, 0, 1, 0, back_to_back);
+endtask
+
+task automatic test_back_to_back();
+  longint first;
+  $display("[%0d ch] test back-to-back: 32 requests with no idle cycle", NUM_CHANNELS);
+  stalled_beats = 0;
+  first = cycle;
+  for (int i = 0; i < 32; i++) random_request(5, i > 0);
+  $display("[%0d ch]   32 requests taken in %0d cycles, %0d stalled", NUM_CHANNELS, cycle - first,
+           stalled_beats);
+  check(stalled_beats == 0, "full request rate sustained");
+  settle();
+  $display("[%0d ch]   %0d verdicts so far, latency at most %0d cycles", NUM_CHANNELS,
+           verdicts_seen, latency_max);
+endtask
+
+// R3: bookings far ahead are held against the mirror until debited
+task automatic test_rate();
+  int admitted = 0;
+  int rejected = 0;
+  $display("[%0d ch] test rate: book far ahead until the credit runs out", NUM_CHANNELS);
+  final_sweep();
+  mirror_credit[21] = model.value(model.outstanding, 21) + 5000;
+  final_sweep();
+  for (int i = 0; i < 8; i++) begin
+    send(far(21, 8000));
+    settle();
+    if (last_verdict.admit) admitted++;
+    if (last_verdict.reason == REASON_RATE_EXCEEDED) rejected++;
+  end
+  check((admitted == 5) && (rejected == 3), $sformatf(
+        "admitted %0d and refused %0d against a mirror of 5000", admitted, rejected));
+  check_table();
+  for (int i = 0; i < 13; i++) next_frame();
+  send(far(21, 8000));
+  settle();
+  check(last_verdict.admit, "admitted again once the sealed words are debited");
+  mirror_credit[21] = 30000;
+  final_sweep();
+endtask
+
+// R9: a step while the request is converted
+task automatic test_step();
+  cts_model::request_t r;
+  $display("[%0d ch] test step: a time step during a request", NUM_CHANNELS);
+  r = far(10, 800);
+  r.stepped = 1;
+  send(r);
+  step_count++;
+  publish_snapshot(frame_now, 0, 1'b1, step_count);
+  settle();
+  check(last_verdict.reason == REASON_TIME_STEPPED, "step landed during conversion");
+  send(far(10, 800));
+  settle();
+  check(last_verdict.admit, "admitted after the step has landed");
+endtask
+
+// Seal the only fitting frame at every cycle around the decision
+task automatic test_seal_race();
+  int admitted = 0;
+  int refused = 0;
+  cts_model::region_t region;
+  $display("[%0d ch] test seal race: the chosen frame is sealed while the request decides",
+           NUM_CHANNELS);
+  region = region_of(0, 21);
+  for (int delay = 18; delay <= 42; delay++) begin
+    longint target;
+    set_rx_frame(frame_now + 1);
+    publish_snapshot(frame_now, 0, 1'b1, step_count);
+    cycles(2);
+    target = model.seal[0] + 1;
+    race_seen = 0;
+    send(by_word(21, 8, target, 45100), 0, 1, 1);
+    cycles(delay - 1);
+    @(negedge clk);
+    seal_valid[0] = 1'b1;
+    seal_frame[0] = frame_t'(target);
+    @(negedge clk);
+    seal_valid[0] = 1'b0;
+    settle();
+    check(race_seen, "race verdict seen");
+    if (race_verdict.admit) begin
+      admitted++;
+      check(!race_verdict.channel && (int'(race_verdict.frame) == int'(16'(target))),
+            "race booking in the sealed frame");
+      model.book(region, target, 8);
+    end else begin
+      refused++;
+      check(race_verdict.reason == REASON_DEADLINE_PAST, "race refused as past");
+    end
+    model.seal_frame(0, target);
+    lookups(0, target);
+    wait_open();
+    cycles(250);
+  end
+  $display("[%0d ch]   %0d booked before the seal, %0d refused after it, %0d retried",
+           NUM_CHANNELS, admitted, refused, retries);
+  check((admitted > 0) && (refused > 0) && (retries > 0), "both sides of the race covered");
+  for (int i = 0; i < 3; i++) next_frame();
+  final_sweep();
+endtask
+
+task automatic test_commit();
+  $display("[%0d ch] test commit: a commit removes and changes booked regions", NUM_CHANNELS);
+  for (int i = 0; i < 6; i++) send(far(10, 400), 0, 1, 0, i > 0);
+  for (int i = 0; i < 4; i++) send(far(11, 400), 0, 1, 0, i > 0);
+  for (int i = 0; i < 3; i++) send(far(22, 400), 0, 1, 0, i > 0);
+  send(far(12, 400));
+  settle();
+  commit_tables(plan_b);
+  check_misses("commit");
+  check_table();
+  next_frame();
+  next_frame();
+  send(far(15, 400));
+  settle();
+  check(last_verdict.admit, "new queue admitted after its first mirror");
+endtask
+
+task automatic test_lost();
+  $display("[%0d ch] test lost: bookings dropped by a lost map", NUM_CHANNELS);
+  for (int i = 0; i < 3; i++) begin
+    @(negedge clk);
+    booking_lost_valid[0] = 1'b1;
+    booking_lost[0] = '{entry: entry_index_t'(i), frame: frame_t'(frame_now + 2)};
+    model.booking_lost(0, i, frame_now + 2);
+  end
+  @(negedge clk);
+  booking_lost_valid[0] = 1'b0;
+  check_misses("lost");
+endtask
+
+task automatic test_gap();
+  longint skipped;
+  $display("[%0d ch] test gap: a frame is never sealed", NUM_CHANNELS);
+  skipped = model.seal[0] + 1;
+  send(by_word(21, 80, skipped, 45200));
+  send(by_word(21, 80, skipped, 45300));
+  settle();
+  check(last_verdict.admit && (int'(last_verdict.frame) == int'(16'(skipped))),
+        "booked in the frame that will be skipped");
+  seal(0, skipped + 1);
+  wait_open();
+  check_misses("gap");
+  next_frame();
+endtask
+
+task automatic test_backpressure();
+  $display("[%0d ch] test back-pressure: the verdict port stalls", NUM_CHANNELS);
+  stalled_beats = 0;
+  backpressure = 1;
+  random_miss_ready = 1;
+  for (int i = 0; i < 40; i++) random_request(5, i > 0);
+  settle();
+  backpressure = 0;
+  random_miss_ready = 0;
+  check(stalled_beats > 0, "request port held back by the verdict buffer");
+  $display("[%0d ch]   request beats stalled for %0d cycles", NUM_CHANNELS, stalled_beats);
+endtask
+
+task automatic test_random();
+  $display("[%0d ch] test random: frames with windows, trims and mixed requests", NUM_CHANNELS);
+  random_miss_ready = 1;
+  for (int f = 0; f < 14; f++) begin
+    trim = int'($urandom_range(0, 2_000_000)) - 1_000_000;
+    if ($urandom_range(0, 3) == 0) trim = int'($urandom());
+    config_active.fronthaul_margin = ($urandom_range(0, 2) == 0) ? word_t'($urandom()) : '0;
+    model.margin = longint'(config_active.fronthaul_margin);
+    if ($urandom_range(0, 3) == 0)
+      mirror_credit[fh_queues[$urandom_range(
+          0, fh_queues.size()-1
+      )]] = int'($urandom_range(
+          0, 20000
+      ));
+    next_frame();
+    if ($urandom_range(0, 1) == 1) begin
+      int c = $urandom_range(0, NUM_CHANNELS - 1);
+      plan_window(c, frame_now + LEAD + 16, $urandom_range(0, 48000), $urandom_range(1, 6000));
+    end
+    for (int i = 0; i < 10; i++) random_request(3, i > 0);
+    settle();
+  end
+  random_miss_ready = 0;
+  config_active.fronthaul_margin = '0;
+  model.margin = 0;
+  check_misses("random");
+  check_table();
+endtask
+
+task automatic test_restart();
+  cts_model::request_t r;
+  $display("[%0d ch] test restart: the timeline restarts with bookings open", NUM_CHANNELS);
+  send(far(10, 400));
+  send(far(21, 400));
+  send(far(12, 400));
+  settle();
+  r = far(10, 400);
+  r.restarted = 1;
+  send(r);
+  @(negedge clk);
+  timeline_restart = 1'b1;
+  @(negedge clk);
+  timeline_restart = 1'b0;
+  model.restart();
+  settle();
+  check(last_verdict.reason == REASON_TIME_INVALID, "restart while the request converts");
+  wait_open();
+  check_misses("restart");
+  send(far(10, 400));
+  settle();
+  check(last_verdict.reason == REASON_TIME_INVALID, "time invalid after the restart");
+  set_rx_frame(0);
+  publish_snapshot(0, 0, 1'b1, step_count);
+  send(far(10, 400));
+  settle();
+  check(last_verdict.reason == REASON_DEADLINE_PAST, "no occurrence before the first seal");
+  next_frame();
+  next_frame();
+  send(far(10, 400));
+  settle();
+  check(last_verdict.admit, "admitted on the new timeline");
+  check_table();
+endtask
+
+task automatic test_reset_traffic();
+  $display("[%0d ch] test reset under traffic", NUM_CHANNELS);
+  for (int i = 0; i < 6; i++) send(far(10, 400), 0, 1, 0, i > 0);
+  @(negedge clk);
+  rst_n = 1'b0;
+  pending.delete();
+  model = new(NUM_CHANNELS);
+  table_regions[0].delete();
+  table_regions[1].delete();
+  tables[0].delete();
+  tables[1].delete();
+  port_misses.delete();
+  event_frames.delete();
+  event_misses.delete();
+  event_lost.delete();
+  cycles(3);
+  @(negedge clk);
+  rst_n = 1'b1;
+  check(!coop_ready, "port closed in the first cycle after reset");
+  wait_open();
+  publish_snapshot(frame_now, 0, 1'b1, step_count);
+  send(far(10, 400));
+  settle();
+  check(last_verdict.reason == REASON_UNKNOWN_QUEUE, "tables empty after reset");
+  check_table();
+endtask
+
+initial begin
+  done_o = 1'b0;
+  passed_o = 0;
+  failed_o = 0;
+  latency_o = 0;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    fh_entry[c] = '0;
+    window_plan[c] = '0;
+    seal_frame[c] = '0;
+    booking_ref[c] = '0;
+    booking_lost[c] = '0;
+  end
+  #1;
+  wait (start_i);
+  model = new(NUM_CHANNELS);
+  build_plans();
+  test_reset();
+  test_setup();
+  test_reasons();
+  test_earliest();
+  test_back_to_back();
+  test_rate();
+  test_step();
+  test_seal_race();
+  test_commit();
+  test_lost();
+  test_gap();
+  test_backpressure();
+  test_random();
+  test_restart();
+  test_reset_traffic();
+  $display("[%0d ch] %0d verdicts checked, maximum verdict latency %0d cycles", NUM_CHANNELS,
+           verdicts_seen, latency_max);
+  foreach (reasons[r]) begin
+    $display("[%0d ch]   %-22s %0d verdicts", NUM_CHANNELS, verdict_reason_e'(r), reasons[r]);
+  end
+  for (int r = 0; r <= 9; r++) begin
+    check(reasons.exists(r), $sformatf("reason %0d never given", r));
+  end
+  passed_o = passed;
+  failed_o = failed;
+  latency_o = latency_max;
+  done_o = 1'b1;
+end

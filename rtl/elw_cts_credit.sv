@@ -1,0 +1,272 @@
+// Fronthaul credit mirror and outstanding words
+
+module elw_cts_credit
+  import elw_pkg::*;
+#(
+    localparam int unsigned SLOT_W  = $clog2(FH_QUEUES),
+    localparam int unsigned WORDS_W = LEN_W + 1,
+    localparam int unsigned SUM_W   = LEN_W + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Match table
+    input  logic   [FH_QUEUES-1:0] slot_valid_i,
+    input  queue_t                 slot_queue_i      [FH_QUEUES],
+    input  logic                   slot_reset_i,
+    input  logic   [   SLOT_W-1:0] slot_reset_index_i,
+    output logic   [FH_QUEUES-1:0] outstanding_zero_o,
+
+    // Admission
+    input  logic [ SLOT_W-1:0] rate_slot_i,
+    output logic [BURST_W-1:0] rate_mirror_o,
+    output logic [WORDS_W-1:0] rate_outstanding_o,
+    input  logic               admit_valid_i,
+    input  logic [ SLOT_W-1:0] admit_slot_i,
+    input  logic [WORDS_W-1:0] admit_words_i,
+
+    // Sweeps
+    input logic              sealed_valid_i,
+    input logic [SLOT_W-1:0] sealed_slot_i,
+    input logic [ SUM_W-1:0] sealed_words_i,
+    input logic              release_valid_i,
+    input logic [SLOT_W-1:0] release_slot_i,
+    input len_t              release_words_i,
+
+    // Final sweep of the allocator
+    input  logic                 fh_query_i,
+    input  queue_t               fh_query_queue_i,
+    output logic       [LEN_W:0] fh_debit_words_o,
+    input  logic                 fh_mirror_valid_i,
+    input  fh_mirror_t           fh_mirror_i,
+
+    // Host table reads
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The fronthaul table is shared by the channels and never written
+    input  table_req_t table_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output table_rsp_t table_rsp_o
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned SLOTS = FH_QUEUES;
+  localparam int unsigned WIDE_W = WORDS_W + 2;
+  localparam logic [WORDS_W-1:0] WORDS_MAX = '1;
+
+  logic [BURST_W-1:0] mirror_q[SLOTS];
+  logic [WORDS_W-1:0] outstanding_q[SLOTS];
+  logic [WORDS_W-1:0] sealed_q[SLOTS];
+
+  // Final sweep query, answered FH_LATENCY cycles later
+  logic query_hit;
+  logic [SLOT_W-1:0] query_slot;
+  logic debit_valid_q;
+  logic [SLOT_W-1:0] debit_slot_q;
+  logic [WORDS_W-1:0] debit_words;
+  logic [WORDS_W-1:0] debit_q;
+
+  // Mirror refresh
+  logic mirror_hit;
+  logic [SLOT_W-1:0] mirror_slot;
+
+  // Outstanding count, one new value per source
+  logic [WORDS_W-1:0] after_admit;
+  logic [WORDS_W-1:0] after_release;
+  logic [WORDS_W-1:0] after_debit;
+
+  // Sealed count
+  logic [WORDS_W-1:0] sealed_added;
+
+  // Host reads
+  logic ack_q;
+  logic [31:0] rdata_q;
+  logic [SLOT_W-1:0] table_slot;
+
+  // Apply every change that lands on one slot in this cycle, floored at zero
+  function automatic logic [WORDS_W-1:0] settle(
+      input logic [WORDS_W-1:0] value, input logic [SLOT_W-1:0] slot, input logic admit,
+      input logic [SLOT_W-1:0] admit_slot, input logic [WORDS_W-1:0] admit_words, input logic freed,
+      input logic [SLOT_W-1:0] freed_slot, input logic [WORDS_W-1:0] freed_words, input logic debit,
+      input logic [SLOT_W-1:0] debit_slot, input logic [WORDS_W-1:0] debit_amount);
+    logic signed [WIDE_W-1:0] total;
+
+    total = $signed({2'b0, value});
+    if (admit && (admit_slot == slot)) begin
+      total = total + $signed({2'b0, admit_words});
+    end
+    if (freed && (freed_slot == slot)) begin
+      total = total - $signed({2'b0, freed_words});
+    end
+    if (debit && (debit_slot == slot)) begin
+      total = total - $signed({2'b0, debit_amount});
+    end
+    if (total < 0) begin
+      return '0;
+    end else if (total > $signed({2'b0, WORDS_MAX})) begin
+      return WORDS_MAX;
+    end
+    return total[WORDS_W-1:0];
+  endfunction
+
+  // Find the slots of the queried and the refreshed queue
+  always_comb begin
+    query_hit   = 1'b0;
+    query_slot  = '0;
+    mirror_hit  = 1'b0;
+    mirror_slot = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_valid_i[s] && (slot_queue_i[s] == fh_query_queue_i) && !query_hit) begin
+        query_hit  = 1'b1;
+        query_slot = SLOT_W'(s);
+      end
+      if (slot_valid_i[s] && (slot_queue_i[s] == fh_mirror_i.queue) && !mirror_hit) begin
+        mirror_hit  = 1'b1;
+        mirror_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign debit_words = sealed_q[debit_slot_q];
+
+  always_comb begin
+    after_admit = settle(
+      outstanding_q[admit_slot_i],
+      admit_slot_i,
+      admit_valid_i,
+      admit_slot_i,
+      admit_words_i,
+      release_valid_i,
+      release_slot_i,
+      WORDS_W'(release_words_i),
+      debit_valid_q,
+      debit_slot_q,
+      debit_words
+    );
+    after_release = settle(
+      outstanding_q[release_slot_i],
+      release_slot_i,
+      admit_valid_i,
+      admit_slot_i,
+      admit_words_i,
+      release_valid_i,
+      release_slot_i,
+      WORDS_W'(release_words_i),
+      debit_valid_q,
+      debit_slot_q,
+      debit_words
+    );
+    after_debit = settle(
+      outstanding_q[debit_slot_q],
+      debit_slot_q,
+      admit_valid_i,
+      admit_slot_i,
+      admit_words_i,
+      release_valid_i,
+      release_slot_i,
+      WORDS_W'(release_words_i),
+      debit_valid_q,
+      debit_slot_q,
+      debit_words
+    );
+  end
+
+  // Add a sealed frame's words, saturating
+  always_comb begin
+    logic [SUM_W:0] total;
+
+    total = (debit_valid_q && (debit_slot_q == sealed_slot_i)) ? '0 :
+        (SUM_W + 1)'(sealed_q[sealed_slot_i]);
+    total = total + (SUM_W + 1)'(sealed_words_i);
+    sealed_added = (total > (SUM_W + 1)'(WORDS_MAX)) ? WORDS_MAX : total[WORDS_W-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        mirror_q[s] <= '0;
+        outstanding_q[s] <= '0;
+        sealed_q[s] <= '0;
+      end
+      debit_valid_q <= 1'b0;
+      debit_slot_q <= '0;
+      debit_q <= '0;
+    end else begin
+      debit_valid_q <= fh_query_i && query_hit;
+      debit_slot_q <= query_slot;
+      debit_q <= debit_valid_q ? debit_words : '0;
+
+      // Outstanding words
+      if (debit_valid_q) begin
+        outstanding_q[debit_slot_q] <= after_debit;
+      end
+      if (release_valid_i) begin
+        outstanding_q[release_slot_i] <= after_release;
+      end
+      if (admit_valid_i) begin
+        outstanding_q[admit_slot_i] <= after_admit;
+      end
+
+      // Sealed words since the last query
+      if (debit_valid_q) begin
+        sealed_q[debit_slot_q] <= '0;
+      end
+      if (sealed_valid_i) begin
+        sealed_q[sealed_slot_i] <= sealed_added;
+      end
+
+      // Credit mirror
+      if (fh_mirror_valid_i && mirror_hit) begin
+        mirror_q[mirror_slot] <= fh_mirror_i.credit;
+      end
+
+      // A slot given to a new queue starts from nothing
+      if (slot_reset_i) begin
+        mirror_q[slot_reset_index_i] <= '0;
+        outstanding_q[slot_reset_index_i] <= '0;
+        sealed_q[slot_reset_index_i] <= '0;
+      end
+    end
+  end
+
+  assign fh_debit_words_o = debit_q;
+  assign rate_mirror_o = mirror_q[rate_slot_i];
+  assign rate_outstanding_o = outstanding_q[rate_slot_i];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      outstanding_zero_o[s] = outstanding_q[s] == '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host reads of the fronthaul table, writes are acknowledged and ignored
+  // ---------------------------------------------------------------------------
+
+  assign table_slot = table_req_i.index[SLOT_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q   <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      ack_q   <= table_req_i.valid && (table_req_i.table_id == TBL_FRONTHAUL) && !ack_q;
+      rdata_q <= '0;
+      if (!table_req_i.write && (table_req_i.index < 10'(SLOTS))) begin
+        unique case (table_req_i.word)
+          2'd0: rdata_q <= 32'({slot_valid_i[table_slot], slot_queue_i[table_slot]});
+          2'd1: rdata_q <= 32'(mirror_q[table_slot]);
+          2'd2: rdata_q <= 32'(outstanding_q[table_slot]);
+          default: rdata_q <= '0;
+        endcase
+      end
+    end
+  end
+
+  assign table_rsp_o.ack   = ack_q;
+  assign table_rsp_o.rdata = rdata_q;
+
+  `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)
+  `ELW_ASSERT_F(query_one_slot, clk_i, rst_ni, !(debit_valid_q && !slot_valid_i[debit_slot_q]))
+
+endmodule

@@ -1,0 +1,81 @@
+// Booking limits of the frames ahead
+
+module elw_cts_limits
+  import elw_pkg::*;
+#(
+    parameter  int unsigned NUM_CHANNELS = 1,
+    localparam int unsigned LIMIT_W      = 19
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Request and receiver frame at issue
+    input frame_t                    rx_frame_i,
+    input frame_t                    deadline_frame_i,
+    input logic   [3:0][LIMIT_W-1:0] deadline_limit_i,
+
+    // Seal pointers and the frames held in the booking lanes
+    input logic   [NUM_CHANNELS-1:0] seal_known_i,
+    input frame_t                    seal_frame_i[NUM_CHANNELS],
+    input logic   [NUM_CHANNELS-1:0] base_known_i,
+    input frame_t                    base_frame_i[NUM_CHANNELS],
+
+    // Bit k for frame rx_frame_i + k + 1
+    output logic        [BOOKING_HORIZON-1:0] limit_none_o,
+    output logic        [BOOKING_HORIZON-1:0] limit_open_o,
+    output logic signed [        LIMIT_W-1:0] limit_o     [BOOKING_HORIZON],
+    output logic        [BOOKING_HORIZON-1:0] eligible_o  [   NUM_CHANNELS]
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned LANES = BOOKING_HORIZON;
+
+  logic signed [5:0] deadline_ahead;
+
+  // Turn the deadline into a limit for each frame ahead. The request's limits
+  // cover a booking zero to three frames before the deadline frame, and any
+  // earlier frame ends in time whatever is booked in it.
+  always_comb begin
+    frame_t distance;
+    logic signed [5:0] gap;
+
+    distance = deadline_frame_i - rx_frame_i;
+    if (distance[FRAME_W-1]) begin
+      deadline_ahead = -6'sd1;
+    end else if (distance > 32'd20) begin
+      deadline_ahead = 6'sd20;
+    end else begin
+      deadline_ahead = 6'(distance);
+    end
+
+    for (int k = 0; k < LANES; k++) begin
+      gap = deadline_ahead - 6'(k + 1);
+      limit_none_o[k] = gap < 0;
+      limit_open_o[k] = gap > 6'sd3;
+      limit_o[k] = $signed(deadline_limit_i[gap[1:0]]);
+    end
+  end
+
+  // Keep frames after the seal pointer and inside the lanes held for the channel
+  always_comb begin
+    frame_t lower;
+    frame_t upper;
+    logic signed [5:0] lower_ahead;
+    logic signed [5:0] upper_ahead;
+
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      lower = seal_frame_i[c] - rx_frame_i;
+      upper = base_frame_i[c] + frame_t'(LANES - 1) - rx_frame_i;
+      lower_ahead = lower[FRAME_W-1] ? -6'sd1 : (lower > 32'd17) ? 6'sd17 : 6'(lower);
+      upper_ahead = upper[FRAME_W-1] ? -6'sd1 : (upper > 32'd17) ? 6'sd17 : 6'(upper);
+      for (int k = 0; k < LANES; k++) begin
+        eligible_o[c][k] = seal_known_i[c] && base_known_i[c] && (6'sd1 + 6'(k) > lower_ahead) &&
+            (6'sd1 + 6'(k) <= upper_ahead);
+      end
+    end
+  end
+
+  `ELW_ASSERT(open_after_none, clk_i, rst_ni, (limit_open_o & limit_none_o) == '0)
+
+endmodule

@@ -1,0 +1,822 @@
+// Booking store
+
+module elw_cts_store
+  import elw_pkg::*;
+#(
+    parameter  int unsigned NUM_CHANNELS = 1,
+    localparam int unsigned SLOT_W       = $clog2(FH_QUEUES),
+    localparam int unsigned REGION_W     = $clog2(FH_REGIONS_PER_QUEUE),
+    localparam int unsigned LANE_W       = $clog2(BOOKING_HORIZON),
+    localparam int unsigned WORDS_W      = LEN_W + 1,
+    localparam int unsigned LIMIT_W      = 19,
+    localparam int unsigned SUM_W        = LEN_W + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Converted requests
+    input  logic                          request_valid_i,
+    output logic                          request_ready_o,
+    input  logic            [  TAG_W-1:0] request_tag_i,
+    input  queue_t                        request_queue_i,
+    input  verdict_reason_e               request_reason_i,
+    input  logic            [WORDS_W-1:0] request_words_i,
+    input  frame_t                        request_frame_i,
+    input  logic signed     [LIMIT_W-1:0] request_limit_i [4],
+    output logic                          busy_o,
+
+    // Verdicts
+    output logic         verdict_valid_o,
+    output verdict_rec_t verdict_o,
+
+    // Receiver frame and seal pointers
+    input frame_t                    rx_frame_i,
+    input logic   [NUM_CHANNELS-1:0] seal_valid_i,
+    input logic   [NUM_CHANNELS-1:0] seal_known_i,
+    input frame_t                    seal_frame_i[NUM_CHANNELS],
+    input logic   [NUM_CHANNELS-1:0] base_known_i,
+    input frame_t                    base_frame_i[NUM_CHANNELS],
+
+    // Quiet windows of the frames after window_frame_o
+    output frame_t                       window_frame_o,
+    input  logic   [BOOKING_HORIZON-1:0] window_valid_i[NUM_CHANNELS],
+    input  word_t                        window_start_i[NUM_CHANNELS][BOOKING_HORIZON],
+    input  logic   [           WORD_W:0] window_end_i  [NUM_CHANNELS][BOOKING_HORIZON],
+
+    // Match and region tables
+    input logic [FH_QUEUES-1:0] slot_valid_i,
+    input queue_t slot_queue_i[FH_QUEUES],
+    input logic [FH_QUEUES-1:0] slot_known_i,
+    input logic [FH_REGIONS_PER_QUEUE-1:0] region_valid_i[NUM_CHANNELS][FH_QUEUES],
+    input logic [FH_REGIONS_PER_QUEUE-1:0] retire_mask_i[NUM_CHANNELS][FH_QUEUES],
+    output logic desc_read_o,
+    output logic [SLOT_W-1:0] desc_slot_o,
+    input periodic_entry_t desc_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
+
+    // Credit
+    output logic [ SLOT_W-1:0] rate_slot_o,
+    input  logic [BURST_W-1:0] rate_mirror_i,
+    input  logic [WORDS_W-1:0] rate_outstanding_i,
+    output logic               admit_valid_o,
+    output logic [ SLOT_W-1:0] admit_slot_o,
+    output logic [WORDS_W-1:0] admit_words_o,
+    output logic               sealed_valid_o,
+    output logic [ SLOT_W-1:0] sealed_slot_o,
+    output logic [  SUM_W-1:0] sealed_words_o,
+    output logic               release_valid_o,
+    output logic [ SLOT_W-1:0] release_slot_o,
+    output len_t               release_words_o,
+
+    // Placeholder lookups from the map units
+    input  logic         [NUM_CHANNELS-1:0] booking_request_i,
+    input  booking_ref_t                    booking_ref_i     [NUM_CHANNELS],
+    output logic         [NUM_CHANNELS-1:0] booking_response_o,
+    output len_t                            booking_words_o   [NUM_CHANNELS],
+    output entry_index_t                    lookup_entry_o    [NUM_CHANNELS],
+    input  logic         [NUM_CHANNELS-1:0] lookup_valid_i,
+    input  logic         [      SLOT_W-1:0] lookup_slot_i     [NUM_CHANNELS],
+    input  logic         [    REGION_W-1:0] lookup_region_i   [NUM_CHANNELS],
+
+    // Sweeps over every slot of one channel
+    input  logic                          exclusive_i,
+    input  logic                          sweep_start_i,
+    input  logic                          sweep_retire_i,
+    input  logic                          sweep_channel_i,
+    input  logic    [BOOKING_HORIZON-1:0] sweep_dead_i,
+    input  logic    [BOOKING_HORIZON-1:0] sweep_clear_i,
+    input  logic                          sweep_sum_i,
+    input  logic    [         LANE_W-1:0] sweep_sum_lane_i,
+    input  rframe_t                       sweep_base_i,
+    output logic                          sweep_done_o,
+
+    // Bookings dropped by a sweep
+    output logic miss_valid_o,
+    input logic miss_ready_i,
+    output queue_t miss_queue_o,
+    output rframe_t miss_frame_o
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned SLOTS = FH_QUEUES;
+  localparam int unsigned REGIONS = FH_REGIONS_PER_QUEUE;
+  localparam int unsigned LANES = BOOKING_HORIZON;
+  localparam int unsigned ROW_W = LANES * LEN_W;
+  localparam int unsigned CANDIDATES = NUM_CHANNELS * REGIONS;
+  localparam int unsigned DEAD_W = REGIONS * LANES;
+
+  typedef enum logic [1:0] {
+    OP_REQUEST = 2'd0,
+    OP_LOOKUP  = 2'd1,
+    OP_SWEEP   = 2'd2
+  } op_kind_e;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]        tag;
+    queue_t                  queue;
+    verdict_reason_e         reason;
+    logic [WORDS_W-1:0]      words;
+    frame_t                  frame;
+    logic [3:0][LIMIT_W-1:0] limit;
+    logic [SLOT_W-1:0]       slot;
+  } request_t;
+
+  // Record of the row write made in the previous cycle, for the one read
+  // that could not see it
+  typedef struct packed {
+    logic                valid;
+    logic                channel;
+    logic [SLOT_W-1:0]   slot;
+    logic [REGIONS-1:0]  zero_regions;
+    logic [LANES-1:0]    zero_lanes;
+    logic                set;
+    logic [REGION_W-1:0] set_region;
+    logic [LANE_W-1:0]   set_lane;
+    len_t                set_value;
+  } write_log_t;
+
+  // Row RAM ports
+  logic [NUM_CHANNELS-1:0] ram_read;
+  logic [ROW_W-1:0] row_raw[NUM_CHANNELS][REGIONS];
+  logic [REGIONS-1:0] ram_write[NUM_CHANNELS];
+  logic [ROW_W-1:0] ram_wdata[NUM_CHANNELS][REGIONS];
+  logic [SLOT_W-1:0] ram_write_slot;
+
+  // Waiting requests
+  logic waiting_valid_q;
+  request_t waiting_q;
+  logic retry_valid_q;
+  request_t retry_q;
+  request_t incoming;
+
+  // Issue
+  logic issued_q;
+  logic last_request_q;
+  logic issue;
+  op_kind_e issue_kind;
+  logic issue_from_retry;
+  request_t issue_request;
+  logic issue_channel;
+  logic [SLOT_W-1:0] issue_slot;
+  logic [REGION_W-1:0] issue_region;
+  logic [LANE_W-1:0] issue_lane;
+  logic [NUM_CHANNELS-1:0] lookup_ready;
+  logic [NUM_CHANNELS-1:0] lookup_direct;
+  logic lookup_any;
+  logic lookup_channel;
+  logic sweep_ready;
+
+  // Limits and eligible frames at issue
+  logic [LANES-1:0] limit_none;
+  logic [LANES-1:0] limit_open;
+  logic signed [LIMIT_W-1:0] limit[LANES];
+  logic [LANES-1:0] eligible[NUM_CHANNELS];
+
+  // Compare stage, the cycle after the read
+  logic compare_valid_q;
+  op_kind_e compare_kind_q;
+  logic compare_channel_q;
+  logic [SLOT_W-1:0] compare_slot_q;
+  logic [REGION_W-1:0] compare_region_q;
+  logic [LANE_W-1:0] compare_lane_q;
+  request_t compare_request_q;
+  frame_t compare_frame_q;
+  logic [LANES-1:0] compare_eligible_q[NUM_CHANNELS];
+  logic [LANES-1:0] compare_limit_none_q;
+  logic [LANES-1:0] compare_limit_open_q;
+  logic signed [LIMIT_W-1:0] compare_limit_q[LANES];
+  logic [NUM_CHANNELS-1:0] compare_seal_seen_q;
+  logic [REGIONS-1:0] compare_region_mask_q;
+  logic [ROW_W-1:0] compare_rows[NUM_CHANNELS][REGIONS];
+  logic [LANES-1:0] open[NUM_CHANNELS][REGIONS];
+  logic [LANES-1:0] shut[NUM_CHANNELS][REGIONS];
+  logic [LANES-1:0] timely[NUM_CHANNELS][REGIONS];
+  logic shut_any;
+  logic timely_any;
+  logic [DEAD_W-1:0] compare_dead;
+  logic [SUM_W-1:0] compare_sum;
+  len_t compare_lookup_words;
+
+  // Decide stage, pick and write
+  logic decide_valid_q;
+  op_kind_e decide_kind_q;
+  logic decide_channel_q;
+  logic [SLOT_W-1:0] decide_slot_q;
+  request_t decide_request_q;
+  rframe_t decide_frame_q;
+  logic [NUM_CHANNELS-1:0] decide_seal_seen_q;
+  write_log_t decide_log_q;
+  logic [LANES-1:0] decide_open_q[CANDIDATES];
+  word_t decide_offset_q[CANDIDATES];
+  logic decide_shut_any_q;
+  logic decide_timely_any_q;
+  logic [BURST_W-1:0] decide_mirror_q;
+  logic [WORDS_W-1:0] decide_outstanding_q;
+  logic [WORDS_W-1:0] decide_pending_q;
+  logic [REGIONS-1:0] decide_region_mask_q;
+  logic [DEAD_W-1:0] decide_dead_q;
+  logic [SUM_W-1:0] decide_sum_q;
+  len_t decide_lookup_words_q;
+  logic [ROW_W-1:0] decide_rows[NUM_CHANNELS][REGIONS];
+  logic chosen_channel;
+  logic [REGION_W-1:0] chosen_region;
+  logic [LANE_W-1:0] chosen_lane;
+  rframe_t chosen_frame;
+  len_t chosen_booked;
+  len_t chosen_filled;
+  word_t chosen_offset;
+  logic admit;
+  logic retry;
+  verdict_reason_e reason;
+  write_log_t log_q;
+  write_log_t log_d;
+
+  // Verdict stage
+  logic verdict_valid_q;
+  logic [TAG_W-1:0] verdict_tag_q;
+  queue_t verdict_queue_q;
+  logic verdict_admit_q;
+  verdict_reason_e verdict_reason_q;
+  logic verdict_channel_q;
+  rframe_t verdict_frame_q;
+  word_t verdict_offset_q;
+  len_t verdict_booked_q;
+  logic [SLOT_W-1:0] verdict_slot_q;
+  logic [WORDS_W-1:0] verdict_words_q;
+
+  // Lookups
+  logic [NUM_CHANNELS-1:0] lookup_pending_q;
+  booking_ref_t lookup_ref_q[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] direct_q;
+
+  // Sweep job
+  logic sweep_active_q;
+  logic [SLOT_W:0] sweep_next_q;
+  logic sweep_retire_q;
+  logic sweep_channel_q;
+  logic [LANES-1:0] sweep_dead_q;
+  logic [LANES-1:0] sweep_clear_q;
+  logic sweep_sum_q;
+  logic [LANE_W-1:0] sweep_sum_lane_q;
+  rframe_t sweep_base_q;
+  logic sweep_in_flight;
+
+  // Miss walk over the dead lanes of one row
+  logic miss_busy;
+
+  // Apply the previous cycle's write to a row read in that cycle
+  function automatic logic [ROW_W-1:0] corrected(
+      input logic [ROW_W-1:0] row, input write_log_t log, input logic channel,
+      input logic [REGION_W-1:0] region, input logic [SLOT_W-1:0] slot);
+    logic [ROW_W-1:0] result;
+
+    result = row;
+    if (log.valid && (log.channel == channel) && (log.slot == slot)) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (log.zero_regions[region] && log.zero_lanes[l]) begin
+          result[l*LEN_W+:LEN_W] = '0;
+        end
+      end
+      if (log.set && (log.set_region == region)) begin
+        result[log.set_lane*LEN_W+:LEN_W] = log.set_value;
+      end
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Booked-word RAMs, one per channel and region slot, 16 lanes per queue slot
+  // ---------------------------------------------------------------------------
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    for (genvar r = 0; r < REGIONS; r++) begin : g_region
+      elw_ram_1r1w #(
+          .WIDTH(ROW_W),
+          .DEPTH(SLOTS)
+      ) u_row (
+          .clk_i  (clk_i),
+          .read_i (ram_read[c]),
+          .raddr_i(issue_slot),
+          .rdata_o(row_raw[c][r]),
+          .write_i(ram_write[c][r]),
+          .waddr_i(ram_write_slot),
+          .wdata_i(ram_wdata[c][r])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests waiting for the store
+  // ---------------------------------------------------------------------------
+
+  // Find the queue's slot as the request arrives
+  always_comb begin
+    logic hit;
+
+    incoming.tag   = request_tag_i;
+    incoming.queue = request_queue_i;
+    incoming.words = request_words_i;
+    incoming.frame = request_frame_i;
+    for (int c = 0; c < 4; c++) begin
+      incoming.limit[c] = request_limit_i[c];
+    end
+    incoming.slot = '0;
+    hit = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_valid_i[s] && (slot_queue_i[s] == request_queue_i) && !hit) begin
+        hit = 1'b1;
+        incoming.slot = SLOT_W'(s);
+      end
+    end
+    incoming.reason = request_reason_i;
+    if ((request_reason_i != REASON_MALFORMED) && !(hit && slot_known_i[incoming.slot])) begin
+      incoming.reason = REASON_UNKNOWN_QUEUE;
+    end
+  end
+
+  assign request_ready_o = !waiting_valid_q ||
+      (issue && (issue_kind == OP_REQUEST) && !issue_from_retry);
+
+  // ---------------------------------------------------------------------------
+  // Issue, one row read every other cycle so each read's data holds until its write
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic in_range;
+
+      lookup_entry_o[c] = lookup_ref_q[c].entry;
+      in_range = base_known_i[c] && ((lookup_ref_q[c].frame - base_frame_i[c]) < 32'(LANES));
+      lookup_ready[c] = lookup_pending_q[c] && !exclusive_i && lookup_valid_i[c] && in_range;
+      lookup_direct[c] = lookup_pending_q[c] && !exclusive_i && !(lookup_valid_i[c] && in_range);
+    end
+  end
+
+  assign sweep_in_flight = (compare_valid_q && (compare_kind_q == OP_SWEEP)) ||
+      (decide_valid_q && (decide_kind_q == OP_SWEEP));
+  assign sweep_ready = sweep_active_q && !sweep_next_q[SLOT_W] && !sweep_in_flight;
+  assign lookup_any = |lookup_ready;
+
+  always_comb begin
+    issue = 1'b0;
+    issue_kind = OP_REQUEST;
+    issue_from_retry = 1'b0;
+    issue_request = retry_valid_q ? retry_q : waiting_q;
+    issue_channel = 1'b0;
+    issue_slot = issue_request.slot;
+    issue_region = '0;
+    issue_lane = '0;
+
+    lookup_channel = 1'b0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (lookup_ready[c]) begin
+        lookup_channel = 1'(c);
+      end
+    end
+
+    if (!issued_q && !miss_busy) begin
+      if (exclusive_i) begin
+        if (sweep_ready) begin
+          issue = 1'b1;
+          issue_kind = OP_SWEEP;
+        end
+      end else if (retry_valid_q) begin
+        issue = 1'b1;
+        issue_from_retry = 1'b1;
+      end else if (waiting_valid_q && !(last_request_q && (lookup_any || sweep_ready))) begin
+        issue = 1'b1;
+      end else if (lookup_any) begin
+        issue = 1'b1;
+        issue_kind = OP_LOOKUP;
+      end else if (sweep_ready) begin
+        issue = 1'b1;
+        issue_kind = OP_SWEEP;
+      end
+    end
+
+    if (issue_kind == OP_LOOKUP) begin
+      issue_channel = lookup_channel;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (lookup_channel == 1'(c)) begin
+          issue_slot   = lookup_slot_i[c];
+          issue_region = lookup_region_i[c];
+          issue_lane   = lookup_ref_q[c].frame[LANE_W-1:0];
+        end
+      end
+    end else if (issue_kind == OP_SWEEP) begin
+      issue_channel = sweep_channel_q;
+      issue_slot = sweep_next_q[SLOT_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ram_read[c] = issue && ((issue_kind == OP_REQUEST) || (issue_channel == 1'(c)));
+    end
+  end
+
+  assign desc_read_o = issue && (issue_kind == OP_REQUEST);
+  assign desc_slot_o = issue_slot;
+
+  elw_cts_limits #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_limits (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rx_frame_i      (rx_frame_i),
+      .deadline_frame_i(issue_request.frame),
+      .deadline_limit_i(issue_request.limit),
+      .seal_known_i    (seal_known_i),
+      .seal_frame_i    (seal_frame_i),
+      .base_known_i    (base_known_i),
+      .base_frame_i    (base_frame_i),
+      .limit_none_o    (limit_none),
+      .limit_open_o    (limit_open),
+      .limit_o         (limit),
+      .eligible_o      (eligible)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Compare every occurrence, or the lanes of a swept row
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      compare_kind_q <= issue_kind;
+      compare_channel_q <= issue_channel;
+      compare_slot_q <= issue_slot;
+      compare_region_q <= issue_region;
+      compare_lane_q <= issue_lane;
+      compare_request_q <= issue_request;
+      compare_frame_q <= rx_frame_i;
+      compare_eligible_q <= eligible;
+      compare_limit_none_q <= limit_none;
+      compare_limit_open_q <= limit_open;
+      compare_limit_q <= limit;
+      compare_seal_seen_q <= seal_valid_i;
+      compare_region_mask_q <= sweep_retire_q ? retire_mask_i[sweep_channel_q][issue_slot] : '1;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        compare_rows[c][r] = corrected(row_raw[c][r], log_q, 1'(c), REGION_W'(r), compare_slot_q);
+      end
+    end
+  end
+
+  assign window_frame_o = compare_frame_q;
+  assign rate_slot_o = compare_slot_q;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_compare
+    elw_cts_occurrence u_occurrence (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .row_i         (compare_rows[c]),
+        .desc_i        (desc_i[c]),
+        .region_valid_i(region_valid_i[c][compare_slot_q]),
+        .frame_i       (compare_frame_q),
+        .eligible_i    (compare_eligible_q[c]),
+        .limit_none_i  (compare_limit_none_q),
+        .limit_open_i  (compare_limit_open_q),
+        .limit_i       (compare_limit_q),
+        .window_valid_i(window_valid_i[c]),
+        .window_start_i(window_start_i[c]),
+        .window_end_i  (window_end_i[c]),
+        .words_i       (compare_request_q.words),
+        .open_o        (open[c]),
+        .shut_o        (shut[c]),
+        .timely_o      (timely[c])
+    );
+  end
+
+  // Reduce the reasons for a request that finds no open occurrence
+  always_comb begin
+    shut_any   = 1'b0;
+    timely_any = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        shut_any   = shut_any || (shut[c][r] != '0);
+        timely_any = timely_any || (timely[c][r] != '0);
+      end
+    end
+  end
+
+  // Find the booked lanes a sweep drops and the words of the sealed frame
+  always_comb begin
+    logic [ROW_W-1:0] row;
+
+    row = '0;
+    compare_dead = '0;
+    compare_sum = '0;
+    compare_lookup_words = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (compare_channel_q == 1'(c)) begin
+        for (int r = 0; r < REGIONS; r++) begin
+          row = compare_rows[c][r];
+          for (int l = 0; l < LANES; l++) begin
+            compare_dead[r*LANES+l] = compare_region_mask_q[r] && sweep_dead_q[l] &&
+                (row[l*LEN_W+:LEN_W] != '0);
+          end
+          if (sweep_sum_q && compare_region_mask_q[r]) begin
+            compare_sum = compare_sum + SUM_W'(row[sweep_sum_lane_q*LEN_W+:LEN_W]);
+          end
+          if (compare_region_q == REGION_W'(r)) begin
+            compare_lookup_words = row[compare_lane_q*LEN_W+:LEN_W];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (compare_valid_q) begin
+      decide_kind_q <= compare_kind_q;
+      decide_channel_q <= compare_channel_q;
+      decide_slot_q <= compare_slot_q;
+      decide_request_q <= compare_request_q;
+      decide_frame_q <= compare_frame_q[RFRAME_W-1:0];
+      decide_seal_seen_q <= compare_seal_seen_q | seal_valid_i;
+      decide_log_q <= log_q;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int r = 0; r < REGIONS; r++) begin
+          decide_open_q[c*REGIONS+r]   <= open[c][r];
+          decide_offset_q[c*REGIONS+r] <= desc_i[c][r].offset;
+        end
+      end
+      decide_shut_any_q <= shut_any;
+      decide_timely_any_q <= timely_any;
+      decide_mirror_q <= rate_mirror_i;
+      decide_outstanding_q <= rate_outstanding_i;
+      if (verdict_admit_q && (verdict_slot_q == compare_slot_q)) begin
+        decide_pending_q <= verdict_words_q;
+      end else begin
+        decide_pending_q <= '0;
+      end
+      decide_region_mask_q <= compare_region_mask_q;
+      decide_dead_q <= compare_dead;
+      decide_sum_q <= compare_sum;
+      decide_lookup_words_q <= compare_lookup_words;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pick the latest open occurrence and write its row
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        decide_rows[c][r] =
+            corrected(row_raw[c][r], decide_log_q, 1'(c), REGION_W'(r), decide_slot_q);
+      end
+    end
+  end
+
+  elw_cts_decide #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_decide (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .request_i      (decide_valid_q && (decide_kind_q == OP_REQUEST)),
+      .reason_i       (decide_request_q.reason),
+      .words_i        (decide_request_q.words),
+      .frame_i        (decide_frame_q),
+      .open_i         (decide_open_q),
+      .offset_i       (decide_offset_q),
+      .shut_any_i     (decide_shut_any_q),
+      .timely_any_i   (decide_timely_any_q),
+      .mirror_i       (decide_mirror_q),
+      .outstanding_i  (decide_outstanding_q),
+      .pending_i      (decide_pending_q),
+      .sealed_i       (decide_seal_seen_q | seal_valid_i),
+      .sweep_i        (decide_valid_q && (decide_kind_q == OP_SWEEP)),
+      .sweep_channel_i(decide_channel_q),
+      .sweep_regions_i(decide_region_mask_q),
+      .sweep_clear_i  (sweep_clear_q),
+      .row_i          (decide_rows),
+      .admit_o        (admit),
+      .retry_o        (retry),
+      .reason_o       (reason),
+      .channel_o      (chosen_channel),
+      .region_o       (chosen_region),
+      .lane_o         (chosen_lane),
+      .frame_o        (chosen_frame),
+      .offset_o       (chosen_offset),
+      .booked_o       (chosen_booked),
+      .filled_o       (chosen_filled),
+      .write_o        (ram_write),
+      .wdata_o        (ram_wdata)
+  );
+
+  // Record the write for the read made in this cycle
+  always_comb begin
+    log_d = '0;
+    if (decide_valid_q && (decide_kind_q == OP_SWEEP)) begin
+      log_d.valid = 1'b1;
+      log_d.channel = decide_channel_q;
+      log_d.slot = decide_slot_q;
+      log_d.zero_regions = decide_region_mask_q;
+      log_d.zero_lanes = sweep_clear_q;
+    end
+    if (admit) begin
+      log_d.valid = 1'b1;
+      log_d.channel = chosen_channel;
+      log_d.slot = decide_slot_q;
+      log_d.set = 1'b1;
+      log_d.set_region = chosen_region;
+      log_d.set_lane = chosen_lane;
+      log_d.set_value = chosen_filled;
+    end
+  end
+
+  assign ram_write_slot = decide_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (decide_valid_q && (decide_kind_q == OP_REQUEST)) begin
+      verdict_tag_q <= decide_request_q.tag;
+      verdict_queue_q <= decide_request_q.queue;
+      verdict_admit_q <= admit;
+      verdict_reason_q <= reason;
+      verdict_channel_q <= admit ? chosen_channel : 1'b0;
+      verdict_frame_q <= admit ? chosen_frame : '0;
+      verdict_offset_q <= admit ? chosen_offset : '0;
+      verdict_booked_q <= admit ? chosen_booked : '0;
+      verdict_slot_q <= decide_request_q.slot;
+      verdict_words_q <= decide_request_q.words;
+    end else begin
+      verdict_admit_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verdict stage
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    verdict_o.tag = verdict_tag_q;
+    verdict_o.queue = verdict_queue_q;
+    verdict_o.admit = verdict_admit_q;
+    verdict_o.reason = verdict_reason_q;
+    verdict_o.channel = verdict_channel_q;
+    verdict_o.frame = verdict_frame_q;
+    verdict_o.start_word = verdict_offset_q + verdict_booked_q;
+  end
+
+  assign verdict_valid_o = verdict_valid_q;
+  assign admit_valid_o = verdict_admit_q;
+  assign admit_slot_o = verdict_slot_q;
+  assign admit_words_o = verdict_words_q;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline control
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_valid_q <= 1'b0;
+      retry_valid_q <= 1'b0;
+      issued_q <= 1'b0;
+      last_request_q <= 1'b0;
+      compare_valid_q <= 1'b0;
+      decide_valid_q <= 1'b0;
+      verdict_valid_q <= 1'b0;
+      log_q <= '0;
+      lookup_pending_q <= '0;
+      direct_q <= '0;
+      sweep_active_q <= 1'b0;
+      sweep_next_q <= '0;
+      sweep_retire_q <= 1'b0;
+      sweep_channel_q <= 1'b0;
+      sweep_dead_q <= '0;
+      sweep_clear_q <= '0;
+      sweep_sum_q <= 1'b0;
+      sweep_sum_lane_q <= '0;
+      sweep_base_q <= '0;
+      sealed_valid_o <= 1'b0;
+    end else begin
+      issued_q <= issue;
+      compare_valid_q <= issue;
+      decide_valid_q <= compare_valid_q;
+      verdict_valid_q <= decide_valid_q && (decide_kind_q == OP_REQUEST) && !retry;
+      log_q <= log_d;
+      if (issue) begin
+        last_request_q <= issue_kind == OP_REQUEST;
+      end
+
+      // Waiting requests
+      if (request_valid_i && request_ready_o) begin
+        waiting_valid_q <= 1'b1;
+      end else if (issue && (issue_kind == OP_REQUEST) && !issue_from_retry) begin
+        waiting_valid_q <= 1'b0;
+      end
+      if (retry) begin
+        retry_valid_q <= 1'b1;
+      end else if (issue && issue_from_retry) begin
+        retry_valid_q <= 1'b0;
+      end
+
+      // Lookups, one outstanding per channel
+      direct_q <= lookup_direct;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (booking_request_i[c]) begin
+          lookup_pending_q[c] <= 1'b1;
+        end else if (lookup_direct[c] ||
+                     (issue && (issue_kind == OP_LOOKUP) && (issue_channel == 1'(c)))) begin
+          lookup_pending_q[c] <= 1'b0;
+        end
+      end
+
+      // Sweep job
+      if (sweep_start_i) begin
+        sweep_active_q <= 1'b1;
+        sweep_next_q <= '0;
+        sweep_retire_q <= sweep_retire_i;
+        sweep_channel_q <= sweep_channel_i;
+        sweep_dead_q <= sweep_dead_i;
+        sweep_clear_q <= sweep_clear_i;
+        sweep_sum_q <= sweep_sum_i;
+        sweep_sum_lane_q <= sweep_sum_lane_i;
+        sweep_base_q <= sweep_base_i;
+      end else if (sweep_done_o) begin
+        sweep_active_q <= 1'b0;
+      end else if (issue && (issue_kind == OP_SWEEP)) begin
+        sweep_next_q <= sweep_next_q + 1'b1;
+      end
+
+      // Sealed words found by the sweep
+      sealed_valid_o <= decide_valid_q && (decide_kind_q == OP_SWEEP) && sweep_sum_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (request_valid_i && request_ready_o) begin
+      waiting_q <= incoming;
+    end
+    if (retry) begin
+      retry_q <= decide_request_q;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (booking_request_i[c]) begin
+        lookup_ref_q[c] <= booking_ref_i[c];
+      end
+    end
+    if (decide_valid_q && (decide_kind_q == OP_SWEEP)) begin
+      sealed_slot_o  <= decide_slot_q;
+      sealed_words_o <= decide_sum_q;
+    end
+  end
+
+  assign sweep_done_o = sweep_active_q && sweep_next_q[SLOT_W] && !sweep_in_flight && !miss_busy;
+
+  // Answer lookups
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      booking_response_o[c] = direct_q[c] ||
+          (decide_valid_q && (decide_kind_q == OP_LOOKUP) && (decide_channel_q == 1'(c)));
+      booking_words_o[c] = direct_q[c] ? '0 : decide_lookup_words_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Miss walk, reading the row that the sweep left on the RAM outputs. Only an
+  // exclusive sweep drops bookings, and it reads no other row meanwhile.
+  // ---------------------------------------------------------------------------
+
+  elw_cts_walk #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .load_i         (decide_valid_q && (decide_kind_q == OP_SWEEP) && (decide_dead_q != '0)),
+      .dead_i         (decide_dead_q),
+      .slot_i         (decide_slot_q),
+      .channel_i      (decide_channel_q),
+      .base_i         (sweep_base_q),
+      .busy_o         (miss_busy),
+      .row_i          (row_raw),
+      .slot_queue_i   (slot_queue_i),
+      .miss_valid_o   (miss_valid_o),
+      .miss_ready_i   (miss_ready_i),
+      .miss_queue_o   (miss_queue_o),
+      .miss_frame_o   (miss_frame_o),
+      .release_valid_o(release_valid_o),
+      .release_slot_o (release_slot_o),
+      .release_words_o(release_words_o)
+  );
+
+  assign busy_o = waiting_valid_q || retry_valid_q || verdict_valid_q ||
+      (compare_valid_q && (compare_kind_q == OP_REQUEST)) ||
+      (decide_valid_q && (decide_kind_q == OP_REQUEST));
+
+  // Reads stay two cycles apart, and a row is never read while a miss walk uses it
+  `ELW_ASSERT_F(reads_apart, clk_i, rst_ni, !(issued_q && compare_valid_q && decide_valid_q))
+  `ELW_ASSERT(no_issue_during_walk, clk_i, rst_ni, miss_busy |-> !issue)
+  `ELW_ASSERT(
+      dead_only_exclusive, clk_i, rst_ni,
+      (decide_valid_q && (decide_kind_q == OP_SWEEP) && (decide_dead_q != '0)) |-> exclusive_i)
+  `ELW_ASSERT(one_retry, clk_i, rst_ni, retry |-> (!retry_valid_q || (issue && issue_from_retry)))
+  `ELW_ASSERT(lookup_one_outstanding, clk_i, rst_ni, (booking_request_i & lookup_pending_q) == '0)
+
+endmodule

@@ -1,0 +1,109 @@
+// Miss walk over a swept row
+
+module elw_cts_walk
+  import elw_pkg::*;
+#(
+    parameter  int unsigned NUM_CHANNELS = 1,
+    localparam int unsigned SLOT_W       = $clog2(FH_QUEUES),
+    localparam int unsigned LANE_W       = $clog2(BOOKING_HORIZON),
+    localparam int unsigned ROW_W        = BOOKING_HORIZON * LEN_W,
+    localparam int unsigned DEAD_W       = FH_REGIONS_PER_QUEUE * BOOKING_HORIZON
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Booked lanes dropped by the sweep of one row, bit r * 16 + l
+    input  logic                 load_i,
+    input  logic    [DEAD_W-1:0] dead_i,
+    input  logic    [SLOT_W-1:0] slot_i,
+    input  logic                 channel_i,
+    input  rframe_t              base_i,
+    output logic                 busy_o,
+
+    // Row data still held on the RAM outputs, and the slot's queue
+    input logic   [ROW_W-1:0] row_i       [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
+    input queue_t             slot_queue_i[   FH_QUEUES],
+
+    // One miss per booked occurrence
+    output logic    miss_valid_o,
+    input  logic    miss_ready_i,
+    output queue_t  miss_queue_o,
+    output rframe_t miss_frame_o,
+
+    // Words of each miss leave the outstanding count
+    output logic              release_valid_o,
+    output logic [SLOT_W-1:0] release_slot_o,
+    output len_t              release_words_o
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned REGION_W = $clog2(FH_REGIONS_PER_QUEUE);
+  localparam int unsigned INDEX_W = $clog2(DEAD_W);
+
+  logic [DEAD_W-1:0] dead_q;
+  logic [SLOT_W-1:0] slot_q;
+  logic channel_q;
+  rframe_t base_q;
+  logic [INDEX_W-1:0] index;
+  logic [REGION_W-1:0] region;
+  logic [LANE_W-1:0] lane;
+  logic [ROW_W-1:0] row;
+  logic take;
+
+  assign busy_o = dead_q != '0;
+  assign take   = miss_valid_o && miss_ready_i;
+
+  // Take the lowest dead lane first
+  always_comb begin
+    index = '0;
+    for (int i = DEAD_W - 1; i >= 0; i--) begin
+      if (dead_q[i]) begin
+        index = INDEX_W'(i);
+      end
+    end
+    region = index[INDEX_W-1:LANE_W];
+    lane = index[LANE_W-1:0];
+    row = row_i[0][region];
+    for (int c = 1; c < NUM_CHANNELS; c++) begin
+      if (channel_q == 1'(c)) begin
+        row = row_i[c][region];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+      release_valid_o <= 1'b0;
+    end else begin
+      release_valid_o <= take;
+      if (load_i) begin
+        dead_q <= dead_i;
+      end else if (take) begin
+        dead_q[index] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      slot_q <= slot_i;
+      channel_q <= channel_i;
+      base_q <= base_i;
+    end
+    if (take) begin
+      release_slot_o  <= slot_q;
+      release_words_o <= row[lane*LEN_W+:LEN_W];
+    end
+  end
+
+  assign miss_valid_o = busy_o;
+  assign miss_queue_o = slot_queue_i[slot_q];
+  assign miss_frame_o = base_q + rframe_t'(LANE_W'(lane - base_q[LANE_W-1:0]));
+
+  `ELW_ASSERT(load_when_idle, clk_i, rst_ni, load_i |-> !busy_o)
+  `ELW_ASSERT_STREAM(miss_held, clk_i, rst_ni, miss_valid_o, miss_ready_i, {miss_queue_o,
+                                                                            miss_frame_o})
+
+endmodule
