@@ -1,0 +1,582 @@
+// Elwha-DBA top-level testbench
+
+`timescale 1ps / 1ps
+
+module tb_top
+  import elw_pkg::*;
+  import elw_model_pkg::*;
+  import elw_tb_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 1
+);
+
+  // Core clock 1,739 ps, word clock 2,572 ps
+  localparam int unsigned CORE_HIGH = 870;
+  localparam int unsigned CORE_LOW = 869;
+  localparam int unsigned WORD_HALF = 1286;
+  localparam int unsigned RESET_SYNC_CYCLES = 2;
+
+  logic clk_core;
+  logic clk_word;
+  logic rst_core_n;
+  logic rst_word_n;
+
+  // AXI4-Lite
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [15:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [15:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+
+  // Streams
+  logic [NUM_CHANNELS-1:0] s_report_tvalid;
+  logic [NUM_CHANNELS-1:0] s_report_tready;
+  logic [NUM_CHANNELS-1:0][63:0] s_report_tdata;
+  logic [NUM_CHANNELS-1:0] s_report_tlast;
+  logic s_coop_tvalid;
+  logic s_coop_tready;
+  logic [63:0] s_coop_tdata;
+  logic s_coop_tlast;
+  logic m_verdict_tvalid;
+  logic m_verdict_tready;
+  logic [63:0] m_verdict_tdata;
+  logic m_verdict_tlast;
+  logic [NUM_CHANNELS-1:0] m_grant_tvalid;
+  logic [NUM_CHANNELS-1:0] m_grant_tready;
+  logic [NUM_CHANNELS-1:0][63:0] m_grant_tdata;
+  logic [NUM_CHANNELS-1:0] m_grant_tlast;
+
+  // PHY
+  logic [NUM_CHANNELS-1:0] phy_rx_reset;
+  logic [NUM_CHANNELS-1:0] phy_agc_reset;
+  logic [NUM_CHANNELS-1:0] phy_cdr_lock;
+  logic [NUM_CHANNELS-1:0] phy_delimiter;
+
+  // Time
+  logic pps;
+  logic tod_load_valid;
+  logic [SEC_W-1:0] tod_load_seconds;
+  logic [NS_W-1:0] tod_load_nanoseconds;
+  logic tod_step_valid;
+  logic signed [31:0] tod_step_ns;
+  logic tod_slew_valid;
+  logic signed [31:0] tod_slew_ns;
+  logic tod_trim_valid;
+  logic signed [31:0] tod_trim;
+  logic frame_start;
+  frame_t word_frame;
+  word_t word_count;
+  logic irq;
+
+  // Run settings
+  string test_name;
+  int unsigned seed;
+  longint unsigned watchdog_cycles;
+  bit ending;
+
+  // ---------------------------------------------------------------------------
+  // Clocks
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    clk_core = 0;
+    forever begin
+      #(CORE_LOW) clk_core = 1;
+      #(CORE_HIGH) clk_core = 0;
+    end
+  end
+
+  initial begin
+    clk_word = 0;
+    forever begin
+      #(WORD_HALF) clk_word = 1;
+      #(WORD_HALF) clk_word = 0;
+    end
+  end
+
+  always @(posedge clk_core) core_cycle++;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  elw_top #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dut (
+      .clk_core_i            (clk_core),
+      .rst_core_ni           (rst_core_n),
+      .clk_word_i            (clk_word),
+      .rst_word_ni           (rst_word_n),
+      .s_axil_awvalid_i      (s_axil_awvalid),
+      .s_axil_awready_o      (s_axil_awready),
+      .s_axil_awaddr_i       (s_axil_awaddr),
+      .s_axil_awprot_i       (s_axil_awprot),
+      .s_axil_wvalid_i       (s_axil_wvalid),
+      .s_axil_wready_o       (s_axil_wready),
+      .s_axil_wdata_i        (s_axil_wdata),
+      .s_axil_wstrb_i        (s_axil_wstrb),
+      .s_axil_bvalid_o       (s_axil_bvalid),
+      .s_axil_bready_i       (s_axil_bready),
+      .s_axil_bresp_o        (s_axil_bresp),
+      .s_axil_arvalid_i      (s_axil_arvalid),
+      .s_axil_arready_o      (s_axil_arready),
+      .s_axil_araddr_i       (s_axil_araddr),
+      .s_axil_arprot_i       (s_axil_arprot),
+      .s_axil_rvalid_o       (s_axil_rvalid),
+      .s_axil_rready_i       (s_axil_rready),
+      .s_axil_rdata_o        (s_axil_rdata),
+      .s_axil_rresp_o        (s_axil_rresp),
+      .s_report_tvalid_i     (s_report_tvalid),
+      .s_report_tready_o     (s_report_tready),
+      .s_report_tdata_i      (s_report_tdata),
+      .s_report_tlast_i      (s_report_tlast),
+      .s_coop_tvalid_i       (s_coop_tvalid),
+      .s_coop_tready_o       (s_coop_tready),
+      .s_coop_tdata_i        (s_coop_tdata),
+      .s_coop_tlast_i        (s_coop_tlast),
+      .m_verdict_tvalid_o    (m_verdict_tvalid),
+      .m_verdict_tready_i    (m_verdict_tready),
+      .m_verdict_tdata_o     (m_verdict_tdata),
+      .m_verdict_tlast_o     (m_verdict_tlast),
+      .m_grant_tvalid_o      (m_grant_tvalid),
+      .m_grant_tready_i      (m_grant_tready),
+      .m_grant_tdata_o       (m_grant_tdata),
+      .m_grant_tlast_o       (m_grant_tlast),
+      .phy_rx_reset_o        (phy_rx_reset),
+      .phy_agc_reset_o       (phy_agc_reset),
+      .phy_cdr_lock_o        (phy_cdr_lock),
+      .phy_delimiter_i       (phy_delimiter),
+      .pps_i                 (pps),
+      .tod_load_valid_i      (tod_load_valid),
+      .tod_load_seconds_i    (tod_load_seconds),
+      .tod_load_nanoseconds_i(tod_load_nanoseconds),
+      .tod_step_valid_i      (tod_step_valid),
+      .tod_step_ns_i         (tod_step_ns),
+      .tod_slew_valid_i      (tod_slew_valid),
+      .tod_slew_ns_i         (tod_slew_ns),
+      .tod_trim_valid_i      (tod_trim_valid),
+      .tod_trim_i            (tod_trim),
+      .frame_start_o         (frame_start),
+      .word_frame_o          (word_frame),
+      .word_count_o          (word_count),
+      .irq_o                 (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outside devices
+  // ---------------------------------------------------------------------------
+
+  elw_tb_axil_host u_host (
+      .clk_i       (clk_core),
+      .word_count_i(word_count),
+      .awvalid_o   (s_axil_awvalid),
+      .awready_i   (s_axil_awready),
+      .awaddr_o    (s_axil_awaddr),
+      .awprot_o    (s_axil_awprot),
+      .wvalid_o    (s_axil_wvalid),
+      .wready_i    (s_axil_wready),
+      .wdata_o     (s_axil_wdata),
+      .wstrb_o     (s_axil_wstrb),
+      .bvalid_i    (s_axil_bvalid),
+      .bready_o    (s_axil_bready),
+      .bresp_i     (s_axil_bresp),
+      .arvalid_o   (s_axil_arvalid),
+      .arready_i   (s_axil_arready),
+      .araddr_o    (s_axil_araddr),
+      .arprot_o    (s_axil_arprot),
+      .rvalid_i    (s_axil_rvalid),
+      .rready_o    (s_axil_rready),
+      .rdata_i     (s_axil_rdata),
+      .rresp_i     (s_axil_rresp)
+  );
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    elw_tb_downstream #(
+        .CHANNEL(c)
+    ) u_downstream (
+        .clk_i   (clk_core),
+        .rst_ni  (rst_core_n),
+        .tvalid_i(m_grant_tvalid[c]),
+        .tready_o(m_grant_tready[c]),
+        .tdata_i (m_grant_tdata[c]),
+        .tlast_i (m_grant_tlast[c])
+    );
+
+    elw_tb_upstream #(
+        .CHANNEL(c)
+    ) u_upstream (
+        .clk_core_i  (clk_core),
+        .rst_core_ni (rst_core_n),
+        .clk_word_i  (clk_word),
+        .rst_word_ni (rst_word_n),
+        .word_frame_i(word_frame),
+        .word_count_i(word_count),
+        .tvalid_o    (s_report_tvalid[c]),
+        .tready_i    (s_report_tready[c]),
+        .tdata_o     (s_report_tdata[c]),
+        .tlast_o     (s_report_tlast[c])
+    );
+
+    elw_tb_phy #(
+        .CHANNEL(c)
+    ) u_phy (
+        .clk_i       (clk_word),
+        .rst_ni      (rst_word_n),
+        .word_frame_i(word_frame),
+        .word_count_i(word_count),
+        .rx_reset_i  (phy_rx_reset[c]),
+        .agc_reset_i (phy_agc_reset[c]),
+        .cdr_lock_i  (phy_cdr_lock[c]),
+        .delimiter_o (phy_delimiter[c])
+    );
+
+    elw_tb_axis_check #(
+        .WIDTH(65),
+        .NAME ("grant stream")
+    ) u_grant_check (
+        .clk_i    (clk_core),
+        .rst_ni   (rst_core_n),
+        .valid_i  (m_grant_tvalid[c]),
+        .ready_i  (m_grant_tready[c]),
+        .payload_i({m_grant_tlast[c], m_grant_tdata[c]})
+    );
+  end
+
+  elw_tb_du u_du (
+      .clk_i           (clk_core),
+      .rst_ni          (rst_core_n),
+      .request_tvalid_o(s_coop_tvalid),
+      .request_tready_i(s_coop_tready),
+      .request_tdata_o (s_coop_tdata),
+      .request_tlast_o (s_coop_tlast),
+      .verdict_tvalid_i(m_verdict_tvalid),
+      .verdict_tready_o(m_verdict_tready),
+      .verdict_tdata_i (m_verdict_tdata),
+      .verdict_tlast_i (m_verdict_tlast)
+  );
+
+  elw_tb_time u_time (
+      .clk_i             (clk_word),
+      .pps_o             (pps),
+      .load_valid_o      (tod_load_valid),
+      .load_seconds_o    (tod_load_seconds),
+      .load_nanoseconds_o(tod_load_nanoseconds),
+      .step_valid_o      (tod_step_valid),
+      .step_ns_o         (tod_step_ns),
+      .slew_valid_o      (tod_slew_valid),
+      .slew_ns_o         (tod_slew_ns),
+      .trim_valid_o      (tod_trim_valid),
+      .trim_o            (tod_trim)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stream rules on the remaining DUT outputs
+  // ---------------------------------------------------------------------------
+
+  elw_tb_axis_check #(
+      .WIDTH(65),
+      .NAME ("verdict stream")
+  ) u_verdict_check (
+      .clk_i    (clk_core),
+      .rst_ni   (rst_core_n),
+      .valid_i  (m_verdict_tvalid),
+      .ready_i  (m_verdict_tready),
+      .payload_i({m_verdict_tlast, m_verdict_tdata})
+  );
+
+  elw_tb_axis_check #(
+      .WIDTH(2),
+      .NAME ("write response")
+  ) u_bresp_check (
+      .clk_i    (clk_core),
+      .rst_ni   (rst_core_n),
+      .valid_i  (s_axil_bvalid),
+      .ready_i  (s_axil_bready),
+      .payload_i(s_axil_bresp)
+  );
+
+  elw_tb_axis_check #(
+      .WIDTH(34),
+      .NAME ("read data")
+  ) u_rdata_check (
+      .clk_i    (clk_core),
+      .rst_ni   (rst_core_n),
+      .valid_i  (s_axil_rvalid),
+      .ready_i  (s_axil_rready),
+      .payload_i({s_axil_rresp, s_axil_rdata})
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ports stay quiet while their domain is in reset
+  // ---------------------------------------------------------------------------
+
+  int unsigned core_release_cycles;
+  int unsigned word_release_cycles;
+  int unsigned core_reset_cycles;
+  int unsigned word_reset_cycles;
+  bit core_loud;
+  bit word_loud;
+  string core_loud_ports;
+  bit core_reset_seen;
+  bit word_reset_seen;
+
+  // Flops with random initial state see no reset edge at time zero, so the check starts at the
+  // second clock edge in reset
+  always @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      core_release_cycles = 0;
+      if (core_reset_cycles < 2) core_reset_cycles++;
+      core_reset_seen = 1;
+    end else if (core_release_cycles <= RESET_SYNC_CYCLES) begin
+      core_release_cycles++;
+    end
+    if (rst_core_n && core_release_cycles > RESET_SYNC_CYCLES - 1) core_reset_cycles = 0;
+    if (core_reset_cycles < 2 && !rst_core_n) begin
+      core_loud_ports = "";
+    end else if (!rst_core_n || core_release_cycles <= RESET_SYNC_CYCLES - 1) begin
+      if ((|s_report_tready) !== 1'b0) core_loud_ports = {core_loud_ports, " s_report_tready"};
+      if ((|m_grant_tvalid) !== 1'b0) core_loud_ports = {core_loud_ports, " m_grant_tvalid"};
+      if (s_coop_tready !== 1'b0) core_loud_ports = {core_loud_ports, " s_coop_tready"};
+      if (m_verdict_tvalid !== 1'b0) core_loud_ports = {core_loud_ports, " m_verdict_tvalid"};
+      if (s_axil_awready !== 1'b0) core_loud_ports = {core_loud_ports, " awready"};
+      if (s_axil_wready !== 1'b0) core_loud_ports = {core_loud_ports, " wready"};
+      if (s_axil_arready !== 1'b0) core_loud_ports = {core_loud_ports, " arready"};
+      if (s_axil_bvalid !== 1'b0) core_loud_ports = {core_loud_ports, " bvalid"};
+      if (s_axil_rvalid !== 1'b0) core_loud_ports = {core_loud_ports, " rvalid"};
+      if (core_loud_ports != "") begin
+        if (!core_loud) begin
+          info($sformatf(
+               "core port active %0d cycles after the core reset pin rose:%s",
+               core_release_cycles,
+               core_loud_ports
+               ));
+        end
+        core_loud = 1;
+        core_loud_ports = "";
+      end
+    end else if (core_reset_seen) begin
+      check(!core_loud, "core ports quiet during core reset");
+      core_loud = 0;
+      core_reset_seen = 0;
+    end
+  end
+
+  always @(posedge clk_word) begin
+    if (!rst_word_n) begin
+      word_release_cycles = 0;
+      if (word_reset_cycles < 2) word_reset_cycles++;
+      word_reset_seen = 1;
+    end else if (word_release_cycles <= RESET_SYNC_CYCLES) begin
+      word_release_cycles++;
+    end
+    if (rst_word_n && word_release_cycles > RESET_SYNC_CYCLES - 1) word_reset_cycles = 0;
+    if (word_reset_cycles < 2 && !rst_word_n) begin
+    end else if (!rst_word_n || word_release_cycles <= RESET_SYNC_CYCLES - 1) begin
+      if ((|phy_rx_reset) !== 1'b0 || (|phy_agc_reset) !== 1'b0 || (|phy_cdr_lock) !== 1'b0) begin
+        word_loud = 1;
+      end
+    end else if (word_reset_seen) begin
+      check(!word_loud, "PHY strobes low during word reset");
+      word_loud = 0;
+      word_reset_seen = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word timeline and frame ticks
+  // ---------------------------------------------------------------------------
+
+  bit timeline_known;
+  bit timeline_broken;
+  bit tick_pending;
+  frame_t previous_frame;
+  word_t previous_word;
+  int unsigned words_since_release;
+
+  always @(negedge clk_word) begin
+    if (!rst_word_n) begin
+      timeline_known = 0;
+      words_since_release = 0;
+    end else begin
+      if (words_since_release < 1000) words_since_release++;
+      if (verbose && words_since_release <= 6) begin
+        info($sformatf(
+             "word cycle %0d after release: frame_start %b, frame %0d, word %0d",
+             words_since_release,
+             frame_start,
+             word_frame,
+             word_count
+             ));
+      end
+
+      // Follow the counters from the first frame start
+      if (timeline_known) begin
+        if (!((word_frame == previous_frame && word_count == previous_word + 1) ||
+              (word_frame == previous_frame + 1 && word_count == 0 &&
+               previous_word == WORDS_PER_FRAME - 1))) begin
+          if (!timeline_broken) begin
+            check(0, $sformatf(
+                  "word timeline jumped from %0d:%0d to %0d:%0d",
+                  previous_frame,
+                  previous_word,
+                  word_frame,
+                  word_count
+                  ));
+          end
+          timeline_broken = 1;
+        end
+        if (frame_start !== (word_count == 0)) begin
+          check(0, $sformatf("frame_start_o is %b in word %0d", frame_start, word_count));
+        end
+      end
+
+      // Expect word 0 of frame 0 in the first cycle after the two release cycles, the first of
+      // which is the one the pin rises in
+      if (!frame_seen && words_since_release == RESET_SYNC_CYCLES) begin
+        check(frame_start === 1'b1 && word_frame == 0 && word_count == 0, $sformatf(
+              "first cycle after word reset shows frame_start_o %b at %0d:%0d",
+              frame_start,
+              word_frame,
+              word_count
+              ));
+      end
+
+      // Start a frame once the word domain is out of reset
+      if (frame_start === 1'b1 && words_since_release >= RESET_SYNC_CYCLES &&
+          (!frame_seen || word_frame != current_frame)) begin
+        if (frame_seen) begin
+          check(!timeline_broken, $sformatf("word timeline of frame %0d", current_frame));
+        end
+        timeline_broken = 0;
+        frame_seen = 1;
+        current_frame = word_frame;
+        frame_starts++;
+        frame_start_cycle = core_cycle;
+        tick_pending = 1;
+        timeline_known = 1;
+      end
+      previous_frame = word_frame;
+      previous_word  = word_count;
+    end
+  end
+
+  // Settle the maps and tick the model once the frame tick has passed
+  always @(negedge clk_core) begin
+    if (tick_pending && core_cycle >= frame_start_cycle + TICK_SETTLE) begin
+      tick_pending = 0;
+      if (rst_core_n && env != null) begin
+        env.frame_tick(current_frame);
+        progress();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk_core) begin
+    if (!ending && watchdog_cycles != 0 && core_cycle > last_progress + watchdog_cycles) begin
+      check(0, $sformatf("watchdog: no progress for %0d core cycles", watchdog_cycles));
+      end_test();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequences and tests
+  // ---------------------------------------------------------------------------
+
+  `include "elw_tb_sequences.svh"
+  `include "test_smoke.svh"
+  `include "test_registers.svh"
+  `include "test_load.svh"
+  `include "test_drift.svh"
+  `include "test_stall.svh"
+  `include "test_resets.svh"
+  `include "test_corners.svh"
+  `include "test_assured.svh"
+
+  task automatic end_test();
+    ending = 1;
+    info($sformatf("host: %0d writes, %0d reads", u_host.writes_done, u_host.reads_done));
+    for (int c = 0; c < NUM_CHANNELS; c++) env.receivers[c].report(env.sinks[c].maps_seen);
+    env.measure.report();
+    info($sformatf("test %s done after %0d core cycles", test_name, core_cycle));
+    $finish;
+  endtask
+
+  initial begin
+    // Give both reset pins a falling edge, so the asynchronous resets act from the start
+    rst_core_n = 1;
+    rst_word_n = 1;
+    #100;
+    rst_core_n = 0;
+    rst_word_n = 0;
+    ending = 0;
+    tick_pending = 0;
+    timeline_known = 0;
+    timeline_broken = 0;
+    core_loud = 0;
+    core_loud_ports = "";
+    word_loud = 0;
+    core_reset_seen = 0;
+    word_reset_seen = 0;
+    core_release_cycles = 0;
+    word_release_cycles = 0;
+    core_reset_cycles = 0;
+    word_reset_cycles = 0;
+    words_since_release = 0;
+    checks_passed = 0;
+    checks_failed = 0;
+    core_cycle = 0;
+    last_progress = 0;
+    frame_seen = 0;
+    ticks_done = 0;
+    frame_starts = 0;
+    num_channels = NUM_CHANNELS;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 300_000;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    info($sformatf("test %s, %0d channel(s), seed %0d", test_name, NUM_CHANNELS, seed));
+
+    model = new(NUM_CHANNELS);
+    env   = new;
+
+    reset_both();
+    case (test_name)
+      "smoke": test_smoke();
+      "registers": test_registers();
+      "load": test_load();
+      "drift": test_drift();
+      "stall": test_stall();
+      "resets": test_resets();
+      "corners": test_corners();
+      "assured": test_assured();
+      default: check(0, $sformatf("unknown test %s", test_name));
+    endcase
+    check(checks_passed > 0, "test made at least one check");
+    end_test();
+  end
+
+  final begin
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+  end
+
+endmodule
