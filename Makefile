@@ -56,8 +56,10 @@ unit: $(addprefix unit-,$(UNITS))
 clean:
 	rm -rf $(BUILD_DIR)
 
+TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/* dv/tests/*.svh)
+
 # Compile the top-level testbench for one build
-$(BUILD_DIR)/top_%/sim: FORCE
+$(BUILD_DIR)/top_%/sim: $(TOP_SOURCES)
 	@echo "top $*: building"
 	@mkdir -p $(BUILD_DIR)/top_$*
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BUILD_DIR)/top_$* \
@@ -73,9 +75,31 @@ top-test: $(BUILD_DIR)/top_$(BUILD)/sim
 		| tee $(BUILD_DIR)/top_$(BUILD)/$(TEST).log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD_DIR)/top_$(BUILD)/$(TEST).log | tail -1 | grep -Eq ' 0 failed$$'
 
-.PHONY: FORCE top-test
-FORCE:
+.PHONY: top-test
 
 # Run every unit and top-level test
 test:
 	@BUILD_DIR=$(BUILD_DIR) dv/bin/regress
+
+# Measure the assured-rate target over more than 64 frames
+assured:
+	@$(MAKE) --no-print-directory top-test TEST=assured BUILD=single SEED=11
+
+.PHONY: assured
+
+# Long random run for collision-freedom and bit-exact maps on both builds
+PROOF_SEEDS ?= 21 22 23 24
+proof:
+	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$$build/sim || exit 1; done
+	@for seed in $(PROOF_SEEDS); do \
+	  for build in $(BUILDS); do \
+	    for test in load drift; do \
+	      echo "$$test $$build $$seed"; \
+	    done; \
+	  done; \
+	done | xargs -P $(JOBS) -L 1 sh -c '$(MAKE) --no-print-directory top-test TEST=$$0 BUILD=$$1 SEED=$$2 > $(BUILD_DIR)/proof-$$0-$$1-$$2.log 2>&1 \
+	  && echo "proof $$0 $$1 $$2: pass" || echo "proof $$0 $$1 $$2: fail"' | tee $(BUILD_DIR)/proof.txt
+	@echo "$$(grep -c ': pass' $(BUILD_DIR)/proof.txt) passed, $$(grep -c ': fail' $(BUILD_DIR)/proof.txt) failed"
+	@! grep -q ': fail' $(BUILD_DIR)/proof.txt
+
+.PHONY: proof

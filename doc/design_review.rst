@@ -26,7 +26,7 @@ yet says so.
      - The reserved list of T ends at the build limit taken from the head
        items of T + 1. The periodic commit check compares footprints across
        the boundary and against the carried tail.
-     - not yet written
+     - unit-plc (bursts spanning into fixed entries and windows of the next frame, carried tails, commit checks across the boundary); top ``load``
    * - R2
      - A queue with fixed 50, assured 50 and maximum 120 words per frame
        loses 30 words of credit per frame, because fixed words were debited
@@ -34,14 +34,14 @@ yet says so.
      - high
      - The final sweep is the only debit. Fixed grants spend a fixed credit
        of their own.
-     - not yet written
+     - top ``assured`` (fixed plus assured queues, assured-rate measurement); unit-dba, unit-sla
    * - R3
      - A fronthaul queue books its whole allowance again every frame, because
        its credit mirror ignores bookings not yet debited.
      - high
      - An outstanding count of admitted words per fronthaul queue is taken
        off the mirror at admission.
-     - not yet written
+     - unit-cts (booking far ahead until rate exceeded)
    * - R4
      - An ONU whose fiber delay crosses a word arrives one word late into the
        next burst's guard for the filter count plus L frames, with its strobes
@@ -49,14 +49,14 @@ yet says so.
      - high
      - Every footprint carries a drift margin on each side. The receiver
        control tracks each ONU's residual and moves its strobes and window.
-     - not yet written
+     - top ``drift`` (drift margin 1, collisions judged on actual arrivals, strobe errors counted); unit-brx
    * - R5
      - Booking tries candidate occurrences one at a time in a RAM and misses
        the 64-cycle verdict when only the earliest of 20 occurrences has room.
      - high
      - The booking store is banked by region, one read returns every
        occurrence, and a priority encoder picks the latest feasible one.
-     - not yet written
+     - unit-cts (every occurrence but the earliest full, verdict latency measured)
    * - R6
      - A queue whose grant was dropped by a fallback map keeps its words in
        flight forever, so its demand stays zero. A lost arrival record does
@@ -64,56 +64,56 @@ yet says so.
      - high
      - Dropped grants are refunded. Words in flight are cleared and counted
        once the receiver is two frames past the last grant frame.
-     - not yet written
+     - top ``stall`` (fallback, lost frame, queue served again); unit-map; unit-rpt (two frames past the last grant)
    * - R7
      - After a word reset the frame counter restarts at zero while the core
        holds frame numbers near 500,000, so every report is stale.
      - high
      - The core treats the restart as a new timeline and clears every
        frame-stamped state.
-     - not yet written
+     - top ``resets`` (word reset alone in mid-traffic, reports and tracking resume); unit-rpt
    * - R8
      - Changing the map lead from 4 to 2 builds two frames twice, and from 2
        to 8 skips six frames.
      - high
      - A next-frame counter advances by one per build. The lead can change
        only while building is disabled.
-     - not yet written
+     - top ``registers`` (map lead refused while enabled, changed while disabled); unit-regs (next-frame counter)
    * - R9
      - A time step stays invisible to the cooperative path until the next
        frame boundary, so a request is converted 400 us late.
      - medium
      - A snapshot is latched after every load, step or slew start, and
        requests are rejected with "time stepped" while it crosses.
-     - not yet written
+     - unit-cts (step during a request); unit-tod (snapshot in the cycle after a step)
    * - R10
      - A dynamic burst appended to a fixed grant inside the cursor stream can
        overlap bursts already placed and break start-word order.
      - high
      - Appends are decided in their own pass before the cursor runs, and the
        cursor reads the grant words a second time.
-     - not yet written
+     - unit-plc (fixed and dynamic grants of one ONU); top ``load`` (map order and overlap)
    * - R11
      - An ONU whose fixed grant crosses every frame boundary never gets its
        EqD update, because updates waited for a frame without a carried tail.
      - high
      - Updates take effect at the first frame not yet built. An update larger
        than the guard blocks the ONU for its effective frame.
-     - not yet written
+     - top ``drift`` (an ONU whose fixed grant spans the frame boundary); unit-rng
    * - R12
      - An assured allocation of 781 words never fits a 700-word gap, because
        splits were allowed only between allocations.
      - high
      - A burst can be split at any word into two records of the same queue,
        and capacity reserves one overhead per gap.
-     - not yet written
+     - unit-plc (gaps shorter than one allocation); top ``assured`` (a queue split across gaps)
    * - S1
      - An ONU with no periodic entry and no backlog is never granted, so it
        cannot report new traffic, and its drift is no longer tracked.
      - high
      - A queue not granted for ``REPORT_POLL`` frames receives a poll grant
        in the assured pass, counted in capacity and credit.
-     - not yet written
+     - unit-dba (poll builds); a top-level test of an idle ONU is not yet written
    * - S2
      - With 1,024 backlogged assured queues and 512 grant records per map,
        queues 512 to 1,023 are never reached by an assured pass that always
@@ -121,7 +121,7 @@ yet says so.
      - high
      - The assured pass starts where the previous one ran out of capacity
        or slots, and refunds return assured allowance.
-     - not yet written
+     - unit-dba (tight slots move the assured start pointer); a top-level test with 1,024 assured queues is not yet written
    * - S3
      - A map declared lost has its last beat accepted after the tick. The
        framer holds a complete map, but the receiver control has no records
@@ -129,14 +129,14 @@ yet says so.
      - high
      - An abort record for the frame always follows the held beat, even one
        that completed the map.
-     - not yet written
+     - unit-map (abort after a held last beat at the tick); top ``stall``
    * - S4
      - Two new ONUs 20 km apart answer one discovery grant 77,760 words
        apart, beyond a window of at most one frame.
      - high
      - Not fixed. Windows that span several frames are not built, and the
        case is a known issue.
-     - not yet written
+     - not yet written, the fix is not built
    * - S5
      - A commit adds a fronthaul region under a quiet window that was planned
        earlier. The region is booked and its grant would be sent inside the
@@ -152,4 +152,5 @@ yet says so.
      - high
      - Fixed grants spend a fixed credit refilled by the fixed rate and set to
        the burst size at commit.
-     - not yet written
+     - unit-sla and unit-dba (fixed credit refill and debit); the case of 800
+       words every 8 frames is not yet written at the top level
