@@ -81,4 +81,49 @@ driven net.
 
 ## Results
 
-No figure is claimed yet.
+Every figure below was measured in simulation with Verilator 5.052 on the
+current RTL. Synthesis, timing and layout have not been run, so no clock
+frequency is claimed.
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Strobes exact to the word | zero-word error | 22,806 expected strobe sets over the ten top-level tests, 0 errors | `make test` |
+| Collision-freedom and bit-exact maps | every map | every map equal to the reference model, no overlap on actual arrivals, in 16 runs of `load` and `drift` on both builds | `make proof` |
+| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 1,300 windows of 8 frames, smallest margin 21 words above the limit | `make assured` |
+| DBA plus placement per frame | within 18,000 core cycles | map emission starts at most 4,809 core cycles after the frame start, with 1,024 queues and 518-record maps | `make test` (`load`) |
+| Allocator worst case | within 18,000 core cycles | 10,611 cycles at 8 rounds per tier, 11,467 right after a commit | `make unit-dba` |
+| Cooperative verdict latency | within 64 core cycles | at most 33 cycles | `make unit-cts` |
+| Admitted fronthaul requests arrive by their deadline | every request | not measured at the top level yet | none |
+
+## Known issues
+
+- Cooperative requests are admitted and booked in `elw_cts` and checked by
+  its unit testbench, but no top-level test sends them yet, so the deadline
+  target and the 2,000-cycle insertion target are not measured.
+- Quiet windows are at most one frame long, so a discovery window cannot
+  cover a delay spread above one frame (design review S4). Deferral of a
+  window around fronthaul regions is not built.
+- A periodic table commit applies from the next build, not from the first
+  frame not yet open for booking. A fronthaul entry under a window planned
+  earlier is dropped from the map and its booking counts as a miss (design
+  review S5).
+- `elw_cts` judges a quiet window against a fronthaul entry's payload, while
+  placement uses its footprint with overhead. A booking can therefore be
+  admitted in an occurrence that placement then drops as a miss.
+- The `SERVICE_BURST` commit check does not compare the burst size with the
+  longest fixed periodic entry of the queue, because the two tables sit in
+  different units.
+- The top-level directed tests for design review S1 (an idle ONU polled
+  back into service), S2 (1,024 backlogged assured queues) and S6 (a fixed
+  grant of 800 words every 8 frames) are not written. Unit tests cover their
+  fixes.
+- Formal proofs, coverage, synthesis and layout are not part of `make`
+  yet. The collision and progress properties are written as
+  single-expression assertions but were not run in SymbiYosys.
+- The RAM wrappers have only their simulation view. The synthesis view that
+  maps arrays above 4,096 bits onto the ASAP7 fake macros is not in the
+  repository yet.
+- The mutant table and `make mutants` are not in the repository yet, so no
+  unit's share of mutants runs in CI.
+- `elw_brx.sv` and `elw_cts_store.sv` hold slightly more than 600 lines of
+  logic each.
