@@ -87,6 +87,8 @@ assured:
 
 .PHONY: assured
 
+include dv/mutants/mutants.mk
+
 # Long random run for collision-freedom and bit-exact maps on both builds
 PROOF_SEEDS ?= 21 22 23 24
 proof:

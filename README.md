@@ -93,6 +93,7 @@ frequency is claimed.
 | DBA plus placement per frame | within 18,000 core cycles | map emission starts at most 4,809 core cycles after the frame start, with 1,024 queues and 518-record maps | `make test` (`load`) |
 | Allocator worst case | within 18,000 core cycles | 10,611 cycles at 8 rounds per tier, 11,467 right after a commit | `make unit-dba` |
 | Cooperative verdict latency | within 64 core cycles | at most 33 cycles | `make unit-cts` |
+| Mutants killed | all 30, at most two waived | 27 of 30 (25 killed, 1 equivalent, 1 waived) | `make mutants` |
 | Admitted fronthaul requests arrive by their deadline | every request | not measured at the top level yet | none |
 
 ## Known issues
@@ -123,7 +124,12 @@ frequency is claimed.
 - The RAM wrappers have only their simulation view. The synthesis view that
   maps arrays above 4,096 bits onto the ASAP7 fake macros is not in the
   repository yet.
-- The mutant table and `make mutants` are not in the repository yet, so no
-  unit's share of mutants runs in CI.
+- `make mutants` runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`
+  against their unit tests. The one run so far gave 25 killed, 1 proved
+  equivalent, 1 waived and 3 survivors (m01 in the commit event frame, m06 in
+  the bucket forwarding fraction, m31 a cooperative-path sweep that only a
+  tighter cycle watchdog would catch). Placement has no rows yet. The target
+  is not in CI, because of the survivors and because it took 31 minutes on a
+  loaded machine.
 - `elw_brx.sv` and `elw_cts_store.sv` hold slightly more than 600 lines of
   logic each.
