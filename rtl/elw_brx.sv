@@ -201,6 +201,7 @@ module elw_brx
       .DEPTH(TABLE_DEPTH)
   ) u_table (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (read_issue),
       .raddr_i(read_pointer_q),
       .rdata_o(table_read),

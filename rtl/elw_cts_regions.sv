@@ -171,6 +171,7 @@ module elw_cts_regions
         .DEPTH(PERIODIC_ENTRIES)
     ) u_buffer (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .read_i (buffer_read),
         .raddr_i(read_position_q[POSITION_W-1:0]),
         .rdata_o(buffer_rdata[c]),
@@ -436,6 +437,7 @@ module elw_cts_regions
           .DEPTH(SLOTS)
       ) u_desc (
           .clk_i(clk_i),
+          .rst_ni(rst_ni),
           .read_i(desc_read),
           .raddr_i(desc_read_slot),
           .rdata_o(desc_rdata[c][r]),

@@ -295,6 +295,7 @@ module elw_cts_store
           .DEPTH(SLOTS)
       ) u_row (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .read_i (ram_read[c]),
           .raddr_i(issue_slot),
           .rdata_o(row_raw[c][r]),

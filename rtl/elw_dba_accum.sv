@@ -135,6 +135,7 @@ module elw_dba_accum
       .DEPTH(NUM_QUEUES_P)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (ram_read),
       .raddr_i(ram_read_queue),
       .rdata_o(ram_read_data),

@@ -560,6 +560,7 @@ module elw_dba_pass
       .DEPTH(NUM_QUEUES_P)
   ) u_state_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (state_read_enable),
       .raddr_i(state_read_queue),
       .rdata_o(state_read),
@@ -573,6 +574,7 @@ module elw_dba_pass
       .DEPTH(NUM_QUEUES_P)
   ) u_deficit_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (round_issue_i),
       .raddr_i(round_queue_i),
       .rdata_o(deficit_read),

@@ -361,6 +361,7 @@ module elw_dba_sweep
       .DEPTH(NUM_QUEUES_P)
   ) u_last_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (last_read_i),
       .raddr_i(last_read_queue_i),
       .rdata_o(last_read_data),

@@ -134,6 +134,7 @@ module elw_evt_fifo
       .DEPTH(DEPTH)
   ) u_entries (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (pop),
       .raddr_i(read_ptr_q),
       .rdata_o(read_entry),

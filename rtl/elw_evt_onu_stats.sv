@@ -178,6 +178,7 @@ module elw_evt_onu_stats
       .DEPTH(NUM_ONUS)
   ) u_counters (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (issue),
       .raddr_i(issue_miss.onu),
       .rdata_o(read_entry),

@@ -156,6 +156,7 @@ module elw_evt_queue_stats
       .DEPTH(NUM_QUEUES)
   ) u_counters (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (issue),
       .raddr_i(issue_queue),
       .rdata_o(read_entry),

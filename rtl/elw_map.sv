@@ -264,6 +264,7 @@ module elw_map
         .DEPTH(MAP_RECORDS)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (ram_request[b]),
         .write_i(ram_write[b]),
         .addr_i (ram_address[b]),

@@ -468,6 +468,7 @@ module elw_plc
       .DEPTH(MAX_GRANTS)
   ) u_cursor_sweep_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (cursor_sweep_read),
       .raddr_i(cursor_sweep_addr),
       .rdata_o(cursor_sweep_rdata),
@@ -481,6 +482,7 @@ module elw_plc
       .DEPTH(MAX_GRANTS)
   ) u_merge_sweep_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (merge_sweep_read),
       .raddr_i(merge_sweep_addr),
       .rdata_o(merge_sweep_rdata),
@@ -510,6 +512,7 @@ module elw_plc
       .DEPTH(RL_DEPTH)
   ) u_list_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (list_read),
       .raddr_i(list_read_addr),
       .rdata_o(list_read_word),
@@ -562,6 +565,7 @@ module elw_plc
       .DEPTH(GAP_DEPTH)
   ) u_gap_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (cursor_gap_read),
       .raddr_i(cursor_gap_addr),
       .rdata_o(cursor_gap_word),

@@ -155,6 +155,7 @@ module elw_plc_sweep
       .DEPTH(NUM_ONUS)
   ) u_onu_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (onu_read_i),
       .raddr_i(onu_addr_i),
       .rdata_o(read_data),

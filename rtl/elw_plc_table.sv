@@ -112,6 +112,7 @@ module elw_plc_table
           .DEPTH(PERIODIC_ENTRIES)
       ) u_ram (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .req_i  (bank_req[b][w]),
           .write_i(bank_write[b]),
           .addr_i (bank_addr[b]),

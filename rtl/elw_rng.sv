@@ -251,6 +251,7 @@ module elw_rng
       .DEPTH(NUM_ONUS)
   ) u_table (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (table_read),
       .raddr_i(table_read_onu),
       .rdata_o(table_data),

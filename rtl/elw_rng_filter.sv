@@ -136,6 +136,7 @@ module elw_rng_filter
       .DEPTH(NUM_ONUS)
   ) u_state (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (!clearing_q && !clear_i),
       .raddr_i(issue_onu),
       .rdata_o(read_state),

@@ -47,6 +47,7 @@ module elw_rng_queue #(
       .DEPTH(DEPTH)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (refill),
       .raddr_i(read_ptr_q),
       .rdata_o(read_data),

@@ -75,6 +75,7 @@ module elw_rng_window
       .DEPTH(PLAN_ENTRIES)
   ) u_plans (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (read),
       .raddr_i(read_index),
       .rdata_o(read_data),

@@ -360,6 +360,7 @@ module elw_rpt
       .DEPTH(NUM_QUEUES)
   ) u_state_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (issue_valid),
       .raddr_i(issue_queue),
       .rdata_o(ram_rdata),

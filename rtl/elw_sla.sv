@@ -283,6 +283,7 @@ module elw_sla
         .DEPTH(NUM_QUEUES)
     ) u_bank (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (bank_req),
         .write_i(bank_write),
         .addr_i (bank_addr),
@@ -580,6 +581,7 @@ module elw_sla
       .DEPTH(NUM_QUEUES)
   ) u_bucket_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (request_i),
       .raddr_i(request_data_i.queue),
       .rdata_o(bucket_rdata),

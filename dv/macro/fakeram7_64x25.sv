@@ -1,0 +1,24 @@
+// fakeram7_64x25 model
+
+module fakeram7_64x25 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [24:0] wd_in,
+    output logic [24:0] rd_out
+);
+
+  elw_macro_1rw_model #(
+      .WORDS(64),
+      .BITS (25)
+  ) u_model (
+      .clk_i   (clk),
+      .enable_i(ce_in),
+      .write_i (we_in),
+      .addr_i  (addr_in),
+      .wdata_i (wd_in),
+      .rdata_o (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,24 @@
+// fakeram_512x8 model
+
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+
+  elw_macro_1rw_model #(
+      .WORDS(512),
+      .BITS (8)
+  ) u_model (
+      .clk_i   (clk),
+      .enable_i(ce_in),
+      .write_i (we_in),
+      .addr_i  (addr_in),
+      .wdata_i (wd_in),
+      .rdata_o (rd_out)
+  );
+
+endmodule
