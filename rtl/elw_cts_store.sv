@@ -121,20 +121,6 @@ module elw_cts_store
     logic [SLOT_W-1:0]       slot;
   } request_t;
 
-  // Record of the row write made in the previous cycle, for the one read
-  // that could not see it
-  typedef struct packed {
-    logic                valid;
-    logic                channel;
-    logic [SLOT_W-1:0]   slot;
-    logic [REGIONS-1:0]  zero_regions;
-    logic [LANES-1:0]    zero_lanes;
-    logic                set;
-    logic [REGION_W-1:0] set_region;
-    logic [LANE_W-1:0]   set_lane;
-    len_t                set_value;
-  } write_log_t;
-
   // Row RAM ports
   logic [NUM_CHANNELS-1:0] ram_read;
   logic [ROW_W-1:0] row_raw[NUM_CHANNELS][REGIONS];
@@ -175,27 +161,8 @@ module elw_cts_store
   // Compare stage, the cycle after the read
   logic compare_valid_q;
   op_kind_e compare_kind_q;
-  logic compare_channel_q;
-  logic [SLOT_W-1:0] compare_slot_q;
-  logic [REGION_W-1:0] compare_region_q;
-  logic [LANE_W-1:0] compare_lane_q;
   request_t compare_request_q;
-  frame_t compare_frame_q;
-  logic [LANES-1:0] compare_eligible_q[NUM_CHANNELS];
-  logic [LANES-1:0] compare_limit_none_q;
-  logic [LANES-1:0] compare_limit_open_q;
-  logic signed [LIMIT_W-1:0] compare_limit_q[LANES];
-  logic [NUM_CHANNELS-1:0] compare_seal_seen_q;
-  logic [REGIONS-1:0] compare_region_mask_q;
-  logic [ROW_W-1:0] compare_rows[NUM_CHANNELS][REGIONS];
-  logic [LANES-1:0] open[NUM_CHANNELS][REGIONS];
-  logic [LANES-1:0] shut[NUM_CHANNELS][REGIONS];
-  logic [LANES-1:0] timely[NUM_CHANNELS][REGIONS];
-  logic shut_any;
-  logic timely_any;
-  logic [DEAD_W-1:0] compare_dead;
-  logic [SUM_W-1:0] compare_sum;
-  len_t compare_lookup_words;
+  logic [REGIONS-1:0] region_mask;
 
   // Decide stage, pick and write
   logic decide_valid_q;
@@ -205,7 +172,6 @@ module elw_cts_store
   request_t decide_request_q;
   rframe_t decide_frame_q;
   logic [NUM_CHANNELS-1:0] decide_seal_seen_q;
-  write_log_t decide_log_q;
   logic [LANES-1:0] decide_open_q[CANDIDATES];
   word_t decide_offset_q[CANDIDATES];
   logic decide_shut_any_q;
@@ -228,8 +194,6 @@ module elw_cts_store
   logic admit;
   logic retry;
   verdict_reason_e reason;
-  write_log_t log_q;
-  write_log_t log_d;
 
   // Verdict stage
   logic verdict_valid_q;
@@ -263,26 +227,6 @@ module elw_cts_store
 
   // Miss walk over the dead lanes of one row
   logic miss_busy;
-
-  // Apply the previous cycle's write to a row read in that cycle
-  function automatic logic [ROW_W-1:0] corrected(
-      input logic [ROW_W-1:0] row, input write_log_t log, input logic channel,
-      input logic [REGION_W-1:0] region, input logic [SLOT_W-1:0] slot);
-    logic [ROW_W-1:0] result;
-
-    result = row;
-    if (log.valid && (log.channel == channel) && (log.slot == slot)) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (log.zero_regions[region] && log.zero_lanes[l]) begin
-          result[l*LEN_W+:LEN_W] = '0;
-        end
-      end
-      if (log.set && (log.set_region == region)) begin
-        result[log.set_lane*LEN_W+:LEN_W] = log.set_value;
-      end
-    end
-    return result;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Booked-word RAMs, one per channel and region slot, 16 lanes per queue slot
@@ -441,139 +385,82 @@ module elw_cts_store
   // Compare every occurrence, or the lanes of a swept row
   // ---------------------------------------------------------------------------
 
+  assign region_mask = sweep_retire_q ? retire_mask_i[sweep_channel_q][issue_slot] : '1;
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
       compare_kind_q <= issue_kind;
-      compare_channel_q <= issue_channel;
-      compare_slot_q <= issue_slot;
-      compare_region_q <= issue_region;
-      compare_lane_q <= issue_lane;
       compare_request_q <= issue_request;
-      compare_frame_q <= rx_frame_i;
-      compare_eligible_q <= eligible;
-      compare_limit_none_q <= limit_none;
-      compare_limit_open_q <= limit_open;
-      compare_limit_q <= limit;
-      compare_seal_seen_q <= seal_valid_i;
-      compare_region_mask_q <= sweep_retire_q ? retire_mask_i[sweep_channel_q][issue_slot] : '1;
     end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int r = 0; r < REGIONS; r++) begin
-        compare_rows[c][r] = corrected(row_raw[c][r], log_q, 1'(c), REGION_W'(r), compare_slot_q);
-      end
-    end
-  end
-
-  assign window_frame_o = compare_frame_q;
-  assign rate_slot_o = compare_slot_q;
-
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_compare
-    elw_cts_occurrence u_occurrence (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .row_i         (compare_rows[c]),
-        .desc_i        (desc_i[c]),
-        .region_valid_i(region_valid_i[c][compare_slot_q]),
-        .frame_i       (compare_frame_q),
-        .eligible_i    (compare_eligible_q[c]),
-        .limit_none_i  (compare_limit_none_q),
-        .limit_open_i  (compare_limit_open_q),
-        .limit_i       (compare_limit_q),
-        .window_valid_i(window_valid_i[c]),
-        .window_start_i(window_start_i[c]),
-        .window_end_i  (window_end_i[c]),
-        .words_i       (compare_request_q.words),
-        .open_o        (open[c]),
-        .shut_o        (shut[c]),
-        .timely_o      (timely[c])
-    );
-  end
-
-  // Reduce the reasons for a request that finds no open occurrence
-  always_comb begin
-    shut_any   = 1'b0;
-    timely_any = 1'b0;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int r = 0; r < REGIONS; r++) begin
-        shut_any   = shut_any || (shut[c][r] != '0);
-        timely_any = timely_any || (timely[c][r] != '0);
-      end
-    end
-  end
-
-  // Find the booked lanes a sweep drops and the words of the sealed frame
-  always_comb begin
-    logic [ROW_W-1:0] row;
-
-    row = '0;
-    compare_dead = '0;
-    compare_sum = '0;
-    compare_lookup_words = '0;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (compare_channel_q == 1'(c)) begin
-        for (int r = 0; r < REGIONS; r++) begin
-          row = compare_rows[c][r];
-          for (int l = 0; l < LANES; l++) begin
-            compare_dead[r*LANES+l] = compare_region_mask_q[r] && sweep_dead_q[l] &&
-                (row[l*LEN_W+:LEN_W] != '0);
-          end
-          if (sweep_sum_q && compare_region_mask_q[r]) begin
-            compare_sum = compare_sum + SUM_W'(row[sweep_sum_lane_q*LEN_W+:LEN_W]);
-          end
-          if (compare_region_q == REGION_W'(r)) begin
-            compare_lookup_words = row[compare_lane_q*LEN_W+:LEN_W];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (compare_valid_q) begin
       decide_kind_q <= compare_kind_q;
-      decide_channel_q <= compare_channel_q;
-      decide_slot_q <= compare_slot_q;
       decide_request_q <= compare_request_q;
-      decide_frame_q <= compare_frame_q[RFRAME_W-1:0];
-      decide_seal_seen_q <= compare_seal_seen_q | seal_valid_i;
-      decide_log_q <= log_q;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        for (int r = 0; r < REGIONS; r++) begin
-          decide_open_q[c*REGIONS+r]   <= open[c][r];
-          decide_offset_q[c*REGIONS+r] <= desc_i[c][r].offset;
-        end
-      end
-      decide_shut_any_q <= shut_any;
-      decide_timely_any_q <= timely_any;
-      decide_mirror_q <= rate_mirror_i;
-      decide_outstanding_q <= rate_outstanding_i;
-      if (verdict_admit_q && (verdict_slot_q == compare_slot_q)) begin
-        decide_pending_q <= verdict_words_q;
-      end else begin
-        decide_pending_q <= '0;
-      end
-      decide_region_mask_q <= compare_region_mask_q;
-      decide_dead_q <= compare_dead;
-      decide_sum_q <= compare_sum;
-      decide_lookup_words_q <= compare_lookup_words;
     end
   end
+
+  elw_cts_compare #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_compare (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .issue_i              (issue),
+      .issue_channel_i      (issue_channel),
+      .issue_slot_i         (issue_slot),
+      .issue_region_i       (issue_region),
+      .issue_lane_i         (issue_lane),
+      .issue_words_i        (issue_request.words),
+      .rx_frame_i           (rx_frame_i),
+      .eligible_i           (eligible),
+      .limit_none_i         (limit_none),
+      .limit_open_i         (limit_open),
+      .limit_i              (limit),
+      .seal_valid_i         (seal_valid_i),
+      .region_mask_i        (region_mask),
+      .row_i                (row_raw),
+      .desc_i               (desc_i),
+      .region_valid_i       (region_valid_i),
+      .compare_frame_o      (window_frame_o),
+      .window_valid_i       (window_valid_i),
+      .window_start_i       (window_start_i),
+      .window_end_i         (window_end_i),
+      .compare_slot_o       (rate_slot_o),
+      .rate_mirror_i        (rate_mirror_i),
+      .rate_outstanding_i   (rate_outstanding_i),
+      .pending_admit_i      (verdict_admit_q),
+      .pending_slot_i       (verdict_slot_q),
+      .pending_words_i      (verdict_words_q),
+      .sweep_sum_i          (sweep_sum_q),
+      .sweep_sum_lane_i     (sweep_sum_lane_q),
+      .sweep_dead_i         (sweep_dead_q),
+      .compare_valid_i      (compare_valid_q),
+      .sweep_write_i        (decide_valid_q && (decide_kind_q == OP_SWEEP)),
+      .sweep_clear_i        (sweep_clear_q),
+      .admit_i              (admit),
+      .admit_channel_i      (chosen_channel),
+      .admit_region_i       (chosen_region),
+      .admit_lane_i         (chosen_lane),
+      .admit_filled_i       (chosen_filled),
+      .decide_channel_o     (decide_channel_q),
+      .decide_slot_o        (decide_slot_q),
+      .decide_frame_o       (decide_frame_q),
+      .decide_seal_seen_o   (decide_seal_seen_q),
+      .decide_open_o        (decide_open_q),
+      .decide_offset_o      (decide_offset_q),
+      .decide_shut_any_o    (decide_shut_any_q),
+      .decide_timely_any_o  (decide_timely_any_q),
+      .decide_mirror_o      (decide_mirror_q),
+      .decide_outstanding_o (decide_outstanding_q),
+      .decide_pending_o     (decide_pending_q),
+      .decide_region_mask_o (decide_region_mask_q),
+      .decide_dead_o        (decide_dead_q),
+      .decide_sum_o         (decide_sum_q),
+      .decide_lookup_words_o(decide_lookup_words_q),
+      .decide_row_o         (decide_rows)
+  );
 
   // ---------------------------------------------------------------------------
   // Pick the latest open occurrence and write its row
   // ---------------------------------------------------------------------------
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int r = 0; r < REGIONS; r++) begin
-        decide_rows[c][r] =
-            corrected(row_raw[c][r], decide_log_q, 1'(c), REGION_W'(r), decide_slot_q);
-      end
-    end
-  end
 
   elw_cts_decide #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -610,27 +497,6 @@ module elw_cts_store
       .write_o        (ram_write),
       .wdata_o        (ram_wdata)
   );
-
-  // Record the write for the read made in this cycle
-  always_comb begin
-    log_d = '0;
-    if (decide_valid_q && (decide_kind_q == OP_SWEEP)) begin
-      log_d.valid = 1'b1;
-      log_d.channel = decide_channel_q;
-      log_d.slot = decide_slot_q;
-      log_d.zero_regions = decide_region_mask_q;
-      log_d.zero_lanes = sweep_clear_q;
-    end
-    if (admit) begin
-      log_d.valid = 1'b1;
-      log_d.channel = chosen_channel;
-      log_d.slot = decide_slot_q;
-      log_d.set = 1'b1;
-      log_d.set_region = chosen_region;
-      log_d.set_lane = chosen_lane;
-      log_d.set_value = chosen_filled;
-    end
-  end
 
   assign ram_write_slot = decide_slot_q;
 
@@ -683,7 +549,6 @@ module elw_cts_store
       compare_valid_q <= 1'b0;
       decide_valid_q <= 1'b0;
       verdict_valid_q <= 1'b0;
-      log_q <= '0;
       lookup_pending_q <= '0;
       direct_q <= '0;
       sweep_active_q <= 1'b0;
@@ -701,7 +566,6 @@ module elw_cts_store
       compare_valid_q <= issue;
       decide_valid_q <= compare_valid_q;
       verdict_valid_q <= decide_valid_q && (decide_kind_q == OP_REQUEST) && !retry;
-      log_q <= log_d;
       if (issue) begin
         last_request_q <= issue_kind == OP_REQUEST;
       end
