@@ -7,6 +7,7 @@ module cts_bench
 ) (
     input  logic start_i,
     output logic done_o,
+    output logic abort_o,
     output int   passed_o,
     output int   failed_o,
     output int   latency_o
@@ -16,6 +17,8 @@ module cts_bench
 
   localparam int LEAD = 4;
   localparam int LATENCY_LIMIT = 64;
+  localparam int STALL_LIMIT = 2_000;
+  localparam longint RUN_LIMIT = 100_000;
   localparam longint EPOCH_NS = 64'd1_700_000_000 * 64'd1_000_000_000;
   localparam real NS_PER_WORD = 2.572016460905;
 
@@ -253,6 +256,33 @@ module cts_bench
         event_lost[int'(event_bus.id)] = count_of(event_lost, int'(event_bus.id)) + 1;
       end else begin
         unexpected_events++;
+      end
+    end
+  end
+
+  // Stop the bench when a request beat waits too long or the run overstays
+  int stall_run = 0;
+  int stall_max = 0;
+  longint run_cycles = 0;
+  bit aborted = 0;
+
+  assign abort_o = aborted;
+
+  always @(posedge clk) begin
+    if (start_i && !done_o && !aborted) begin
+      run_cycles++;
+      if (rst_n && coop_valid && !coop_ready) begin
+        stall_run++;
+        if (stall_run > stall_max) stall_max = stall_run;
+      end else begin
+        stall_run = 0;
+      end
+      if (stall_run > STALL_LIMIT) begin
+        check(0, $sformatf("watchdog: request beat waited %0d cycles for tready", stall_run));
+        aborted = 1;
+      end else if (run_cycles > RUN_LIMIT) begin
+        check(0, $sformatf("watchdog: bench still running after %0d cycles", run_cycles));
+        aborted = 1;
       end
     end
   end

@@ -470,11 +470,12 @@ task automatic test_reset_traffic();
   check_table();
 endtask
 
+assign passed_o  = passed;
+assign failed_o  = failed;
+assign latency_o = latency_max;
+
 initial begin
   done_o = 1'b0;
-  passed_o = 0;
-  failed_o = 0;
-  latency_o = 0;
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     fh_entry[c] = '0;
     window_plan[c] = '0;
@@ -509,8 +510,7 @@ initial begin
   for (int r = 0; r <= 9; r++) begin
     check(reasons.exists(r), $sformatf("reason %0d never given", r));
   end
-  passed_o = passed;
-  failed_o = failed;
-  latency_o = latency_max;
+  $display("[%0d ch] finished after %0d cycles, request beats waited at most %0d cycles",
+           NUM_CHANNELS, run_cycles, stall_max);
   done_o = 1'b1;
 end

@@ -4,6 +4,8 @@ module tb_cts;
 
   logic single_done;
   logic dual_done;
+  logic single_abort;
+  logic dual_abort;
   int   single_passed;
   int   single_failed;
   int   single_latency;
@@ -16,6 +18,7 @@ module tb_cts;
   ) u_single (
       .start_i  (1'b1),
       .done_o   (single_done),
+      .abort_o  (single_abort),
       .passed_o (single_passed),
       .failed_o (single_failed),
       .latency_o(single_latency)
@@ -26,6 +29,7 @@ module tb_cts;
   ) u_dual (
       .start_i  (single_done),
       .done_o   (dual_done),
+      .abort_o  (dual_abort),
       .passed_o (dual_passed),
       .failed_o (dual_failed),
       .latency_o(dual_latency)
@@ -35,17 +39,11 @@ module tb_cts;
     int seed;
     if ($value$plusargs("seed=%d", seed)) $display("tb_cts: seed %0d", seed);
     #1;
-    wait (dual_done);
+    wait (dual_done || single_abort || dual_abort);
+    if (single_abort || dual_abort) $display("tb_cts: stopped by the cycle watchdog");
     $display("tb_cts: maximum verdict latency %0d cycles (single), %0d cycles (dual)",
              single_latency, dual_latency);
     $display("%0d passed, %0d failed", single_passed + dual_passed, single_failed + dual_failed);
-    $finish;
-  end
-
-  initial begin
-    #50_000_000;
-    $display("tb_cts: timeout");
-    $display("0 passed, 1 failed");
     $finish;
   end
 
