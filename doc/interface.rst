@@ -805,5 +805,30 @@ Each fronthaul queue keeps a credit mirror, the general credit after its last
 final sweep, and an outstanding count of admitted words not yet debited. A
 request is rejected with ``RATE_EXCEEDED`` when the mirror less the
 outstanding count is below ``w``. Sealed words are debited in the next final
-sweep and leave the outstanding count then. The verdict leaves within 64 core
-cycles of the request's last beat.
+sweep and leave the outstanding count then.
+
+Three core clock cycles of a request matter to a test at the ports.
+
+===========  ===============================================================
+Cycle        Definition
+===========  ===============================================================
+arrival      The cycle in which the request's last beat is transferred on
+             ``s_coop``. For a well-formed request this is its second beat.
+insertion    The cycle in which an admitted request's booking is written to
+             the booking store. From the next cycle on, the placeholder lookup
+             of the booked occurrence returns the new length, so the map of
+             that frame carries the booking.
+verdict      The first cycle in which ``m_verdict_tvalid`` is high with the
+             request's verdict beat on ``m_verdict_tdata``.
+===========  ===============================================================
+
+An admitted request is inserted in an earlier cycle than its verdict cycle,
+and insertion never waits for ``m_verdict_tready``. The verdict cycle is at
+most 64 cycles after arrival while ``m_verdict_tready`` is high from arrival
+to verdict. A test can therefore bound the insertion delay, which must stay
+within 2,000 cycles of arrival, by the verdict delay.
+
+A first beat with ``tlast`` high is a whole request and arrives with that beat.
+A second beat with ``tlast`` low also ends the request. It arrives with that
+beat and is rejected as ``MALFORMED``, and the beats after it up to and
+including the next beat with ``tlast`` high are dropped without a verdict.

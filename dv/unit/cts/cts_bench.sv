@@ -17,6 +17,7 @@ module cts_bench
 
   localparam int LEAD = 4;
   localparam int LATENCY_LIMIT = 64;
+  localparam int INSERTION_LIMIT = 2_000;
   localparam int STALL_LIMIT = 2_000;
   localparam longint RUN_LIMIT = 100_000;
   localparam longint EPOCH_NS = 64'd1_700_000_000 * 64'd1_000_000_000;
@@ -139,6 +140,10 @@ module cts_bench
   int passed = 0;
   int failed = 0;
   int latency_max = 0;
+  int insertion_max = 0;
+  longint offered_at[int];
+  longint inserted_at[int];
+  verdict_rec_t offered;
   int verdicts_seen = 0;
   bit backpressure = 0;
   bit random_miss_ready = 0;
@@ -179,8 +184,16 @@ module cts_bench
   // Monitors
   // ---------------------------------------------------------------------------
 
-  // Compare each verdict with the model as it leaves the port
+  // Compare each verdict with the model as it leaves the port. Note first
+  // when each booking is written and when each verdict beat is first offered.
   always @(posedge clk) begin
+    if (rst_n && u_dut.u_store.admit) begin
+      inserted_at[int'(u_dut.u_store.decide_request_q.tag)] = cycle;
+    end
+    offered = verdict_rec_t'(verdict_data);
+    if (rst_n && verdict_valid && !offered_at.exists(int'(offered.tag))) begin
+      offered_at[int'(offered.tag)] = cycle;
+    end
     if (rst_n && verdict_valid && verdict_ready) begin
       verdict_rec_t got;
       verdict_rec_t want;
@@ -189,6 +202,7 @@ module cts_bench
       longint frame;
       int position;
       int latency;
+      int insertion;
 
       got = verdict_rec_t'(verdict_data);
       last_verdict = got;
@@ -211,6 +225,18 @@ module cts_bench
           check(latency <= LATENCY_LIMIT, $sformatf(
                 "verdict latency %0d for tag %0d", latency, got.tag));
         end
+        if (got.admit) begin
+          check(inserted_at.exists(int'(got.tag)
+                ) && (inserted_at[int'(got.tag)] < offered_at[int'(got.tag)]), $sformatf(
+                "tag %0d: booking not written before its verdict was offered", got.tag));
+          insertion = inserted_at.exists(int'(got.tag)) ?
+              int'(inserted_at[int'(got.tag)] - sent.last_cycle) : INSERTION_LIMIT + 1;
+          if (insertion > insertion_max) insertion_max = insertion;
+          check(insertion <= INSERTION_LIMIT, $sformatf(
+                "insertion %0d cycles after arrival for tag %0d", insertion, got.tag));
+        end
+        inserted_at.delete(int'(got.tag));
+        offered_at.delete(int'(got.tag));
         if (sent.race) begin
           race_seen = 1;
           race_verdict = got;

@@ -449,6 +449,8 @@ task automatic test_reset_traffic();
   @(negedge clk);
   rst_n = 1'b0;
   pending.delete();
+  inserted_at.delete();
+  offered_at.delete();
   model = new(NUM_CHANNELS);
   table_regions[0].delete();
   table_regions[1].delete();
@@ -504,6 +506,8 @@ initial begin
   test_reset_traffic();
   $display("[%0d ch] %0d verdicts checked, maximum verdict latency %0d cycles", NUM_CHANNELS,
            verdicts_seen, latency_max);
+  $display("[%0d ch] maximum insertion delay %0d cycles after arrival", NUM_CHANNELS,
+           insertion_max);
   foreach (reasons[r]) begin
     $display("[%0d ch]   %-22s %0d verdicts", NUM_CHANNELS, verdict_reason_e'(r), reasons[r]);
   end
