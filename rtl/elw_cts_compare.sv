@@ -12,25 +12,27 @@ module elw_cts_compare
     localparam int unsigned SUM_W        = LEN_W + 2,
     localparam int unsigned ROW_W        = BOOKING_HORIZON * LEN_W,
     localparam int unsigned CANDIDATES   = NUM_CHANNELS * FH_REGIONS_PER_QUEUE,
-    localparam int unsigned DEAD_W       = FH_REGIONS_PER_QUEUE * BOOKING_HORIZON
+    localparam int unsigned DEAD_W       = FH_REGIONS_PER_QUEUE * BOOKING_HORIZON,
+    localparam int unsigned HEADROOM_W   = WORDS_W + 3
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Operation issued with its row read
-    input logic                                   issue_i,
-    input logic                                   issue_channel_i,
-    input logic        [              SLOT_W-1:0] issue_slot_i,
-    input logic        [            REGION_W-1:0] issue_region_i,
-    input logic        [              LANE_W-1:0] issue_lane_i,
-    input logic        [             WORDS_W-1:0] issue_words_i,
-    input frame_t                                 rx_frame_i,
-    input logic        [     BOOKING_HORIZON-1:0] eligible_i     [   NUM_CHANNELS],
-    input logic        [     BOOKING_HORIZON-1:0] limit_none_i,
-    input logic        [     BOOKING_HORIZON-1:0] limit_open_i,
-    input logic signed [             LIMIT_W-1:0] limit_i        [BOOKING_HORIZON],
-    input logic        [        NUM_CHANNELS-1:0] seal_valid_i,
-    input logic        [FH_REGIONS_PER_QUEUE-1:0] region_mask_i,
+    input logic                                           issue_i,
+    input logic                                           issue_channel_i,
+    input logic   [              SLOT_W-1:0]              issue_slot_i,
+    input logic   [            REGION_W-1:0]              issue_region_i,
+    input logic   [              LANE_W-1:0]              issue_lane_i,
+    input logic   [             WORDS_W-1:0]              issue_words_i,
+    input frame_t                                         rx_frame_i,
+    input logic   [     BOOKING_HORIZON-1:0]              eligible_i      [   NUM_CHANNELS],
+    input logic   [     BOOKING_HORIZON-1:0]              limit_none_i,
+    input logic   [     BOOKING_HORIZON-1:0]              limit_open_i,
+    input logic   [                     3:0][LIMIT_W-1:0] deadline_limit_i,
+    input logic   [                     1:0]              limit_index_i   [BOOKING_HORIZON],
+    input logic   [        NUM_CHANNELS-1:0]              seal_valid_i,
+    input logic   [FH_REGIONS_PER_QUEUE-1:0]              region_mask_i,
 
     // Row RAM read data and the region tables of the slot read
     input logic [ROW_W-1:0] row_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
@@ -75,9 +77,9 @@ module elw_cts_compare
     output word_t decide_offset_o[CANDIDATES],
     output logic decide_shut_any_o,
     output logic decide_timely_any_o,
-    output logic [BURST_W-1:0] decide_mirror_o,
-    output logic [WORDS_W-1:0] decide_outstanding_o,
-    output logic [WORDS_W-1:0] decide_pending_o,
+    output logic [CANDIDATES-1:0] decide_beats_o[CANDIDATES],
+    output logic signed [HEADROOM_W-1:0] decide_headroom_o,
+    output logic signed [HEADROOM_W-1:0] decide_need_o,
     output logic [FH_REGIONS_PER_QUEUE-1:0] decide_region_mask_o,
     output logic [DEAD_W-1:0] decide_dead_o,
     output logic [SUM_W-1:0] decide_sum_o,
@@ -114,7 +116,8 @@ module elw_cts_compare
   logic [LANES-1:0] compare_eligible_q[NUM_CHANNELS];
   logic [LANES-1:0] compare_limit_none_q;
   logic [LANES-1:0] compare_limit_open_q;
-  logic signed [LIMIT_W-1:0] compare_limit_q[LANES];
+  logic [3:0][LIMIT_W-1:0] compare_deadline_limit_q;
+  logic [1:0] compare_limit_index_q[LANES];
   logic [NUM_CHANNELS-1:0] compare_seal_seen_q;
   logic [REGIONS-1:0] compare_region_mask_q;
   logic [ROW_W-1:0] compare_rows[NUM_CHANNELS][REGIONS];
@@ -124,7 +127,11 @@ module elw_cts_compare
   logic shut_any;
   logic timely_any;
   logic [DEAD_W-1:0] compare_dead;
-  logic [SUM_W-1:0] compare_sum;
+  len_t compare_sum_part[REGIONS];
+  len_t decide_sum_part_q[REGIONS];
+  logic [CANDIDATES-1:0] beats[CANDIDATES];
+  logic signed [HEADROOM_W-1:0] headroom;
+  logic signed [HEADROOM_W-1:0] need;
   len_t compare_lookup_words;
 
   // Writes seen by the reads
@@ -167,7 +174,8 @@ module elw_cts_compare
       compare_eligible_q <= eligible_i;
       compare_limit_none_q <= limit_none_i;
       compare_limit_open_q <= limit_open_i;
-      compare_limit_q <= limit_i;
+      compare_deadline_limit_q <= deadline_limit_i;
+      compare_limit_index_q <= limit_index_i;
       compare_seal_seen_q <= seal_valid_i;
       compare_region_mask_q <= region_mask_i;
     end
@@ -186,23 +194,24 @@ module elw_cts_compare
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_compare
     elw_cts_occurrence u_occurrence (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .row_i         (compare_rows[c]),
-        .desc_i        (desc_i[c]),
-        .region_valid_i(region_valid_i[c][compare_slot_q]),
-        .frame_i       (compare_frame_q),
-        .eligible_i    (compare_eligible_q[c]),
-        .limit_none_i  (compare_limit_none_q),
-        .limit_open_i  (compare_limit_open_q),
-        .limit_i       (compare_limit_q),
-        .window_valid_i(window_valid_i[c]),
-        .window_start_i(window_start_i[c]),
-        .window_end_i  (window_end_i[c]),
-        .words_i       (compare_words_q),
-        .open_o        (open[c]),
-        .shut_o        (shut[c]),
-        .timely_o      (timely[c])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .row_i           (compare_rows[c]),
+        .desc_i          (desc_i[c]),
+        .region_valid_i  (region_valid_i[c][compare_slot_q]),
+        .frame_i         (compare_frame_q),
+        .eligible_i      (compare_eligible_q[c]),
+        .limit_none_i    (compare_limit_none_q),
+        .limit_open_i    (compare_limit_open_q),
+        .deadline_limit_i(compare_deadline_limit_q),
+        .limit_index_i   (compare_limit_index_q),
+        .window_valid_i  (window_valid_i[c]),
+        .window_start_i  (window_start_i[c]),
+        .window_end_i    (window_end_i[c]),
+        .words_i         (compare_words_q),
+        .open_o          (open[c]),
+        .shut_o          (shut[c]),
+        .timely_o        (timely[c])
     );
   end
 
@@ -224,7 +233,9 @@ module elw_cts_compare
 
     row = '0;
     compare_dead = '0;
-    compare_sum = '0;
+    for (int r = 0; r < REGIONS; r++) begin
+      compare_sum_part[r] = '0;
+    end
     compare_lookup_words = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (compare_channel_q == 1'(c)) begin
@@ -235,7 +246,7 @@ module elw_cts_compare
                 (row[l*LEN_W+:LEN_W] != '0);
           end
           if (sweep_sum_i && compare_region_mask_q[r]) begin
-            compare_sum = compare_sum + SUM_W'(row[sweep_sum_lane_i*LEN_W+:LEN_W]);
+            compare_sum_part[r] = row[sweep_sum_lane_i*LEN_W+:LEN_W];
           end
           if (compare_region_q == REGION_W'(r)) begin
             compare_lookup_words = row[compare_lane_q*LEN_W+:LEN_W];
@@ -244,6 +255,28 @@ module elw_cts_compare
       end
     end
   end
+
+  // Order the occurrences of one frame by offset, the lower channel first on a tie
+  always_comb begin
+    for (int i = 0; i < CANDIDATES; i++) begin
+      for (int j = 0; j < CANDIDATES; j++) begin
+        beats[i][j] = (j != i) && ((desc_i[j/REGIONS][j%REGIONS].offset >
+                                     desc_i[i/REGIONS][i%REGIONS].offset) ||
+                                    ((desc_i[j/REGIONS][j%REGIONS].offset ==
+                                      desc_i[i/REGIONS][i%REGIONS].offset) && (j < i)));
+      end
+    end
+  end
+
+  // Split the credit check so that the decide stage only compares. A request
+  // has room when the mirror less the outstanding words covers the words of
+  // the admission still on its way to the credit table plus its own.
+  assign headroom = $signed(HEADROOM_W'(rate_mirror_i)) - $signed(HEADROOM_W'(rate_outstanding_i));
+  assign need = (pending_admit_i && (pending_slot_i == compare_slot_q)) ? $signed(
+      HEADROOM_W'(pending_words_i) + HEADROOM_W'(compare_words_q)
+  ) : $signed(
+      HEADROOM_W'(compare_words_q)
+  );
 
   always_ff @(posedge clk_i) begin
     if (compare_valid_i) begin
@@ -260,17 +293,21 @@ module elw_cts_compare
       end
       decide_shut_any_o <= shut_any;
       decide_timely_any_o <= timely_any;
-      decide_mirror_o <= rate_mirror_i;
-      decide_outstanding_o <= rate_outstanding_i;
-      if (pending_admit_i && (pending_slot_i == compare_slot_q)) begin
-        decide_pending_o <= pending_words_i;
-      end else begin
-        decide_pending_o <= '0;
-      end
+      decide_beats_o <= beats;
+      decide_headroom_o <= headroom;
+      decide_need_o <= need;
       decide_region_mask_o <= compare_region_mask_q;
       decide_dead_o <= compare_dead;
-      decide_sum_o <= compare_sum;
+      decide_sum_part_q <= compare_sum_part;
       decide_lookup_words_o <= compare_lookup_words;
+    end
+  end
+
+  // Add the sealed words of the swept row
+  always_comb begin
+    decide_sum_o = '0;
+    for (int r = 0; r < REGIONS; r++) begin
+      decide_sum_o = decide_sum_o + SUM_W'(decide_sum_part_q[r]);
     end
   end
 

@@ -59,6 +59,7 @@ module elw_cts_credit
   logic [WORDS_W-1:0] sealed_q[SLOTS];
 
   // Final sweep query, answered FH_LATENCY cycles later
+  logic [SLOTS-1:0] query_hits;
   logic query_hit;
   logic [SLOT_W-1:0] query_slot;
   logic debit_valid_q;
@@ -67,6 +68,7 @@ module elw_cts_credit
   logic [WORDS_W-1:0] debit_q;
 
   // Mirror refresh
+  logic [SLOTS-1:0] mirror_hits;
   logic mirror_hit;
   logic [SLOT_W-1:0] mirror_slot;
 
@@ -109,22 +111,22 @@ module elw_cts_credit
     return total[WORDS_W-1:0];
   endfunction
 
-  // Find the slots of the queried and the refreshed queue
+  // Find the slots of the queried and the refreshed queue. A queue holds at
+  // most one slot, so the hits are one-hot and an OR of the indices needs no
+  // priority chain.
   always_comb begin
     query_hit   = 1'b0;
     query_slot  = '0;
     mirror_hit  = 1'b0;
     mirror_slot = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_valid_i[s] && (slot_queue_i[s] == fh_query_queue_i) && !query_hit) begin
-        query_hit  = 1'b1;
-        query_slot = SLOT_W'(s);
-      end
-      if (slot_valid_i[s] && (slot_queue_i[s] == fh_mirror_i.queue) && !mirror_hit) begin
-        mirror_hit  = 1'b1;
-        mirror_slot = SLOT_W'(s);
-      end
+      query_hits[s]  = slot_valid_i[s] && (slot_queue_i[s] == fh_query_queue_i);
+      mirror_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == fh_mirror_i.queue);
+      query_slot     = query_slot | (query_hits[s] ? SLOT_W'(s) : '0);
+      mirror_slot    = mirror_slot | (mirror_hits[s] ? SLOT_W'(s) : '0);
     end
+    query_hit  = query_hits != '0;
+    mirror_hit = mirror_hits != '0;
   end
 
   assign debit_words = sealed_q[debit_slot_q];
@@ -266,6 +268,7 @@ module elw_cts_credit
   assign table_rsp_o.ack   = ack_q;
   assign table_rsp_o.rdata = rdata_q;
 
+  `ELW_ASSERT_F(query_hits_one_hot, clk_i, rst_ni, $onehot0(query_hits) && $onehot0(mirror_hits))
   `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)
   `ELW_ASSERT_F(query_one_slot, clk_i, rst_ni, !(debit_valid_q && !slot_valid_i[debit_slot_q]))
 

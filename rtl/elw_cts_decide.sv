@@ -8,7 +8,8 @@ module elw_cts_decide
     localparam int unsigned REGION_W     = $clog2(FH_REGIONS_PER_QUEUE),
     localparam int unsigned LANE_W       = $clog2(BOOKING_HORIZON),
     localparam int unsigned ROW_W        = BOOKING_HORIZON * LEN_W,
-    localparam int unsigned CANDIDATES   = NUM_CHANNELS * FH_REGIONS_PER_QUEUE
+    localparam int unsigned CANDIDATES   = NUM_CHANNELS * FH_REGIONS_PER_QUEUE,
+    localparam int unsigned HEADROOM_W   = WORDS_W + 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,13 +19,13 @@ module elw_cts_decide
     input verdict_reason_e                       reason_i,
     input logic            [        WORDS_W-1:0] words_i,
     input rframe_t                               frame_i,
-    input logic            [BOOKING_HORIZON-1:0] open_i       [CANDIDATES],
-    input word_t                                 offset_i     [CANDIDATES],
+    input logic            [BOOKING_HORIZON-1:0] open_i      [CANDIDATES],
+    input word_t                                 offset_i    [CANDIDATES],
     input logic                                  shut_any_i,
     input logic                                  timely_any_i,
-    input logic            [        BURST_W-1:0] mirror_i,
-    input logic            [        WORDS_W-1:0] outstanding_i,
-    input logic            [        WORDS_W-1:0] pending_i,
+    input logic            [     CANDIDATES-1:0] beats_i     [CANDIDATES],
+    input logic signed     [     HEADROOM_W-1:0] headroom_i,
+    input logic signed     [     HEADROOM_W-1:0] need_i,
     input logic            [   NUM_CHANNELS-1:0] sealed_i,
 
     // Sweep in its write cycle
@@ -58,13 +59,12 @@ module elw_cts_decide
   localparam int unsigned REGIONS = FH_REGIONS_PER_QUEUE;
   localparam int unsigned LANES = BOOKING_HORIZON;
   localparam int unsigned CANDIDATE_W = $clog2(CANDIDATES);
-  localparam int unsigned SIGNED_W = WORDS_W + 2;
 
   logic found;
   logic [LANE_W-1:0] ahead;
   logic [CANDIDATE_W-1:0] winner;
   logic raced;
-  logic signed [SIGNED_W-1:0] available;
+  len_t filled[CANDIDATES];
   logic rate_ok;
 
   elw_cts_pick #(
@@ -73,11 +73,20 @@ module elw_cts_decide
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .open_i  (open_i),
-      .offset_i(offset_i),
+      .beats_i (beats_i),
       .found_o (found),
       .ahead_o (ahead),
       .winner_o(winner)
   );
+
+  // Add the request to every occurrence's words in the chosen frame, then
+  // keep the winner's, so that the adders wait only for the frame pick
+  always_comb begin
+    lane_o = frame_i[LANE_W-1:0] + LANE_W'(ahead) + 1'b1;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      filled[i] = row_i[i/REGIONS][i%REGIONS][lane_o*LEN_W+:LEN_W] + len_t'(words_i);
+    end
+  end
 
   // Locate the chosen occurrence and its booked words
   always_comb begin
@@ -86,7 +95,6 @@ module elw_cts_decide
     channel_o = (NUM_CHANNELS > 1) ? winner[CANDIDATE_W-1] : 1'b0;
     region_o = winner[REGION_W-1:0];
     frame_o = frame_i + rframe_t'(ahead) + 1'b1;
-    lane_o = frame_o[LANE_W-1:0];
     offset_o = offset_i[winner];
     row = row_i[0][region_o];
     raced = sealed_i[0];
@@ -97,18 +105,11 @@ module elw_cts_decide
       end
     end
     booked_o = row[lane_o*LEN_W+:LEN_W];
-    filled_o = booked_o + len_t'(words_i);
+    filled_o = filled[winner];
   end
 
   // Check the credit, then decide in the order of the reasons
-  assign available = $signed(
-      {2'b0, WORDS_W'(mirror_i)}
-  ) - $signed(
-      {2'b0, outstanding_i}
-  ) - $signed(
-      {2'b0, pending_i}
-  );
-  assign rate_ok = available >= $signed({2'b0, words_i});
+  assign rate_ok = headroom_i >= need_i;
 
   always_comb begin
     admit_o = 1'b0;
@@ -144,9 +145,9 @@ module elw_cts_decide
             end
           end
         end
-        if (admit_o && (channel_o == 1'(c)) && (region_o == REGION_W'(r))) begin
+        if (admit_o && (winner == CANDIDATE_W'(c * REGIONS + r))) begin
           write_o[c][r] = 1'b1;
-          wdata_o[c][r][lane_o*LEN_W+:LEN_W] = filled_o;
+          wdata_o[c][r][lane_o*LEN_W+:LEN_W] = filled[c*REGIONS+r];
         end
       end
     end

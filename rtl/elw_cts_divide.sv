@@ -26,6 +26,8 @@ module elw_cts_divide
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     localparam int unsigned SHIFT = 2 * (STAGES - 1 - s);
     localparam logic [DIVIDEND_W:0] STEP = (DIVIDEND_W + 1)'(WORDS_PER_FRAME) << SHIFT;
+    localparam logic [DIVIDEND_W:0] TWO_STEPS = STEP << 1;
+    localparam logic [DIVIDEND_W:0] THREE_STEPS = TWO_STEPS + STEP;
 
     logic [DIVIDEND_W-1:0] remainder_in;
     logic [QUOTIENT_W-1:0] quotient_in;
@@ -43,8 +45,8 @@ module elw_cts_divide
 
     // Subtract the three multiples in parallel and keep the largest that fits
     assign less_one   = {1'b0, remainder_in} - STEP;
-    assign less_two   = {1'b0, remainder_in} - (STEP << 1);
-    assign less_three = {1'b0, remainder_in} - (STEP << 1) - STEP;
+    assign less_two   = {1'b0, remainder_in} - TWO_STEPS;
+    assign less_three = {1'b0, remainder_in} - THREE_STEPS;
 
     always_ff @(posedge clk_i) begin
       if (enable_i) begin

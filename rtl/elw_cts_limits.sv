@@ -3,16 +3,14 @@
 module elw_cts_limits
   import elw_pkg::*;
 #(
-    parameter  int unsigned NUM_CHANNELS = 1,
-    localparam int unsigned LIMIT_W      = 19
+    parameter int unsigned NUM_CHANNELS = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Request and receiver frame at issue
-    input frame_t                    rx_frame_i,
-    input frame_t                    deadline_frame_i,
-    input logic   [3:0][LIMIT_W-1:0] deadline_limit_i,
+    input frame_t rx_frame_i,
+    input frame_t deadline_frame_i,
 
     // Seal pointers and the frames held in the booking lanes
     input logic   [NUM_CHANNELS-1:0] seal_known_i,
@@ -21,10 +19,10 @@ module elw_cts_limits
     input frame_t                    base_frame_i[NUM_CHANNELS],
 
     // Bit k for frame rx_frame_i + k + 1
-    output logic        [BOOKING_HORIZON-1:0] limit_none_o,
-    output logic        [BOOKING_HORIZON-1:0] limit_open_o,
-    output logic signed [        LIMIT_W-1:0] limit_o     [BOOKING_HORIZON],
-    output logic        [BOOKING_HORIZON-1:0] eligible_o  [   NUM_CHANNELS]
+    output logic [BOOKING_HORIZON-1:0] limit_none_o,
+    output logic [BOOKING_HORIZON-1:0] limit_open_o,
+    output logic [                1:0] limit_index_o[BOOKING_HORIZON],
+    output logic [BOOKING_HORIZON-1:0] eligible_o   [   NUM_CHANNELS]
 );
 
   `include "elw_assert.svh"
@@ -33,7 +31,7 @@ module elw_cts_limits
 
   logic signed [5:0] deadline_ahead;
 
-  // Turn the deadline into a limit for each frame ahead. The request's limits
+  // Pick the request's limit for each frame ahead. The request's four limits
   // cover a booking zero to three frames before the deadline frame, and any
   // earlier frame ends in time whatever is booked in it.
   always_comb begin
@@ -53,7 +51,7 @@ module elw_cts_limits
       gap = deadline_ahead - 6'(k + 1);
       limit_none_o[k] = gap < 0;
       limit_open_o[k] = gap > 6'sd3;
-      limit_o[k] = $signed(deadline_limit_i[gap[1:0]]);
+      limit_index_o[k] = gap[1:0];
     end
   end
 

@@ -21,16 +21,17 @@ module elw_cts_occurrence
     // Frames frame_i + k + 1, for k from 0 to 15
     /* verilator lint_off UNUSEDSIGNAL */
     // Lanes and phases use the low seven frame bits only
-    input frame_t                            frame_i,
+    input frame_t                                    frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [BOOKING_HORIZON-1:0] eligible_i,
-    input logic        [BOOKING_HORIZON-1:0] limit_none_i,
-    input logic        [BOOKING_HORIZON-1:0] limit_open_i,
-    input logic signed [        LIMIT_W-1:0] limit_i       [BOOKING_HORIZON],
-    input logic        [BOOKING_HORIZON-1:0] window_valid_i,
-    input word_t                             window_start_i[BOOKING_HORIZON],
-    input logic        [           WORD_W:0] window_end_i  [BOOKING_HORIZON],
-    input logic        [        WORDS_W-1:0] words_i,
+    input logic   [BOOKING_HORIZON-1:0]              eligible_i,
+    input logic   [BOOKING_HORIZON-1:0]              limit_none_i,
+    input logic   [BOOKING_HORIZON-1:0]              limit_open_i,
+    input logic   [                3:0][LIMIT_W-1:0] deadline_limit_i,
+    input logic   [                1:0]              limit_index_i   [BOOKING_HORIZON],
+    input logic   [BOOKING_HORIZON-1:0]              window_valid_i,
+    input word_t                                     window_start_i  [BOOKING_HORIZON],
+    input logic   [           WORD_W:0]              window_end_i    [BOOKING_HORIZON],
+    input logic   [        WORDS_W-1:0]              words_i,
 
     // Fits and is free of the window, fits but is blocked, ends in time
     output logic [BOOKING_HORIZON-1:0] open_o  [FH_REGIONS_PER_QUEUE],
@@ -41,6 +42,26 @@ module elw_cts_occurrence
   `include "elw_assert.svh"
 
   localparam int unsigned LANE_W = $clog2(BOOKING_HORIZON);
+  localparam int unsigned LEFT_W = LIMIT_W + 1;
+
+  // Booked words that still leave room, and that still end by each of the
+  // request's four limits. Comparing the booked words with these keeps the
+  // adders on the descriptor read, off the row read.
+  logic signed [LEFT_W-1:0] room_left[FH_REGIONS_PER_QUEUE];
+  logic signed [LEFT_W-1:0] reach_left[FH_REGIONS_PER_QUEUE][4];
+  logic [LEN_W:0] region_end[FH_REGIONS_PER_QUEUE];
+
+  for (genvar r = 0; r < FH_REGIONS_PER_QUEUE; r++) begin : g_left
+    assign room_left[r]  = $signed(LEFT_W'(desc_i[r].length)) - $signed(LEFT_W'(words_i));
+    assign region_end[r] = (LEN_W + 1)'(desc_i[r].offset) + (LEN_W + 1)'(desc_i[r].length);
+    for (genvar j = 0; j < 4; j++) begin : g_limit
+      assign reach_left[r][j] = LEFT_W'($signed(
+          deadline_limit_i[j]
+      )) - $signed(
+          LEFT_W'(desc_i[r].offset)
+      );
+    end
+  end
 
   for (genvar k = 0; k < BOOKING_HORIZON; k++) begin : g_frame
     logic [PHASE_W-1:0] frame_bits;
@@ -50,30 +71,23 @@ module elw_cts_occurrence
     assign lane = frame_bits[LANE_W-1:0];
 
     for (genvar r = 0; r < FH_REGIONS_PER_QUEUE; r++) begin : g_region
-      len_t booked;
+      logic signed [LEFT_W-1:0] booked;
       logic [PHASE_W-1:0] mask;
       logic occurs;
-      logic [LEN_W+1:0] filled;
-      logic [LEN_W+1:0] reach;
-      logic [LEN_W:0] region_end;
       logic room;
       logic in_time;
       logic blocked;
       logic present;
 
       // Compare one occurrence
-      assign booked = row_i[r][lane*LEN_W+:LEN_W];
+      assign booked = $signed(LEFT_W'(row_i[r][lane*LEN_W+:LEN_W]));
       assign mask = PHASE_W'((1 << desc_i[r].period_log2) - 1);
       assign occurs = ((frame_bits ^ desc_i[r].phase) & mask) == '0;
-      assign filled = (LEN_W + 2)'(booked) + (LEN_W + 2)'(words_i);
-      assign reach = (LEN_W + 2)'(booked) + (LEN_W + 2)'(desc_i[r].offset);
-      assign region_end = (LEN_W + 1)'(desc_i[r].offset) + (LEN_W + 1)'(desc_i[r].length);
-      assign room = filled <= (LEN_W + 2)'(desc_i[r].length);
-      assign in_time = limit_open_i[k] || (!limit_none_i[k] && ($signed(
-          {1'b0, reach}
-      ) <= limit_i[k]));
+      assign room = booked <= room_left[r];
+      assign in_time = limit_open_i[k] ||
+          (!limit_none_i[k] && (booked <= reach_left[r][limit_index_i[k]]));
       assign blocked = window_valid_i[k] && ((LEN_W + 1)'(desc_i[r].offset) < window_end_i[k]) &&
-          ((LEN_W + 1)'(window_start_i[k]) < region_end);
+          ((LEN_W + 1)'(window_start_i[k]) < region_end[r]);
       assign present = region_valid_i[r] && occurs && eligible_i[k];
 
       assign open_o[r][k] = present && room && in_time && !blocked;

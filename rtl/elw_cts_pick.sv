@@ -7,13 +7,13 @@ module elw_cts_pick
     localparam int unsigned INDEX_W    = $clog2(CANDIDATES),
     localparam int unsigned AHEAD_W    = $clog2(BOOKING_HORIZON)
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic  [BOOKING_HORIZON-1:0] open_i  [CANDIDATES],
-    input  word_t                       offset_i[CANDIDATES],
-    output logic                        found_o,
-    output logic  [        AHEAD_W-1:0] ahead_o,
-    output logic  [        INDEX_W-1:0] winner_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic [BOOKING_HORIZON-1:0] open_i  [CANDIDATES],
+    input  logic [     CANDIDATES-1:0] beats_i [CANDIDATES],
+    output logic                       found_o,
+    output logic [        AHEAD_W-1:0] ahead_o,
+    output logic [        INDEX_W-1:0] winner_o
 );
 
   `include "elw_assert.svh"
@@ -41,21 +41,15 @@ module elw_cts_pick
     end
   end
 
-  // Within that frame take the latest offset, the lower channel on a tie
+  // Within that frame take the latest offset, the lower channel on a tie.
+  // Bit j of beats_i[i] is set when occurrence j comes after occurrence i.
   always_comb begin
     for (int i = 0; i < CANDIDATES; i++) begin
       member[i] = open_i[i][ahead_o];
     end
 
     for (int i = 0; i < CANDIDATES; i++) begin
-      win[i] = member[i];
-      for (int j = 0; j < CANDIDATES; j++) begin
-        if ((j != i) && member[j]) begin
-          if ((offset_i[j] > offset_i[i]) || ((offset_i[j] == offset_i[i]) && (j < i))) begin
-            win[i] = 1'b0;
-          end
-        end
-      end
+      win[i] = member[i] && ((member & beats_i[i]) == '0);
     end
 
     winner_o = '0;

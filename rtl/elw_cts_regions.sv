@@ -90,6 +90,7 @@ module elw_cts_regions
   logic [CHANNEL_W-1:0] read_channel_q;
   logic [COUNT_W-1:0] read_position_q;
   logic reads_done_q;
+  logic read_left;
   logic read_issue;
   logic fetch_valid_q;
   logic [CHANNEL_W-1:0] fetch_channel_q;
@@ -97,8 +98,18 @@ module elw_cts_regions
   buffered_t fetched;
   logic fetched_matched;
   logic [SLOTS-1:0] fetched_hit;
-  logic fetched_found;
-  logic [SLOT_W-1:0] fetched_slot;
+  logic spare_found;
+  logic [SLOT_W-1:0] spare_slot;
+  logic resolve_valid_q;
+  logic [CHANNEL_W-1:0] resolve_channel_q;
+  logic [POSITION_W-1:0] resolve_position_q;
+  buffered_t resolve_entry_q;
+  logic resolve_matched_q;
+  logic [SLOTS-1:0] resolve_hit_q;
+  logic resolve_spare_found_q;
+  logic [SLOT_W-1:0] resolve_spare_slot_q;
+  logic resolve_found;
+  logic [SLOT_W-1:0] resolve_slot;
   logic check_valid_q;
   logic [CHANNEL_W-1:0] check_channel_q;
   logic [POSITION_W-1:0] check_position_q;
@@ -189,8 +200,11 @@ module elw_cts_regions
   // Buffer reads for both passes
   // ---------------------------------------------------------------------------
 
-  assign read_issue = (pass_q != PASS_IDLE) && !reads_done_q &&
+  // An install read waits a cycle after the previous one, so that its slot
+  // search sees the slot and region taken by the entry before it.
+  assign read_left = (pass_q != PASS_IDLE) && !reads_done_q &&
       (read_position_q < count_q[read_channel_q]);
+  assign read_issue = read_left && !((pass_q == PASS_INSTALL) && fetch_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,10 +213,12 @@ module elw_cts_regions
       read_position_q <= '0;
       reads_done_q <= 1'b0;
       fetch_valid_q <= 1'b0;
+      resolve_valid_q <= 1'b0;
       check_valid_q <= 1'b0;
     end else begin
-      fetch_valid_q <= read_issue;
-      check_valid_q <= fetch_valid_q && (pass_q == PASS_MATCH);
+      fetch_valid_q   <= read_issue;
+      resolve_valid_q <= fetch_valid_q;
+      check_valid_q   <= resolve_valid_q && (pass_q == PASS_MATCH);
 
       if (match_start_i || install_start_i) begin
         pass_q <= match_start_i ? PASS_MATCH : PASS_INSTALL;
@@ -212,22 +228,24 @@ module elw_cts_regions
       end else if (pass_q != PASS_IDLE) begin
         if (read_issue) begin
           read_position_q <= read_position_q + 1'b1;
-        end else if (!reads_done_q) begin
+        end else if (!reads_done_q && !read_left) begin
           if (32'(read_channel_q) == NUM_CHANNELS - 1) begin
             reads_done_q <= 1'b1;
           end else begin
             read_channel_q  <= read_channel_q + 1'b1;
             read_position_q <= '0;
           end
-        end else if (!fetch_valid_q && !check_valid_q) begin
+        end else if (!fetch_valid_q && !resolve_valid_q && !check_valid_q) begin
           pass_q <= PASS_IDLE;
         end
       end
     end
   end
 
-  assign match_done_o = (pass_q == PASS_MATCH) && reads_done_q && !fetch_valid_q && !check_valid_q;
-  assign install_done_o = (pass_q == PASS_INSTALL) && reads_done_q && !fetch_valid_q;
+  assign match_done_o = (pass_q == PASS_MATCH) && reads_done_q && !fetch_valid_q &&
+      !resolve_valid_q && !check_valid_q;
+  assign install_done_o = (pass_q == PASS_INSTALL) && reads_done_q && !fetch_valid_q &&
+      !resolve_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (read_issue) begin
@@ -247,14 +265,48 @@ module elw_cts_regions
       end
     end
 
-    fetched_found = 1'b0;
-    fetched_slot  = '0;
     for (int s = 0; s < SLOTS; s++) begin
       fetched_hit[s] = slot_valid_q[s] && (slot_queue_q[s] == fetched.entry.queue);
-      if (fetched_hit[s] && !fetched_found) begin
-        fetched_found = 1'b1;
-        fetched_slot  = SLOT_W'(s);
+    end
+  end
+
+  // Find the slot a new queue would take, the lowest free slot before the lowest idle one
+  always_comb begin
+    spare_found = 1'b0;
+    spare_slot  = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (idle_slots[s]) begin
+        spare_found = 1'b1;
+        spare_slot  = SLOT_W'(s);
       end
+    end
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (free_slots[s]) begin
+        spare_found = 1'b1;
+        spare_slot  = SLOT_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_valid_q) begin
+      resolve_channel_q <= fetch_channel_q;
+      resolve_position_q <= fetch_position_q;
+      resolve_entry_q <= fetched;
+      resolve_matched_q <= fetched_matched;
+      resolve_hit_q <= fetched_hit;
+      resolve_spare_found_q <= spare_found;
+      resolve_spare_slot_q <= spare_slot;
+    end
+  end
+
+  // Encode the slot of the entry's queue. A queue holds at most one slot, so
+  // the hits are one-hot and an OR of the indices needs no priority chain.
+  always_comb begin
+    resolve_found = resolve_hit_q != '0;
+    resolve_slot  = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      resolve_slot = resolve_slot | (resolve_hit_q[s] ? SLOT_W'(s) : '0);
     end
   end
 
@@ -263,12 +315,12 @@ module elw_cts_regions
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i) begin
-    if (fetch_valid_q) begin
-      check_channel_q <= fetch_channel_q;
-      check_position_q <= fetch_position_q;
-      check_entry_q <= fetched;
-      check_found_q <= fetched_found;
-      check_slot_q <= fetched_slot;
+    if (resolve_valid_q) begin
+      check_channel_q <= resolve_channel_q;
+      check_position_q <= resolve_position_q;
+      check_entry_q <= resolve_entry_q;
+      check_found_q <= resolve_found;
+      check_slot_q <= resolve_slot;
     end
   end
 
@@ -310,37 +362,21 @@ module elw_cts_regions
   assign idle_slots = slot_valid_q & ~known;
 
   always_comb begin
-    install_slot_found = fetched_found;
-    install_slot_new = 1'b0;
-    install_slot = fetched_slot;
-    if (!fetched_found) begin
-      for (int s = SLOTS - 1; s >= 0; s--) begin
-        if (idle_slots[s]) begin
-          install_slot_found = 1'b1;
-          install_slot_new = 1'b1;
-          install_slot = SLOT_W'(s);
-        end
-      end
-      for (int s = SLOTS - 1; s >= 0; s--) begin
-        if (free_slots[s]) begin
-          install_slot_found = 1'b1;
-          install_slot_new = 1'b1;
-          install_slot = SLOT_W'(s);
-        end
-      end
-    end
+    install_slot_found = resolve_found || resolve_spare_found_q;
+    install_slot_new = !resolve_found && resolve_spare_found_q;
+    install_slot = resolve_found ? resolve_slot : resolve_spare_slot_q;
 
     install_region_found = 1'b0;
     install_region = '0;
     for (int r = REGIONS - 1; r >= 0; r--) begin
-      if (!region_valid_q[fetch_channel_q][install_slot][r] || install_slot_new) begin
+      if (!region_valid_q[resolve_channel_q][install_slot][r] || install_slot_new) begin
         install_region_found = 1'b1;
         install_region = REGION_W'(r);
       end
     end
   end
 
-  assign install_write = (pass_q == PASS_INSTALL) && fetch_valid_q && !fetched_matched &&
+  assign install_write = (pass_q == PASS_INSTALL) && resolve_valid_q && !resolve_matched_q &&
       install_slot_found && install_region_found;
 
   // ---------------------------------------------------------------------------
@@ -399,17 +435,17 @@ module elw_cts_regions
       if (install_write) begin
         if (install_slot_new) begin
           slot_valid_q[install_slot] <= 1'b1;
-          slot_queue_q[install_slot] <= fetched.entry.queue;
+          slot_queue_q[install_slot] <= resolve_entry_q.entry.queue;
           slot_reset_o <= 1'b1;
           slot_reset_index_o <= install_slot;
           for (int c = 0; c < NUM_CHANNELS; c++) begin
             region_valid_q[c][install_slot] <= '0;
           end
         end
-        region_valid_q[fetch_channel_q][install_slot][install_region] <= 1'b1;
-        reverse_valid_q[fetch_channel_q][fetched.index] <= 1'b1;
-        reverse_slot_q[fetch_channel_q][fetched.index] <= install_slot;
-        reverse_region_q[fetch_channel_q][fetched.index] <= install_region;
+        region_valid_q[resolve_channel_q][install_slot][install_region] <= 1'b1;
+        reverse_valid_q[resolve_channel_q][resolve_entry_q.index] <= 1'b1;
+        reverse_slot_q[resolve_channel_q][resolve_entry_q.index] <= install_slot;
+        reverse_region_q[resolve_channel_q][resolve_entry_q.index] <= install_region;
       end
 
       // Free a slot once it has no region and nothing left to debit
@@ -427,8 +463,8 @@ module elw_cts_regions
   // Descriptor RAMs, one per channel and region slot
   // ---------------------------------------------------------------------------
 
-  assign desc_read = (pass_q == PASS_MATCH) ? fetch_valid_q : desc_read_i;
-  assign desc_read_slot = (pass_q == PASS_MATCH) ? fetched_slot : desc_slot_i;
+  assign desc_read = (pass_q == PASS_MATCH) ? resolve_valid_q : desc_read_i;
+  assign desc_read_slot = (pass_q == PASS_MATCH) ? resolve_slot : desc_slot_i;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_desc
     for (genvar r = 0; r < REGIONS; r++) begin : g_region
@@ -441,10 +477,10 @@ module elw_cts_regions
           .read_i(desc_read),
           .raddr_i(desc_read_slot),
           .rdata_o(desc_rdata[c][r]),
-          .write_i(install_write && (fetch_channel_q == CHANNEL_W'(c)) &&
+          .write_i(install_write && (resolve_channel_q == CHANNEL_W'(c)) &&
                    (install_region == REGION_W'(r))),
           .waddr_i(install_slot),
-          .wdata_i(fetched.entry)
+          .wdata_i(resolve_entry_q.entry)
       );
     end
   end
@@ -473,6 +509,7 @@ module elw_cts_regions
     end
   end
 
+  `ELW_ASSERT_F(slot_hits_one_hot, clk_i, rst_ni, !resolve_valid_q || $onehot0(resolve_hit_q))
   `ELW_ASSERT_F(passes_apart, clk_i, rst_ni, !(match_start_i && install_start_i))
   `ELW_ASSERT(pass_when_idle, clk_i, rst_ni,
               (match_start_i || install_start_i) |-> (pass_q == PASS_IDLE))

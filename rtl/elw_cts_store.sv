@@ -104,6 +104,7 @@ module elw_cts_store
   localparam int unsigned ROW_W = LANES * LEN_W;
   localparam int unsigned CANDIDATES = NUM_CHANNELS * REGIONS;
   localparam int unsigned DEAD_W = REGIONS * LANES;
+  localparam int unsigned HEADROOM_W = WORDS_W + 3;
 
   typedef enum logic [1:0] {
     OP_REQUEST = 2'd0,
@@ -134,6 +135,7 @@ module elw_cts_store
   logic retry_valid_q;
   request_t retry_q;
   request_t incoming;
+  logic [SLOTS-1:0] incoming_hit;
 
   // Issue
   logic issued_q;
@@ -155,7 +157,7 @@ module elw_cts_store
   // Limits and eligible frames at issue
   logic [LANES-1:0] limit_none;
   logic [LANES-1:0] limit_open;
-  logic signed [LIMIT_W-1:0] limit[LANES];
+  logic [1:0] limit_index[LANES];
   logic [LANES-1:0] eligible[NUM_CHANNELS];
 
   // Compare stage, the cycle after the read
@@ -176,9 +178,9 @@ module elw_cts_store
   word_t decide_offset_q[CANDIDATES];
   logic decide_shut_any_q;
   logic decide_timely_any_q;
-  logic [BURST_W-1:0] decide_mirror_q;
-  logic [WORDS_W-1:0] decide_outstanding_q;
-  logic [WORDS_W-1:0] decide_pending_q;
+  logic [CANDIDATES-1:0] decide_beats_q[CANDIDATES];
+  logic signed [HEADROOM_W-1:0] decide_headroom_q;
+  logic signed [HEADROOM_W-1:0] decide_need_q;
   logic [REGIONS-1:0] decide_region_mask_q;
   logic [DEAD_W-1:0] decide_dead_q;
   logic [SUM_W-1:0] decide_sum_q;
@@ -254,10 +256,9 @@ module elw_cts_store
   // Requests waiting for the store
   // ---------------------------------------------------------------------------
 
-  // Find the queue's slot as the request arrives
+  // Find the queue's slot as the request arrives. A queue holds at most one
+  // slot, so the hits are one-hot and an OR of the indices needs no priority chain.
   always_comb begin
-    logic hit;
-
     incoming.tag   = request_tag_i;
     incoming.queue = request_queue_i;
     incoming.words = request_words_i;
@@ -266,15 +267,12 @@ module elw_cts_store
       incoming.limit[c] = request_limit_i[c];
     end
     incoming.slot = '0;
-    hit = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_valid_i[s] && (slot_queue_i[s] == request_queue_i) && !hit) begin
-        hit = 1'b1;
-        incoming.slot = SLOT_W'(s);
-      end
+      incoming_hit[s] = slot_valid_i[s] && (slot_queue_i[s] == request_queue_i);
+      incoming.slot   = incoming.slot | (incoming_hit[s] ? SLOT_W'(s) : '0);
     end
     incoming.reason = request_reason_i;
-    if ((request_reason_i != REASON_MALFORMED) && !(hit && slot_known_i[incoming.slot])) begin
+    if ((request_reason_i != REASON_MALFORMED) && ((incoming_hit & slot_known_i) == '0)) begin
       incoming.reason = REASON_UNKNOWN_QUEUE;
     end
   end
@@ -370,14 +368,13 @@ module elw_cts_store
       .rst_ni          (rst_ni),
       .rx_frame_i      (rx_frame_i),
       .deadline_frame_i(issue_request.frame),
-      .deadline_limit_i(issue_request.limit),
       .seal_known_i    (seal_known_i),
       .seal_frame_i    (seal_frame_i),
       .base_known_i    (base_known_i),
       .base_frame_i    (base_frame_i),
       .limit_none_o    (limit_none),
       .limit_open_o    (limit_open),
-      .limit_o         (limit),
+      .limit_index_o   (limit_index),
       .eligible_o      (eligible)
   );
 
@@ -413,7 +410,8 @@ module elw_cts_store
       .eligible_i           (eligible),
       .limit_none_i         (limit_none),
       .limit_open_i         (limit_open),
-      .limit_i              (limit),
+      .deadline_limit_i     (issue_request.limit),
+      .limit_index_i        (limit_index),
       .seal_valid_i         (seal_valid_i),
       .region_mask_i        (region_mask),
       .row_i                (row_raw),
@@ -448,9 +446,9 @@ module elw_cts_store
       .decide_offset_o      (decide_offset_q),
       .decide_shut_any_o    (decide_shut_any_q),
       .decide_timely_any_o  (decide_timely_any_q),
-      .decide_mirror_o      (decide_mirror_q),
-      .decide_outstanding_o (decide_outstanding_q),
-      .decide_pending_o     (decide_pending_q),
+      .decide_beats_o       (decide_beats_q),
+      .decide_headroom_o    (decide_headroom_q),
+      .decide_need_o        (decide_need_q),
       .decide_region_mask_o (decide_region_mask_q),
       .decide_dead_o        (decide_dead_q),
       .decide_sum_o         (decide_sum_q),
@@ -475,9 +473,9 @@ module elw_cts_store
       .offset_i       (decide_offset_q),
       .shut_any_i     (decide_shut_any_q),
       .timely_any_i   (decide_timely_any_q),
-      .mirror_i       (decide_mirror_q),
-      .outstanding_i  (decide_outstanding_q),
-      .pending_i      (decide_pending_q),
+      .beats_i        (decide_beats_q),
+      .headroom_i     (decide_headroom_q),
+      .need_i         (decide_need_q),
       .sealed_i       (decide_seal_seen_q | seal_valid_i),
       .sweep_i        (decide_valid_q && (decide_kind_q == OP_SWEEP)),
       .sweep_channel_i(decide_channel_q),
@@ -674,6 +672,8 @@ module elw_cts_store
   assign busy_o = waiting_valid_q || retry_valid_q || verdict_valid_q ||
       (compare_valid_q && (compare_kind_q == OP_REQUEST)) ||
       (decide_valid_q && (decide_kind_q == OP_REQUEST));
+
+  `ELW_ASSERT_F(slot_hits_one_hot, clk_i, rst_ni, !request_valid_i || $onehot0(incoming_hit))
 
   // Reads stay two cycles apart, and a row is never read while a miss walk uses it
   `ELW_ASSERT_F(reads_apart, clk_i, rst_ni, !(issued_q && compare_valid_q && decide_valid_q))
