@@ -102,6 +102,71 @@ ONU counters                       256         1R1W       evt
 event FIFO                         64          1R1W       evt
 =================================  ==========  =========  ======
 
+Cooperative path
+----------------
+
+``elw_cts`` admits a request in a fixed pipeline and books it with one read
+and one write of its booking store. The stages and their core cycles are
+listed below. The request port stops accepting while 16 requests are in
+flight, which is the depth of the verdict buffer, so a verdict never waits
+for room and the store never stalls on the verdict port.
+
+=====================  =======================  ======  ===========================================
+Stage                  Module                   Cycles  Work
+=====================  =======================  ======  ===========================================
+ingest                 ``elw_cts_ingest``       1       two-beat framing and field checks
+conversion             ``elw_cts_convert``      24      deadline to frame and word, request words
+waiting                ``elw_cts_store``        1 or    one request held for the store, the slot
+                                                more    of its queue found
+issue                  ``elw_cts_store``        1       row read, limits of the frames ahead
+compare                ``elw_cts_compare``      1       every occurrence against the request
+decide                 ``elw_cts_decide``       1       latest open occurrence, row write
+verdict                ``elw_cts_store``        1       verdict record into the verdict buffer
+=====================  =======================  ======  ===========================================
+
+The unit testbench measures at most 33 cycles from the last request beat to
+the verdict and at most 28 cycles from the last beat to the booking write
+(``make unit-cts``).
+
+The booking store keeps one ``elw_ram_1r1w`` per channel and region slot,
+each with one row per fronthaul queue slot. A row holds 16 lanes of 16-bit
+booked words, one lane per frame of the booking horizon, indexed by the low
+four frame bits. A read of one queue slot therefore returns every occurrence
+of the queue within the horizon on every channel. Requests, placeholder
+lookups and sweeps share the read port, one read every other cycle, so the
+read data holds until the write that follows it. A read in the cycle of a
+write returns the old row, and the compare and decide stages apply the
+previous cycle's write to it from a one-entry write log.
+
+The compare stage holds the adders on the region descriptors rather than on
+the row read. It forms, per region, the booked words that still leave room
+(length less the request's words) and the booked words that still end by
+each of the request's four deadline limits (limit less offset), and then
+compares each lane with these. It also orders the occurrences of one frame
+by offset and splits the credit check into the mirror less the outstanding
+words and the words the request needs. The decide stage therefore only
+picks the latest frame with an open occurrence, the latest offset within it
+from the precomputed order, and adds the request's words to the chosen
+lane. A seal in the issue, compare or decide cycle of a request on the
+chosen channel suppresses the write and sends the request round once more.
+
+A commit rebuilds the match and region tables while the store is drained.
+The sequencer closes the request port, waits until no request is in flight,
+and lets the region unit read the captured fronthaul entries twice. The
+match pass keeps every region whose placement fields are unchanged. Retire
+sweeps then drop the bookings of the regions that were not kept, counting
+each as a deadline miss, and the install pass places the new regions. The
+install pass reads one entry every other cycle, so that the slot search of an
+entry sees the slot and region taken by the entry before it. Every slot
+search compares the queue with all 64 slots. A queue holds at most one slot,
+so the hits are one-hot and the slot number is an OR of the hit indices.
+
+Seal sweeps run while requests continue. After a seal, a sweep reads every
+slot of the channel, adds the sealed frame's words for the credit unit and
+clears the lanes of the frames before the sealed one. A seal that skips a
+frame needs an exclusive sweep, because it drops the bookings of the skipped
+frame as misses.
+
 Clock-domain crossings
 ----------------------
 
