@@ -45,9 +45,17 @@ rtl/elw_rng_window.sv
 rtl/elw_rng.sv
 rtl/elw_map_reader.sv
 rtl/elw_map_track.sv
+rtl/elw_map_port.sv
+rtl/elw_map_events.sv
 rtl/elw_map_emit.sv
 rtl/elw_map_replay.sv
 rtl/elw_map.sv
+rtl/elw_brx_pkg.sv
+rtl/elw_brx_table.sv
+rtl/elw_brx_track.sv
+rtl/elw_brx_arm.sv
+rtl/elw_brx_slots.sv
+rtl/elw_brx_result.sv
 rtl/elw_brx.sv
 rtl/elw_evt_arbiter.sv
 rtl/elw_evt_queue_stats.sv

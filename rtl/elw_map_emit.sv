@@ -77,8 +77,6 @@ module elw_map_emit
     EMIT_FINISH
   } emit_state_e;
 
-  localparam int unsigned MAX_MAP_RECORDS = MAX_GRANTS + MAX_EQD_PER_FRAME;
-
   // Frame status from the tracker
   logic [1:0] normal;
   logic [1:0] fallback;
@@ -121,24 +119,15 @@ module elw_map_emit
   logic booking_issue;
 
   // Port register
-  logic out_valid_q;
-  logic [63:0] out_data_q;
-  logic out_last_q;
-  logic out_commit_q;
-  logic out_fallback_q;
-  logic open_q;
-  frame_t open_frame_q;
-  logic abort_owed_q;
-  frame_t abort_frame_q;
   logic port_free;
   logic commit_beat;
+  logic out_fallback;
+  logic abort_owed;
 
   // Beat selection
-  logic load_abort;
   logic load_header;
   logic load_eqd;
   logic load_grant;
-  logic load_record;
   logic record_last;
   logic interrupt;
   logic in_map;
@@ -164,32 +153,7 @@ module elw_map_emit
   logic reader_keep;
   frame_t emit_frame;
 
-  // Events
-  logic overrun_pending_q;
-  rframe_t overrun_frame_q;
-  logic lost_pending_q;
-  rframe_t lost_frame_q;
-  logic fallback_pending_q;
-  rframe_t fallback_frame_q;
-
-  // Port checker state
-  logic check_open_q;
-  logic [10:0] check_left_q;
-  logic check_prev_valid_q;
-  word_t check_prev_start_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Checker views of the port register, which look at a few fields only
-  map_header_t out_header;
-  map_grant_t out_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic out_is_record;
-  logic out_is_header;
-  logic out_is_grant;
-  logic check_last;
-
-  assign emit_frame  = frame[emit_buffer_q];
-  assign port_free   = !out_valid_q || m_grant_tready_i;
-  assign commit_beat = out_valid_q && m_grant_tready_i && out_commit_q;
+  assign emit_frame = frame[emit_buffer_q];
 
   // ---------------------------------------------------------------------------
   // Frame status
@@ -343,7 +307,7 @@ module elw_map_emit
       end
 
       EMIT_HEADER: begin
-        if (!interrupt && !abort_owed_q && port_free) begin
+        if (!interrupt && !abort_owed && port_free) begin
           load_header = 1'b1;
           remaining_d = COUNT_W'(count_q);
           eqd_index_d = '0;
@@ -439,9 +403,6 @@ module elw_map_emit
     end
   end
 
-  assign load_record = load_eqd || load_grant;
-  assign load_abort  = abort_owed_q && port_free;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= EMIT_IDLE;
@@ -524,85 +485,33 @@ module elw_map_emit
   // Port register
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_last_q <= 1'b0;
-      out_commit_q <= 1'b0;
-      out_fallback_q <= 1'b0;
-      open_q <= 1'b0;
-      abort_owed_q <= 1'b0;
-    end else begin
-      if (commit_beat) begin
-        open_q <= 1'b0;
-      end
-
-      if (load_abort) begin
-        out_valid_q <= 1'b1;
-        out_last_q <= 1'b1;
-        out_commit_q <= 1'b0;
-        abort_owed_q <= 1'b0;
-        open_q <= 1'b0;
-      end else if (load_header || load_record) begin
-        out_valid_q <= 1'b1;
-        out_last_q <= load_header ? (count_q == '0) : record_last;
-        out_commit_q <= load_header ? (count_q == '0) : record_last;
-        out_fallback_q <= (kind_q == MAP_FALLBACK);
-      end else if (m_grant_tready_i) begin
-        out_valid_q <= 1'b0;
-      end
-
-      if (load_header) begin
-        open_q <= 1'b1;
-      end
-
-      // The held beat still goes out, but it no longer commits the map
-      if (interrupt || timeline_restart_i) begin
-        out_commit_q <= 1'b0;
-        if (open_q && !commit_beat) begin
-          abort_owed_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load_header) begin
-      open_frame_q <= emit_frame;
-    end
-    if ((interrupt || timeline_restart_i) && open_q && !commit_beat) begin
-      abort_frame_q <= open_frame_q;
-    end
-
-    if (load_abort) begin
-      out_data_q <= map_abort_t'{rec_type: MAP_ABORT, reserved: '0, frame: abort_frame_q};
-    end else if (load_header) begin
-      out_data_q <= map_header_t'{
-          rec_type: MAP_HEADER,
-          kind: kind_q,
-          reserved: '0,
-          count: count_q,
-          frame: emit_frame
-      };
-    end else if (load_eqd) begin
-      out_data_q <= map_eqd_t'{
-          rec_type: MAP_EQD,
-          onu: eqd_onu_i[emit_buffer_q][eqd_index_q[EQD_INDEX_W-1:0]],
-          eqd: eqd_value_i[emit_buffer_q][eqd_index_q[EQD_INDEX_W-1:0]],
-          reserved: '0,
-          effective_frame: emit_frame
-      };
-    end else if (load_grant) begin
-      out_data_q <= reader_entry.grant;
-    end
-  end
-
-  assign m_grant_tvalid_o = out_valid_q;
-  assign m_grant_tdata_o  = out_data_q;
-  assign m_grant_tlast_o  = out_last_q;
+  elw_map_port u_port (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .load_header_i     (load_header),
+      .load_eqd_i        (load_eqd),
+      .load_grant_i      (load_grant),
+      .record_last_i     (record_last),
+      .kind_i            (kind_q),
+      .count_i           (count_q),
+      .frame_i           (emit_frame),
+      .eqd_onu_i         (eqd_onu_i[emit_buffer_q][eqd_index_q[EQD_INDEX_W-1:0]]),
+      .eqd_value_i       (eqd_value_i[emit_buffer_q][eqd_index_q[EQD_INDEX_W-1:0]]),
+      .grant_i           (reader_entry.grant),
+      .interrupt_i       (interrupt),
+      .timeline_restart_i(timeline_restart_i),
+      .port_free_o       (port_free),
+      .commit_beat_o     (commit_beat),
+      .fallback_o        (out_fallback),
+      .abort_owed_o      (abort_owed),
+      .m_grant_tvalid_o  (m_grant_tvalid_o),
+      .m_grant_tready_i  (m_grant_tready_i),
+      .m_grant_tdata_o   (m_grant_tdata_o),
+      .m_grant_tlast_o   (m_grant_tlast_o)
+  );
 
   // ---------------------------------------------------------------------------
-  // Seal, booking, commit and scan outputs
+  // Seal, booking, commit, scan and events
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -628,7 +537,7 @@ module elw_map_emit
     end
     if (commit_beat) begin
       commit_o <= map_commit_t'{
-          outcome: out_fallback_q ? COMMIT_FALLBACK : COMMIT_NORMAL,
+          outcome: out_fallback ? COMMIT_FALLBACK : COMMIT_NORMAL,
           frame: emit_frame
       };
     end else if (lost_now) begin
@@ -641,129 +550,28 @@ module elw_map_emit
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Events
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overrun_pending_q <= 1'b0;
-      lost_pending_q <= 1'b0;
-      fallback_pending_q <= 1'b0;
-      event_o <= '0;
-    end else begin
-      event_o <= '0;
-      if (overrun_pending_q) begin
-        event_o <= event_t'{
-            valid: 1'b1,
-            event_type: EVT_BUILD_OVERRUN,
-            id: EVENT_ID_W'(CHANNEL),
-            frame: overrun_frame_q
-        };
-        overrun_pending_q <= 1'b0;
-      end else if (lost_pending_q) begin
-        event_o <= event_t'{
-            valid: 1'b1,
-            event_type: EVT_MAP_LOST,
-            id: EVENT_ID_W'(CHANNEL),
-            frame: lost_frame_q
-        };
-        lost_pending_q <= 1'b0;
-      end else if (fallback_pending_q) begin
-        event_o <= event_t'{
-            valid: 1'b1,
-            event_type: EVT_MAP_FALLBACK,
-            id: EVENT_ID_W'(CHANNEL),
-            frame: fallback_frame_q
-        };
-        fallback_pending_q <= 1'b0;
-      end
-
-      if (overrun) begin
-        overrun_pending_q <= 1'b1;
-      end
-      if (lost_now) begin
-        lost_pending_q <= 1'b1;
-      end
-      if (load_header && kind_q == MAP_FALLBACK) begin
-        fallback_pending_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (overrun) begin
-      overrun_frame_q <= frame[live_buffer][RFRAME_W-1:0];
-    end
-    if (lost_now) begin
-      lost_frame_q <= frame[live_buffer][RFRAME_W-1:0];
-    end
-    if (load_header) begin
-      fallback_frame_q <= emit_frame[RFRAME_W-1:0];
-    end
-  end
+  elw_map_events #(
+      .CHANNEL(CHANNEL)
+  ) u_events (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .overrun_i        (overrun),
+      .lost_now_i       (lost_now),
+      .live_frame_i     (frame[live_buffer][RFRAME_W-1:0]),
+      .header_i         (load_header),
+      .fallback_header_i(load_header && kind_q == MAP_FALLBACK),
+      .emit_frame_i     (emit_frame[RFRAME_W-1:0]),
+      .event_o          (event_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // Follow the accepted beats of the port for the checks below
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_open_q <= 1'b0;
-      check_left_q <= '0;
-      check_prev_valid_q <= 1'b0;
-      check_prev_start_q <= '0;
-    end else if (out_valid_q && m_grant_tready_i) begin
-      if (out_header.rec_type == MAP_HEADER) begin
-        check_open_q <= !out_last_q;
-        check_left_q <= out_header.count;
-        check_prev_valid_q <= 1'b0;
-      end else if (out_header.rec_type == MAP_ABORT || out_last_q) begin
-        check_open_q <= 1'b0;
-      end else begin
-        check_left_q <= check_left_q - 1'b1;
-      end
-      if (out_grant.rec_type == MAP_GRANT) begin
-        check_prev_valid_q <= 1'b1;
-        check_prev_start_q <= out_grant.start_word;
-      end
-    end
-  end
-
-  assign out_header = map_header_t'(out_data_q);
-  assign out_grant = map_grant_t'(out_data_q);
-  assign out_is_record = (out_grant.rec_type == MAP_GRANT) || (out_grant.rec_type == MAP_EQD);
-  assign out_is_header = out_valid_q && (out_header.rec_type == MAP_HEADER);
-  assign out_is_grant = out_valid_q && (out_grant.rec_type == MAP_GRANT);
-  assign check_last = (check_left_q == 11'd1);
-
-  `ELW_ASSERT_STREAM(grant_stream, clk_i, rst_ni, m_grant_tvalid_o, m_grant_tready_i, {
-                     m_grant_tdata_o, m_grant_tlast_o})
-
-  `ELW_ASSERT_F(header_count_bound, clk_i, rst_ni,
-                !(out_is_header && out_header.count > 11'(MAX_MAP_RECORDS)))
-
-  `ELW_ASSERT_F(header_last, clk_i, rst_ni,
-                !(out_is_header && (out_last_q != (out_header.count == '0))))
-
-  `ELW_ASSERT_F(record_in_map, clk_i, rst_ni, !(out_valid_q && out_is_record && !check_open_q))
-
-  `ELW_ASSERT_F(tlast_on_last_record, clk_i, rst_ni,
-                !(out_valid_q && out_is_record && check_open_q && (out_last_q != check_last)))
-
-  `ELW_ASSERT_F(abort_last, clk_i, rst_ni,
-                !(out_valid_q && out_header.rec_type == MAP_ABORT && !out_last_q))
-
-  `ELW_ASSERT_F(start_ascending, clk_i, rst_ni,
-                !(out_is_grant && check_prev_valid_q && out_grant.start_word <= check_prev_start_q))
-
   // A map never goes on after the next tick
   `ELW_ASSERT_F(no_map_after_tick, clk_i, rst_ni, !(aged[emit_buffer_q] && in_map))
 
-  `ELW_ASSERT(no_map_while_abort_owed, clk_i, rst_ni, !(load_header && abort_owed_q))
-  `ELW_ASSERT(no_beat_over_held, clk_i, rst_ni,
-              (load_header || load_record || load_abort) |-> port_free)
   `ELW_ASSERT(grants_available, clk_i, rst_ni,
               (state_q == EMIT_GRANTS && !interrupt) |-> (reader_busy || remaining_q == '0))
   `ELW_ASSERT(reader_port_free, clk_i, rst_ni, !(ram_request && reader_read))

@@ -649,7 +649,7 @@ module tb_brx;
       end
       check(!rx_event_valid || core_up || now_abs - core_down_from < 3, "result while core down");
       if (now_abs % 64 == 0) check_events_due();
-      if (int'(dut.stored_q) > peak_stored) peak_stored = int'(dut.stored_q);
+      if (int'(dut.u_table.stored_q) > peak_stored) peak_stored = int'(dut.u_table.stored_q);
 
       // Drive the next word
       if (word_count == word_t'(WORDS - 1)) begin
@@ -750,9 +750,9 @@ module tb_brx;
     wait_until(first_frame * WORDS + reset_at_word);
 
     // Compare the late count, then reset the word domain in mid-run
-    check(dut.late_count_q == 32'(late_expected), $sformatf(
-          "late records %0d, model %0d", dut.late_count_q, late_expected));
-    check(dut.dropped_count_q == 0, "results dropped");
+    check(dut.u_result.late_count_q == 32'(late_expected), $sformatf(
+          "late records %0d, model %0d", dut.u_result.late_count_q, late_expected));
+    check(dut.u_result.dropped_count_q == 0, "results dropped");
     foreach (expected_events[k]) begin
       if (!expected_events[k].optional && now_abs - expected_events[k].at > 200) begin
         check(0, $sformatf("missing %s before reset", expected_events[k].value.kind.name()));

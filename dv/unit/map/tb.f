@@ -1,6 +1,8 @@
 -f rtl/elw_common.f
 rtl/elw_map_reader.sv
 rtl/elw_map_track.sv
+rtl/elw_map_port.sv
+rtl/elw_map_events.sv
 rtl/elw_map_emit.sv
 rtl/elw_map_replay.sv
 rtl/elw_map.sv
