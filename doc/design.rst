@@ -140,6 +140,10 @@ Resets
 ------
 
 Both resets are asserted asynchronously and released through
-``elw_reset_sync``. Every control register is reset. RAM contents are not,
+``elw_reset_sync``. Every control register is reset. In the first cycle after
+a release every flop still holds its reset value, so ``elw_tod`` gates its
+frame start with the synchronized word reset itself. This is the one place
+where a reset is used as data, and it keeps ``frame_start_o`` low through the
+release while still marking word 0 of frame 0 in the cycle after it. RAM contents are not,
 so each unit that keeps per-queue state clears its RAMs with a sweep after
 reset and holds its input ports not ready until the sweep is done.

@@ -78,6 +78,12 @@ word reset alone  Time of day is invalid until loaded. The frame  The core sees 
 While the word domain is in reset, including the two cycles of its internal
 release, ``word_count_o`` and ``word_frame_o`` show word 0 of frame 0. They
 still show it in the first cycle after the release and count from there.
+No output shows a frame start while its domain is in reset or leaving it.
+``frame_start_o`` is low in every cycle of a word reset and in the two release
+cycles, and it is first high in the first cycle after the release, which is
+word 0 of frame 0. In the same cycles every PHY strobe is low, and the word
+domain sends nothing to the core, neither a time snapshot, a frame tick nor a
+receiver result.
 
 Ports
 -----

@@ -45,13 +45,24 @@ position_t now;
     end
   end
 
+  // Take records from the first cycle after the release
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // Record intake
   logic table_full;
   logic intake;
   logic store;
   notice_t notice;
 
-  assign expect_ready_o = !table_full;
+  assign expect_ready_o = active_q && !table_full;
   assign intake = expect_valid_i && expect_ready_o;
   assign store = intake && (expect_i.kind == EXPECT_BURST || expect_i.kind == EXPECT_WINDOW);
   assign notice.valid = intake && (expect_i.kind == EXPECT_EQD);

@@ -71,7 +71,10 @@ module elw_tod
     end
   end
 
-  assign frame_start_o = frame_start_q;
+  // Hold the frame start low in reset. Every flop keeps its reset value in
+  // the first word after the release, so only the reset itself tells that
+  // word, which starts frame 0, from the reset cycles before it.
+  assign frame_start_o = frame_start_q && rst_word_ni;
   assign word_frame_o  = frame_q;
   assign word_count_o  = word_q;
 

@@ -590,6 +590,7 @@ module tb_brx;
       phy_delimiter <= 1'b0;
       if ($time > 10 * WORD_HALF) begin
         check(!phy_rx_reset && !phy_agc_reset && !phy_cdr_lock || rst_n, "strobes low in reset");
+        check(!rx_event_valid && !expect_ready || rst_n, "result valid and record ready low in reset");
       end
     end else begin
       bit strobe_expected;

@@ -20,15 +20,23 @@ module tb_tod;
 
   logic clk_word = 1'b0;
   logic clk_core = 1'b0;
-  logic rst_word_n = 1'b1;
+  logic rst_word_pin_n = 1'b1;
+  logic rst_word_n;
   logic rst_core_n = 1'b1;
 
   always #(WORD_HALF) clk_word = !clk_word;
 
+  // Release the word domain through the synchronizer, as the block does
+  elw_reset_sync u_word_reset_sync (
+      .clk_i (clk_word),
+      .rst_ni(rst_word_pin_n),
+      .rst_no(rst_word_n)
+  );
+
   // Power-on reset edges, so the asynchronous resets act before the first clock
   initial begin
     #1;
-    rst_word_n = 1'b0;
+    rst_word_pin_n = 1'b0;
     rst_core_n = 1'b0;
   end
 
@@ -302,6 +310,26 @@ module tb_tod;
       cycle++;
       history[cycle] = state;
       if (history.exists(cycle - 200000)) history.delete(cycle - 200000);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word outputs in reset
+  // ---------------------------------------------------------------------------
+
+  // No frame start and counters at word 0 of frame 0 while the word domain is
+  // in reset, including the two release cycles after the pin rises
+  int reset_words_checked = 0;
+  int release_words_checked = 0;
+
+  always @(posedge clk_word) begin
+    if (!rst_word_n && $time > 2 * WORD_HALF) begin
+      reset_words_checked++;
+      if (rst_word_pin_n) release_words_checked++;
+      check(frame_start === 1'b0, $sformatf(
+            "frame_start_o is %b in word reset, pin %b", frame_start, rst_word_pin_n));
+      check(word_frame === '0 && word_count === '0, $sformatf(
+            "counters %0d/%0d in word reset", word_frame, word_count));
     end
   end
 
@@ -673,9 +701,11 @@ module tb_tod;
     rst_core_n = 1'b1;
     repeat (20) @(negedge clk_core);
     @(negedge clk_word);
-    rst_word_n = 1'b1;
+    rst_word_pin_n = 1'b1;
     words(200);
     check(restarts_seen == 1, "restart at the first word release");
+    check(release_words_checked == 2, $sformatf(
+          "%0d release cycles checked after the first release", release_words_checked));
     check(snapshots_seen >= 1, "frame 0 snapshot landed");
     check(ticks_seen == 1, "frame 0 tick");
     end_test();
@@ -792,13 +822,15 @@ module tb_tod;
     join_none
     words(300);
     @(negedge clk_word);
-    rst_word_n = 1'b0;
+    rst_word_pin_n = 1'b0;
     words(30);
     @(negedge clk_word);
-    rst_word_n = 1'b1;
+    rst_word_pin_n = 1'b1;
     wait fork;
     words(500);
     check(restarts_seen == 2, "restart after the word reset");
+    check(release_words_checked == 4, $sformatf(
+          "%0d release cycles checked after the word reset", release_words_checked));
     check(!history[cycle].valid, "time invalid until loaded");
     request_load(48'd1_800_000_000, 30'd0);
     pulse_pps(2);
@@ -809,15 +841,17 @@ module tb_tod;
     // Both resets together, word released first
     begin_test("both_reset");
     @(negedge clk_word);
-    rst_word_n = 1'b0;
+    rst_word_pin_n = 1'b0;
     rst_core_n = 1'b0;
     words(20);
-    rst_word_n = 1'b1;
+    rst_word_pin_n = 1'b1;
     words(20);
     @(negedge clk_core);
     rst_core_n = 1'b1;
     words(400);
     check(restarts_seen == 2, "no restart when the word domain is already up");
+    check(release_words_checked == 6, $sformatf(
+          "%0d release cycles checked after both resets", release_words_checked));
     request_load(48'd1_900_000_000, 30'd123);
     pulse_pps(1);
     random_traffic(WORDS / 2, 1);
@@ -827,6 +861,8 @@ module tb_tod;
 
     $display("%0d snapshots, %0d ticks, %0d step events, %0d restarts, %0d checks", snapshots_seen,
              ticks_seen, step_events_seen, restarts_seen, checks);
+    $display("%0d words checked in word reset, %0d of them release cycles", reset_words_checked,
+             release_words_checked);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end
