@@ -1,8 +1,11 @@
 -f rtl/elw_common.f
+rtl/elw_regs_pkg.sv
 rtl/elw_regs_axi.sv
 rtl/elw_regs_bus.sv
 rtl/elw_regs_seq.sv
 rtl/elw_regs_tables.sv
+rtl/elw_regs_decode.sv
+rtl/elw_regs_config.sv
 rtl/elw_regs.sv
 rtl/elw_tod.sv
 rtl/elw_rpt.sv
@@ -30,6 +33,7 @@ rtl/elw_cts_store.sv
 rtl/elw_cts_events.sv
 rtl/elw_cts_control.sv
 rtl/elw_cts.sv
+rtl/elw_plc_steps.sv
 rtl/elw_plc_table.sv
 rtl/elw_plc_check.sv
 rtl/elw_plc_gaps.sv
@@ -40,6 +44,7 @@ rtl/elw_plc_cursor.sv
 rtl/elw_plc_merge.sv
 rtl/elw_plc.sv
 rtl/elw_rng_queue.sv
+rtl/elw_rng_updates.sv
 rtl/elw_rng_filter.sv
 rtl/elw_rng_window.sv
 rtl/elw_rng.sv

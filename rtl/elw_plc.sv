@@ -75,15 +75,6 @@ module elw_plc
   localparam int unsigned SWEEP_INDEX_W = $clog2(MAX_GRANTS);
   localparam int unsigned TOTAL_W = LEN_W + 1;
   localparam int unsigned REFUND_DEPTH = 4;
-  localparam logic [POS_W-1:0] FRAME_WORDS = POS_W'(WORDS_PER_FRAME);
-
-  typedef enum logic [2:0] {
-    PHASE_IDLE,
-    PHASE_RESERVE,
-    PHASE_SWEEP,
-    PHASE_APPEND,
-    PHASE_PLACE
-  } build_phase_e;
 
   typedef struct packed {
     map_entry_t record;
@@ -99,31 +90,32 @@ module elw_plc
     logic [POS_W-1:0] length;
   } gap_word_t;
 
-  build_phase_e phase_q;
-  frame_t frame_q;
+  // Build steps
+  logic build_busy;
+  logic reserving;
+  logic placing;
+  rframe_t event_frame;
   logic abort;
-  logic sweep_start_q;
-  logic append_start_q;
-  logic place_start_q;
+  logic sweep_start;
+  logic append_start;
+  logic place_start;
 
   // Costs of the build
-  logic [POS_W-1:0] margin_q;
-  logic [POS_W-1:0] pre_q[NUM_PROFILES];
-  logic [POS_W-1:0] ovh_q[NUM_PROFILES];
-  logic [POS_W-1:0] ovh_max_q;
+  logic [POS_W-1:0] margin;
+  logic [POS_W-1:0] pre[NUM_PROFILES];
+  logic [POS_W-1:0] ovh[NUM_PROFILES];
   logic [POS_W-1:0] ovh_max;
 
   // Plan of the build
-  logic windows_ready_q;
-  window_t window_this_q;
-  window_t window_next_q;
+  logic windows_ready;
+  window_t window_this;
+  window_t window_next;
 
   // Carried tail
-  logic tail_valid_q;
-  frame_t tail_frame_q;
-  logic [POS_W-1:0] tail_end_q;
+  logic tail_valid;
+  logic [PHASE_W-1:0] tail_phase;
   logic [POS_W-1:0] tail_length;
-  logic [POS_W-1:0] build_tail_q;
+  logic [POS_W-1:0] build_tail;
 
   // Periodic table
   logic table_ready;
@@ -227,120 +219,42 @@ module elw_plc
 
   assign abort = build_start_i || timeline_restart_i;
 
-  // Register the costs of each profile
-  always_ff @(posedge clk_i) begin
-    margin_q <= POS_W'(config_i.drift_margin);
-    for (int p = 0; p < NUM_PROFILES; p++) begin
-      pre_q[p] <= POS_W'(config_i.drift_margin) + POS_W'(profile_active_i[p].guard) +
-          POS_W'(profile_active_i[p].preamble) + POS_W'(profile_active_i[p].delimiter);
-      ovh_q[p] <= 2 * POS_W'(config_i.drift_margin) + POS_W'(profile_active_i[p].guard) +
-          POS_W'(profile_active_i[p].preamble) + POS_W'(profile_active_i[p].delimiter);
-    end
-    ovh_max_q <= ovh_max;
-  end
-
-  // Pick the largest overhead of the four profiles
-  always_comb begin
-    ovh_max = ovh_q[0];
-    for (int p = 1; p < NUM_PROFILES; p++) begin
-      if (ovh_q[p] > ovh_max) begin
-        ovh_max = ovh_q[p];
-      end
-    end
-  end
-
-  // Latch the windows of the build
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      windows_ready_q <= 1'b0;
-      window_this_q   <= '0;
-      window_next_q   <= '0;
-    end else if (abort) begin
-      windows_ready_q <= 1'b0;
-    end else if (windows_valid_i) begin
-      windows_ready_q <= 1'b1;
-      window_this_q   <= window_this_i;
-      window_next_q   <= window_next_i;
-    end
-  end
-
-  // Step the build
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q <= PHASE_IDLE;
-      frame_q <= '0;
-      sweep_start_q <= 1'b0;
-      append_start_q <= 1'b0;
-      place_start_q <= 1'b0;
-    end else begin
-      sweep_start_q  <= 1'b0;
-      append_start_q <= 1'b0;
-      place_start_q  <= 1'b0;
-      unique case (phase_q)
-        PHASE_IDLE: begin
-        end
-        PHASE_RESERVE: begin
-          if (reserve_done) begin
-            phase_q <= PHASE_SWEEP;
-            sweep_start_q <= 1'b1;
-          end
-        end
-        PHASE_SWEEP: begin
-          if (sweep_done && !sweep_start_q) begin
-            phase_q <= PHASE_APPEND;
-            append_start_q <= 1'b1;
-          end
-        end
-        PHASE_APPEND: begin
-          if (appends_done && !append_start_q) begin
-            phase_q <= PHASE_PLACE;
-            place_start_q <= 1'b1;
-          end
-        end
-        PHASE_PLACE: begin
-          if (merge_done && !place_start_q) begin
-            phase_q <= PHASE_IDLE;
-          end
-        end
-        default: begin
-          phase_q <= PHASE_IDLE;
-        end
-      endcase
-      if (timeline_restart_i) begin
-        phase_q <= PHASE_IDLE;
-      end
-      if (build_start_i) begin
-        phase_q <= PHASE_RESERVE;
-        frame_q <= build_frame_i;
-      end
-    end
-  end
-
-  // Carry the tail into the next frame when that frame is built next
-  assign tail_length = (tail_end_q > FRAME_WORDS) ? tail_end_q - FRAME_WORDS : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_valid_q <= 1'b0;
-      tail_frame_q <= '0;
-      tail_end_q   <= '0;
-      build_tail_q <= '0;
-    end else begin
-      if ((phase_q == PHASE_PLACE) && merge_done && !place_start_q) begin
-        tail_valid_q <= 1'b1;
-        tail_frame_q <= frame_q;
-        tail_end_q   <= merge_tail_end;
-      end
-      if (build_start_i) begin
-        tail_valid_q <= 1'b0;
-        build_tail_q <= (tail_valid_q && (build_frame_i == tail_frame_q + 1'b1)) ? tail_length : '0;
-      end
-      if (timeline_restart_i) begin
-        tail_valid_q <= 1'b0;
-        build_tail_q <= '0;
-      end
-    end
-  end
+  // Build steps, costs and carried tail
+  elw_plc_steps u_steps (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .drift_margin_i    (config_i.drift_margin),
+      .profile_active_i  (profile_active_i),
+      .margin_o          (margin),
+      .pre_o             (pre),
+      .ovh_o             (ovh),
+      .ovh_max_o         (ovh_max),
+      .build_start_i     (build_start_i),
+      .build_frame_i     (build_frame_i),
+      .timeline_restart_i(timeline_restart_i),
+      .windows_valid_i   (windows_valid_i),
+      .window_this_i     (window_this_i),
+      .window_next_i     (window_next_i),
+      .windows_ready_o   (windows_ready),
+      .window_this_o     (window_this),
+      .window_next_o     (window_next),
+      .reserve_done_i    (reserve_done),
+      .sweep_done_i      (sweep_done),
+      .appends_done_i    (appends_done),
+      .merge_done_i      (merge_done),
+      .sweep_start_o     (sweep_start),
+      .append_start_o    (append_start),
+      .place_start_o     (place_start),
+      .busy_o            (build_busy),
+      .reserving_o       (reserving),
+      .placing_o         (placing),
+      .event_frame_o     (event_frame),
+      .merge_tail_end_i  (merge_tail_end),
+      .tail_valid_o      (tail_valid),
+      .tail_phase_o      (tail_phase),
+      .tail_length_o     (tail_length),
+      .build_tail_o      (build_tail)
+  );
 
   // Periodic table and its checks
   elw_plc_table #(
@@ -385,9 +299,9 @@ module elw_plc
       .read_grant_i    (check_grant),
       .read_data_i     (shadow_rdata),
       .build_start_i   (build_start_i),
-      .build_busy_i    (phase_q != PHASE_IDLE),
-      .tail_valid_i    (tail_valid_q),
-      .tail_phase_i    (tail_frame_q[PHASE_W-1:0] + 1'b1),
+      .build_busy_i    (build_busy),
+      .tail_valid_i    (tail_valid),
+      .tail_phase_i    (tail_phase),
       .tail_length_i   (tail_length)
   );
 
@@ -400,15 +314,15 @@ module elw_plc
       .start_i        (build_start_i),
       .abort_i        (abort),
       .phase_i        (build_frame_i[PHASE_W-1:0]),
-      .margin_i       (margin_q),
-      .pre_i          (pre_q),
-      .ovh_max_i      (ovh_max_q),
+      .margin_i       (margin),
+      .pre_i          (pre),
+      .ovh_max_i      (ovh_max),
       .onu_active_i   (onu_active_i),
       .blocked_onus_i (blocked_onus_i),
-      .windows_ready_i(windows_ready_q),
-      .window_this_i  (window_this_q),
-      .window_next_i  (window_next_q),
-      .tail_length_i  (build_tail_q),
+      .windows_ready_i(windows_ready),
+      .window_this_i  (window_this),
+      .window_next_i  (window_next),
+      .tail_length_i  (build_tail),
       .walk_valid_i   (walk_valid),
       .walk_build_i   (walk_build),
       .walk_index_i   (walk_index),
@@ -441,7 +355,7 @@ module elw_plc
   ) u_sweep (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (sweep_start_q),
+      .start_i       (sweep_start),
       .abort_i       (abort),
       .sweep_valid_i (sweep_valid_i),
       .sweep_ready_o (sweep_ready_o),
@@ -525,11 +439,11 @@ module elw_plc
   elw_plc_appends u_appends (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (append_start_q),
+      .start_i        (append_start),
       .abort_i        (abort),
       .item_count_i   (item_count),
       .limit_i        (limit),
-      .ovh_max_i      (ovh_max_q),
+      .ovh_max_i      (ovh_max),
       .record_base_i  (reserved_records),
       .rl_read_o      (append_read),
       .rl_read_addr_o (append_read_addr),
@@ -578,14 +492,14 @@ module elw_plc
   elw_plc_cursor u_cursor (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (place_start_q),
+      .start_i       (place_start),
       .abort_i       (abort),
       .record_total_i(record_total),
       .gap_count_i   (gap_count),
       .record_base_i (placed_records),
-      .margin_i      (margin_q),
-      .pre_i         (pre_q),
-      .ovh_i         (ovh_q),
+      .margin_i      (margin),
+      .pre_i         (pre),
+      .ovh_i         (ovh),
       .onu_active_i  (onu_active_i),
       .appended_i    (appended),
       .sweep_read_o  (cursor_sweep_read),
@@ -608,14 +522,14 @@ module elw_plc
   elw_plc_merge u_merge (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (place_start_q),
+      .start_i       (place_start),
       .abort_i       (abort),
       .item_count_i  (item_count),
-      .margin_i      (margin_q),
-      .pre_i         (pre_q),
+      .margin_i      (margin),
+      .pre_i         (pre),
       .limit_i       (limit),
-      .window_i      (window_this_q),
-      .tail_length_i (build_tail_q),
+      .window_i      (window_this),
+      .tail_length_i (build_tail),
       .overlap_i     (reserved_overlap),
       .rl_read_o     (merge_read),
       .rl_read_addr_o(merge_read_addr),
@@ -670,12 +584,12 @@ module elw_plc
         event_q.valid <= 1'b1;
         event_q.event_type <= EVT_FIXED_DROPPED;
         event_q.id <= EVENT_ID_W'(drop_queue);
-        event_q.frame <= rframe_t'(frame_q);
+        event_q.frame <= event_frame;
       end else if (refund_push && refund_push_ready) begin
         event_q.valid <= 1'b1;
         event_q.event_type <= EVT_GRANT_REFUNDED;
         event_q.id <= EVENT_ID_W'(refund_push_data.queue);
-        event_q.frame <= rframe_t'(frame_q);
+        event_q.frame <= event_frame;
       end
     end
   end
@@ -685,10 +599,10 @@ module elw_plc
   // Placement checks. Drops come from the reserved list and refunds after the sweep, so the two
   // never meet in one cycle.
   `ELW_ASSERT_F(events_apart, clk_i, rst_ni, !(drop_valid && refund_push))
-  `ELW_ASSERT_F(build_after_clear, clk_i, rst_ni, table_ready || (phase_q != PHASE_PLACE))
+  `ELW_ASSERT_F(build_after_clear, clk_i, rst_ni, table_ready || !placing)
   `ELW_ASSERT_F(list_ports_apart, clk_i, rst_ni, !(reserve_write && append_write))
   `ELW_ASSERT_F(list_reads_apart, clk_i, rst_ni, !(append_read && merge_read))
-  `ELW_ASSERT_F(preload_in_reserve, clk_i, rst_ni, !preload_valid_o || (phase_q == PHASE_RESERVE))
+  `ELW_ASSERT_F(preload_in_reserve, clk_i, rst_ni, !preload_valid_o || reserving)
   `ELW_ASSERT(check_waits_for_copy, clk_i, rst_ni, shadow_busy |-> !check_grant)
   `ELW_ASSERT_STREAM(refund_held, clk_i, rst_ni, refund_valid_o, refund_ready_i, refund_o)
   `ELW_ASSERT_KNOWN(build_valid_known, clk_i, rst_ni, build_valid_o)

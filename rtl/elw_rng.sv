@@ -61,8 +61,6 @@ module elw_rng
 
   localparam int unsigned SLOT_W = $clog2(MAX_EQD_PER_FRAME);
   localparam int unsigned SLOT_COUNT_W = $clog2(MAX_EQD_PER_FRAME + 1);
-  localparam int unsigned STAMP_W = 16;
-  localparam int unsigned QUEUE_DEPTH = NUM_ONUS;
 
   typedef enum logic [2:0] {
     BUILD_IDLE,
@@ -101,21 +99,6 @@ module elw_rng
     READER_HOST
   } reader_e;
 
-  // Update from the filter, eligible from the build at the tick of frame + 2
-  typedef struct packed {
-    onu_t onu;
-    eqd_t eqd;
-    rframe_t frame;
-    logic [STAMP_W-1:0] stamp;
-  } filter_update_t;
-
-  // Update written by the host, eligible at the next build
-  typedef struct packed {
-    onu_t onu;
-    eqd_t eqd;
-    logic [STAMP_W-1:0] stamp;
-  } host_update_t;
-
   typedef struct packed {
     onu_t onu;
     rframe_t frame;
@@ -152,23 +135,15 @@ module elw_rng
   eqd_t corrected_eqd;
 
   // Update queues
-  logic [STAMP_W-1:0] stamp_q;
   logic filter_push;
-  filter_update_t filter_push_data;
   logic filter_full;
-  logic filter_empty;
-  logic filter_head_valid;
-  filter_update_t filter_head;
-  logic filter_pop;
   logic host_push;
-  host_update_t host_push_data;
   logic host_full;
-  logic host_empty;
-  logic host_head_valid;
-  host_update_t host_head;
-  logic host_pop;
-  logic filter_eligible;
-  logic filter_older;
+  logic update_take;
+  logic update_taken;
+  onu_t update_onu;
+  eqd_t update_eqd;
+  logic updates_settled;
 
   // Build and in-flight list
   build_state_e build_state_q;
@@ -333,70 +308,36 @@ module elw_rng
   assign corrected_eqd = (corrected < 0) ? '0 : corrected[EQD_W-1:0];
 
   assign filter_push = (reader_q == READER_COMPLETE) && !timeline_restart_i;
-  assign filter_push_data = filter_update_t'{
-          onu: pending_completion_q.onu,
-          eqd: corrected_eqd,
-          frame: pending_completion_q.frame,
-          stamp: stamp_q
-      };
 
   // ---------------------------------------------------------------------------
   // Update queues
   // ---------------------------------------------------------------------------
 
-  elw_rng_queue #(
-      .WIDTH($bits(filter_update_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_filter_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (timeline_restart_i),
-      .push_i      (filter_push),
-      .push_data_i (filter_push_data),
-      .full_o      (filter_full),
-      .empty_o     (filter_empty),
-      .head_valid_o(filter_head_valid),
-      .head_o      (filter_head),
-      .pop_i       (filter_pop)
-  );
-
   assign host_push = (host_state_q == HOST_WRITE) && host_in_range_q && !host_full &&
       control_ready && !control_take && !timeline_restart_i;
-  assign host_push_data = host_update_t'{
-          onu: host_onu_q,
-          eqd: host_wdata_q,
-          stamp: stamp_q + STAMP_W'(filter_push)
-      };
+  assign update_take = (build_state_q == BUILD_NEXT) && (slot_index_q >= retry_count_q) &&
+      (slot_index_q != SLOT_COUNT_W'(MAX_EQD_PER_FRAME));
 
-  elw_rng_queue #(
-      .WIDTH($bits(host_update_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_host_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (timeline_restart_i),
-      .push_i      (host_push),
-      .push_data_i (host_push_data),
-      .full_o      (host_full),
-      .empty_o     (host_empty),
-      .head_valid_o(host_head_valid),
-      .head_o      (host_head),
-      .pop_i       (host_pop)
+  elw_rng_updates u_updates (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (timeline_restart_i),
+      .tick_frame_i  (tick_frame_q),
+      .filter_push_i (filter_push),
+      .filter_onu_i  (pending_completion_q.onu),
+      .filter_eqd_i  (corrected_eqd),
+      .filter_frame_i(pending_completion_q.frame),
+      .filter_full_o (filter_full),
+      .host_push_i   (host_push),
+      .host_onu_i    (host_onu_q),
+      .host_eqd_i    (host_wdata_q),
+      .host_full_o   (host_full),
+      .take_i        (update_take),
+      .taken_o       (update_taken),
+      .taken_onu_o   (update_onu),
+      .taken_eqd_o   (update_eqd),
+      .settled_o     (updates_settled)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stamp_q <= '0;
-    end else begin
-      stamp_q <= stamp_q + STAMP_W'(filter_push) + STAMP_W'(host_push);
-    end
-  end
-
-  // An update from a burst of frame F waits for the build at the tick of F + 2
-  assign filter_eligible = filter_head_valid && $signed(
-      tick_frame_q - filter_head.frame - 16'd2
-  ) >= 0;
-  assign filter_older = $signed(filter_head.stamp - host_head.stamp) < 0;
 
   // ---------------------------------------------------------------------------
   // Build with retried updates first, then the oldest eligible ones
@@ -404,19 +345,6 @@ module elw_rng
 
   assign window_done = window_done_q;
   assign move = $signed({1'b0, slot_eqd_q[slot]}) - $signed({1'b0, table_data});
-
-  always_comb begin
-    filter_pop = 1'b0;
-    host_pop   = 1'b0;
-    if (build_state_q == BUILD_NEXT && slot_index_q >= retry_count_q &&
-        slot_index_q != SLOT_COUNT_W'(MAX_EQD_PER_FRAME)) begin
-      if (filter_eligible && (!host_head_valid || filter_older)) begin
-        filter_pop = host_head_valid || host_empty;
-      end else if (host_head_valid) begin
-        host_pop = filter_head_valid || filter_empty;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -462,9 +390,9 @@ module elw_rng
             build_state_q <= BUILD_TAKE;
           end else if (slot_index_q == SLOT_COUNT_W'(MAX_EQD_PER_FRAME)) begin
             build_state_q <= BUILD_FINISH;
-          end else if (filter_pop || host_pop) begin
+          end else if (update_taken) begin
             build_state_q <= BUILD_TAKE;
-          end else if ((filter_head_valid || filter_empty) && (host_head_valid || host_empty)) begin
+          end else if (updates_settled) begin
             build_state_q <= BUILD_FINISH;
           end
         end
@@ -536,12 +464,9 @@ module elw_rng
       build_frame_q <= build_frame_i;
       tick_frame_q  <= rx_frame_i[RFRAME_W-1:0];
     end
-    if (filter_pop) begin
-      slot_onu_q[slot] <= filter_head.onu;
-      slot_eqd_q[slot] <= filter_head.eqd;
-    end else if (host_pop) begin
-      slot_onu_q[slot] <= host_head.onu;
-      slot_eqd_q[slot] <= host_head.eqd;
+    if (update_taken) begin
+      slot_onu_q[slot] <= update_onu;
+      slot_eqd_q[slot] <= update_eqd;
     end
     if (build_state_q == BUILD_TAKE) begin
       guard_q <= profile_active_i[onu_active_i[slot_onu_q[slot]].profile].guard;

@@ -4,6 +4,7 @@ rtl/elw_pkg.sv
 rtl/elw_ram_1rw.sv
 rtl/elw_ram_1r1w.sv
 rtl/elw_fifo_sync.sv
+rtl/elw_plc_steps.sv
 rtl/elw_plc_table.sv
 rtl/elw_plc_check.sv
 rtl/elw_plc_gaps.sv

@@ -1,5 +1,6 @@
 -f rtl/elw_common.f
 rtl/elw_rng_queue.sv
+rtl/elw_rng_updates.sv
 rtl/elw_rng_filter.sv
 rtl/elw_rng_window.sv
 rtl/elw_rng.sv

@@ -1,0 +1,144 @@
+// EqD update queues
+
+module elw_rng_updates
+  import elw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Build frame of the receiver tick
+    input rframe_t tick_frame_i,
+
+    // Updates from the residual filter
+    input  logic    filter_push_i,
+    input  onu_t    filter_onu_i,
+    input  eqd_t    filter_eqd_i,
+    input  rframe_t filter_frame_i,
+    output logic    filter_full_o,
+
+    // Updates written by the host
+    input  logic host_push_i,
+    input  onu_t host_onu_i,
+    input  eqd_t host_eqd_i,
+    output logic host_full_o,
+
+    // Oldest eligible update to the build
+    input  logic take_i,
+    output logic taken_o,
+    output onu_t taken_onu_o,
+    output eqd_t taken_eqd_o,
+    output logic settled_o
+);
+
+  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned QUEUE_DEPTH = NUM_ONUS;
+
+  // Update from the filter, eligible from the build at the tick of frame + 2
+  typedef struct packed {
+    onu_t onu;
+    eqd_t eqd;
+    rframe_t frame;
+    logic [STAMP_W-1:0] stamp;
+  } filter_update_t;
+
+  // Update written by the host, eligible at the next build
+  typedef struct packed {
+    onu_t onu;
+    eqd_t eqd;
+    logic [STAMP_W-1:0] stamp;
+  } host_update_t;
+
+  logic [STAMP_W-1:0] stamp_q;
+  filter_update_t filter_push_data;
+  logic filter_empty;
+  logic filter_head_valid;
+  filter_update_t filter_head;
+  logic filter_pop;
+  host_update_t host_push_data;
+  logic host_empty;
+  logic host_head_valid;
+  host_update_t host_head;
+  logic host_pop;
+  logic filter_eligible;
+  logic filter_older;
+
+  // Stamp both queues from one counter
+  assign filter_push_data = filter_update_t'{
+          onu: filter_onu_i,
+          eqd: filter_eqd_i,
+          frame: filter_frame_i,
+          stamp: stamp_q
+      };
+
+  assign host_push_data = host_update_t'{
+          onu: host_onu_i,
+          eqd: host_eqd_i,
+          stamp: stamp_q + STAMP_W'(filter_push_i)
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + STAMP_W'(filter_push_i) + STAMP_W'(host_push_i);
+    end
+  end
+
+  elw_rng_queue #(
+      .WIDTH($bits(filter_update_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_filter_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_i      (filter_push_i),
+      .push_data_i (filter_push_data),
+      .full_o      (filter_full_o),
+      .empty_o     (filter_empty),
+      .head_valid_o(filter_head_valid),
+      .head_o      (filter_head),
+      .pop_i       (filter_pop)
+  );
+
+  elw_rng_queue #(
+      .WIDTH($bits(host_update_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_host_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_i      (host_push_i),
+      .push_data_i (host_push_data),
+      .full_o      (host_full_o),
+      .empty_o     (host_empty),
+      .head_valid_o(host_head_valid),
+      .head_o      (host_head),
+      .pop_i       (host_pop)
+  );
+
+  // An update from a burst of frame F waits for the build at the tick of F + 2
+  assign filter_eligible = filter_head_valid && $signed(
+      tick_frame_i - filter_head.frame - 16'd2
+  ) >= 0;
+  assign filter_older = $signed(filter_head.stamp - host_head.stamp) < 0;
+
+  // Pop the older head once both heads are known
+  always_comb begin
+    filter_pop = 1'b0;
+    host_pop   = 1'b0;
+    if (take_i) begin
+      if (filter_eligible && (!host_head_valid || filter_older)) begin
+        filter_pop = host_head_valid || host_empty;
+      end else if (host_head_valid) begin
+        host_pop = filter_head_valid || filter_empty;
+      end
+    end
+  end
+
+  assign taken_o = filter_pop || host_pop;
+  assign taken_onu_o = filter_pop ? filter_head.onu : host_head.onu;
+  assign taken_eqd_o = filter_pop ? filter_head.eqd : host_head.eqd;
+  assign settled_o = (filter_head_valid || filter_empty) && (host_head_valid || host_empty);
+
+endmodule
