@@ -67,6 +67,30 @@ The owning unit acknowledges each request with a one-cycle pulse, and may
 delay it, for example while a copy-back runs. The register block answers
 ``SLVERR`` if no acknowledgement arrives within 4,096 cycles.
 
+Commit checks
+-------------
+
+A write of ``COMMIT`` makes the register block send one start pulse to every
+table checker and wait until each reports done. The service checker in
+``elw_sla`` sweeps the 1,024 shadow service entries in queue order. The
+periodic checker of each channel in ``elw_plc`` walks its 128 shadow entries
+once for the order and window checks, then compares every pair of used
+entries for overlaps, then checks the carried tail.
+
+The first half of ``SERVICE_BURST`` needs both tables. During its walk, each
+periodic checker queues the queue and length of every fixed entry in a
+four-entry FIFO, and ``elw_plc_lengths`` hands these lengths to the service
+checker, channel 0 first. The service checker gives each length a read of
+its shadow bank ahead of its sweep, fails the check when the entry read is
+valid and its burst size is shorter than the length, and reports done only
+when every channel's stream has ended. The walk issues a read only while the
+FIFO has room for every read in flight, so a service checker that is still
+copying its banks stalls the walk and loses nothing.
+
+A full periodic table takes 16,680 core cycles to check, most of them in the
+pair comparisons (``make unit-plc``). The service checker needs 1,024 cycles
+plus one per fixed entry, so it never lengthens a commit.
+
 Memories
 --------
 

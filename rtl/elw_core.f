@@ -42,6 +42,7 @@ rtl/elw_plc_sweep.sv
 rtl/elw_plc_appends.sv
 rtl/elw_plc_cursor.sv
 rtl/elw_plc_merge.sv
+rtl/elw_plc_lengths.sv
 rtl/elw_plc.sv
 rtl/elw_rng_queue.sv
 rtl/elw_rng_updates.sv

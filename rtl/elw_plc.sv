@@ -25,6 +25,13 @@ module elw_plc
     output commit_status_e check_status_o,
     input  logic           commit_swap_i,
 
+    // Fixed entry lengths to the service check
+    output logic   fixed_valid_o,
+    input  logic   fixed_ready_i,
+    output queue_t fixed_queue_o,
+    output len_t   fixed_length_o,
+    output logic   fixed_done_o,
+
     // Frame schedule
     input logic   build_start_i,
     input frame_t build_frame_i,
@@ -298,6 +305,11 @@ module elw_plc
       .read_addr_o     (check_addr),
       .read_grant_i    (check_grant),
       .read_data_i     (shadow_rdata),
+      .fixed_valid_o   (fixed_valid_o),
+      .fixed_ready_i   (fixed_ready_i),
+      .fixed_queue_o   (fixed_queue_o),
+      .fixed_length_o  (fixed_length_o),
+      .fixed_done_o    (fixed_done_o),
       .build_start_i   (build_start_i),
       .build_busy_i    (build_busy),
       .tail_valid_i    (tail_valid),

@@ -28,6 +28,13 @@ module elw_plc_check
     input  logic            read_grant_i,
     input  periodic_entry_t read_data_i,
 
+    // Fixed entry lengths to the service check
+    output logic   fixed_valid_o,
+    input  logic   fixed_ready_i,
+    output queue_t fixed_queue_o,
+    output len_t   fixed_length_o,
+    output logic   fixed_done_o,
+
     // Build state for the carried tail
     input logic               build_start_i,
     input logic               build_busy_i,
@@ -49,6 +56,10 @@ module elw_plc_check
   localparam logic [SINCE_W-1:0] TAIL_WALK_LATEST = SINCE_W'(CORE_CYCLES_PER_FRAME - 2 * TICK_GUARD);
   localparam logic [SINCE_W-1:0] TAIL_ABORT = SINCE_W'(CORE_CYCLES_PER_FRAME - TICK_GUARD);
   localparam logic [SINCE_W-1:0] TAIL_EXPIRED = SINCE_W'(CORE_CYCLES_PER_FRAME + TICK_GUARD);
+
+  // The walk issues a read only while the length queue has room for every read in flight
+  localparam int unsigned FIXED_DEPTH = 4;
+  localparam int unsigned FIXED_LEVEL_W = $clog2(FIXED_DEPTH + 1);
 
   typedef enum logic [2:0] {
     CHECK_IDLE,
@@ -104,7 +115,7 @@ module elw_plc_check
   read_role_e foot_role_q;
   entry_index_t foot_index_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Queue, ONU and length are spent on the footprint one stage earlier
+  // The ONU is spent on the footprint one stage earlier
   periodic_entry_t foot_entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic foot_used_q;
@@ -134,6 +145,13 @@ module elw_plc_check
 
   logic [SINCE_W-1:0] since_build_q;
   logic tail_live;
+
+  // Fixed entry lengths
+  logic fixed_push;
+  logic fixed_push_ready;
+  logic [FIXED_LEVEL_W-1:0] fixed_level;
+  logic fixed_room;
+  logic walk_done_q;
 
   // Test a frame against an entry's period and phase
   function automatic logic occurs_in(input logic [PHASE_W-1:0] phase,
@@ -193,7 +211,7 @@ module elw_plc_check
     issue_done  = 1'b0;
     unique case (state_q)
       CHECK_WALK: begin
-        issue_valid = (issue_addr_q < ENTRY_COUNT);
+        issue_valid = (issue_addr_q < ENTRY_COUNT) && fixed_room;
       end
       CHECK_PAIRS: begin
         issue_valid = !overlap_fail_q;
@@ -242,7 +260,7 @@ module elw_plc_check
           if (issue_valid && read_grant_i) begin
             issue_addr_q <= issue_addr_q + 1'b1;
           end
-          if (!issue_valid && pipe_empty) begin
+          if ((issue_addr_q == ENTRY_COUNT) && pipe_empty) begin
             issue_addr_q  <= '0;
             first_addr_q  <= '0;
             issue_first_q <= 1'b1;
@@ -371,6 +389,42 @@ module elw_plc_check
         (margin_q + FRAME_WORDS);
   end
 
+  // Queue the length of every fixed entry the walk reads
+  assign fixed_push = foot_valid_q && (foot_role_q == ROLE_WALK) &&
+      (foot_entry_q.kind == PERIODIC_FIXED);
+  assign fixed_room = (FIXED_LEVEL_W + 2)'(fixed_level) + (FIXED_LEVEL_W + 2)'(read_valid_q) +
+      (FIXED_LEVEL_W + 2)'(lookup_valid_q) + (FIXED_LEVEL_W + 2)'(foot_valid_q) <
+      (FIXED_LEVEL_W + 2)'(FIXED_DEPTH);
+
+  elw_fifo_sync #(
+      .WIDTH(QUEUE_W + LEN_W),
+      .DEPTH(FIXED_DEPTH)
+  ) u_fixed_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (check_start_i),
+      .wr_valid_i(fixed_push),
+      .wr_ready_o(fixed_push_ready),
+      .wr_data_i ({foot_entry_q.queue, foot_entry_q.length}),
+      .rd_valid_o(fixed_valid_o),
+      .rd_ready_i(fixed_ready_i),
+      .rd_data_o ({fixed_queue_o, fixed_length_o}),
+      .level_o   (fixed_level)
+  );
+
+  // Mark the stream done once the walk has ended and its lengths have left
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_done_q <= 1'b1;
+    end else if (check_start_i) begin
+      walk_done_q <= 1'b0;
+    end else if ((state_q != CHECK_IDLE) && (state_q != CHECK_WALK)) begin
+      walk_done_q <= 1'b1;
+    end
+  end
+
+  assign fixed_done_o = walk_done_q && !fixed_valid_o;
+
   // Compare and record findings
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -460,5 +514,7 @@ module elw_plc_check
                 (state_q != CHECK_PAIRS) || (first_addr_q < used_count_q))
   `ELW_ASSERT_F(status_settled, clk_i, rst_ni, !done_q || (status_q != COMMIT_PENDING))
   `ELW_ASSERT(done_drops_after_start, clk_i, rst_ni, check_start_i |=> !check_done_o)
+  `ELW_ASSERT_F(fixed_push_kept, clk_i, rst_ni, !fixed_push || fixed_push_ready)
+  `ELW_ASSERT(fixed_done_after_start, clk_i, rst_ni, check_start_i |=> !fixed_done_o)
 
 endmodule

@@ -21,6 +21,13 @@ module elw_sla
     output logic           [NUM_QUEUES-1:0] queue_active_o,
     output logic                            busy_o,
 
+    // Fixed entry lengths from the periodic checks
+    input  logic   fixed_valid_i,
+    output logic   fixed_ready_o,
+    input  queue_t fixed_queue_i,
+    input  len_t   fixed_length_i,
+    input  logic   fixed_done_i,
+
     // Bucket operations from the allocator
     input  logic     request_i,
     input  sla_req_t request_data_i,
@@ -93,9 +100,12 @@ module elw_sla
   logic      c1_valid_q;
   logic      c2_valid_q;
   logic      apply_valid_q;
+  logic      fixed_take;
+  logic      fixed_check_q;
 
   assign sweep_last = (sweep_addr_q == queue_t'(NUM_QUEUES - 1));
-  assign check_drained = check_reads_done_q && !c1_valid_q && !c2_valid_q;
+  assign check_drained = check_reads_done_q && !c1_valid_q && !c2_valid_q && fixed_done_i &&
+      !fixed_check_q;
 
   // Serve a host access only when no commit work waits
   assign host_start = (mode_q == MODE_IDLE) && !swap_pending_q && !check_pending_q &&
@@ -137,8 +147,10 @@ module elw_sla
         end
         MODE_CHECK: begin
           if (!check_reads_done_q) begin
-            sweep_addr_q <= sweep_addr_q + 1'b1;
-            check_reads_done_q <= sweep_last;
+            if (!fixed_take) begin
+              sweep_addr_q <= sweep_addr_q + 1'b1;
+              check_reads_done_q <= sweep_last;
+            end
           end else if (check_drained) begin
             mode_q <= MODE_IDLE;
           end
@@ -235,8 +247,8 @@ module elw_sla
         shadow_write = host_write_q;
       end
       MODE_CHECK: begin
-        shadow_req  = !check_reads_done_q;
-        shadow_addr = sweep_addr_q;
+        shadow_req  = fixed_take || !check_reads_done_q;
+        shadow_addr = fixed_take ? fixed_queue_i : sweep_addr_q;
       end
       MODE_COPY: begin
         shadow_req   = 1'b1;
@@ -341,6 +353,11 @@ module elw_sla
   onu_t                          previous_onu_q;
   logic                          previous_valid_q;
   logic                          range_break;
+  len_t                          fixed_length_q;
+
+  // Read the burst size of a fixed entry's queue ahead of the sweep
+  assign fixed_take = (mode_q == MODE_CHECK) && fixed_valid_i;
+  assign fixed_ready_o = fixed_take;
 
   // An ONU already seen that follows a different ONU breaks its range
   assign range_break = shadow_entry.valid && previous_valid_q &&
@@ -350,6 +367,7 @@ module elw_sla
     if (!rst_ni) begin
       c1_valid_q <= 1'b0;
       c2_valid_q <= 1'b0;
+      fixed_check_q <= 1'b0;
       onu_seen_q <= '0;
       previous_onu_q <= '0;
       previous_valid_q <= 1'b0;
@@ -359,7 +377,8 @@ module elw_sla
       check_done_q <= 1'b1;
       check_status_q <= COMMIT_OK;
     end else begin
-      c1_valid_q <= (mode_q == MODE_CHECK) && !check_reads_done_q;
+      c1_valid_q <= (mode_q == MODE_CHECK) && !check_reads_done_q && !fixed_take;
+      fixed_check_q <= fixed_take;
       c2_valid_q <= c1_valid_q;
 
       // Start a check from a clean ONU map
@@ -376,6 +395,11 @@ module elw_sla
         onu_seen_q[shadow_entry.onu] <= 1'b1;
         previous_onu_q <= shadow_entry.onu;
         previous_valid_q <= 1'b1;
+      end
+
+      // Fail a valid entry whose burst is shorter than a fixed entry of its queue
+      if (fixed_check_q && shadow_entry.valid && (fixed_length_q > shadow_entry.burst_size)) begin
+        burst_failed_q <= 1'b1;
       end
 
       // Collect failures of every entry
@@ -409,9 +433,9 @@ module elw_sla
     c2_rate_sum_q <= {1'b0, shadow_entry.fixed_rate, RATE_FRAC_W'(0)} +
         (CREDIT_W + 1)'(shadow_entry.assured_rate);
     c2_max_rate_q <= shadow_entry.max_rate;
-    // The burst against the longest fixed periodic entry is left to the periodic table check
     c2_burst_fail_q <= ({shadow_entry.burst_size, RATE_FRAC_W'(0)} < shadow_entry.max_rate);
     c2_range_fail_q <= range_break;
+    fixed_length_q <= fixed_length_i;
   end
 
   assign check_done_o   = check_done_q;

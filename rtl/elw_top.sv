@@ -148,6 +148,17 @@ module elw_top
 
   logic [NUM_QUEUES-1:0] queue_active;
 
+  logic [NUM_CHANNELS-1:0] channel_fixed_valid;
+  logic [NUM_CHANNELS-1:0] channel_fixed_ready;
+  queue_t channel_fixed_queue[NUM_CHANNELS];
+  len_t channel_fixed_length[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] channel_fixed_done;
+  logic fixed_valid;
+  logic fixed_ready;
+  queue_t fixed_queue;
+  len_t fixed_length;
+  logic fixed_done;
+
   // ---------------------------------------------------------------------------
   // Register block
   // ---------------------------------------------------------------------------
@@ -293,6 +304,11 @@ module elw_top
       .commit_swap_i  (commit_swap),
       .queue_active_o (queue_active),
       .busy_o         (sla_busy),
+      .fixed_valid_i  (fixed_valid),
+      .fixed_ready_o  (fixed_ready),
+      .fixed_queue_i  (fixed_queue),
+      .fixed_length_i (fixed_length),
+      .fixed_done_i   (fixed_done),
       .request_i      (sla_request),
       .request_data_i (sla_req),
       .response_o     (sla_response),
@@ -479,6 +495,11 @@ module elw_top
         .check_done_o      (check_done[CHECK_PLC+ch]),
         .check_status_o    (check_status[CHECK_PLC+ch]),
         .commit_swap_i     (commit_swap),
+        .fixed_valid_o     (channel_fixed_valid[ch]),
+        .fixed_ready_i     (channel_fixed_ready[ch]),
+        .fixed_queue_o     (channel_fixed_queue[ch]),
+        .fixed_length_o    (channel_fixed_length[ch]),
+        .fixed_done_o      (channel_fixed_done[ch]),
         .build_start_i     (build_start),
         .build_frame_i     (build_frame),
         .timeline_restart_i(timeline_restart),
@@ -651,6 +672,22 @@ module elw_top
     );
 
   end : g_channel
+
+  // Merge the fixed entry lengths of every channel for the service check
+  elw_plc_lengths #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_lengths (
+      .fixed_valid_i (channel_fixed_valid),
+      .fixed_ready_o (channel_fixed_ready),
+      .fixed_queue_i (channel_fixed_queue),
+      .fixed_length_i(channel_fixed_length),
+      .fixed_done_i  (channel_fixed_done),
+      .fixed_valid_o (fixed_valid),
+      .fixed_ready_i (fixed_ready),
+      .fixed_queue_o (fixed_queue),
+      .fixed_length_o(fixed_length),
+      .fixed_done_o  (fixed_done)
+  );
 
   // Tie the responders of an absent second channel
   if (NUM_CHANNELS == 1) begin : g_single

@@ -22,6 +22,11 @@ module tb_plc;
   logic check_done;
   commit_status_e check_status;
   logic commit_swap;
+  logic fixed_valid;
+  logic fixed_ready;
+  queue_t fixed_queue;
+  len_t fixed_length;
+  logic fixed_done;
   logic build_start;
   frame_t build_frame;
   logic timeline_restart;
@@ -65,6 +70,11 @@ module tb_plc;
       .check_done_o      (check_done),
       .check_status_o    (check_status),
       .commit_swap_i     (commit_swap),
+      .fixed_valid_o     (fixed_valid),
+      .fixed_ready_i     (fixed_ready),
+      .fixed_queue_o     (fixed_queue),
+      .fixed_length_o    (fixed_length),
+      .fixed_done_o      (fixed_done),
       .build_start_i     (build_start),
       .build_frame_i     (build_frame),
       .timeline_restart_i(timeline_restart),
@@ -136,6 +146,7 @@ module tb_plc;
   int build_ready_pct = 70;
   int refund_ready_pct = 70;
   int sweep_valid_pct = 80;
+  int fixed_ready_pct = 60;
 
   // ---------------------------------------------------------------------------
   // Sinks and monitors
@@ -147,6 +158,7 @@ module tb_plc;
   refund_t seen_refunds[$];
   event_t seen_events[$];
   fh_entry_t seen_fh[$];
+  logic [QUEUE_W+LEN_W-1:0] seen_fixed[$];
   channel_budget_t seen_budget;
   int seen_budgets = 0;
   int budget_cycle = 0;
@@ -156,6 +168,7 @@ module tb_plc;
     preload_ready <= chance(preload_ready_pct);
     build_ready   <= chance(build_ready_pct);
     refund_ready  <= chance(refund_ready_pct);
+    fixed_ready   <= chance(fixed_ready_pct);
   end
 
   always @(posedge clk) begin
@@ -178,6 +191,7 @@ module tb_plc;
       if (refund_valid && refund_ready) seen_refunds.push_back(refund);
       if (event_bus.valid) seen_events.push_back(event_bus);
       if (fh_entry_valid) seen_fh.push_back(fh_entry);
+      if (fixed_valid && fixed_ready) seen_fixed.push_back({fixed_queue, fixed_length});
     end
   end
 
@@ -353,19 +367,40 @@ module tb_plc;
     end
   endtask
 
+  int unsigned check_cycles = 0;
+
   task automatic run_check(output commit_status_e status);
     int waited = 0;
     @(negedge clk);
+    seen_fixed.delete();
     check_start = 1;
     @(negedge clk);
     check_start = 0;
     score(!check_done, "check done drops after the start");
+    score(!fixed_done, "fixed stream done drops after the start");
     while (!check_done && waited < WAIT_LIMIT) begin
       @(negedge clk);
       waited++;
     end
     score(check_done, "check finishes");
+    check_cycles = waited + 1;
     status = check_status;
+    waited = 0;
+    while (!fixed_done && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    score(fixed_done, "fixed stream finishes");
+  endtask
+
+  // Expect the queue and length of every fixed entry of the shadow table, in table order
+  task automatic check_fixed_stream(input periodic_entry_t t[PERIODIC_ENTRIES]);
+    logic [QUEUE_W+LEN_W-1:0] expected[$];
+    foreach (t[i]) begin
+      if (t[i].kind == PERIODIC_FIXED) expected.push_back({t[i].queue, t[i].length});
+    end
+    score(seen_fixed == expected, $sformatf(
+          "fixed stream of %0d entries, expected %0d", seen_fixed.size(), expected.size()));
   endtask
 
   // Check the shadow table against the model and swap it in when it passes
@@ -378,6 +413,7 @@ module tb_plc;
     run_check(status);
     score(status == expected, $sformatf(
           "commit check status %0s, model %0s", status.name(), expected.name()));
+    check_fixed_stream(t);
     if (swap && status == COMMIT_OK) begin
       seen_fh.delete();
       swap_pending   = 1;
@@ -1206,6 +1242,7 @@ module tb_plc;
     preload_ready_pct = 100;
     build_ready_pct = 100;
     refund_ready_pct = 100;
+    fixed_ready_pct = 100;
     sweep_valid_pct = 100;
     sweep_fill_pct = 100;
     window_rate = 100;
@@ -1222,7 +1259,8 @@ module tb_plc;
         int used = 0;
         foreach (t[i]) used += plc_model::used(t[i]);
         commit_table(t, 1, 1, status);
-        $display("  table of %0d entries, commit %0s", used, status.name());
+        $display("  table of %0d entries, commit %0s after %0d cycles", used, status.name(),
+                 check_cycles);
       end
       run_build(f + k);
       if (k == 0 || k == 2) check_fh_stream();
@@ -1237,6 +1275,7 @@ module tb_plc;
     preload_ready_pct = 70;
     build_ready_pct = 70;
     refund_ready_pct = 70;
+    fixed_ready_pct = 60;
     sweep_valid_pct = 80;
     sweep_fill_pct = 95;
   endtask
@@ -1253,6 +1292,7 @@ module tb_plc;
     config_active = '0;
     config_shadow = '0;
     check_start = 0;
+    fixed_ready = 0;
     commit_swap = 0;
     build_start = 0;
     build_frame = '0;

@@ -21,6 +21,11 @@ module tb_sla;
   logic                            commit_swap;
   logic           [NUM_QUEUES-1:0] queue_active;
   logic                            busy;
+  logic                            fixed_valid;
+  logic                            fixed_ready;
+  queue_t                          fixed_queue;
+  len_t                            fixed_length;
+  logic                            fixed_done;
   logic                            request;
   sla_req_t                        request_data;
   logic                            response;
@@ -40,6 +45,11 @@ module tb_sla;
       .commit_swap_i  (commit_swap),
       .queue_active_o (queue_active),
       .busy_o         (busy),
+      .fixed_valid_i  (fixed_valid),
+      .fixed_ready_o  (fixed_ready),
+      .fixed_queue_i  (fixed_queue),
+      .fixed_length_i (fixed_length),
+      .fixed_done_i   (fixed_done),
       .request_i      (request),
       .request_data_i (request_data),
       .response_o     (response),
@@ -77,6 +87,15 @@ module tb_sla;
   bucket_t                         m_bucket       [NUM_QUEUES];
   logic           [NUM_QUEUES-1:0] m_queue_active;
   bit                              m_first_commit;
+
+  // Fixed periodic entries that the periodic checkers stream during a check
+  typedef struct packed {
+    queue_t queue;
+    len_t   length;
+  } fixed_item_t;
+
+  fixed_item_t m_fixed       [$];
+  int unsigned m_fixed_delay;
 
   function automatic void model_reset();
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -121,6 +140,12 @@ module tb_sla;
         end
         seen[entry.onu] = 1'b1;
         previous = int'(entry.onu);
+      end
+    end
+    foreach (m_fixed[k]) begin
+      if (m_shadow[m_fixed[k].queue].valid &&
+          m_fixed[k].length > m_shadow[m_fixed[k].queue].burst_size) begin
+        burst_fail = 1'b1;
       end
     end
     if (rate_fail) return COMMIT_SERVICE_RATE;
@@ -319,14 +344,40 @@ module tb_sla;
     end
   endtask
 
+  // Stream the fixed entries as a periodic checker does, with random gaps
+  task automatic stream_fixed();
+    cycles(m_fixed_delay);
+    foreach (m_fixed[k]) begin
+      int unsigned gap;
+      gap = $urandom_range(3);
+      if (gap != 0) begin
+        fixed_valid <= 1'b0;
+        cycles(gap);
+      end
+      fixed_valid  <= 1'b1;
+      fixed_queue  <= m_fixed[k].queue;
+      fixed_length <= m_fixed[k].length;
+      do begin
+        @(negedge clk);
+      end while (!fixed_ready);
+      @(posedge clk);
+    end
+    fixed_valid <= 1'b0;
+    fixed_done  <= 1'b1;
+  endtask
+
   // Run the commit check as the register block does, then swap on success
   task automatic commit(output commit_status_e status, input bit swap);
     int unsigned guard;
     commit_status_e expected;
     expected = model_check();
     check_start <= 1'b1;
+    fixed_done  <= 1'b0;
     @(posedge clk);
     check_start <= 1'b0;
+    fork
+      stream_fixed();
+    join_none
     @(posedge clk);
     check(!check_done, "check_done low in the cycle after the start");
     guard = 0;
@@ -335,6 +386,7 @@ module tb_sla;
       guard++;
     end
     status = check_status;
+    check(fixed_done && !fixed_valid, "check done after the last fixed entry");
     check(status == expected, $sformatf(
           "check status %s, expected %s", status.name(), expected.name()));
     cycles(3);
@@ -764,6 +816,70 @@ module tb_sla;
     flush_requests();
   endtask
 
+  task automatic test_fixed_lengths();
+    commit_status_e status;
+    service_entry_t entry;
+    $display("test fixed_lengths: burst size against the fixed periodic entries of its queue");
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      host_write_entry(q, '0);
+    end
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.onu = 8'd7;
+    entry.burst_size = 16'd300;
+    entry.max_rate = RATE_W'(200 * 256);
+    host_write_entry(500, entry);
+    host_write_entry(501, entry);
+    entry.valid = 1'b0;
+    host_write_entry(502, entry);
+
+    // Fail by one word, then pass at exactly the burst size
+    m_fixed = '{'{queue: 10'd500, length: 16'd301}};
+    commit(status, 1'b0);
+    check(status == COMMIT_SERVICE_BURST, "fixed entry one word over the burst fails");
+    m_fixed = '{'{queue: 10'd500, length: 16'd300}};
+    commit(status, 1'b0);
+    check(status == COMMIT_OK, "fixed entry of exactly the burst passes");
+
+    // Fail on the longest of several entries, late in the stream and after the sweep
+    m_fixed = '{
+        '{queue: 10'd501, length: 16'd12},
+        '{queue: 10'd502, length: 16'd4000},
+        '{queue: 10'd900, length: 16'd4000},
+        '{queue: 10'd500, length: 16'd300},
+        '{queue: 10'd501, length: 16'd301}
+    };
+    m_fixed_delay = 1500;
+    commit(status, 1'b0);
+    check(status == COMMIT_SERVICE_BURST, "longest entry after the sweep fails");
+    m_fixed.pop_back();
+    commit(status, 1'b0);
+    check(status == COMMIT_OK, "entries of invalid queues and within the burst pass");
+
+    // Let the rate check win over the burst check
+    entry.valid = 1'b1;
+    entry.fixed_rate = 16'd201;
+    host_write_entry(502, entry);
+    m_fixed_delay = 0;
+    commit(status, 1'b0);
+    check(status == COMMIT_SERVICE_RATE, "rate reported before a fixed entry over the burst");
+
+    // Stream an entry in every few cycles of the sweep
+    m_fixed.delete();
+    for (int k = 0; k < 256; k++) begin
+      m_fixed.push_back('{queue: 10'($urandom_range(499)), length: 16'($urandom_range(9000))});
+    end
+    m_fixed.push_back('{queue: 10'd501, length: 16'd300});
+    entry.fixed_rate = '0;
+    host_write_entry(502, entry);
+    commit(status, 1'b0);
+    check(status == COMMIT_OK, "256 entries interleaved with the sweep pass");
+    m_fixed.push_back('{queue: 10'd502, length: 16'd301});
+    commit(status, 1'b0);
+    check(status == COMMIT_SERVICE_BURST, "last of 258 entries fails");
+    m_fixed.delete();
+  endtask
+
   task automatic test_reset_traffic();
     logic [31:0] value;
     int unsigned wait_cycles;
@@ -804,6 +920,11 @@ module tb_sla;
       onu_shadow[o] = '0;
     end
     check_start = 1'b0;
+    fixed_valid = 1'b0;
+    fixed_queue = '0;
+    fixed_length = '0;
+    fixed_done = 1'b1;
+    m_fixed_delay = 0;
     commit_swap = 1'b0;
     request = 1'b0;
     request_data = '0;
@@ -813,6 +934,7 @@ module tb_sla;
 
     test_reset_clear();
     test_host_access();
+    test_fixed_lengths();
     test_checks();
     test_swap();
     test_bucket_init();
