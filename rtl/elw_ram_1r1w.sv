@@ -27,6 +27,7 @@ module elw_ram_1r1w #(
         .DEPTH(DEPTH)
     ) u_tiles (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .read_i (read_i),
         .raddr_i(raddr_i),
         .rdata_o(rdata_o),

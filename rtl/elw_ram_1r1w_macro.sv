@@ -8,6 +8,7 @@ module elw_ram_1r1w_macro
     localparam int unsigned     BITS   = TWO_PORT_SHAPES   [MACRO].bits
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              read_i,
     input  logic [ADDR_W-1:0] raddr_i,
     output logic [  BITS-1:0] rdata_o,
@@ -62,7 +63,7 @@ module elw_ram_1r1w_macro
     end
   endcase
 
-  `ELW_ASSERT_KNOWN(ReadKnown, clk_i, 1'b1, read_i)
-  `ELW_ASSERT_KNOWN(WriteKnown, clk_i, 1'b1, write_i)
+  `ELW_ASSERT_KNOWN(ReadKnown, clk_i, rst_ni, read_i)
+  `ELW_ASSERT_KNOWN(WriteKnown, clk_i, rst_ni, write_i)
 
 endmodule

@@ -8,6 +8,7 @@ module elw_ram_1r1w_tiles
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              read_i,
     input  logic [ADDR_W-1:0] raddr_i,
     output logic [ WIDTH-1:0] rdata_o,
@@ -88,6 +89,7 @@ module elw_ram_1r1w_tiles
           .MACRO(MACRO)
       ) u_macro (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .read_i (macro_read && (read_row == ROW_W'(r))),
           .raddr_i(read_word),
           .rdata_o(row_rdata[r][c*BITS+:BITS]),
@@ -120,7 +122,7 @@ module elw_ram_1r1w_tiles
   assign fresh_word = row_rdata[row_q][WIDTH-1:0];
   assign rdata_o = fresh_q ? fresh_word : hold_q;
 
-  `ELW_ASSERT_KNOWN(ReadKnown, clk_i, 1'b1, read_i)
-  `ELW_ASSERT_KNOWN(WriteKnown, clk_i, 1'b1, write_i)
+  `ELW_ASSERT_KNOWN(ReadKnown, clk_i, rst_ni, read_i)
+  `ELW_ASSERT_KNOWN(WriteKnown, clk_i, rst_ni, write_i)
 
 endmodule

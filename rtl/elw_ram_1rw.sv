@@ -26,6 +26,7 @@ module elw_ram_1rw #(
         .DEPTH(DEPTH)
     ) u_tiles (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (req_i),
         .write_i(write_i),
         .addr_i (addr_i),

@@ -8,6 +8,7 @@ module elw_ram_1rw_macro
     localparam int unsigned     BITS   = ONE_PORT_SHAPES[MACRO].bits
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              enable_i,
     input  logic              write_i,
     input  logic [ADDR_W-1:0] addr_i,
@@ -170,6 +171,6 @@ module elw_ram_1rw_macro
     end
   endcase
 
-  `ELW_ASSERT_KNOWN(EnableKnown, clk_i, 1'b1, enable_i)
+  `ELW_ASSERT_KNOWN(EnableKnown, clk_i, rst_ni, enable_i)
 
 endmodule

@@ -8,6 +8,7 @@ module elw_ram_1rw_tiles
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              req_i,
     input  logic              write_i,
     input  logic [ADDR_W-1:0] addr_i,
@@ -58,6 +59,7 @@ module elw_ram_1rw_tiles
           .MACRO(MACRO)
       ) u_macro (
           .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
           .enable_i(req_i && (row == ROW_W'(r))),
           .write_i (write_i),
           .addr_i  (word),
@@ -88,6 +90,6 @@ module elw_ram_1rw_tiles
   assign fresh_word = row_rdata[row_q][WIDTH-1:0];
   assign rdata_o = fresh_q ? fresh_word : hold_q;
 
-  `ELW_ASSERT_KNOWN(RequestKnown, clk_i, 1'b1, req_i)
+  `ELW_ASSERT_KNOWN(RequestKnown, clk_i, rst_ni, req_i)
 
 endmodule

@@ -8,12 +8,20 @@ module tb_ram_macros;
   localparam int unsigned CYCLES = 20000;
 
   logic clk;
+  logic rst_n;
   logic [CONFIGS-1:0] done;
   int unsigned compared[CONFIGS];
   int unsigned errors[CONFIGS];
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // Hold reset for the first cycles, so the RAM checks start from reset
+  initial begin
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+  end
 
   for (genvar i = 0; i < CONFIGS; i++) begin : g_config
     if (CONFIG_TWO_PORT[i]) begin : g_1r1w
@@ -23,6 +31,7 @@ module tb_ram_macros;
           .CYCLES(CYCLES)
       ) u_pair (
           .clk_i     (clk),
+          .rst_ni    (rst_n),
           .done_o    (done[i]),
           .compared_o(compared[i]),
           .errors_o  (errors[i])
@@ -34,6 +43,7 @@ module tb_ram_macros;
           .CYCLES(CYCLES)
       ) u_pair (
           .clk_i     (clk),
+          .rst_ni    (rst_n),
           .done_o    (done[i]),
           .compared_o(compared[i]),
           .errors_o  (errors[i])

@@ -7,6 +7,7 @@ module tb_ram_pair_1r1w #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic        clk_i,
+    input  logic        rst_ni,
     output logic        done_o,
     output int unsigned compared_o,
     output int unsigned errors_o
@@ -33,6 +34,7 @@ module tb_ram_pair_1r1w #(
       .DEPTH(DEPTH)
   ) u_macro (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (read),
       .raddr_i(raddr),
       .rdata_o(macro_rdata),
@@ -46,6 +48,7 @@ module tb_ram_pair_1r1w #(
       .DEPTH(DEPTH)
   ) u_plain (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .read_i (read),
       .raddr_i(raddr),
       .rdata_o(plain_rdata),

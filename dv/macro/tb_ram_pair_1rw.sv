@@ -7,6 +7,7 @@ module tb_ram_pair_1rw #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic        clk_i,
+    input  logic        rst_ni,
     output logic        done_o,
     output int unsigned compared_o,
     output int unsigned errors_o
@@ -30,6 +31,7 @@ module tb_ram_pair_1rw #(
       .DEPTH(DEPTH)
   ) u_macro (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (req),
       .write_i(write),
       .addr_i (addr),
@@ -42,6 +44,7 @@ module tb_ram_pair_1rw #(
       .DEPTH(DEPTH)
   ) u_plain (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (req),
       .write_i(write),
       .addr_i (addr),
