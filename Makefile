@@ -88,6 +88,7 @@ assured:
 .PHONY: assured
 
 include dv/mutants/mutants.mk
+include syn/syn.mk
 
 # Long random run for collision-freedom and bit-exact maps on both builds
 PROOF_SEEDS ?= 21 22 23 24

@@ -1,0 +1,117 @@
+# Elwha-DBA timing constraints
+
+# Periods in ps, the time unit of the ASAP7 libraries
+set core_period 1739
+set word_period 2572
+
+# Leave a quarter of the period to the logic outside the block, and assume a
+# short external path of 5 percent for hold at the inputs
+set io_max_fraction 0.25
+set io_min_fraction 0.05
+
+# Name the design, elw_top or one unit
+if {[info exists ::env(ELW_TOP)]} {
+  set design $::env(ELW_TOP)
+} else {
+  set design $::env(DESIGN_NAME)
+}
+
+# Create the clocks. The top level and elw_tod have both clock ports. Every
+# other unit has one clk_i, on the word clock for elw_brx and on the core clock
+# otherwise.
+set single_clock ""
+if {[llength [get_ports -quiet clk_i]]} {
+  if {$design eq "elw_brx"} {
+    create_clock -name clk_word_i -period $word_period [get_ports clk_i]
+    set single_clock clk_word_i
+  } else {
+    create_clock -name clk_core_i -period $core_period [get_ports clk_i]
+    set single_clock clk_core_i
+  }
+} else {
+  create_clock -name clk_core_i -period $core_period [get_ports clk_core_i]
+  create_clock -name clk_word_i -period $word_period [get_ports clk_word_i]
+}
+
+# Sort the ports by domain, by name where there are two clocks
+set word_patterns {rst_word_ni phy_* pps_i tod_* frame_start_o word_frame_o* word_count_o*}
+set inputs(clk_core_i) {}
+set inputs(clk_word_i) {}
+set outputs(clk_core_i) {}
+set outputs(clk_word_i) {}
+foreach direction {inputs outputs} {
+  if {$direction eq "inputs"} {
+    set ports [all_inputs -no_clocks]
+  } else {
+    set ports [all_outputs]
+  }
+  foreach port $ports {
+    set clock $single_clock
+    if {$clock eq ""} {
+      set clock clk_core_i
+      foreach pattern $word_patterns {
+        if {[string match $pattern [get_full_name $port]]} {
+          set clock clk_word_i
+        }
+      }
+    }
+    lappend ${direction}($clock) $port
+  }
+}
+
+# Apply input and output delays
+foreach clock {clk_core_i clk_word_i} period [list $core_period $word_period] {
+  if {[llength $inputs($clock)]} {
+    set_input_delay -clock $clock -max [expr {$io_max_fraction * $period}] $inputs($clock)
+    set_input_delay -clock $clock -min [expr {$io_min_fraction * $period}] $inputs($clock)
+  }
+  if {[llength $outputs($clock)]} {
+    set_output_delay -clock $clock -max [expr {$io_max_fraction * $period}] $outputs($clock)
+    set_output_delay -clock $clock -min 0 $outputs($clock)
+  }
+}
+
+# Drive the inputs and load the outputs like neighbouring logic
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
+# Do not time paths from the reset pins and reset synchronizers. Before
+# placement each reset is one unbuffered net with thousands of loads, which
+# shows several ns here. The layout flow buffers these nets and times them.
+set reset_ports [get_ports -quiet {rst_ni rst_core_ni rst_word_ni}]
+set reset_outputs [get_pins -hierarchical -quiet *reset_sync/rst_no]
+if {[llength $reset_ports]} {
+  set_false_path -from $reset_ports
+}
+if {[llength $reset_outputs]} {
+  set_false_path -through $reset_outputs
+}
+
+# Constrain each clock crossing through its synchronizer or FIFO. Any other
+# path between the two clocks stays timed as a synchronous path, where the
+# unrelated periods leave almost no time, so an unsynchronized crossing fails.
+if {$single_clock eq ""} {
+
+  # Limit the delay into the first flop of every two-flop synchronizer to one
+  # core period. The async FIFO passes its gray pointers through these, and
+  # a gray code must arrive within one source cycle to stay one-bit steps.
+  set synchronizer_inputs [get_pins -hierarchical -quiet *meta_q*/D]
+  if {[llength $synchronizer_inputs]} {
+    set_max_delay -ignore_clock_latency $core_period -to $synchronizer_inputs
+    set_false_path -hold -to $synchronizer_inputs
+  }
+
+  # Limit the delay from the async FIFO storage and the bundle data register
+  # into the other domain to one core period. Both hold their data for at
+  # least two destination cycles before the synchronized pointer or request
+  # lets the destination read it, so hold is not checked.
+  set held_data [get_pins -hierarchical -quiet {*storage_q*/Q* *src_data_q*/Q*}]
+  if {[llength $held_data]} {
+    foreach {launch capture} {clk_core_i clk_word_i clk_word_i clk_core_i} {
+      set_max_delay -ignore_clock_latency $core_period -from [get_clocks $launch] \
+        -through $held_data -to [get_clocks $capture]
+      set_false_path -hold -from [get_clocks $launch] -through $held_data \
+        -to [get_clocks $capture]
+    }
+  }
+}

@@ -1,0 +1,35 @@
+# Elwha-DBA unit layout on ASAP7
+
+ELW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= elw_tod
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# Read every RTL file and let slang pick the unit, with large arrays on macros
+export VERILOG_FILES = $(sort $(wildcard $(ELW_ROOT)/rtl/*.sv))
+export VERILOG_INCLUDE_DIRS = $(ELW_ROOT)/rtl
+export VERILOG_DEFINES = -D ELW_SYNTH_MACROS
+export SDC_FILE = $(ELW_ROOT)/syn/elw.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Time at the slow corner and check hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros that the RAM wrappers choose for the configurations in the design
+ELW_MACROS = fakeram_256x128 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(ELW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ELW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Leave the adders to Yosys rather than the platform full-adder cells
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60

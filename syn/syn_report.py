@@ -1,0 +1,270 @@
+#!/usr/bin/env python3
+"""Report cells, area, macros and setup timing of one synthesized design.
+
+Exits 0 when setup timing is met, 1 on negative slack and 2 when an input
+is missing or holds a line that this script does not recognize. The report is
+written to report_<name>.txt in every case where the inputs could be read.
+"""
+
+import json
+import os
+import re
+import sys
+
+# OpenSTA prints its banner and a known library warning on every run
+STA_LOG_KNOWN = [
+    re.compile(r"^OpenSTA \d"),
+    re.compile(r"^License GPLv3"),
+    re.compile(r"^This is free software"),
+    re.compile(r"^under certain conditions"),
+    re.compile(r"^This program comes with ABSOLUTELY NO WARRANTY"),
+    re.compile(r"^Warning 1212: .*\.lib line \d+, timing group from output port\.$"),
+    re.compile(r"^sta \S+: "),
+    re.compile(r"^\s*$"),
+]
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing {path}")
+    with open(path) as handle:
+        return handle.read().splitlines()
+
+
+def check_sta_log(path):
+    for number, line in enumerate(read_lines(path), 1):
+        if not any(pattern.match(line) for pattern in STA_LOG_KNOWN):
+            raise ReportError(f"{path}:{number}: unrecognized line: {line}")
+
+
+def module_totals(modules):
+    """Total cells, area and macros of every module with its submodules."""
+    totals = {}
+
+    def visit(name):
+        if name in totals:
+            return totals[name]
+        # Yosys already sums the area over the submodules, but not the cells
+        stats = modules[name]
+        cells, macros = 0, {}
+        area = stats["area"]
+        sequential = stats["sequential_area"]
+        for cell_type, count in stats["num_cells_by_type"].items():
+            child = cell_type if cell_type in modules else "\\" + cell_type
+            if child in modules:
+                child_totals = visit(child)
+                cells += count * child_totals["cells"]
+                for macro, macro_count in child_totals["macros"].items():
+                    macros[macro] = macros.get(macro, 0) + count * macro_count
+            elif cell_type.startswith("fake"):
+                macros[cell_type] = macros.get(cell_type, 0) + count
+            else:
+                cells += count
+        totals[name] = {"cells": cells, "area": area, "sequential": sequential,
+                        "macros": macros}
+        return totals[name]
+
+    for name in modules:
+        visit(name)
+    return totals
+
+
+def lef_size(lef_dir, macro):
+    path = os.path.join(lef_dir, macro + ".lef")
+    for line in read_lines(path):
+        match = re.match(r"^\s*SIZE\s+([\d.]+)\s+BY\s+([\d.]+)\s*;", line)
+        if match:
+            return float(match.group(1)), float(match.group(2))
+    raise ReportError(f"{path}: no SIZE statement")
+
+
+def area_section(out, top_name, modules, lef_dir):
+    totals = module_totals(modules)
+    top = "\\" + top_name if "\\" + top_name in modules else top_name
+    if top not in modules:
+        raise ReportError(f"stat report has no module {top_name}")
+
+    # Find the instances directly below the top
+    pattern = re.compile(r"^\\?\w+\$" + re.escape(top_name) + r"\.((?:g_\w+\[\d+\]\.)*u_\w+)$")
+    rows = []
+    for name in modules:
+        match = pattern.match(name)
+        if match:
+            unit = totals[name]
+            rows.append((match.group(1), unit["cells"], sum(unit["macros"].values()),
+                         unit["area"], unit["sequential"]))
+    rows.sort()
+    whole = totals[top]
+    glue = (whole["cells"] - sum(row[1] for row in rows),
+            sum(whole["macros"].values()) - sum(row[2] for row in rows),
+            whole["area"] - sum(row[3] for row in rows),
+            whole["sequential"] - sum(row[4] for row in rows))
+
+    out.append(f"cells {whole['cells']}")
+    out.append(f"macros {sum(whole['macros'].values())}")
+    out.append(f"area_um2 {whole['area']:.1f}")
+    out.append("")
+    out.append(f"{'instance':32} {'cells':>8} {'macros':>7} {'area um2':>11} {'flop um2':>10}")
+    for label, cells, macros, area, sequential in rows:
+        out.append(f"{label:32} {cells:8d} {macros:7d} {area:11.1f} {sequential:10.1f}")
+    out.append(f"{'(top level)':32} {glue[0]:8d} {glue[1]:7d} {glue[2]:11.1f} {glue[3]:10.1f}")
+    out.append("")
+
+    # List the macros with their LEF footprint
+    out.append(f"{'macro':24} {'count':>6} {'LEF um':>16}")
+    for macro, count in sorted(whole["macros"].items()):
+        width, height = lef_size(lef_dir, macro)
+        out.append(f"{macro:24} {count:6d} {width:7.2f} x {height:6.2f}")
+    if not whole["macros"]:
+        out.append("(no macros)")
+    out.append("")
+
+
+def hierarchy_of(instance, top):
+    if not instance:
+        return "(port)"
+    if "/" not in instance:
+        return top
+    return instance.rsplit("/", 1)[0]
+
+
+def path_row(check, top):
+    points = check["source_path"]
+    instances = []
+    for point in points:
+        if point["instance"] and (not instances or instances[-1] != point["instance"]):
+            instances.append(point["instance"])
+    start_is_cell = "/" in check["startpoint"] and points and points[0]["instance"]
+    end_is_cell = points and points[-1]["instance"] and check["endpoint"].startswith(
+        points[-1]["instance"] + "/")
+    logic = instances[(1 if start_is_cell else 0):(len(instances) - (1 if end_is_cell else 0))]
+
+    crossed = []
+    for point in points:
+        level = hierarchy_of(point["instance"], top)
+        if not crossed or crossed[-1] != level:
+            crossed.append(level)
+    return {
+        "slack": check["slack"] * 1e12,
+        "start": check["startpoint"],
+        "end": check["endpoint"],
+        "depth": len(logic),
+        "crossed": " > ".join(crossed),
+        "group": check["path_group"],
+    }
+
+
+def timing_section(out, directory, name, top):
+    clocks = {}
+    failing = {}
+    unconstrained = []
+    for number, line in enumerate(read_lines(os.path.join(directory, f"timing_{name}.txt")), 1):
+        fields = line.split()
+        match = re.match(r"^clock (\w+) period ([\d.]+) worst_slack (-?[\d.]+) "
+                         r"failing_endpoints (\d+)$", line)
+        if match:
+            clocks[match.group(1)] = (float(match.group(2)), float(match.group(3)),
+                                      int(match.group(4)))
+        elif len(fields) == 4 and fields[0] == "failing":
+            failing.setdefault(fields[1], []).append((fields[2], float(fields[3])))
+        elif len(fields) == 3 and fields[0] == "unconstrained":
+            unconstrained.append((fields[1], fields[2]))
+        else:
+            raise ReportError(f"timing_{name}.txt:{number}: unrecognized line: {line}")
+    if not clocks:
+        raise ReportError(f"timing_{name}.txt lists no clock with constrained paths")
+
+    met = True
+    for clock, (period, worst, count) in sorted(clocks.items()):
+        if len(failing.get(clock, [])) != count:
+            raise ReportError(f"timing_{name}.txt: {clock} lists {len(failing.get(clock, []))} "
+                              f"failing endpoints, expected {count}")
+        met = met and worst >= 0
+        out.append(f"clock {clock} period {period:.0f} ps worst setup slack {worst:.1f} ps, "
+                   f"{count} failing endpoints")
+
+        # Count the failing endpoints of each unit
+        units = {}
+        for endpoint, slack in failing.get(clock, []):
+            parts = endpoint.split("/")
+            unit = parts[0] if len(parts) > 2 else (top if len(parts) == 2 else "(port)")
+            worst_unit, unit_count = units.get(unit, (slack, 0))
+            units[unit] = (min(worst_unit, slack), unit_count + 1)
+        for unit, (worst_unit, unit_count) in sorted(units.items()):
+            out.append(f"  failing in {unit}: {unit_count} endpoints, worst {worst_unit:.1f} ps")
+
+        # Detail the worst paths
+        path_file = os.path.join(directory, f"paths_{name}_{clock}.json")
+        if not os.path.isfile(path_file):
+            raise ReportError(f"missing {path_file}")
+        with open(path_file) as handle:
+            rows = [path_row(check, top) for check in json.load(handle)["checks"]]
+        if not rows:
+            raise ReportError(f"{path_file} holds no path")
+        rows.sort(key=lambda row: row["slack"])
+        rows = rows[:PATH_COUNT]
+        out.append(f"  {len(rows)} worst paths, one per end register")
+        for index, row in enumerate(rows, 1):
+            out.append(f"  {index:2d} slack {row['slack']:9.1f} ps, {row['depth']:3d} cells, "
+                       f"group {row['group']}")
+            out.append(f"     from {row['start']}")
+            out.append(f"     to   {row['end']}")
+            out.append(f"     through {row['crossed']}")
+        out.append("")
+
+    # Refuse any gap in the constraints
+    for endpoint, kind in unconstrained:
+        if kind != "reset_only":
+            raise ReportError(f"unconstrained endpoint {endpoint}")
+        out.append(f"unconstrained endpoint {endpoint}, fed only by a reset")
+    return met
+
+
+def check_section(directory, name):
+    """Accept only unconstrained endpoints, which the timing summary sorts."""
+    lines = read_lines(os.path.join(directory, f"setup_check_{name}.txt"))
+    kind = None
+    for number, line in enumerate(lines, 1):
+        if re.match(r"^Warning: There (is|are) \d+ unconstrained endpoints?\.$", line):
+            kind = "unconstrained"
+        elif kind == "unconstrained" and re.match(r"^\s+\S+$", line):
+            continue
+        elif line.strip():
+            raise ReportError(f"setup_check_{name}.txt:{number}: {line}")
+
+
+PATH_COUNT = int(os.environ.get("ELW_PATH_COUNT", "20"))
+
+
+def main():
+    directory, name, top, lef_dir = sys.argv[1:5]
+    out = [f"report {name}"]
+    try:
+        check_sta_log(os.path.join(directory, f"sta_{name}.log"))
+        check_section(directory, name)
+        stat_path = os.path.join(directory, f"stat_{name}.json")
+        if not os.path.isfile(stat_path):
+            raise ReportError(f"missing {stat_path}")
+        with open(stat_path) as handle:
+            stat = json.load(handle)
+        area_section(out, top, stat["modules"], lef_dir)
+        met = timing_section(out, directory, name, top)
+    except (ReportError, KeyError, ValueError) as error:
+        print("\n".join(out))
+        print(f"report {name}: failed, {error}")
+        sys.exit(2)
+
+    out.append(f"report {name}: setup timing {'met' if met else 'violated'}")
+    text = "\n".join(out) + "\n"
+    with open(os.path.join(directory, f"report_{name}.txt"), "w") as handle:
+        handle.write(text)
+    print(text, end="")
+    sys.exit(0 if met else 1)
+
+
+if __name__ == "__main__":
+    main()
