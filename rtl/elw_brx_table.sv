@@ -19,27 +19,45 @@ module elw_brx_table
   localparam int unsigned TABLE_DEPTH = EXPECTED_RECORDS;
   localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
 
+  // The table is banked so that no address net reaches more than one bank's
+  // macros. A read is issued a cycle before it reaches its bank, from an
+  // address register of that bank alone.
+  localparam int unsigned BANK_DEPTH = 512;
+  localparam int unsigned BANKS = TABLE_DEPTH / BANK_DEPTH;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned BANK_W = TABLE_ADDR_W - BANK_ADDR_W;
+
+  if (BANKS * BANK_DEPTH != TABLE_DEPTH) begin : g_bank_check
+    $error("the expected-arrival table must be a whole number of banks");
+  end
+
   logic [TABLE_ADDR_W-1:0] write_pointer_q;
   logic [TABLE_ADDR_W-1:0] read_pointer_q;
   logic [TABLE_ADDR_W:0] stored_q;
   logic read_issue;
+  logic read_request_q;
+  logic [BANK_W-1:0] read_bank_q;
   logic read_pending_q;
+  logic [BANK_W-1:0] pending_bank_q;
   logic staged_valid_q;
-  expect_rec_t table_read;
   expect_rec_t staged_q;
   logic [$clog2(PREFETCH_DEPTH+1)-1:0] prefetch_level;
   logic prefetch_push_ready;
 
   assign full_o = (stored_q == (TABLE_ADDR_W + 1)'(TABLE_DEPTH));
   assign read_issue = (stored_q != '0) &&
-      (32'(prefetch_level) + 32'(read_pending_q) + 32'(staged_valid_q) < PREFETCH_DEPTH);
+      (32'(prefetch_level) + 32'(read_request_q) + 32'(read_pending_q) + 32'(staged_valid_q) <
+       PREFETCH_DEPTH);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_pointer_q <= '0;
       read_pointer_q <= '0;
       stored_q <= '0;
+      read_request_q <= 1'b0;
+      read_bank_q <= '0;
       read_pending_q <= 1'b0;
+      pending_bank_q <= '0;
       staged_valid_q <= 1'b0;
     end else begin
       if (store_i) begin
@@ -51,28 +69,57 @@ module elw_brx_table
             read_pointer_q + 1'b1;
       end
       stored_q <= stored_q + (TABLE_ADDR_W + 1)'(store_i) - (TABLE_ADDR_W + 1)'(read_issue);
-      read_pending_q <= read_issue;
+      read_request_q <= read_issue;
+      read_bank_q <= read_pointer_q[TABLE_ADDR_W-1:BANK_ADDR_W];
+      read_pending_q <= read_request_q;
+      pending_bank_q <= read_bank_q;
       staged_valid_q <= read_pending_q;
     end
   end
 
-  elw_ram_1r1w #(
-      .WIDTH($bits(expect_rec_t)),
-      .DEPTH(TABLE_DEPTH)
-  ) u_table (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .read_i (read_issue),
-      .raddr_i(read_pointer_q),
-      .rdata_o(table_read),
-      .write_i(store_i),
-      .waddr_i(write_pointer_q),
-      .wdata_i(record_i)
-  );
+  // Table banks
+  expect_rec_t bank_read[BANKS];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic bank_read_q;
+    logic [BANK_ADDR_W-1:0] bank_address_q;
+    logic bank_write;
+
+    // Register the read and its address in the bank
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_read_q <= 1'b0;
+      end else begin
+        bank_read_q <= read_issue && (read_pointer_q[TABLE_ADDR_W-1:BANK_ADDR_W] == BANK_W'(b));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_issue && (read_pointer_q[TABLE_ADDR_W-1:BANK_ADDR_W] == BANK_W'(b))) begin
+        bank_address_q <= read_pointer_q[BANK_ADDR_W-1:0];
+      end
+    end
+
+    assign bank_write = store_i && (write_pointer_q[TABLE_ADDR_W-1:BANK_ADDR_W] == BANK_W'(b));
+
+    elw_ram_1r1w #(
+        .WIDTH($bits(expect_rec_t)),
+        .DEPTH(BANK_DEPTH)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .read_i (bank_read_q),
+        .raddr_i(bank_address_q),
+        .rdata_o(bank_read[b]),
+        .write_i(bank_write),
+        .waddr_i(write_pointer_q[BANK_ADDR_W-1:0]),
+        .wdata_i(record_i)
+    );
+  end
 
   always_ff @(posedge clk_i) begin
     if (read_pending_q) begin
-      staged_q <= table_read;
+      staged_q <= bank_read[pending_bank_q];
     end
   end
 
