@@ -81,6 +81,12 @@ module tb_cdc_fifo #(
   // once both clocks have ticked in reset
   localparam int SETTLED = 25000;
 
+  // Count each side's edges since both pins are high. The first two are the
+  // release cycles of that side's reset synchronizer, still quiet.
+  int wr_up_edges = 0;
+  int rd_up_edges = 0;
+  int release_checks = 0;
+
   always @(negedge wr_rst_n or negedge rd_rst_n) begin
     waiting.delete();
     held_valid <= 1'b0;
@@ -99,14 +105,26 @@ module tb_cdc_fifo #(
     end else begin
       if (wr_rst_n && rd_rst_n && waiting.size() >= (1 << DEPTH_LOG2)) full_seen++;
     end
+    if (!wr_rst_n || !rd_rst_n) wr_up_edges = 0;
+    else if (wr_up_edges < 3) wr_up_edges++;
     if ((!wr_rst_n || !rd_rst_n) && $time > SETTLED) begin
       check(!wr_ready, "write ready while a side is in reset");
+    end
+    if (wr_up_edges inside {[1 : 2]} && $time > SETTLED) begin
+      release_checks++;
+      check(!wr_ready, "write ready in a release cycle");
     end
   end
 
   // Reader, checking order and the stream hold rule
 
   always @(posedge rd_clk) begin
+    if (!rd_rst_n || !wr_rst_n) rd_up_edges = 0;
+    else if (rd_up_edges < 3) rd_up_edges++;
+    if (rd_up_edges inside {[1 : 2]} && $time > SETTLED) begin
+      release_checks++;
+      check(!rd_valid, "read valid in a release cycle");
+    end
     if (!rd_rst_n || !wr_rst_n) begin
       if ($time > SETTLED) check(!rd_valid, "read valid while a side is in reset");
       held_valid <= 1'b0;
@@ -185,7 +203,9 @@ module tb_cdc_fifo #(
     run_words(1000);
     drain();
     check(full_seen > 0, "FIFO never filled");
-    $display("[%0t] %s: %0d transfers, %0d checks", $time, NAME, transfers, checks);
+    check(release_checks > 0, "no release cycle checked");
+    $display("[%0t] %s: %0d transfers, %0d release cycles checked, %0d checks", $time, NAME,
+             transfers, release_checks, checks);
     errors_o = errors;
     checks_o = checks;
     done_o   = 1'b1;
