@@ -96,11 +96,64 @@ residual filters                   256         1R1W       rng
 update queues, two                 256         1R1W       rng
 window plans                       32          1R1W       rng
 map buffers, two                   1,024       1RW        map
-expected-arrival table             5,120       1R1W       brx
+expected-arrival table, ten banks  512         1R1W       brx
 queue counters                     1,024       1R1W       evt
 ONU counters                       256         1R1W       evt
 event FIFO                         64          1R1W       evt
 =================================  ==========  =========  ======
+
+Map emitter
+-----------
+
+``elw_map`` holds two map buffers per channel. Placement writes one while the
+emitter sends the other and the replay reads the map committed before it. When
+a built buffer's emission starts, the emitter copies its record counts and
+EqD records, which do not change until the buffer has been emitted, so the
+buffer select stays off the paths to the buffer port. The deadline compare
+runs one cycle ahead on the next age, so the frame status starts from a flop.
+
+====================  ==========================================================
+Module                Job
+====================  ==========================================================
+``elw_map_track``     status of each buffer's frame, deadline and tick
+``elw_map_emit``      emission sequence, placeholder lengths, seal, commit, scan
+``elw_map_reader``    read-ahead of the grant records in buffer order
+``elw_map_port``      port register, abort records and stream checks
+``elw_map_events``    overrun, lost map and fallback events
+``elw_map_replay``    expected arrivals, granted bytes and refunds after commit
+====================  ==========================================================
+
+Receiver control
+----------------
+
+``elw_brx`` runs in the word domain, one instance per channel. The replay's
+records are written into the expected-arrival table in the order they arrive.
+The table is ten banks of 512 records. A read is decided one cycle before it
+reaches its bank and is addressed from a register of that bank alone, so no
+address net drives the macros of more than one bank.
+
+Records are read ahead into a four-entry prefetch queue, which works out each
+record's arming word, 20 words before its earliest strobe. When the word
+counter reaches the arming word, a three-stage pipeline looks up the ONU's
+residual, lays out the strobe and window positions and writes the record into
+one of eight slots. A record whose earliest strobe or window word has passed
+by then is dropped and counted as late.
+
+Each slot compares its strobe and window positions with the word counter
+shifted back by the slot's residual, so the slot follows its ONU's tracked
+residual until its first strobe fires. A delimiter pulse goes to the oldest
+open window that holds it. Results leave through an eight-entry queue towards
+the clock-domain crossing.
+
+====================  ==========================================================
+Module                Job
+====================  ==========================================================
+``elw_brx_table``     table banks, read-ahead and arming words
+``elw_brx_track``     tracked and kept residual per ONU, EqD notices
+``elw_brx_arm``       arming pipeline and late records
+``elw_brx_slots``     slots, strobes, pulse selection and retirement
+``elw_brx_result``    matches, measured residuals and the result queue
+====================  ==========================================================
 
 Clock-domain crossings
 ----------------------
@@ -142,8 +195,8 @@ Resets
 Both resets are asserted asynchronously and released through
 ``elw_reset_sync``. Every control register is reset. In the first cycle after
 a release every flop still holds its reset value, so ``elw_tod`` gates its
-frame start with the synchronized word reset itself. This is the one place
-where a reset is used as data, and it keeps ``frame_start_o`` low through the
-release while still marking word 0 of frame 0 in the cycle after it. RAM contents are not,
+frame start with the synchronized word reset itself. This keeps
+``frame_start_o`` low through the release and still marks word 0 of frame 0
+in the cycle after it. RAM contents are not,
 so each unit that keeps per-queue state clears its RAMs with a sweep after
 reset and holds its input ports not ready until the sweep is done.

@@ -82,6 +82,7 @@ module elw_map_emit
   logic [1:0] fallback;
   logic [1:0] lost;
   logic [1:0] done;
+  logic [1:0] committed;
   logic [1:0] aged;
   frame_t frame[2];
   logic live_buffer;
@@ -93,6 +94,7 @@ module elw_map_emit
   logic emit_fallback;
   logic emit_lost;
   logic emit_done;
+  logic emit_committed;
 
   // Emitter sequence
   emit_state_e state_q;
@@ -155,6 +157,40 @@ module elw_map_emit
 
   assign emit_frame = frame[emit_buffer_q];
 
+  // Copy the contents of the buffer to emit when its emission starts. A built
+  // buffer does not change until it is emitted, and the copies keep the
+  // buffer select off the paths that end at the buffer port.
+  logic emit_start;
+  logic [COUNT_W-1:0] record_count_q;
+  logic [COUNT_W-1:0] fixed_count_q;
+  logic [COUNT_W-1:0] placeholder_count_q;
+  logic [EQD_COUNT_W-1:0] eqd_count_q;
+  onu_t eqd_onu_q[MAX_EQD_PER_FRAME];
+  eqd_t eqd_value_q[MAX_EQD_PER_FRAME];
+
+  assign emit_start = (state_q == EMIT_IDLE) && assigned_q[emit_buffer_q] && built_i[emit_buffer_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_count_q <= '0;
+      fixed_count_q <= '0;
+      placeholder_count_q <= '0;
+      eqd_count_q <= '0;
+    end else if (emit_start) begin
+      record_count_q <= record_count_i[emit_buffer_q];
+      fixed_count_q <= fixed_count_i[emit_buffer_q];
+      placeholder_count_q <= placeholder_count_i[emit_buffer_q];
+      eqd_count_q <= eqd_count_i[emit_buffer_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_start) begin
+      eqd_onu_q   <= eqd_onu_i[emit_buffer_q];
+      eqd_value_q <= eqd_value_i[emit_buffer_q];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Frame status
   // ---------------------------------------------------------------------------
@@ -175,6 +211,7 @@ module elw_map_emit
       .fallback_o        (fallback),
       .lost_o            (lost),
       .done_o            (done),
+      .committed_o       (committed),
       .aged_o            (aged),
       .frame_o           (frame),
       .live_buffer_o     (live_buffer),
@@ -182,10 +219,12 @@ module elw_map_emit
       .overrun_o         (overrun)
   );
 
-  assign emit_normal = normal[emit_buffer_q];
-  assign emit_fallback = fallback[emit_buffer_q];
-  assign emit_lost = lost[emit_buffer_q];
-  assign emit_done = done[emit_buffer_q];
+  // Fold this cycle's commit in last, because it depends on the framer's ready
+  assign emit_committed = committed[emit_buffer_q];
+  assign emit_normal = normal[emit_buffer_q] && !emit_committed;
+  assign emit_fallback = fallback[emit_buffer_q] && !emit_committed;
+  assign emit_lost = lost[emit_buffer_q] && !emit_committed;
+  assign emit_done = done[emit_buffer_q] || emit_committed;
 
   // ---------------------------------------------------------------------------
   // Emitter sequence
@@ -193,8 +232,8 @@ module elw_map_emit
 
   assign in_map = (state_q == EMIT_HEADER) || (state_q == EMIT_EQD) ||
       (state_q == EMIT_GRANTS) || (state_q == EMIT_LAST);
-  assign wanted = (kind_q == MAP_NORMAL) ? emit_normal : emit_fallback;
-  assign interrupt = in_map && !wanted && !emit_done;
+  assign wanted = (kind_q == MAP_NORMAL) ? normal[emit_buffer_q] : fallback[emit_buffer_q];
+  assign interrupt = in_map && !wanted && !done[emit_buffer_q] && !emit_committed;
 
   // Keep every unbooked placeholder out of a normal map and every record
   // without the fixed flag out of a fallback
@@ -235,7 +274,7 @@ module elw_map_emit
 
     unique case (state_q)
       EMIT_IDLE: begin
-        if (assigned_q[emit_buffer_q] && built_i[emit_buffer_q]) begin
+        if (emit_start) begin
           state_d = EMIT_SEAL;
         end
       end
@@ -246,7 +285,7 @@ module elw_map_emit
         index_d = '0;
         resolved_d = '0;
         unbooked_d = '0;
-        state_d = (placeholder_count_i[emit_buffer_q] == '0) ? EMIT_DECIDE : EMIT_READ;
+        state_d = (placeholder_count_q == '0) ? EMIT_DECIDE : EMIT_READ;
       end
 
       EMIT_READ: begin
@@ -261,7 +300,7 @@ module elw_map_emit
             booking_issue = 1'b1;
             state_d = EMIT_BOOK;
           end
-        end else if (index_q + 1'b1 < record_count_i[emit_buffer_q]) begin
+        end else if (index_q + 1'b1 < record_count_q) begin
           index_d = index_q + 1'b1;
           ram_request = 1'b1;
           ram_address = ADDR_W'(index_q + 1'b1);
@@ -276,8 +315,8 @@ module elw_map_emit
           ram_write   = 1'b1;
           resolved_d  = resolved_q + 1'b1;
           unbooked_d  = unbooked_q + COUNT_W'(booking_words_i == '0);
-          if ((resolved_q + 1'b1 == placeholder_count_i[emit_buffer_q]) ||
-              (index_q + 1'b1 >= record_count_i[emit_buffer_q])) begin
+          if ((resolved_q + 1'b1 == placeholder_count_q) ||
+              (index_q + 1'b1 >= record_count_q)) begin
             state_d = EMIT_DECIDE;
           end else begin
             index_d = index_q + 1'b1;
@@ -289,13 +328,12 @@ module elw_map_emit
       // Choose the map that the frame still wants
       EMIT_DECIDE: begin
         if (emit_normal) begin
-          kind_d = MAP_NORMAL;
-          count_d = 11'(eqd_count_i[emit_buffer_q]) + 11'(record_count_i[emit_buffer_q]) -
-              11'(unbooked_q);
+          kind_d  = MAP_NORMAL;
+          count_d = 11'(eqd_count_q) + 11'(record_count_q) - 11'(unbooked_q);
           state_d = EMIT_HEADER;
         end else if (emit_fallback) begin
           kind_d  = MAP_FALLBACK;
-          count_d = 11'(eqd_count_i[emit_buffer_q]) + 11'(fixed_count_i[emit_buffer_q]);
+          count_d = 11'(eqd_count_q) + 11'(fixed_count_q);
           state_d = EMIT_HEADER;
         end else if (emit_lost) begin
           scan_now  = 1'b1;
@@ -311,12 +349,12 @@ module elw_map_emit
           load_header = 1'b1;
           remaining_d = COUNT_W'(count_q);
           eqd_index_d = '0;
-          if (count_q != 11'(eqd_count_i[emit_buffer_q])) begin
+          if (count_q != 11'(eqd_count_q)) begin
             reader_start = 1'b1;
           end
           if (count_q == '0) begin
             state_d = EMIT_LAST;
-          end else if (eqd_count_i[emit_buffer_q] != '0) begin
+          end else if (eqd_count_q != '0) begin
             state_d = EMIT_EQD;
           end else begin
             state_d = EMIT_GRANTS;
@@ -332,7 +370,7 @@ module elw_map_emit
           if (record_last) begin
             reader_flush = 1'b1;
             state_d = EMIT_LAST;
-          end else if (eqd_index_q + 1'b1 == eqd_count_i[emit_buffer_q]) begin
+          end else if (eqd_index_q + 1'b1 == eqd_count_q) begin
             state_d = EMIT_GRANTS;
           end
         end
@@ -378,7 +416,7 @@ module elw_map_emit
       reader_flush = 1'b1;
       if (emit_fallback) begin
         kind_d  = MAP_FALLBACK;
-        count_d = 11'(eqd_count_i[emit_buffer_q]) + 11'(fixed_count_i[emit_buffer_q]);
+        count_d = 11'(eqd_count_q) + 11'(fixed_count_q);
         state_d = EMIT_HEADER;
       end else begin
         scan_now  = 1'b1;
@@ -469,7 +507,7 @@ module elw_map_emit
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (reader_start),
-      .count_i      (record_count_i[emit_buffer_q]),
+      .count_i      (record_count_q),
       .flush_i      (reader_flush),
       .busy_o       (reader_busy),
       .ram_read_o   (reader_read),
@@ -495,8 +533,8 @@ module elw_map_emit
       .kind_i            (kind_q),
       .count_i           (count_q),
       .frame_i           (emit_frame),
-      .eqd_onu_i         (eqd_onu_i[emit_buffer_q][eqd_index_q[EQD_INDEX_W-1:0]]),
-      .eqd_value_i       (eqd_value_i[emit_buffer_q][eqd_index_q[EQD_INDEX_W-1:0]]),
+      .eqd_onu_i         (eqd_onu_q[eqd_index_q[EQD_INDEX_W-1:0]]),
+      .eqd_value_i       (eqd_value_q[eqd_index_q[EQD_INDEX_W-1:0]]),
       .grant_i           (reader_entry.grant),
       .interrupt_i       (interrupt),
       .timeline_restart_i(timeline_restart_i),

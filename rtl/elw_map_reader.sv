@@ -40,8 +40,10 @@ module elw_map_reader
   logic [LEVEL_W-1:0] level;
   logic               fifo_ready;
 
-  // Issue a read while the FIFO can take every read in flight
-  assign issue = (remaining_q != '0) && !flush_i &&
+  // Issue a read while the FIFO can take every read in flight. A read issued
+  // in a flush cycle is dropped with the flush, so the issue does not wait for
+  // the flush, which arrives late in the cycle.
+  assign issue = (remaining_q != '0) &&
       ((LEVEL_W + 1)'(level) + (LEVEL_W + 1)'(inflight_q) < (LEVEL_W + 1)'(DEPTH));
 
   assign ram_read_o = issue;

@@ -19,11 +19,12 @@ module elw_map_track
     input logic commit_beat_i,
     input logic commit_buffer_i,
 
-    // Status per buffer after this cycle's events
+    // Status per buffer after this cycle's events but its commit, and the commit
     output logic   [1:0] normal_o,
     output logic   [1:0] fallback_o,
     output logic   [1:0] lost_o,
     output logic   [1:0] done_o,
+    output logic   [1:0] committed_o,
     output logic   [1:0] aged_o,
     output frame_t       frame_o      [2],
     output logic         live_buffer_o,
@@ -53,44 +54,72 @@ module elw_map_track
   logic overrun;
   logic lost_now;
 
-  assign deadline_hit = live_q && !deadline_done_q && (age_q >= map_deadline_i);
+  logic [DEADLINE_W-1:0] age_d;
+  logic deadline_reached_q;
 
-  // Apply commit, deadline and tick in that order, so a beat accepted in the
-  // deadline or tick cycle still commits its map
+  // Compare the next age with the deadline a cycle ahead, so the status logic
+  // starts from a flop. MAP_DEADLINE changes only at a tick, after the live
+  // frame's deadline has passed, so the early compare sees the same value.
+  assign deadline_hit = live_q && !deadline_done_q && deadline_reached_q;
+
   always_comb begin
-    status_d = status_q;
+    age_d = age_q;
+    if (age_q != '1) begin
+      age_d = age_q + 1'b1;
+    end
+    if (build_start_i) begin
+      age_d = DEADLINE_W'(1);
+    end
+  end
+
+  // Apply deadline, tick, build start and restart, and fold the commit in
+  // last, because it comes from the framer's ready late in the cycle. A commit
+  // wins over the deadline and the tick of its cycle, so a beat accepted then
+  // still commits its map, but not over a build start or a restart.
+  frame_status_e status_u[2];
+  logic [1:0] commit_hit;
+
+  always_comb begin
+    status_u = status_q;
     overrun  = 1'b0;
     lost_now = 1'b0;
 
-    if (commit_beat_i) begin
-      status_d[commit_buffer_i] = FRAME_DONE;
-    end
-
-    if (deadline_hit && status_d[live_buffer_q] == FRAME_LIVE) begin
+    if (deadline_hit && status_u[live_buffer_q] == FRAME_LIVE) begin
       if (built_i[live_buffer_q]) begin
-        status_d[live_buffer_q] = FRAME_FALLBACK;
+        status_u[live_buffer_q] = FRAME_FALLBACK;
       end else begin
-        status_d[live_buffer_q] = FRAME_LOST;
+        status_u[live_buffer_q] = FRAME_LOST;
         overrun = 1'b1;
         lost_now = 1'b1;
       end
     end
 
     if (frame_tick_i && live_q &&
-        (status_d[live_buffer_q] == FRAME_LIVE || status_d[live_buffer_q] == FRAME_FALLBACK)) begin
-      status_d[live_buffer_q] = FRAME_LOST;
+        (status_u[live_buffer_q] == FRAME_LIVE || status_u[live_buffer_q] == FRAME_FALLBACK)) begin
+      status_u[live_buffer_q] = FRAME_LOST;
       lost_now = 1'b1;
     end
 
+    if (commit_beat_i && commit_buffer_i == live_buffer_q) begin
+      overrun  = 1'b0;
+      lost_now = 1'b0;
+    end
+
     if (build_start_i) begin
-      status_d[build_buffer_i] = FRAME_LIVE;
+      status_u[build_buffer_i] = FRAME_LIVE;
     end
 
     if (timeline_restart_i) begin
-      status_d[0] = FRAME_NONE;
-      status_d[1] = FRAME_NONE;
+      status_u[0] = FRAME_NONE;
+      status_u[1] = FRAME_NONE;
       overrun = 1'b0;
       lost_now = 1'b0;
+    end
+
+    for (int b = 0; b < 2; b++) begin
+      commit_hit[b] = commit_beat_i && (commit_buffer_i == 1'(b)) &&
+          !(build_start_i && build_buffer_i == 1'(b)) && !timeline_restart_i;
+      status_d[b] = commit_hit[b] ? FRAME_DONE : status_u[b];
     end
   end
 
@@ -102,13 +131,13 @@ module elw_map_track
       live_q <= 1'b0;
       live_buffer_q <= 1'b0;
       age_q <= '0;
+      deadline_reached_q <= 1'b0;
       deadline_done_q <= 1'b0;
     end else begin
       status_q <= status_d;
 
-      if (age_q != '1) begin
-        age_q <= age_q + 1'b1;
-      end
+      age_q <= age_d;
+      deadline_reached_q <= (age_d >= map_deadline_i);
       if (deadline_hit) begin
         deadline_done_q <= 1'b1;
       end
@@ -122,7 +151,6 @@ module elw_map_track
         live_q <= 1'b1;
         live_buffer_q <= build_buffer_i;
         aged_q[build_buffer_i] <= 1'b0;
-        age_q <= DEADLINE_W'(1);
         deadline_done_q <= 1'b0;
       end
 
@@ -141,10 +169,11 @@ module elw_map_track
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      normal_o[b] = (status_d[b] == FRAME_LIVE);
-      fallback_o[b] = (status_d[b] == FRAME_FALLBACK);
-      lost_o[b] = (status_d[b] == FRAME_LOST);
-      done_o[b] = (status_d[b] == FRAME_DONE);
+      normal_o[b] = (status_u[b] == FRAME_LIVE);
+      fallback_o[b] = (status_u[b] == FRAME_FALLBACK);
+      lost_o[b] = (status_u[b] == FRAME_LOST);
+      done_o[b] = (status_u[b] == FRAME_DONE);
+      committed_o[b] = commit_hit[b];
     end
   end
 
