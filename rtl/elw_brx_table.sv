@@ -78,7 +78,7 @@ module elw_brx_table
   end
 
   // Table banks
-  expect_rec_t bank_read[BANKS];
+  expect_rec_t bank_data[BANKS];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic bank_read_q;
@@ -110,7 +110,7 @@ module elw_brx_table
         .rst_ni (rst_ni),
         .read_i (bank_read_q),
         .raddr_i(bank_address_q),
-        .rdata_o(bank_read[b]),
+        .rdata_o(bank_data[b]),
         .write_i(bank_write),
         .waddr_i(write_pointer_q[BANK_ADDR_W-1:0]),
         .wdata_i(record_i)
@@ -119,7 +119,7 @@ module elw_brx_table
 
   always_ff @(posedge clk_i) begin
     if (read_pending_q) begin
-      staged_q <= bank_read[pending_bank_q];
+      staged_q <= bank_data[pending_bank_q];
     end
   end
 
