@@ -14,6 +14,7 @@ rtl/elw_dba_pass.sv
 rtl/elw_dba_scan.sv
 rtl/elw_dba_sweep.sv
 rtl/elw_dba.sv
+rtl/elw_cts_first.sv
 rtl/elw_cts_ingest.sv
 rtl/elw_cts_multiply.sv
 rtl/elw_cts_divide.sv

@@ -126,6 +126,8 @@ module elw_cts
   frame_t seal_frame[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] base_known;
   frame_t base_frame[NUM_CHANNELS];
+  frame_t base_last[NUM_CHANNELS];
+  logic base_moved;
 
   // Windows
   frame_t window_frame;
@@ -271,6 +273,8 @@ module elw_cts
       .seal_frame_o      (seal_frame),
       .base_known_o      (base_known),
       .base_frame_o      (base_frame),
+      .base_last_o       (base_last),
+      .base_moved_o      (base_moved),
       .drained_i         (drained),
       .hold_o            (hold),
       .exclusive_o       (exclusive),
@@ -370,6 +374,8 @@ module elw_cts
       .seal_frame_i      (seal_frame),
       .base_known_i      (base_known),
       .base_frame_i      (base_frame),
+      .base_last_i       (base_last),
+      .base_moved_i      (base_moved),
       .window_frame_o    (window_frame),
       .window_valid_i    (window_valid),
       .window_start_i    (window_start),

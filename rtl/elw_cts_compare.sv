@@ -26,11 +26,12 @@ module elw_cts_compare
     input logic   [              LANE_W-1:0]              issue_lane_i,
     input logic   [             WORDS_W-1:0]              issue_words_i,
     input frame_t                                         rx_frame_i,
-    input logic   [     BOOKING_HORIZON-1:0]              eligible_i      [   NUM_CHANNELS],
-    input logic   [     BOOKING_HORIZON-1:0]              limit_none_i,
-    input logic   [     BOOKING_HORIZON-1:0]              limit_open_i,
+    input frame_t                                         deadline_ahead_i,
     input logic   [                     3:0][LIMIT_W-1:0] deadline_limit_i,
-    input logic   [                     1:0]              limit_index_i   [BOOKING_HORIZON],
+    input logic   [        NUM_CHANNELS-1:0]              seal_known_i,
+    input frame_t                                         seal_ahead_i    [NUM_CHANNELS],
+    input logic   [        NUM_CHANNELS-1:0]              base_known_i,
+    input frame_t                                         last_ahead_i    [NUM_CHANNELS],
     input logic   [        NUM_CHANNELS-1:0]              seal_valid_i,
     input logic   [FH_REGIONS_PER_QUEUE-1:0]              region_mask_i,
 
@@ -113,11 +114,16 @@ module elw_cts_compare
   logic [LANE_W-1:0] compare_lane_q;
   logic [WORDS_W-1:0] compare_words_q;
   frame_t compare_frame_q;
-  logic [LANES-1:0] compare_eligible_q[NUM_CHANNELS];
-  logic [LANES-1:0] compare_limit_none_q;
-  logic [LANES-1:0] compare_limit_open_q;
+  frame_t compare_deadline_ahead_q;
+  logic [NUM_CHANNELS-1:0] compare_seal_known_q;
+  frame_t compare_seal_ahead_q[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] compare_base_known_q;
+  frame_t compare_last_ahead_q[NUM_CHANNELS];
+  logic [LANES-1:0] eligible[NUM_CHANNELS];
+  logic [LANES-1:0] limit_none;
+  logic [LANES-1:0] limit_open;
+  logic [1:0] limit_index[LANES];
   logic [3:0][LIMIT_W-1:0] compare_deadline_limit_q;
-  logic [1:0] compare_limit_index_q[LANES];
   logic [NUM_CHANNELS-1:0] compare_seal_seen_q;
   logic [REGIONS-1:0] compare_region_mask_q;
   logic [ROW_W-1:0] compare_rows[NUM_CHANNELS][REGIONS];
@@ -171,11 +177,12 @@ module elw_cts_compare
       compare_lane_q <= issue_lane_i;
       compare_words_q <= issue_words_i;
       compare_frame_q <= rx_frame_i;
-      compare_eligible_q <= eligible_i;
-      compare_limit_none_q <= limit_none_i;
-      compare_limit_open_q <= limit_open_i;
+      compare_deadline_ahead_q <= deadline_ahead_i;
+      compare_seal_known_q <= seal_known_i;
+      compare_seal_ahead_q <= seal_ahead_i;
+      compare_base_known_q <= base_known_i;
+      compare_last_ahead_q <= last_ahead_i;
       compare_deadline_limit_q <= deadline_limit_i;
-      compare_limit_index_q <= limit_index_i;
       compare_seal_seen_q <= seal_valid_i;
       compare_region_mask_q <= region_mask_i;
     end
@@ -192,6 +199,25 @@ module elw_cts_compare
   assign compare_frame_o = compare_frame_q;
   assign compare_slot_o  = compare_slot_q;
 
+  // Turn the frame distances taken at issue into limits and eligible lanes.
+  // The subtractions sit in the issue cycle, so this stage only clamps and
+  // compares.
+  elw_cts_limits #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_limits (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .deadline_ahead_i(compare_deadline_ahead_q),
+      .seal_known_i    (compare_seal_known_q),
+      .seal_ahead_i    (compare_seal_ahead_q),
+      .base_known_i    (compare_base_known_q),
+      .last_ahead_i    (compare_last_ahead_q),
+      .limit_none_o    (limit_none),
+      .limit_open_o    (limit_open),
+      .limit_index_o   (limit_index),
+      .eligible_o      (eligible)
+  );
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_compare
     elw_cts_occurrence u_occurrence (
         .clk_i           (clk_i),
@@ -200,11 +226,11 @@ module elw_cts_compare
         .desc_i          (desc_i[c]),
         .region_valid_i  (region_valid_i[c][compare_slot_q]),
         .frame_i         (compare_frame_q),
-        .eligible_i      (compare_eligible_q[c]),
-        .limit_none_i    (compare_limit_none_q),
-        .limit_open_i    (compare_limit_open_q),
+        .eligible_i      (eligible[c]),
+        .limit_none_i    (limit_none),
+        .limit_open_i    (limit_open),
         .deadline_limit_i(compare_deadline_limit_q),
-        .limit_index_i   (compare_limit_index_q),
+        .limit_index_i   (limit_index),
         .window_valid_i  (window_valid_i[c]),
         .window_start_i  (window_start_i[c]),
         .window_end_i    (window_end_i[c]),

@@ -22,6 +22,8 @@ module elw_cts_control
     output frame_t                    seal_frame_o[NUM_CHANNELS],
     output logic   [NUM_CHANNELS-1:0] base_known_o,
     output frame_t                    base_frame_o[NUM_CHANNELS],
+    output frame_t                    base_last_o [NUM_CHANNELS],
+    output logic                      base_moved_o,
 
     // Admission
     input  logic drained_i,
@@ -86,6 +88,8 @@ module elw_cts_control
   frame_t seal_frame_q[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] base_known_q;
   frame_t base_frame_q[NUM_CHANNELS];
+  frame_t base_last_q[NUM_CHANNELS];
+  logic base_moved_q;
   logic [NUM_CHANNELS-1:0] pending_q;
   frame_t target_q[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] gap;
@@ -311,14 +315,19 @@ module elw_cts_control
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         seal_frame_q[c] <= '0;
         base_frame_q[c] <= '0;
+        base_last_q[c] <= frame_t'(LANES - 1);
         target_q[c] <= '0;
       end
       restart_pending_q <= 1'b0;
       commit_hold_q <= 1'b0;
       time_blocked_q <= 1'b0;
+      base_moved_q <= 1'b0;
     end else begin
-      state_q   <= state_d;
+      state_q <= state_d;
       channel_q <= channel_d;
+
+      // Flag the first cycle in which the lanes hold other frames
+      base_moved_q <= seal_finish || restart_finish || ((seal_valid_i & ~base_held) != '0);
 
       // The lanes now hold the frames from the new seal on
       if (seal_finish) begin
@@ -326,6 +335,7 @@ module elw_cts_control
           if (channel_q == 1'(c)) begin
             pending_q[c] <= 1'b0;
             base_frame_q[c] <= target_q[c];
+            base_last_q[c] <= target_q[c] + frame_t'(LANES - 1);
           end
         end
       end
@@ -346,6 +356,7 @@ module elw_cts_control
           end else begin
             base_known_q[c] <= 1'b1;
             base_frame_q[c] <= seal_frame_i[c];
+            base_last_q[c]  <= seal_frame_i[c] + frame_t'(LANES - 1);
           end
         end
       end
@@ -375,6 +386,8 @@ module elw_cts_control
   assign seal_frame_o = seal_frame_q;
   assign base_known_o = base_known_q;
   assign base_frame_o = base_frame_q;
+  assign base_last_o = base_last_q;
+  assign base_moved_o = base_moved_q;
   assign hold_o = !((state_q == CONTROL_IDLE) || (state_q == CONTROL_SEAL)) || exclusive_needed;
   assign exclusive_o = !((state_q == CONTROL_IDLE) || (state_q == CONTROL_SEAL) ||
                          (state_q == CONTROL_DRAIN) || (state_q == CONTROL_PICK));
@@ -382,6 +395,8 @@ module elw_cts_control
       (state_q == CONTROL_INSTALL);
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_check
+    `ELW_ASSERT_F(last_follows_base, clk_i, rst_ni,
+                  base_last_q[c] == base_frame_q[c] + frame_t'(LANES - 1))
     `ELW_ASSERT(seal_once_per_sweep, clk_i, rst_ni, seal_valid_i[c] |-> !pending_q[c])
     `ELW_ASSERT(seal_moves_on, clk_i, rst_ni,
                 (seal_valid_i[c] && seal_known_q[c]) |->

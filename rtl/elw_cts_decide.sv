@@ -72,6 +72,7 @@ module elw_cts_decide
   ) u_pick (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .valid_i (request_i),
       .open_i  (open_i),
       .beats_i (beats_i),
       .found_o (found),

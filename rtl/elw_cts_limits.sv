@@ -8,17 +8,15 @@ module elw_cts_limits
     input logic clk_i,
     input logic rst_ni,
 
-    // Request and receiver frame at issue
-    input frame_t rx_frame_i,
-    input frame_t deadline_frame_i,
-
-    // Seal pointers and the frames held in the booking lanes
+    // Frames ahead of the receiver frame at issue: the request's deadline
+    // frame, the seal pointer and the last frame held in the booking lanes
+    input frame_t                    deadline_ahead_i,
     input logic   [NUM_CHANNELS-1:0] seal_known_i,
-    input frame_t                    seal_frame_i[NUM_CHANNELS],
+    input frame_t                    seal_ahead_i    [NUM_CHANNELS],
     input logic   [NUM_CHANNELS-1:0] base_known_i,
-    input frame_t                    base_frame_i[NUM_CHANNELS],
+    input frame_t                    last_ahead_i    [NUM_CHANNELS],
 
-    // Bit k for frame rx_frame_i + k + 1
+    // Bit k for the receiver frame plus k + 1
     output logic [BOOKING_HORIZON-1:0] limit_none_o,
     output logic [BOOKING_HORIZON-1:0] limit_open_o,
     output logic [                1:0] limit_index_o[BOOKING_HORIZON],
@@ -38,7 +36,7 @@ module elw_cts_limits
     frame_t distance;
     logic signed [5:0] gap;
 
-    distance = deadline_frame_i - rx_frame_i;
+    distance = deadline_ahead_i;
     if (distance[FRAME_W-1]) begin
       deadline_ahead = -6'sd1;
     end else if (distance > 32'd20) begin
@@ -63,8 +61,8 @@ module elw_cts_limits
     logic signed [5:0] upper_ahead;
 
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      lower = seal_frame_i[c] - rx_frame_i;
-      upper = base_frame_i[c] + frame_t'(LANES - 1) - rx_frame_i;
+      lower = seal_ahead_i[c];
+      upper = last_ahead_i[c];
       lower_ahead = lower[FRAME_W-1] ? -6'sd1 : (lower > 32'd17) ? 6'sd17 : 6'(lower);
       upper_ahead = upper[FRAME_W-1] ? -6'sd1 : (upper > 32'd17) ? 6'sd17 : 6'(upper);
       for (int k = 0; k < LANES; k++) begin

@@ -9,6 +9,7 @@ module elw_cts_pick
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    input  logic                       valid_i,
     input  logic [BOOKING_HORIZON-1:0] open_i  [CANDIDATES],
     input  logic [     CANDIDATES-1:0] beats_i [CANDIDATES],
     output logic                       found_o,
@@ -30,16 +31,16 @@ module elw_cts_pick
         frame_open[k] = frame_open[k] || open_i[i][k];
       end
     end
-
-    found_o = 1'b0;
-    ahead_o = '0;
-    for (int k = 0; k < BOOKING_HORIZON; k++) begin
-      if (frame_open[k]) begin
-        found_o = 1'b1;
-        ahead_o = AHEAD_W'(k);
-      end
-    end
   end
+
+  elw_cts_first #(
+      .WIDTH  (BOOKING_HORIZON),
+      .HIGHEST(1'b1)
+  ) u_latest (
+      .bits_i (frame_open),
+      .found_o(found_o),
+      .index_o(ahead_o)
+  );
 
   // Within that frame take the latest offset, the lower channel on a tie.
   // Bit j of beats_i[i] is set when occurrence j comes after occurrence i.
@@ -52,14 +53,14 @@ module elw_cts_pick
       win[i] = member[i] && ((member & beats_i[i]) == '0);
     end
 
+    // Encode the winner. The order is strict, so at most one occurrence wins.
     winner_o = '0;
     for (int i = 0; i < CANDIDATES; i++) begin
-      if (win[i]) begin
-        winner_o = INDEX_W'(i);
-      end
+      winner_o = winner_o | (win[i] ? INDEX_W'(i) : '0);
     end
   end
 
-  `ELW_ASSERT(winner_open, clk_i, rst_ni, found_o |-> open_i[winner_o][ahead_o])
+  `ELW_ASSERT_F(one_winner, clk_i, rst_ni, !valid_i || $onehot0(win))
+  `ELW_ASSERT(winner_open, clk_i, rst_ni, (valid_i && found_o) |-> open_i[winner_o][ahead_o])
 
 endmodule

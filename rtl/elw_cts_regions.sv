@@ -98,6 +98,10 @@ module elw_cts_regions
   buffered_t fetched;
   logic fetched_matched;
   logic [SLOTS-1:0] fetched_hit;
+  logic free_found;
+  logic [SLOT_W-1:0] free_slot;
+  logic idle_found;
+  logic [SLOT_W-1:0] idle_slot;
   logic spare_found;
   logic [SLOT_W-1:0] spare_slot;
   logic resolve_valid_q;
@@ -271,22 +275,26 @@ module elw_cts_regions
   end
 
   // Find the slot a new queue would take, the lowest free slot before the lowest idle one
-  always_comb begin
-    spare_found = 1'b0;
-    spare_slot  = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (idle_slots[s]) begin
-        spare_found = 1'b1;
-        spare_slot  = SLOT_W'(s);
-      end
-    end
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (free_slots[s]) begin
-        spare_found = 1'b1;
-        spare_slot  = SLOT_W'(s);
-      end
-    end
-  end
+  elw_cts_first #(
+      .WIDTH  (SLOTS),
+      .HIGHEST(1'b0)
+  ) u_free (
+      .bits_i (free_slots),
+      .found_o(free_found),
+      .index_o(free_slot)
+  );
+
+  elw_cts_first #(
+      .WIDTH  (SLOTS),
+      .HIGHEST(1'b0)
+  ) u_idle (
+      .bits_i (idle_slots),
+      .found_o(idle_found),
+      .index_o(idle_slot)
+  );
+
+  assign spare_found = free_found || idle_found;
+  assign spare_slot  = free_found ? free_slot : idle_slot;
 
   always_ff @(posedge clk_i) begin
     if (fetch_valid_q) begin

@@ -36,6 +36,8 @@ module elw_cts_store
     input frame_t                    seal_frame_i[NUM_CHANNELS],
     input logic   [NUM_CHANNELS-1:0] base_known_i,
     input frame_t                    base_frame_i[NUM_CHANNELS],
+    input frame_t                    base_last_i [NUM_CHANNELS],
+    input logic                      base_moved_i,
 
     // Quiet windows of the frames after window_frame_o
     output frame_t                       window_frame_o,
@@ -154,11 +156,10 @@ module elw_cts_store
   logic lookup_channel;
   logic sweep_ready;
 
-  // Limits and eligible frames at issue
-  logic [LANES-1:0] limit_none;
-  logic [LANES-1:0] limit_open;
-  logic [1:0] limit_index[LANES];
-  logic [LANES-1:0] eligible[NUM_CHANNELS];
+  // Frame distances at issue
+  frame_t deadline_ahead;
+  frame_t seal_ahead[NUM_CHANNELS];
+  frame_t last_ahead[NUM_CHANNELS];
 
   // Compare stage, the cycle after the read
   logic compare_valid_q;
@@ -212,6 +213,11 @@ module elw_cts_store
 
   // Lookups
   logic [NUM_CHANNELS-1:0] lookup_pending_q;
+  logic [NUM_CHANNELS-1:0] lookup_checked_q;
+  logic [NUM_CHANNELS-1:0] in_range;
+  logic [NUM_CHANNELS-1:0] lookup_hit_q;
+  logic [SLOT_W-1:0] lookup_slot_q[NUM_CHANNELS];
+  logic [REGION_W-1:0] lookup_region_q[NUM_CHANNELS];
   booking_ref_t lookup_ref_q[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] direct_q;
 
@@ -284,14 +290,26 @@ module elw_cts_store
   // Issue, one row read every other cycle so each read's data holds until its write
   // ---------------------------------------------------------------------------
 
+  // Check a lookup's region and lane range one cycle ahead of its issue.
+  // The check is taken again every cycle, and a lookup waits out the cycle
+  // after the lanes move, when the check still shows the old lanes.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      logic in_range;
+      logic checked;
 
       lookup_entry_o[c] = lookup_ref_q[c].entry;
-      in_range = base_known_i[c] && ((lookup_ref_q[c].frame - base_frame_i[c]) < 32'(LANES));
-      lookup_ready[c] = lookup_pending_q[c] && !exclusive_i && lookup_valid_i[c] && in_range;
-      lookup_direct[c] = lookup_pending_q[c] && !exclusive_i && !(lookup_valid_i[c] && in_range);
+      in_range[c] = base_known_i[c] && ((lookup_ref_q[c].frame - base_frame_i[c]) < 32'(LANES));
+      checked = lookup_pending_q[c] && lookup_checked_q[c] && !exclusive_i && !base_moved_i;
+      lookup_ready[c] = checked && lookup_hit_q[c];
+      lookup_direct[c] = checked && !lookup_hit_q[c];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      lookup_hit_q[c] <= lookup_valid_i[c] && in_range[c];
+      lookup_slot_q[c] <= lookup_slot_i[c];
+      lookup_region_q[c] <= lookup_region_i[c];
     end
   end
 
@@ -341,8 +359,8 @@ module elw_cts_store
       issue_channel = lookup_channel;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (lookup_channel == 1'(c)) begin
-          issue_slot   = lookup_slot_i[c];
-          issue_region = lookup_region_i[c];
+          issue_slot   = lookup_slot_q[c];
+          issue_region = lookup_region_q[c];
           issue_lane   = lookup_ref_q[c].frame[LANE_W-1:0];
         end
       end
@@ -361,28 +379,22 @@ module elw_cts_store
   assign desc_read_o = issue && (issue_kind == OP_REQUEST);
   assign desc_slot_o = issue_slot;
 
-  elw_cts_limits #(
-      .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_limits (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .rx_frame_i      (rx_frame_i),
-      .deadline_frame_i(issue_request.frame),
-      .seal_known_i    (seal_known_i),
-      .seal_frame_i    (seal_frame_i),
-      .base_known_i    (base_known_i),
-      .base_frame_i    (base_frame_i),
-      .limit_none_o    (limit_none),
-      .limit_open_o    (limit_open),
-      .limit_index_o   (limit_index),
-      .eligible_o      (eligible)
-  );
+  // Measure the frame distances from the receiver frame at issue
+  always_comb begin
+    deadline_ahead = issue_request.frame - rx_frame_i;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      seal_ahead[c] = seal_frame_i[c] - rx_frame_i;
+      last_ahead[c] = base_last_i[c] - rx_frame_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Compare every occurrence, or the lanes of a swept row
   // ---------------------------------------------------------------------------
 
-  assign region_mask = sweep_retire_q ? retire_mask_i[sweep_channel_q][issue_slot] : '1;
+  // Only a sweep uses the mask, so index it by the swept slot
+  assign region_mask = sweep_retire_q ?
+      retire_mask_i[sweep_channel_q][sweep_next_q[SLOT_W-1:0]] : '1;
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
@@ -407,11 +419,12 @@ module elw_cts_store
       .issue_lane_i         (issue_lane),
       .issue_words_i        (issue_request.words),
       .rx_frame_i           (rx_frame_i),
-      .eligible_i           (eligible),
-      .limit_none_i         (limit_none),
-      .limit_open_i         (limit_open),
+      .deadline_ahead_i     (deadline_ahead),
+      .seal_known_i         (seal_known_i),
+      .seal_ahead_i         (seal_ahead),
+      .base_known_i         (base_known_i),
+      .last_ahead_i         (last_ahead),
       .deadline_limit_i     (issue_request.limit),
-      .limit_index_i        (limit_index),
       .seal_valid_i         (seal_valid_i),
       .region_mask_i        (region_mask),
       .row_i                (row_raw),
@@ -548,6 +561,7 @@ module elw_cts_store
       decide_valid_q <= 1'b0;
       verdict_valid_q <= 1'b0;
       lookup_pending_q <= '0;
+      lookup_checked_q <= '0;
       direct_q <= '0;
       sweep_active_q <= 1'b0;
       sweep_next_q <= '0;
@@ -585,9 +599,13 @@ module elw_cts_store
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (booking_request_i[c]) begin
           lookup_pending_q[c] <= 1'b1;
+          lookup_checked_q[c] <= 1'b0;
         end else if (lookup_direct[c] ||
                      (issue && (issue_kind == OP_LOOKUP) && (issue_channel == 1'(c)))) begin
           lookup_pending_q[c] <= 1'b0;
+          lookup_checked_q[c] <= 1'b0;
+        end else if (lookup_pending_q[c]) begin
+          lookup_checked_q[c] <= 1'b1;
         end
       end
 

@@ -51,17 +51,19 @@ module elw_cts_walk
   logic [ROW_W-1:0] row;
   logic take;
 
-  assign busy_o = dead_q != '0;
   assign take   = miss_valid_o && miss_ready_i;
 
   // Take the lowest dead lane first
+  elw_cts_first #(
+      .WIDTH  (DEAD_W),
+      .HIGHEST(1'b0)
+  ) u_first (
+      .bits_i (dead_q),
+      .found_o(busy_o),
+      .index_o(index)
+  );
+
   always_comb begin
-    index = '0;
-    for (int i = DEAD_W - 1; i >= 0; i--) begin
-      if (dead_q[i]) begin
-        index = INDEX_W'(i);
-      end
-    end
     region = index[INDEX_W-1:LANE_W];
     lane = index[LANE_W-1:0];
     row = row_i[0][region];

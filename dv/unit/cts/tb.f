@@ -4,6 +4,7 @@ rtl/elw_pkg.sv
 rtl/elw_ram_1rw.sv
 rtl/elw_ram_1r1w.sv
 rtl/elw_fifo_sync.sv
+rtl/elw_cts_first.sv
 rtl/elw_cts_ingest.sv
 rtl/elw_cts_multiply.sv
 rtl/elw_cts_divide.sv
