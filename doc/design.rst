@@ -118,8 +118,10 @@ ingest                 ``elw_cts_ingest``       1       two-beat framing and fie
 conversion             ``elw_cts_convert``      24      deadline to frame and word, request words
 waiting                ``elw_cts_store``        1 or    one request held for the store, the slot
                                                 more    of its queue found
-issue                  ``elw_cts_store``        1       row read, limits of the frames ahead
-compare                ``elw_cts_compare``      1       every occurrence against the request
+issue                  ``elw_cts_store``        1       row read, distances of the deadline, seal
+                                                        and lanes from the receiver frame
+compare                ``elw_cts_compare``      1       limits, every occurrence against the
+                                                        request
 decide                 ``elw_cts_decide``       1       latest open occurrence, row write
 verdict                ``elw_cts_store``        1       verdict record into the verdict buffer
 =====================  =======================  ======  ===========================================
@@ -149,6 +151,13 @@ picks the latest frame with an open occurrence, the latest offset within it
 from the precomputed order, and adds the request's words to the chosen
 lane. A seal in the issue, compare or decide cycle of a request on the
 chosen channel suppresses the write and sends the request round once more.
+
+A placeholder lookup is checked one cycle before it may issue. The check
+finds the lookup's region from its periodic entry index and tests that its
+frame lies in the lanes held, and it is taken again every cycle. In the
+first cycle after the lanes move to other frames the check still shows the
+old lanes, so no lookup issues or is answered in that cycle. A lookup that
+fails the check is answered with zero words without a read.
 
 A commit rebuilds the match and region tables while the store is drained.
 The sequencer closes the request port, waits until no request is in flight,
