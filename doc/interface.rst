@@ -799,7 +799,10 @@ booked, and its words become ``B + w``. Between two occurrences in the same
 frame and at the same offset, channel 0 wins. When none fits the reason is
 ``BLOCKED`` if only blocked occurrences would fit, ``NO_ROOM`` if some end by
 the deadline, and ``DEADLINE_PAST`` otherwise. A request whose chosen frame
-is sealed in the same cycle is tried once more.
+is sealed in the same cycle is tried once more. The verdict of an admitted
+request gives the first word of its own words in the occurrence as
+``start_word``, which is ``offset + B``. The occurrence itself starts at
+``offset``.
 
 Each fronthaul queue keeps a credit mirror, the general credit after its last
 final sweep, and an outstanding count of admitted words not yet debited. A
