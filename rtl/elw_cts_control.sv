@@ -93,6 +93,7 @@ module elw_cts_control
   logic [NUM_CHANNELS-1:0] pending_q;
   frame_t target_q[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] gap;
+  logic [NUM_CHANNELS-1:0] skip_q;
   logic [NUM_CHANNELS-1:0] plain;
   logic plain_channel;
   logic pending_channel;
@@ -123,7 +124,7 @@ module elw_cts_control
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      gap[c]   = pending_q[c] && ((target_q[c] - base_frame_q[c]) != 32'd1);
+      gap[c]   = pending_q[c] && skip_q[c];
       plain[c] = pending_q[c] && !gap[c];
     end
     plain_channel   = 1'b0;
@@ -312,6 +313,7 @@ module elw_cts_control
       seal_known_q <= '0;
       base_known_q <= '0;
       pending_q <= '0;
+      skip_q <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         seal_frame_q[c] <= '0;
         base_frame_q[c] <= '0;
@@ -353,6 +355,9 @@ module elw_cts_control
           if (base_held[c]) begin
             pending_q[c] <= 1'b1;
             target_q[c]  <= seal_frame_i[c];
+            // Note now whether the seal skips a frame. The lanes do not move
+            // while the sweep is pending, so the note stays true.
+            skip_q[c]    <= (seal_frame_i[c] - base_frame_q[c]) != 32'd1;
           end else begin
             base_known_q[c] <= 1'b1;
             base_frame_q[c] <= seal_frame_i[c];
@@ -395,6 +400,8 @@ module elw_cts_control
       (state_q == CONTROL_INSTALL);
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_check
+    `ELW_ASSERT_F(skip_follows_target, clk_i, rst_ni,
+                  !pending_q[c] || (skip_q[c] == ((target_q[c] - base_frame_q[c]) != 32'd1)))
     `ELW_ASSERT_F(last_follows_base, clk_i, rst_ni,
                   base_last_q[c] == base_frame_q[c] + frame_t'(LANES - 1))
     `ELW_ASSERT(seal_once_per_sweep, clk_i, rst_ni, seal_valid_i[c] |-> !pending_q[c])

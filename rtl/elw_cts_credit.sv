@@ -91,18 +91,17 @@ module elw_cts_credit
       input logic [SLOT_W-1:0] admit_slot, input logic [WORDS_W-1:0] admit_words, input logic freed,
       input logic [SLOT_W-1:0] freed_slot, input logic [WORDS_W-1:0] freed_words, input logic debit,
       input logic [SLOT_W-1:0] debit_slot, input logic [WORDS_W-1:0] debit_amount);
+    logic signed [WIDE_W-1:0] added;
+    logic signed [WIDE_W-1:0] released;
+    logic signed [WIDE_W-1:0] debited;
     logic signed [WIDE_W-1:0] total;
 
-    total = $signed({2'b0, value});
-    if (admit && (admit_slot == slot)) begin
-      total = total + $signed({2'b0, admit_words});
-    end
-    if (freed && (freed_slot == slot)) begin
-      total = total - $signed({2'b0, freed_words});
-    end
-    if (debit && (debit_slot == slot)) begin
-      total = total - $signed({2'b0, debit_amount});
-    end
+    // Gate each change and add them in one sum, so that synthesis builds one
+    // carry-save tree instead of a chain of adders behind selects
+    added = (admit && (admit_slot == slot)) ? $signed({2'b0, admit_words}) : '0;
+    released = (freed && (freed_slot == slot)) ? $signed({2'b0, freed_words}) : '0;
+    debited = (debit && (debit_slot == slot)) ? $signed({2'b0, debit_amount}) : '0;
+    total = $signed({2'b0, value}) + added - released - debited;
     if (total < 0) begin
       return '0;
     end else if (total > $signed({2'b0, WORDS_MAX})) begin
