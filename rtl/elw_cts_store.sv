@@ -108,6 +108,11 @@ module elw_cts_store
   localparam int unsigned DEAD_W = REGIONS * LANES;
   localparam int unsigned HEADROOM_W = WORDS_W + 3;
 
+  // Requests take two of every three reads while lookups or sweeps wait. At
+  // one in two, sixteen requests in flight behind a seal sweep came within a
+  // few cycles of the verdict deadline.
+  localparam logic [1:0] REQUEST_RUN = 2'd2;
+
   typedef enum logic [1:0] {
     OP_REQUEST = 2'd0,
     OP_LOOKUP  = 2'd1,
@@ -141,7 +146,7 @@ module elw_cts_store
 
   // Issue
   logic issued_q;
-  logic last_request_q;
+  logic [1:0] request_run_q;
   logic issue;
   op_kind_e issue_kind;
   logic issue_from_retry;
@@ -283,8 +288,10 @@ module elw_cts_store
     end
   end
 
-  assign request_ready_o = !waiting_valid_q ||
-      (issue && (issue_kind == OP_REQUEST) && !issue_from_retry);
+  // Take a request only into an empty waiting register. Reads are two cycles
+  // apart anyway, and a ready that waited for the issue decision would run
+  // through the conversion stall into the request port in one cycle.
+  assign request_ready_o = !waiting_valid_q;
 
   // ---------------------------------------------------------------------------
   // Issue, one row read every other cycle so each read's data holds until its write
@@ -344,7 +351,8 @@ module elw_cts_store
       end else if (retry_valid_q) begin
         issue = 1'b1;
         issue_from_retry = 1'b1;
-      end else if (waiting_valid_q && !(last_request_q && (lookup_any || sweep_ready))) begin
+      end else if (waiting_valid_q &&
+                   !((request_run_q == REQUEST_RUN) && (lookup_any || sweep_ready))) begin
         issue = 1'b1;
       end else if (lookup_any) begin
         issue = 1'b1;
@@ -556,7 +564,7 @@ module elw_cts_store
       waiting_valid_q <= 1'b0;
       retry_valid_q <= 1'b0;
       issued_q <= 1'b0;
-      last_request_q <= 1'b0;
+      request_run_q <= '0;
       compare_valid_q <= 1'b0;
       decide_valid_q <= 1'b0;
       verdict_valid_q <= 1'b0;
@@ -578,8 +586,10 @@ module elw_cts_store
       compare_valid_q <= issue;
       decide_valid_q <= compare_valid_q;
       verdict_valid_q <= decide_valid_q && (decide_kind_q == OP_REQUEST) && !retry;
-      if (issue) begin
-        last_request_q <= issue_kind == OP_REQUEST;
+      if (issue && (issue_kind != OP_REQUEST)) begin
+        request_run_q <= '0;
+      end else if (issue && (request_run_q != REQUEST_RUN)) begin
+        request_run_q <= request_run_q + 1'b1;
       end
 
       // Waiting requests

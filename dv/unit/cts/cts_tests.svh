@@ -366,6 +366,29 @@ task automatic test_gap();
   next_frame();
 endtask
 
+// R5 under load: a burst of requests while a seal sweep and its lookups share the store
+task automatic test_burst_at_seal();
+  int latency_before;
+  $display("[%0d ch] test burst at seal: 24 requests while a seal sweep runs", NUM_CHANNELS);
+  latency_before = latency_max;
+  latency_max = 0;
+  set_rx_frame(frame_now + 1);
+  publish_snapshot(frame_now, 0, 1'b1, step_count);
+  final_sweep();
+  fork
+    seal(0, model.seal[0] + 1);
+    begin
+      cycles(2);
+      for (int i = 0; i < 24; i++) send(far(fh_queues[i%fh_queues.size()], 80), 0, 1, 0, i > 0);
+    end
+  join
+  settle();
+  $display("[%0d ch]   verdict latency at most %0d cycles during the sweep", NUM_CHANNELS,
+           latency_max);
+  if (latency_before > latency_max) latency_max = latency_before;
+  wait_open();
+endtask
+
 task automatic test_backpressure();
   $display("[%0d ch] test back-pressure: the verdict port stalls", NUM_CHANNELS);
   stalled_beats = 0;
@@ -500,6 +523,7 @@ initial begin
   test_commit();
   test_lost();
   test_gap();
+  test_burst_at_seal();
   test_backpressure();
   test_random();
   test_restart();
