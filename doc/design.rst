@@ -126,9 +126,10 @@ decide                 ``elw_cts_decide``       1       latest open occurrence, 
 verdict                ``elw_cts_store``        1       verdict record into the verdict buffer
 =====================  =======================  ======  ===========================================
 
-The unit testbench measures at most 33 cycles from the last request beat to
-the verdict and at most 28 cycles from the last beat to the booking write
-(``make unit-cts``).
+The unit testbench measures at most 44 cycles from the last request beat to
+the verdict and at most 42 cycles from the last beat to the booking write
+(``make unit-cts``). Both worst cases come from a burst of 24 requests sent
+while a seal sweep and its lookups share the store.
 
 The booking store keeps one ``elw_ram_1r1w`` per channel and region slot,
 each with one row per fronthaul queue slot. A row holds 16 lanes of 16-bit
@@ -136,7 +137,8 @@ booked words, one lane per frame of the booking horizon, indexed by the low
 four frame bits. A read of one queue slot therefore returns every occurrence
 of the queue within the horizon on every channel. Requests, placeholder
 lookups and sweeps share the read port, one read every other cycle, so the
-read data holds until the write that follows it. A read in the cycle of a
+read data holds until the write that follows it. While lookups or sweeps
+wait, requests take two of every three reads. A read in the cycle of a
 write returns the old row, and the compare and decide stages apply the
 previous cycle's write to it from a one-entry write log.
 
