@@ -54,6 +54,35 @@ Unit           Domain  Job
 channel. The allocator serves all channels in one pass, keeping a capacity,
 a slot count and an ONU bitmap per channel.
 
+The register block, placement and ranging units are split into these
+modules, each in a file of its own name.
+
+=========================  ==============================================================
+Module                     Work
+=========================  ==============================================================
+``elw_regs_pkg``           register offsets, reset configuration, access targets
+``elw_regs_axi``           AXI4-Lite slave, one read and one write at a time
+``elw_regs_decode``        address decode into registers, small tables and the table bus
+``elw_regs_config``        register storage, refusals, active configuration, reads
+``elw_regs_tables``        shadow and active ONU and profile tables
+``elw_regs_bus``           table bus requests and the 4,096-cycle timeout
+``elw_regs_seq``           commit and frame sequencer
+``elw_plc_steps``          step order of a build, costs per profile, carried tail
+``elw_plc_table``          periodic table banks, copy-back and walks
+``elw_plc_check``          periodic commit checks and the fixed entry lengths
+``elw_plc_lengths``        fixed entry lengths of every channel to the service check
+``elw_plc_reserve``        reserved list, fixed preload and budget
+``elw_plc_gaps``           gaps between reserved footprints
+``elw_plc_sweep``          final sweep buffer and ONU totals
+``elw_plc_appends``        appends to fixed grants
+``elw_plc_cursor``         gap filling
+``elw_plc_merge``          merge into the map buffer
+``elw_rng_filter``         residual filter per ONU
+``elw_rng_updates``        filter and host update queues, oldest first
+``elw_rng_queue``          one update queue in RAM
+``elw_rng_window``         quiet window planning
+=========================  ==============================================================
+
 Between units, every transfer that may wait uses a valid and ready pair.
 Transfers that always complete in a fixed number of cycles (demand reads,
 bucket operations, fronthaul debits) use a request pulse and a response a
@@ -87,9 +116,10 @@ when every channel's stream has ended. The walk issues a read only while the
 FIFO has room for every read in flight, so a service checker that is still
 copying its banks stalls the walk and loses nothing.
 
-A full periodic table takes 16,680 core cycles to check, most of them in the
-pair comparisons (``make unit-plc``). The service checker needs 1,024 cycles
-plus one per fixed entry, so it never lengthens a commit.
+In the placement unit test a full periodic table takes 16,680 core cycles to
+check, most of them in the pair comparisons (``make unit-plc``). The service
+checker needs 1,024 cycles plus one per fixed entry, so it does not lengthen
+a commit.
 
 Memories
 --------

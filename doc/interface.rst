@@ -449,8 +449,8 @@ Status                Check on the shadow banks
 ``SERVICE_RATE``      For every valid service entry, ``fixed_rate + assured_rate``
                       is at most ``max_rate``.
 ``SERVICE_BURST``     For every valid service entry, ``burst_size`` covers the
-                      longest fixed periodic entry of its queue, and at least one frame
-                      of ``max_rate``.
+                      longest fixed periodic entry of its queue on any channel, and at
+                      least one frame of ``max_rate``.
 ``ONU_RANGE``         Valid service entries of one ONU occupy one contiguous range of
                       queue indices. Entries that are not valid may lie inside it.
 ``PROFILE_OFFSET``    Every strobe offset is at most ``guard + preamble + delimiter``

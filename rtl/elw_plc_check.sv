@@ -85,6 +85,7 @@ module elw_plc_check
   // Shadow costs
   logic [POS_W-1:0] margin_q;
   logic [POS_W-1:0] pre_q[NUM_PROFILES];
+  logic [POS_W-1:0] rest_q[NUM_PROFILES];
   logic [POS_W-1:0] window_start_q;
   logic [POS_W-1:0] window_end_q;
   logic [POS_W-1:0] window_start_next_q;
@@ -180,6 +181,7 @@ module elw_plc_check
     for (int p = 0; p < NUM_PROFILES; p++) begin
       pre_q[p] <= POS_W'(config_shadow_i.drift_margin) + POS_W'(profile_shadow_i[p].guard) +
           POS_W'(profile_shadow_i[p].preamble) + POS_W'(profile_shadow_i[p].delimiter);
+      rest_q[p] <= FRAME_WORDS - pre_q[p];
     end
     window_start_q <= POS_W'(config_shadow_i.discovery_offset);
     window_end_q <= POS_W'(config_shadow_i.discovery_offset) +
@@ -363,7 +365,7 @@ module elw_plc_check
     end
   end
 
-  // Look up the profile
+  // Look up the profile. The frame remainder is kept per profile, so the RAM word only selects.
   always_ff @(posedge clk_i) begin
     read_role_q <= issue_role;
     read_index_q <= issue_index;
@@ -371,7 +373,7 @@ module elw_plc_check
     lookup_index_q <= read_index_q;
     lookup_entry_q <= read_data_i;
     lookup_pre_q <= pre_q[onu_shadow_i[read_data_i.onu].profile];
-    lookup_rest_q <= FRAME_WORDS - pre_q[onu_shadow_i[read_data_i.onu].profile];
+    lookup_rest_q <= rest_q[onu_shadow_i[read_data_i.onu].profile];
   end
 
   // Work out the footprint, a start below zero reaching into the frame before

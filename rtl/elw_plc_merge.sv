@@ -121,6 +121,8 @@ module elw_plc_merge
   logic take_last;
   logic load;
   map_entry_t next_record;
+  logic [POS_W-1:0] reserved_end;
+  logic [POS_W-1:0] dynamic_end;
   logic out_valid_q;
   logic out_last_q;
   map_entry_t out_q;
@@ -301,6 +303,12 @@ module elw_plc_merge
       };
   assign accepted = out_valid_q && build_ready_i;
 
+  // Add both candidate ends beside the start comparison, so only a select follows it
+  assign reserved_end = POS_W'(reserved_head.grant.start_word) +
+      POS_W'(reserved_head.grant.length) + (reserved_head.grant.flags.ranging ? '0 : margin_i);
+  assign dynamic_end = POS_W'(dynamic_head.start_word) + POS_W'(dynamic_head.length) +
+      (dynamic_head.flags.ranging ? '0 : margin_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
@@ -339,8 +347,7 @@ module elw_plc_merge
   always_ff @(posedge clk_i) begin
     if (load) begin
       out_q <= take_last ? '0 : next_record;
-      out_end_q <= POS_W'(next_record.grant.start_word) + POS_W'(next_record.grant.length) +
-          (next_record.grant.flags.ranging ? '0 : margin_i);
+      out_end_q <= take_reserved ? reserved_end : dynamic_end;
     end
   end
 

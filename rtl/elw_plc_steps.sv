@@ -71,6 +71,8 @@ module elw_plc_steps
   logic [POS_W-1:0] ovh_q[NUM_PROFILES];
   logic [POS_W-1:0] ovh_max_q;
   logic [POS_W-1:0] ovh_max;
+  logic [POS_W-1:0] ovh_max_low;
+  logic [POS_W-1:0] ovh_max_high;
 
   logic windows_ready_q;
   window_t window_this_q;
@@ -94,15 +96,10 @@ module elw_plc_steps
     ovh_max_q <= ovh_max;
   end
 
-  // Pick the largest overhead of the four profiles
-  always_comb begin
-    ovh_max = ovh_q[0];
-    for (int p = 1; p < NUM_PROFILES; p++) begin
-      if (ovh_q[p] > ovh_max) begin
-        ovh_max = ovh_q[p];
-      end
-    end
-  end
+  // Pick the largest overhead of the four profiles in a tree of two compares
+  assign ovh_max_low = (ovh_q[1] > ovh_q[0]) ? ovh_q[1] : ovh_q[0];
+  assign ovh_max_high = (ovh_q[3] > ovh_q[2]) ? ovh_q[3] : ovh_q[2];
+  assign ovh_max = (ovh_max_high > ovh_max_low) ? ovh_max_high : ovh_max_low;
 
   // Latch the windows of the build
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -158,7 +158,9 @@ module elw_rng
   logic [SLOT_COUNT_W-1:0] slot_index_q;
   logic [SLOT_W-1:0] slot;
   logic [7:0] guard_q;
-  logic signed [EQD_W:0] move;
+  logic signed [EQD_W+1:0] move_low_q;
+  logic signed [EQD_W+1:0] move_high_q;
+  logic signed [EQD_W+1:0] current_eqd;
   logic window_done_q;
   logic window_done;
   logic window_plan_done;
@@ -344,7 +346,7 @@ module elw_rng
   // ---------------------------------------------------------------------------
 
   assign window_done = window_done_q;
-  assign move = $signed({1'b0, slot_eqd_q[slot]}) - $signed({1'b0, table_data});
+  assign current_eqd = $signed({2'b0, table_data});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,7 +413,7 @@ module elw_rng
 
         // Block the ONU for this frame when the update moves it past its guard
         BUILD_CHECK: begin
-          if (move > $signed({11'b0, guard_q}) || move < -$signed({11'b0, guard_q})) begin
+          if ((current_eqd < move_low_q) || (current_eqd > move_high_q)) begin
             blocked_onus_o[slot_onu_q[slot]] <= 1'b1;
           end
           slot_index_q  <= slot_index_q + 1'b1;
@@ -470,6 +472,12 @@ module elw_rng
     end
     if (build_state_q == BUILD_TAKE) begin
       guard_q <= profile_active_i[onu_active_i[slot_onu_q[slot]].profile].guard;
+    end
+
+    // Bound the current EqD before it is read, so the check only compares the RAM word
+    if (build_state_q == BUILD_READ) begin
+      move_low_q  <= $signed({2'b0, slot_eqd_q[slot]}) - $signed({12'b0, guard_q});
+      move_high_q <= $signed({2'b0, slot_eqd_q[slot]}) + $signed({12'b0, guard_q});
     end
     if (build_state_q == BUILD_FINISH) begin
       list_frame_q <= build_frame_q;

@@ -41,8 +41,9 @@ module elw_rng_window
   } plan_state_e;
 
   plan_state_e state_q;
-  frame_t frame_q;
-  frame_t planned;
+  logic [PLAN_W-1:0] frame_index_q;
+  frame_t planned_q;
+  logic discovery_behind_q;
   logic [PLAN_ENTRIES-1:0] written_q;
   logic read;
   logic [PLAN_W-1:0] read_index;
@@ -64,8 +65,6 @@ module elw_rng_window
   /* verilator lint_on UNUSEDSIGNAL */
   logic [4:0] ranging_level;
 
-  assign planned = frame_q + frame_t'(BOOKING_HORIZON);
-
   // ---------------------------------------------------------------------------
   // Plan table, indexed by the low frame bits
   // ---------------------------------------------------------------------------
@@ -86,13 +85,13 @@ module elw_rng_window
 
   always_comb begin
     read = 1'b0;
-    read_index = frame_q[PLAN_W-1:0];
+    read_index = frame_index_q;
     if (plan_start_i) begin
       read = 1'b1;
       read_index = plan_frame_i[PLAN_W-1:0];
     end else if (state_q == PLAN_READ_NEXT) begin
       read = 1'b1;
-      read_index = frame_q[PLAN_W-1:0] + 1'b1;
+      read_index = frame_index_q + 1'b1;
     end
   end
 
@@ -100,9 +99,7 @@ module elw_rng_window
   // Window choice for frame T + BOOKING_HORIZON
   // ---------------------------------------------------------------------------
 
-  assign discovery_due = discovery_enable_i && (armed_q || $signed(
-      planned - next_discovery_q
-  ) >= 0);
+  assign discovery_due = discovery_enable_i && (armed_q || discovery_behind_q);
 
   always_comb begin
     plan = '0;
@@ -124,7 +121,7 @@ module elw_rng_window
   end
 
   assign write = (state_q == PLAN_WRITE);
-  assign write_index = planned[PLAN_W-1:0];
+  assign write_index = planned_q[PLAN_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,6 +131,7 @@ module elw_rng_window
       discovery_enable_q <= 1'b0;
       armed_q <= 1'b0;
       next_discovery_q <= '0;
+      discovery_behind_q <= 1'b0;
       window_plan_valid_o <= 1'b0;
       plan_done_o <= 1'b0;
     end else begin
@@ -149,14 +147,18 @@ module elw_rng_window
           end
         end
         PLAN_READ_NEXT: state_q <= PLAN_TAKE_NEXT;
-        PLAN_TAKE_NEXT: state_q <= PLAN_WRITE;
+        // Compare the planned frame with the discovery frame a cycle ahead of the write
+        PLAN_TAKE_NEXT: begin
+          discovery_behind_q <= $signed(planned_q - next_discovery_q) >= 0;
+          state_q <= PLAN_WRITE;
+        end
         PLAN_WRITE: begin
           written_q[write_index] <= 1'b1;
           window_plan_valid_o <= plan.valid;
           plan_done_o <= 1'b1;
           if (plan.valid && plan.discovery) begin
             armed_q <= 1'b0;
-            next_discovery_q <= planned + frame_t'(discovery_period_i);
+            next_discovery_q <= planned_q + frame_t'(discovery_period_i);
           end
           state_q <= PLAN_IDLE;
         end
@@ -177,16 +179,17 @@ module elw_rng_window
 
   always_ff @(posedge clk_i) begin
     if (plan_start_i) begin
-      frame_q <= plan_frame_i;
+      frame_index_q <= plan_frame_i[PLAN_W-1:0];
+      planned_q <= plan_frame_i + frame_t'(BOOKING_HORIZON);
     end
     if (state_q == PLAN_READ_NEXT) begin
-      window_this_o <= written_q[frame_q[PLAN_W-1:0]] ? read_data : '0;
+      window_this_o <= written_q[frame_index_q] ? read_data : '0;
     end
     if (state_q == PLAN_TAKE_NEXT) begin
-      window_next_o <= written_q[frame_q[PLAN_W-1:0]+1'b1] ? read_data : '0;
+      window_next_o <= written_q[frame_index_q+1'b1] ? read_data : '0;
     end
     if (state_q == PLAN_WRITE) begin
-      window_plan_o <= window_plan_t'{frame: planned, start: plan.start, length: plan.length};
+      window_plan_o <= window_plan_t'{frame: planned_q, start: plan.start, length: plan.length};
     end
   end
 
