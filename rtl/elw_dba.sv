@@ -98,6 +98,8 @@ module elw_dba
   logic [INDEX_W-1:0] assured_first;
   logic pass_fixed_read;
   logic [INDEX_W-1:0] pass_fixed_queue;
+  logic pass_last_read;
+  logic [INDEX_W-1:0] pass_last_queue;
   frame_t last_frame;
   logic last_never;
   logic pass_sla_request;
@@ -274,6 +276,8 @@ module elw_dba
       .fixed_read_o       (pass_fixed_read),
       .fixed_queue_o      (pass_fixed_queue),
       .fixed_words_i      (fixed_words),
+      .last_read_o        (pass_last_read),
+      .last_queue_o       (pass_last_queue),
       .last_frame_i       (last_frame),
       .last_never_i       (last_never),
       .demand_request_o   (demand_request_o),
@@ -386,8 +390,8 @@ module elw_dba
       .sweep_valid_o       (sweep_valid_o),
       .sweep_ready_i       (sweep_ready_i),
       .sweep_o             (sweep_o),
-      .last_read_i         (pass_fixed_read),
-      .last_read_queue_i   (pass_fixed_queue),
+      .last_read_i         (pass_last_read),
+      .last_read_queue_i   (pass_last_queue),
       .last_frame_o        (last_frame),
       .last_never_o        (last_never),
       .clear_i             (clear_last),

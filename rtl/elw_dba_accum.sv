@@ -41,12 +41,22 @@ module elw_dba_accum
   logic accept;
   refund_t accepted;
 
+  // Read, sum and write stages, and the two writes that a later read can miss
   logic update_valid_q;
   logic [INDEX_W-1:0] update_queue_q;
   len_t update_words_q;
+  logic sum_valid_q;
+  logic [INDEX_W-1:0] sum_queue_q;
+  len_t sum_words_q;
+  logic [TOTAL_W-1:0] sum_read_q;
+  logic [2:0] sum_match_q;
   logic written_valid_q;
   logic [INDEX_W-1:0] written_queue_q;
   logic [TOTAL_W-1:0] written_total_q;
+  logic older_valid_q;
+  logic [INDEX_W-1:0] older_queue_q;
+  logic [TOTAL_W-1:0] older_total_q;
+  logic [TOTAL_W-1:0] oldest_total_q;
 
   logic [TOTAL_W-1:0] stored;
   logic [TOTAL_W:0] sum;
@@ -99,36 +109,61 @@ module elw_dba_accum
     end
   end
 
-  // Read the stored total of the accepted queue
+  // Step the update through read, sum and write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_valid_q  <= 1'b0;
+      sum_valid_q     <= 1'b0;
       written_valid_q <= 1'b0;
+      older_valid_q   <= 1'b0;
     end else begin
       update_valid_q  <= accept;
-      written_valid_q <= update_valid_q;
+      sum_valid_q     <= update_valid_q;
+      written_valid_q <= sum_valid_q;
+      older_valid_q   <= written_valid_q;
     end
   end
 
+  // Match the read against the three updates ahead, which it can miss, while the RAM answers
   always_ff @(posedge clk_i) begin
-    update_queue_q  <= INDEX_W'(accepted.queue);
-    update_words_q  <= accepted.words;
-    written_queue_q <= update_queue_q;
+    update_queue_q <= INDEX_W'(accepted.queue);
+    update_words_q <= accepted.words;
+    sum_queue_q <= update_queue_q;
+    sum_words_q <= update_words_q;
+    sum_read_q <= ram_read_data;
+    sum_match_q[0] <= sum_valid_q && (sum_queue_q == update_queue_q);
+    sum_match_q[1] <= written_valid_q && (written_queue_q == update_queue_q);
+    sum_match_q[2] <= older_valid_q && (older_queue_q == update_queue_q);
+    written_queue_q <= sum_queue_q;
     written_total_q <= total;
+    older_queue_q <= written_queue_q;
+    older_total_q <= written_total_q;
+    oldest_total_q <= older_total_q;
   end
 
-  // Forward the write of the previous cycle, which the RAM read missed
-  assign stored = (written_valid_q && written_queue_q == update_queue_q) ? written_total_q :
-      ram_read_data;
-  assign sum = {1'b0, stored} + (TOTAL_W + 1)'(update_words_q);
+  // Take the newest total of the queue
+  always_comb begin
+    if (sum_match_q[0]) begin
+      stored = written_total_q;
+    end else if (sum_match_q[1]) begin
+      stored = older_total_q;
+    end else if (sum_match_q[2]) begin
+      stored = oldest_total_q;
+    end else begin
+      stored = sum_read_q;
+    end
+  end
+
+  assign sum = {1'b0, stored} + (TOTAL_W + 1)'(sum_words_q);
   assign total = sum[TOTAL_W] ? TOTAL_MAX : sum[TOTAL_W-1:0];
 
   // Share the RAM ports between update, read and clear
   assign ram_read = accept || read_i;
   assign ram_read_queue = read_i ? read_queue_i : INDEX_W'(accepted.queue);
-  assign ram_write = update_valid_q || clear_i || (read_i && read_clear_i);
-  assign ram_write_queue = update_valid_q ? update_queue_q : clear_i ? clear_queue_i : read_queue_i;
-  assign ram_write_data = update_valid_q ? total : '0;
+  assign ram_write = written_valid_q || clear_i || (read_i && read_clear_i);
+  assign ram_write_queue = written_valid_q ? written_queue_q : clear_i ? clear_queue_i :
+      read_queue_i;
+  assign ram_write_data = written_valid_q ? written_total_q : '0;
 
   elw_ram_1r1w #(
       .WIDTH(TOTAL_W),
@@ -145,11 +180,11 @@ module elw_dba_accum
   );
 
   assign words_o = ram_read_data;
-  assign idle_o  = !accept && !update_valid_q;
+  assign idle_o  = !accept && !update_valid_q && !sum_valid_q && !written_valid_q;
 
   // Port sharing
-  `ELW_ASSERT(read_not_updating, clk_i, rst_ni, read_i |-> !(accept || update_valid_q))
-  `ELW_ASSERT(clear_not_updating, clk_i, rst_ni, clear_i |-> !(accept || update_valid_q || read_i))
+  `ELW_ASSERT(read_not_updating, clk_i, rst_ni, read_i |-> idle_o)
+  `ELW_ASSERT(clear_not_updating, clk_i, rst_ni, clear_i |-> (idle_o && !read_i))
   `ELW_ASSERT(ready_one_hot, clk_i, rst_ni, $onehot0(ready_o))
   `ELW_ASSERT_KNOWN(ready_known, clk_i, rst_ni, ready_o)
 

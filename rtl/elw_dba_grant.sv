@@ -31,8 +31,9 @@ module elw_dba_grant
 
   `include "elw_assert.svh"
 
-  localparam int unsigned CAPACITY_W = DEMAND_W;
-  localparam int unsigned SUM_W = DEMAND_W + 1;
+  // Placement never offers more than an 18-bit gap total, so the recurrence works on 18 bits
+  localparam int unsigned CAPACITY_W = LEN_W + 2;
+  localparam int unsigned SUM_W = CAPACITY_W + 1;
   localparam int unsigned SLOT_W = GRANT_COUNT_W + 1;
   localparam int unsigned NEED_W = LEN_W + 2;
 
@@ -287,7 +288,7 @@ module elw_dba_grant
     end else begin
       for (int c = 0; c < 2; c++) begin
         if (budget_valid[c]) begin
-          capacity_q[c] <= budget[c].capacity;
+          capacity_q[c] <= CAPACITY_W'(budget[c].capacity);
           slots_q[c] <= budget[c].slots;
         end else begin
           capacity_q[c] <= capacity_d[c];
@@ -395,6 +396,9 @@ module elw_dba_grant
 
   `ELW_ASSERT(budget_not_in_pass, clk_i, rst_ni,
               (|budget_valid_i) |-> !(request_valid_i || g_valid_q || d_valid_q))
+  `ELW_ASSERT(
+      budget_within_width, clk_i, rst_ni,
+      (budget_valid[0] || budget_valid[1]) |-> ((!budget_valid[0] || (budget[0].capacity >> CAPACITY_W) == '0) && (!budget_valid[1] || (budget[1].capacity >> CAPACITY_W) == '0)))
   `ELW_ASSERT(clear_not_in_pass, clk_i, rst_ni, clear_i |-> !(g_valid_q || d_valid_q))
   `ELW_ASSERT(home_before_other, clk_i, rst_ni, (g_valid_q && other_ok) |-> !home_full)
   `ELW_ASSERT_F(single_channel_idle, clk_i, rst_ni,

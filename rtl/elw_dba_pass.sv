@@ -26,6 +26,8 @@ module elw_dba_pass
     output logic                    fixed_read_o,
     output logic     [ INDEX_W-1:0] fixed_queue_o,
     input  logic     [     LEN_W:0] fixed_words_i,
+    output logic                    last_read_o,
+    output logic     [ INDEX_W-1:0] last_queue_o,
     input  frame_t                  last_frame_i,
     input  logic                    last_never_i,
     output logic                    demand_request_o,
@@ -103,23 +105,33 @@ module elw_dba_pass
   // Refill and assured pass front end
   // ---------------------------------------------------------------------------
 
+  // The refill response lands in stage SLA_LATENCY and the demand one stage
+  // earlier. Each table read is issued so that its data is registered before
+  // it is used.
+  localparam int unsigned RESPONSE_STAGE = SLA_LATENCY;
+  localparam int unsigned DEMAND_STAGE = SLA_LATENCY - 1;
+  localparam int unsigned DEMAND_ISSUE_STAGE = DEMAND_STAGE - RPT_LATENCY;
+  localparam int unsigned FIXED_READ_STAGE = DEMAND_STAGE - 2;
+  localparam int unsigned LAST_READ_STAGE = DEMAND_STAGE - 3;
+  localparam int unsigned FRONT_STAGES = RESPONSE_STAGE + 2;
+
   logic issue_q;
   logic [INDEX_W-1:0] issue_queue_q;
   logic [INDEX_W:0] issue_left_q;
 
-  logic a1_valid_q;
-  logic [INDEX_W-1:0] a1_queue_q;
-  logic a2_valid_q;
-  logic [INDEX_W-1:0] a2_queue_q;
-  logic [LEN_W:0] a2_fixed_q;
-  frame_t a2_age_q;
-  logic a2_never_q;
-  logic a3_valid_q;
-  logic [INDEX_W-1:0] a3_queue_q;
+  logic [FRONT_STAGES:0] stage_valid;
+  logic [INDEX_W-1:0] stage_queue[FRONT_STAGES+1];
+  logic [FRONT_STAGES:1] stage_valid_q;
+  logic [INDEX_W-1:0] stage_queue_q[1:FRONT_STAGES];
+
+  frame_t last_frame_q;
+  logic last_never_q;
+  frame_t age_q;
+  logic never_q;
+  logic [LEN_W:0] fixed_q;
+
   logic [DEMAND_W-1:0] a3_demand_q;
   logic a3_poll_q;
-  logic a4_valid_q;
-  logic [INDEX_W-1:0] a4_queue_q;
   logic [DEMAND_W-1:0] a4_demand_q;
   logic a4_poll_q;
   len_t a4_request_q;
@@ -129,11 +141,12 @@ module elw_dba_pass
   onu_t a4_onu_index_q;
   tier_e a4_tier_q;
   channel_policy_e a4_policy_q;
-  logic [WEIGHT_W-1:0] a4_weight_q;
+  logic [DEFICIT_W-1:0] a4_product_low_q;
+  logic [15:0] a4_product_high_q;
   onu_entry_t a4_onu_q;
   logic [NUM_CHANNELS-1:0] a4_blocked_q;
-  logic a5_valid_q;
-  logic [INDEX_W-1:0] a5_queue_q;
+  logic a5_valid;
+  logic [INDEX_W-1:0] a5_queue;
   len_t a5_request_q;
   logic a5_serve_q;
   queue_state_t a5_state_q;
@@ -168,54 +181,67 @@ module elw_dba_pass
     end
   end
 
-  // Request demand, refill and stored words in the same cycle
-  assign fixed_read_o = issue_q;
-  assign fixed_queue_o = issue_queue_q;
-  assign demand_request_o = issue_q;
-  assign demand_queue_o = queue_t'(issue_queue_q);
-  assign sla_request_o = issue_q;
+  // Carry each queue down the front end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= stage_valid[FRONT_STAGES-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 1; k <= FRONT_STAGES; k++) begin
+      stage_queue_q[k] <= stage_queue[k-1];
+    end
+  end
+
+  always_comb begin
+    stage_valid[0] = issue_q;
+    stage_queue[0] = issue_queue_q;
+    for (int k = 1; k <= FRONT_STAGES; k++) begin
+      stage_valid[k] = stage_valid_q[k];
+      stage_queue[k] = stage_queue_q[k];
+    end
+  end
+
+  // Request the bucket at issue and the other reads in their own stages
+  assign sla_request_o = stage_valid[0];
+  assign last_read_o = stage_valid[LAST_READ_STAGE];
+  assign last_queue_o = stage_queue[LAST_READ_STAGE];
+  assign fixed_read_o = stage_valid[FIXED_READ_STAGE];
+  assign fixed_queue_o = stage_queue[FIXED_READ_STAGE];
+  assign demand_request_o = stage_valid[DEMAND_ISSUE_STAGE];
+  assign demand_queue_o = queue_t'(stage_queue[DEMAND_ISSUE_STAGE]);
 
   always_comb begin
     sla_request_data_o = '0;
     sla_request_data_o.op = SLA_REFILL;
-    sla_request_data_o.queue = queue_t'(issue_queue_q);
+    sla_request_data_o.queue = queue_t'(stage_queue[0]);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a1_valid_q <= 1'b0;
-      a2_valid_q <= 1'b0;
-      a3_valid_q <= 1'b0;
-      a4_valid_q <= 1'b0;
-      a5_valid_q <= 1'b0;
-    end else begin
-      a1_valid_q <= issue_q;
-      a2_valid_q <= a1_valid_q;
-      a3_valid_q <= a2_valid_q;
-      a4_valid_q <= a3_valid_q;
-      a5_valid_q <= a4_valid_q;
-    end
+  // Register the table reads
+  always_ff @(posedge clk_i) begin
+    last_frame_q <= last_frame_i;
+    last_never_q <= last_never_i;
+    fixed_q <= fixed_words_i;
   end
 
   // Age of the last grant
   always_ff @(posedge clk_i) begin
-    a1_queue_q <= issue_queue_q;
-    a2_queue_q <= a1_queue_q;
-    a2_fixed_q <= fixed_words_i;
-    a2_age_q   <= frame_i - last_frame_i;
-    a2_never_q <= last_never_i;
+    age_q   <= frame_i - last_frame_q;
+    never_q <= last_never_q;
   end
 
   // Dynamic demand and poll decision
-  assign demand_less_fixed = {1'b0, demand_words_i} - (DEMAND_W + 1)'(a2_fixed_q);
+  assign demand_less_fixed = {1'b0, demand_words_i} - (DEMAND_W + 1)'(fixed_q);
 
   always_ff @(posedge clk_i) begin
-    a3_queue_q <= a2_queue_q;
     a3_demand_q <= demand_less_fixed[DEMAND_W] ? '0 : demand_less_fixed[DEMAND_W-1:0];
-    a3_poll_q <= (poll_interval_i != '0) && (a2_never_q || (a2_age_q >= frame_t'(poll_interval_i)));
+    a3_poll_q   <= (poll_interval_i != '0) && (never_q || (age_q >= frame_t'(poll_interval_i)));
   end
 
-  // Assured request and ONU lookup
+  // Assured request, ONU lookup and the two halves of the quantum product
   assign response_credit = sla_response_data_i.credit;
   assign response_allowance = sla_response_data_i.allowance;
   assign response_onu = onu_active_i[sla_response_data_i.entry.onu];
@@ -223,7 +249,6 @@ module elw_dba_pass
       response_allowance;
 
   always_ff @(posedge clk_i) begin
-    a4_queue_q <= a3_queue_q;
     a4_demand_q <= a3_demand_q;
     a4_poll_q <= a3_poll_q;
     a4_request_q <= assured_request;
@@ -233,7 +258,8 @@ module elw_dba_pass
     a4_onu_index_q <= sla_response_data_i.entry.onu;
     a4_tier_q <= sla_response_data_i.entry.tier;
     a4_policy_q <= sla_response_data_i.entry.policy;
-    a4_weight_q <= sla_response_data_i.entry.weight;
+    a4_product_low_q <= DEFICIT_W'(16'(sla_response_data_i.entry.weight) * 16'(quantum_i[7:0]));
+    a4_product_high_q <= 16'(sla_response_data_i.entry.weight) * 16'(quantum_i[QUANTUM_W-1:8]);
     a4_onu_q <= response_onu;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       a4_blocked_q[c] <= blocked_onus_i[c][sla_response_data_i.entry.onu];
@@ -263,7 +289,7 @@ module elw_dba_pass
     refill_state.credit = a4_credit_q;
     refill_state.assured = a4_allowance_q;
     refill_state.onu = a4_onu_index_q;
-    refill_state.quantum = DEFICIT_W'(a4_weight_q) * DEFICIT_W'(quantum_i);
+    refill_state.quantum = a4_product_low_q + {a4_product_high_q, 8'h00};
     refill_state.overhead = overhead_i[a4_onu_q.profile];
     refill_state.tier = a4_entry_valid_q ? a4_tier_q : TIER_NONE;
     refill_state.home = home;
@@ -271,11 +297,13 @@ module elw_dba_pass
   end
 
   always_ff @(posedge clk_i) begin
-    a5_queue_q   <= a4_queue_q;
     a5_request_q <= poll_request;
     a5_serve_q   <= a4_entry_valid_q && (a4_tier_q != TIER_FRONTHAUL);
     a5_state_q   <= refill_state;
   end
+
+  assign a5_valid = stage_valid[RESPONSE_STAGE+2];
+  assign a5_queue = stage_queue[RESPONSE_STAGE+2];
 
   // Cap the request at the credit
   assign refill_want = !a5_serve_q ? '0 :
@@ -291,7 +319,6 @@ module elw_dba_pass
   logic [INDEX_W-1:0] r2_queue_q;
   queue_state_t r2_state_q;
   logic [DEFICIT_W-1:0] r2_deficit_q;
-  len_t r2_limit_q;
   logic r3_valid_q;
   logic [INDEX_W-1:0] r3_queue_q;
   queue_state_t r3_state_q;
@@ -317,17 +344,15 @@ module elw_dba_pass
     end
   end
 
-  // Take the smaller of demand and credit
+  // Register the state and deficit reads
   always_ff @(posedge clk_i) begin
-    r1_queue_q <= round_queue_i;
-    r2_queue_q <= r1_queue_q;
-    r2_state_q <= state_read;
+    r1_queue_q   <= round_queue_i;
+    r2_queue_q   <= r1_queue_q;
+    r2_state_q   <= state_read;
     r2_deficit_q <= deficit_read;
-    r2_limit_q <= (state_read.demand < DEMAND_W'(state_read.credit)) ?
-        LEN_W'(state_read.demand) : state_read.credit;
   end
 
-  // Add the quantum to the deficit, saturating
+  // Take the smaller of demand and credit, and add the quantum to the deficit, saturating
   assign deficit_sum = {1'b0, r2_deficit_q} + {1'b0, r2_state_q.quantum};
   assign round_live = (|r2_state_q.allowed) && (r2_state_q.demand != '0) &&
       (r2_state_q.credit != '0);
@@ -335,8 +360,9 @@ module elw_dba_pass
   always_ff @(posedge clk_i) begin
     r3_queue_q <= r2_queue_q;
     r3_state_q <= r2_state_q;
-    r3_limit_q <= r2_limit_q;
-    r3_live_q  <= round_live;
+    r3_limit_q <= (r2_state_q.demand < DEMAND_W'(r2_state_q.credit)) ?
+        LEN_W'(r2_state_q.demand) : r2_state_q.credit;
+    r3_live_q <= round_live;
     if (!round_live) begin
       r3_deficit_q <= r2_deficit_q;
     end else begin
@@ -374,7 +400,7 @@ module elw_dba_pass
       req_round_q   <= 1'b0;
       delay_valid_q <= '0;
     end else begin
-      req_valid_q   <= a5_valid_q || r3_valid_q;
+      req_valid_q   <= a5_valid || r3_valid_q;
       req_round_q   <= r3_valid_q;
       delay_valid_q <= {delay_valid_q[DELAY-2:0], req_valid_q};
     end
@@ -388,7 +414,7 @@ module elw_dba_pass
       req_state_q <= r3_state_q;
       req_deficit_q <= r3_deficit_q;
     end else begin
-      req_queue_q <= a5_queue_q;
+      req_queue_q <= a5_queue;
       req_want_q <= refill_want;
       req_state_q <= a5_state_q;
       req_deficit_q <= '0;
@@ -588,15 +614,16 @@ module elw_dba_pass
   assign sweep_onu_o = state_read.onu;
   assign sweep_fronthaul_o = state_read.tier == TIER_FRONTHAUL;
 
-  assign busy_o = issue_q || a1_valid_q || a2_valid_q || a3_valid_q || a4_valid_q || a5_valid_q ||
+  assign busy_o = issue_q || (|stage_valid_q) ||
       r1_valid_q || r2_valid_q || r3_valid_q || req_valid_q || (|delay_valid_q) || b1_valid_q ||
       b2_valid_q;
 
   // Pipeline alignment
-  `ELW_ASSERT(refill_response_aligned, clk_i, rst_ni, a3_valid_q |-> sla_response_i)
+  `ELW_ASSERT(refill_response_aligned, clk_i, rst_ni,
+              stage_valid[RESPONSE_STAGE] |-> sla_response_i)
   `ELW_ASSERT(grant_result_aligned, clk_i, rst_ni, delay_valid_q[DELAY-1] == grant_valid_i)
-  `ELW_ASSERT(one_front_end, clk_i, rst_ni, !(a5_valid_q && r3_valid_q))
-  `ELW_ASSERT(round_not_in_refill, clk_i, rst_ni, round_issue_i |-> !(issue_q || a1_valid_q))
+  `ELW_ASSERT(one_front_end, clk_i, rst_ni, !(a5_valid && r3_valid_q))
+  `ELW_ASSERT(round_not_in_refill, clk_i, rst_ni, round_issue_i |-> !(issue_q || stage_valid_q[1]))
   `ELW_ASSERT(sweep_read_alone, clk_i, rst_ni, sweep_read_i |-> !(round_issue_i || busy_o))
   `ELW_ASSERT(clear_alone, clk_i, rst_ni, clear_i |-> !busy_o)
   `ELW_ASSERT(start_when_idle, clk_i, rst_ni, assured_start_i |-> !busy_o)

@@ -38,6 +38,9 @@ module elw_dba_scan
   logic [NUM_QUEUES_P-1:0] active_q[2];
 
   logic busy_q;
+  logic issue_q;
+  logic [INDEX_W-1:0] issue_queue_q;
+  logic [INDEX_W-1:0] lowest_queue;
   logic tier_q;
   logic [GROUP_INDEX_W-1:0] group_q;
   logic [GROUP_W-1:0] word_q;
@@ -56,13 +59,13 @@ module elw_dba_scan
 
   // Split the start queue into group and bit
   if (NUM_GROUPS > 1) begin : g_groups
-    assign start_group = start_queue_i[INDEX_W-1:BIT_W];
-    assign next_group = group_q + 1'b1;
-    assign issue_queue_o = {group_q, lowest_index};
+    assign start_group  = start_queue_i[INDEX_W-1:BIT_W];
+    assign next_group   = group_q + 1'b1;
+    assign lowest_queue = {group_q, lowest_index};
   end else begin : g_one_group
-    assign start_group = '0;
-    assign next_group = '0;
-    assign issue_queue_o = lowest_index;
+    assign start_group  = '0;
+    assign next_group   = '0;
+    assign lowest_queue = lowest_index;
   end
 
   assign start_bit = start_queue_i[BIT_W-1:0];
@@ -86,8 +89,20 @@ module elw_dba_scan
       ((loads_q == LOADS_W'(1)) ? low_mask_q : '1);
   assign advance = busy_q && (remaining == '0);
 
-  assign issue_o = busy_q && (word_q != '0);
-  assign busy_o = busy_q;
+  // Register the issue, because it addresses the state RAMs and fans out to their tiles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= 1'b0;
+      issue_queue_q <= '0;
+    end else begin
+      issue_q <= busy_q && (word_q != '0);
+      issue_queue_q <= lowest_queue;
+    end
+  end
+
+  assign issue_o = issue_q;
+  assign issue_queue_o = issue_queue_q;
+  assign busy_o = busy_q || issue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,7 +146,7 @@ module elw_dba_scan
     end
   end
 
-  `ELW_ASSERT(start_when_idle, clk_i, rst_ni, start_i |-> !busy_q)
+  `ELW_ASSERT(start_when_idle, clk_i, rst_ni, start_i |-> !busy_o)
   `ELW_ASSERT(set_when_idle, clk_i, rst_ni, (update_valid_i && update_set_i) |-> !busy_q)
   `ELW_ASSERT(clear_when_idle, clk_i, rst_ni, clear_i |-> !(busy_q || update_valid_i))
   `ELW_ASSERT_F(word_empty_when_idle, clk_i, rst_ni, busy_q || (word_q == '0))

@@ -87,9 +87,19 @@ module elw_dba_sweep
   logic [LEVEL_W-1:0] fifo_level[NUM_CHANNELS];
   sweep_grant_t beat[NUM_CHANNELS];
 
+  logic read_valid_q;
+  logic read_last_q;
+  logic [INDEX_W-1:0] read_queue_q;
+
   logic s1_valid_q;
   logic s1_last_q;
   logic [INDEX_W-1:0] s1_queue_q;
+  logic [NUM_CHANNELS-1:0][LEN_W-1:0] s1_dynamic_q;
+  logic [BURST_W-1:0] s1_assured_q;
+  onu_t s1_onu_q;
+  logic s1_fronthaul_q;
+  logic [WORDS_W-1:0] s1_fixed_q;
+  logic [WORDS_W-1:0] s1_refund_q;
 
   logic s2_valid_q;
   logic [INDEX_W-1:0] s2_queue_q;
@@ -122,14 +132,10 @@ module elw_dba_sweep
   logic s5_granted_q;
   logic s5_changed_q;
   logic [DELTA_W-1:0] s5_delta_q;
-  logic s5_fronthaul_q;
 
-  logic s6_valid_q;
-  logic [INDEX_W-1:0] s6_queue_q;
-  logic s6_fronthaul_q;
-  logic s7_valid_q;
-  logic [INDEX_W-1:0] s7_queue_q;
-  logic s7_fronthaul_q;
+  logic [SLA_LATENCY:1] debit_valid_q;
+  logic [INDEX_W-1:0] debit_queue_q[1:SLA_LATENCY];
+  logic [SLA_LATENCY:1] debit_fronthaul_q;
 
   logic mirror_valid_q;
   fh_mirror_t mirror_q;
@@ -142,12 +148,13 @@ module elw_dba_sweep
   // Walk
   // ---------------------------------------------------------------------------
 
-  // Issue a queue only when every channel FIFO has room for it and the one ahead
+  // Issue a queue only when every channel FIFO has room for it and the two ahead
   always_comb begin
     room = 1'b1;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       logic [LEVEL_W:0] claimed;
-      claimed = (LEVEL_W + 1)'(fifo_level[c]) + (LEVEL_W + 1)'(s1_valid_q);
+      claimed = (LEVEL_W + 1)'(fifo_level[c]) + (LEVEL_W + 1)'(s1_valid_q) +
+          (LEVEL_W + 1)'(read_valid_q);
       if (claimed >= (LEVEL_W + 1)'(FIFO_DEPTH)) begin
         room = 1'b0;
       end
@@ -184,16 +191,28 @@ module elw_dba_sweep
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_last_q <= 1'b0;
       s1_valid_q <= 1'b0;
-      s1_last_q  <= 1'b0;
+      s1_last_q <= 1'b0;
     end else begin
-      s1_valid_q <= fire;
-      s1_last_q  <= fire && walk_end_q;
+      read_valid_q <= fire;
+      read_last_q <= fire && walk_end_q;
+      s1_valid_q <= read_valid_q;
+      s1_last_q <= read_last_q;
     end
   end
 
+  // Register the reads before they fan out
   always_ff @(posedge clk_i) begin
-    s1_queue_q <= walk_queue_q;
+    read_queue_q <= walk_queue_q;
+    s1_queue_q <= read_queue_q;
+    s1_dynamic_q <= dynamic_i;
+    s1_assured_q <= assured_i;
+    s1_onu_q <= onu_i;
+    s1_fronthaul_q <= fronthaul_i;
+    s1_fixed_q <= fixed_words_i;
+    s1_refund_q <= refund_words_i;
   end
 
   // Close every channel with a terminator after the last queue
@@ -201,10 +220,10 @@ module elw_dba_sweep
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       beat[c].channel = 1'(c);
       beat[c].queue = s1_last_q ? '0 : queue_t'(s1_queue_q);
-      beat[c].onu = s1_last_q ? '0 : onu_i;
-      beat[c].words = s1_last_q ? '0 : dynamic_i[c];
+      beat[c].onu = s1_last_q ? '0 : s1_onu_q;
+      beat[c].words = s1_last_q ? '0 : s1_dynamic_q[c];
       beat[c].last = s1_last_q;
-      fifo_push[c] = s1_valid_q && (s1_last_q || dynamic_i[c] != '0);
+      fifo_push[c] = s1_valid_q && (s1_last_q || s1_dynamic_q[c] != '0);
     end
   end
 
@@ -248,13 +267,13 @@ module elw_dba_sweep
     `ELW_ASSERT(sweep_held, clk_i, rst_ni, waiting_q |-> (sweep_valid_o[c] && sweep_o[c] == held_q))
   end
 
-  assign fh_query_o = s1_valid_q && !s1_last_q && fronthaul_i;
+  assign fh_query_o = s1_valid_q && !s1_last_q && s1_fronthaul_q;
   assign fh_query_queue_o = queue_t'(s1_queue_q);
 
   always_comb begin
     dynamic_total = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      dynamic_total = dynamic_total + TOTAL_W'(dynamic_i[c]);
+      dynamic_total = dynamic_total + TOTAL_W'(s1_dynamic_q[c]);
     end
   end
 
@@ -279,10 +298,10 @@ module elw_dba_sweep
   always_ff @(posedge clk_i) begin
     s2_queue_q <= s1_queue_q;
     s2_dynamic_q <= dynamic_total;
-    s2_assured_q <= assured_i;
-    s2_fixed_q <= fixed_words_i;
-    s2_refund_q <= refund_words_i;
-    s2_fronthaul_q <= fronthaul_i;
+    s2_assured_q <= s1_assured_q;
+    s2_fixed_q <= s1_fixed_q;
+    s2_refund_q <= s1_refund_q;
+    s2_fronthaul_q <= s1_fronthaul_q;
   end
 
   // Add the fixed words
@@ -327,11 +346,10 @@ module elw_dba_sweep
   assign delta = $signed({1'b0, s4_gross_q}) - $signed({3'b000, s4_refund_q});
 
   always_ff @(posedge clk_i) begin
-    s5_queue_q <= s4_queue_q;
+    s5_queue_q   <= s4_queue_q;
     s5_granted_q <= s4_gross_q != '0;
     s5_changed_q <= (s4_gross_q != '0) || (s4_refund_q != '0);
-    s5_fronthaul_q <= s4_fronthaul_q;
-    s5_delta_q <= (delta > DELTA_MAX) ? DELTA_W'(DELTA_MAX) : DELTA_W'(delta);
+    s5_delta_q   <= (delta > DELTA_MAX) ? DELTA_W'(DELTA_MAX) : DELTA_W'(delta);
   end
 
   // ---------------------------------------------------------------------------
@@ -377,36 +395,40 @@ module elw_dba_sweep
   // Fronthaul credit mirror after the debit response
   // ---------------------------------------------------------------------------
 
+  // Carry the debited queue until its response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s6_valid_q <= 1'b0;
-      s7_valid_q <= 1'b0;
+      debit_valid_q  <= '0;
       mirror_valid_q <= 1'b0;
     end else begin
-      s6_valid_q <= s5_valid_q;
-      s7_valid_q <= s6_valid_q;
-      mirror_valid_q <= s7_valid_q && s7_fronthaul_q;
+      debit_valid_q[1] <= s4_valid_q;
+      for (int k = 2; k <= SLA_LATENCY; k++) begin
+        debit_valid_q[k] <= debit_valid_q[k-1];
+      end
+      mirror_valid_q <= debit_valid_q[SLA_LATENCY] && debit_fronthaul_q[SLA_LATENCY];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s6_queue_q <= s5_queue_q;
-    s6_fronthaul_q <= s5_fronthaul_q;
-    s7_queue_q <= s6_queue_q;
-    s7_fronthaul_q <= s6_fronthaul_q;
-    mirror_q.queue <= queue_t'(s7_queue_q);
+    debit_queue_q[1] <= s4_queue_q;
+    debit_fronthaul_q[1] <= s4_fronthaul_q;
+    for (int k = 2; k <= SLA_LATENCY; k++) begin
+      debit_queue_q[k] <= debit_queue_q[k-1];
+      debit_fronthaul_q[k] <= debit_fronthaul_q[k-1];
+    end
+    mirror_q.queue  <= queue_t'(debit_queue_q[SLA_LATENCY]);
     mirror_q.credit <= sla_response_data_i.credit;
   end
 
   assign fh_mirror_valid_o = mirror_valid_q;
   assign fh_mirror_o = mirror_q;
 
-  assign drained_o = !walk_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q &&
-      !s5_valid_q && !s6_valid_q && !s7_valid_q && !mirror_valid_q && !start_i;
+  assign drained_o = !walk_q && !read_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
+      !s4_valid_q && !s5_valid_q && !(|debit_valid_q) && !mirror_valid_q && !start_i;
   assign done_o = drained_o && (&fifo_empty);
 
   // Pipeline alignment
-  `ELW_ASSERT(debit_response_aligned, clk_i, rst_ni, s7_valid_q |-> sla_response_i)
+  `ELW_ASSERT(debit_response_aligned, clk_i, rst_ni, debit_valid_q[SLA_LATENCY] |-> sla_response_i)
   `ELW_ASSERT(start_when_idle, clk_i, rst_ni, start_i |-> !walk_q)
   `ELW_ASSERT(clear_when_idle, clk_i, rst_ni, clear_i |-> !(walk_q || s5_valid_q))
   `ELW_ASSERT_F(terminator_only_at_end, clk_i, rst_ni, !walk_end_q || walk_q)

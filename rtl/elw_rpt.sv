@@ -89,6 +89,20 @@ module elw_rpt
     OP_CLEAR
   } state_op_e;
 
+  // One state operation as it travels down the pipeline
+  typedef struct packed {
+    state_op_e op;
+    logic demand;
+    logic demand_zero;
+    queue_t queue;
+    logic [63:0] record;
+    logic add_granted;
+    logic signed [LEN_W+1:0] add_words;
+    rframe_t add_frame;
+    logic [1:0] word;
+    logic keep;
+  } operation_t;
+
   // Serial frame order, true when frame a lies before frame b
   function automatic logic frame_before(rframe_t a, rframe_t b);
     rframe_t difference;
@@ -228,35 +242,30 @@ module elw_rpt
   // Issue stage, one state operation per cycle
   // ---------------------------------------------------------------------------
 
-  logic          [   CHANNEL_W-1:0] last_channel_q;
-  logic          [   CHANNEL_W-1:0] pick_channel;
-  logic                             pick_found;
-  logic                             used_room;
-  logic                             ingest_take;
-  logic          [            63:0] pick_data;
+  logic        [   CHANNEL_W-1:0] last_channel_q;
+  logic        [   CHANNEL_W-1:0] pick_channel;
+  logic                           pick_found;
+  logic                           used_room;
+  logic                           ingest_take;
+  logic        [            63:0] pick_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the queue is needed before the state read
-  report_rec_t                      pick_record;
+  report_rec_t                    pick_record;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                             issue_valid;
-  state_op_e                        issue_op;
-  queue_t                           issue_queue;
+  logic                           issue_valid;
+  state_op_e                      issue_op;
+  queue_t                         issue_queue;
 
-  logic                             p1_valid_q;
-  state_op_e                        p1_op_q;
-  logic                             p1_demand_q;
-  logic                             p1_demand_zero_q;
-  queue_t                           p1_queue_q;
-  logic          [            63:0] p1_record_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The queue travels in p1_queue_q
-  inflight_add_t                    p1_add_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          [             1:0] p1_word_q;
-  logic                             p1_keep_q;
+  operation_t                     issue_operation;
+  logic                           p1_valid_q;
+  operation_t                     p1_q;
+  logic                           p2_valid_q;
+  operation_t                     p2_q;
+  logic                           p1_record;
+  logic                           p2_record_op;
 
-  logic          [USED_LEVEL_W-1:0] used_level;
+  logic        [USED_LEVEL_W-1:0] used_level;
 
   // Pick the next waiting channel
   always_comb begin
@@ -279,7 +288,8 @@ module elw_rpt
   assign pick_record = report_rec_t'(pick_data);
 
   // Reserve a used slot for every record still in the pipeline
-  assign used_room   = (32'(used_level) + 32'(p1_valid_q && (p1_op_q == OP_RECORD))) < USED_DEPTH;
+  assign p1_record   = p1_valid_q && (p1_q.op == OP_RECORD);
+  assign used_room   = (32'(used_level) + 32'(p1_record) + 32'(p2_record_op)) < USED_DEPTH;
 
   assign ingest_take = pick_found && used_room && !clear_q && !lock_i && !lock_op && !table_wait_q;
 
@@ -324,36 +334,46 @@ module elw_rpt
   end
 
   // Register the operation while the state word is read
+  always_comb begin
+    issue_operation = '0;
+    issue_operation.op = issue_op;
+    issue_operation.demand = demand_request_i;
+    // A demand read during the clear sees no stored report and returns zero
+    issue_operation.demand_zero = clear_q && demand_request_i;
+    issue_operation.queue = issue_queue;
+    issue_operation.record = pick_data;
+    issue_operation.add_granted = inflight_add_i.granted;
+    issue_operation.add_words = inflight_add_i.words;
+    issue_operation.add_frame = inflight_add_i.frame;
+    issue_operation.word = table_req_i.word;
+    issue_operation.keep = clear_keep_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
-      p1_op_q <= OP_CLEAR;
-      p1_demand_q <= 1'b0;
-      p1_demand_zero_q <= 1'b0;
+      p1_q <= '0;
+      p2_valid_q <= 1'b0;
+      p2_q <= '0;
     end else begin
       p1_valid_q <= issue_valid;
-      p1_op_q <= issue_op;
-      p1_demand_q <= demand_request_i;
-      // A demand read during the clear sees no stored report and returns zero
-      p1_demand_zero_q <= clear_q && demand_request_i;
+      p1_q <= issue_operation;
+      p2_valid_q <= p1_valid_q;
+      p2_q <= p1_q;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    p1_queue_q <= issue_queue;
-    p1_record_q <= pick_data;
-    p1_add_q <= inflight_add_i;
-    p1_word_q <= table_req_i.word;
-    p1_keep_q <= clear_keep_q;
   end
 
   // ---------------------------------------------------------------------------
   // Queue state RAM
   // ---------------------------------------------------------------------------
 
-  logic         [STATE_W-1:0] ram_rdata;
-  logic                       write_valid;
-  queue_state_t               write_state;
+  localparam int unsigned FORWARDS = 3;
+
+  logic         [ STATE_W-1:0] ram_rdata;
+  logic                        write_valid_q;
+  logic         [FORWARDS-1:0] written_valid_q;
+  queue_t                      written_queue_q [FORWARDS];
+  queue_state_t                written_state_q [FORWARDS];
 
   elw_ram_1r1w #(
       .WIDTH(STATE_W),
@@ -364,31 +384,76 @@ module elw_rpt
       .read_i (issue_valid),
       .raddr_i(issue_queue),
       .rdata_o(ram_rdata),
-      .write_i(write_valid),
-      .waddr_i(p1_queue_q),
-      .wdata_i(write_state)
+      .write_i(write_valid_q),
+      .waddr_i(written_queue_q[0]),
+      .wdata_i(written_state_q[0])
   );
+
+  // ---------------------------------------------------------------------------
+  // Record checks while the state word is read
+  // ---------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The two views of one record each read their own fields
+  report_rec_t                 p1_report;
+  arrival_rec_t                p1_arrival;
+  report_rec_t                 report;
+  arrival_rec_t                arrival;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [DEMAND_W-1:0] p1_backlog_words;
+
+  queue_state_t                p2_read_q;
+  logic         [FORWARDS-1:0] p2_match_q;
+  logic                        p2_is_report_q;
+  logic                        p2_malformed_q;
+  logic                        p2_unknown_q;
+  logic         [DEMAND_W-1:0] p2_backlog_words_q;
+
+
+  assign p1_report  = report_rec_t'(p1_q.record);
+  assign p1_arrival = arrival_rec_t'(p1_q.record);
+
+  // Round the backlog up to words
+  always_comb begin
+    logic [DEMAND_W:0] rounded;
+    logic round_up;
+    round_up = (p1_report.backlog_bytes[2:0] != '0);
+    rounded  = {1'b0, p1_report.backlog_bytes[DEMAND_W+2:3]} + (DEMAND_W + 1)'(round_up);
+    if (p1_report.backlog_bytes[BACKLOG_W-1:DEMAND_W+3] != '0 || rounded[DEMAND_W]) begin
+      p1_backlog_words = DEMAND_MAX;
+    end else begin
+      p1_backlog_words = rounded[DEMAND_W-1:0];
+    end
+  end
+
+  // Register the state word and match it against the three operations ahead, whose writes it missed
+  always_ff @(posedge clk_i) begin
+    p2_read_q <= queue_state_t'(ram_rdata);
+    p2_match_q[0] <= p2_valid_q && (p2_q.queue == p1_q.queue);
+    for (int k = 1; k < FORWARDS; k++) begin
+      p2_match_q[k] <= written_valid_q[k-1] && (written_queue_q[k-1] == p1_q.queue);
+    end
+    p2_is_report_q <= (p1_report.kind == UP_REPORT);
+    p2_malformed_q <= (p1_report.kind == UP_REPORT) ? (p1_report.reserved != '0) :
+        (p1_arrival.status == ARRIVAL_INVALID);
+    p2_unknown_q <= !queue_active_i[p1_q.queue];
+    p2_backlog_words_q <= p1_backlog_words;
+  end
+
+  assign p2_record_op = p2_valid_q && (p2_q.op == OP_RECORD);
 
   // ---------------------------------------------------------------------------
   // Update stage
   // ---------------------------------------------------------------------------
 
-  logic                               last_write_valid_q;
-  queue_t                             last_write_queue_q;
-  queue_state_t                       last_write_state_q;
   queue_state_t                       state;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The two views of one record each read their own fields
-  report_rec_t                        report;
-  arrival_rec_t                       arrival;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               write_valid;
+  queue_state_t                       write_state;
   logic                               is_report;
   logic                               malformed;
   logic                               unknown;
   logic                               stale;
   logic                               dropped;
-  logic         [       DEMAND_W-1:0] backlog_words;
   logic                               report_clears;
   logic         [       DEMAND_W-1:0] arrival_inflight;
   logic signed  [       DEMAND_W+1:0] add_sum;
@@ -413,31 +478,24 @@ module elw_rpt
   logic         [     EVENT_ID_W-1:0] event_id;
   logic         [               31:0] table_word;
 
-  // Forward the entry written in the cycle of this read
-  assign state = (last_write_valid_q && (last_write_queue_q == p1_queue_q)) ?
-      last_write_state_q : queue_state_t'(ram_rdata);
-
-  // Validate the record
-  assign report = report_rec_t'(p1_record_q);
-  assign arrival = arrival_rec_t'(p1_record_q);
-  assign is_report = (report.kind == UP_REPORT);
-  assign malformed = is_report ? (report.reserved != '0) : (arrival.status == ARRIVAL_INVALID);
-  assign unknown = !queue_active_i[p1_queue_q];
-  assign stale = is_report && state.report_valid && frame_before(report.frame, state.report_frame);
-  assign dropped = malformed || unknown || stale;
-
-  // Round the backlog up to words
+  // Take the newest state of the queue
   always_comb begin
-    logic [DEMAND_W:0] rounded;
-    logic round_up;
-    round_up = (report.backlog_bytes[2:0] != '0);
-    rounded  = {1'b0, report.backlog_bytes[DEMAND_W+2:3]} + (DEMAND_W + 1)'(round_up);
-    if (report.backlog_bytes[BACKLOG_W-1:DEMAND_W+3] != '0 || rounded[DEMAND_W]) begin
-      backlog_words = DEMAND_MAX;
-    end else begin
-      backlog_words = rounded[DEMAND_W-1:0];
+    state = p2_read_q;
+    for (int k = FORWARDS - 1; k >= 0; k--) begin
+      if (p2_match_q[k]) begin
+        state = written_state_q[k];
+      end
     end
   end
+
+  // Validate the record
+  assign report = report_rec_t'(p2_q.record);
+  assign arrival = arrival_rec_t'(p2_q.record);
+  assign is_report = p2_is_report_q;
+  assign malformed = p2_malformed_q;
+  assign unknown = p2_unknown_q;
+  assign stale = is_report && state.report_valid && frame_before(report.frame, state.report_frame);
+  assign dropped = malformed || unknown || stale;
 
   // Clear in flight from the grant frame on
   assign report_clears = !state.grant_valid || !frame_before(report.frame, state.grant_frame);
@@ -447,7 +505,7 @@ module elw_rpt
 
   // Add in-flight words, floored and saturated
   always_comb begin
-    add_sum = $signed({2'b00, state.inflight}) + (DEMAND_W + 2)'(p1_add_q.words);
+    add_sum = $signed({2'b00, state.inflight}) + (DEMAND_W + 2)'(p2_q.add_words);
     if (add_sum[DEMAND_W+1]) begin
       add_inflight = '0;
     end else if (add_sum[DEMAND_W]) begin
@@ -483,7 +541,7 @@ module elw_rpt
 
   // Select the host word of the queue state
   always_comb begin
-    unique case (p1_word_q)
+    unique case (p2_q.word)
       2'd0: table_word = 32'(state.backlog);
       2'd1: table_word = 32'(state.inflight);
       2'd2: table_word = {state.grant_frame, state.report_frame};
@@ -503,8 +561,8 @@ module elw_rpt
     event_id = '0;
     used_push = 1'b0;
 
-    if (p1_valid_q) begin
-      unique case (p1_op_q)
+    if (p2_valid_q) begin
+      unique case (p2_q.op)
         OP_RECORD: begin
           count_valid = 1'b1;
           if (dropped) begin
@@ -514,7 +572,7 @@ module elw_rpt
           end else if (is_report) begin
             write_valid = 1'b1;
             write_state.report_valid = 1'b1;
-            write_state.backlog = backlog_words;
+            write_state.backlog = p2_backlog_words_q;
             write_state.report_frame = report.frame;
             if (report_clears) begin
               write_state.inflight = '0;
@@ -536,21 +594,21 @@ module elw_rpt
             count_amount = state.inflight;
             event_valid = 1'b1;
             event_type = EVT_INFLIGHT_LOST;
-            event_id = EVENT_ID_W'(p1_queue_q);
+            event_id = EVENT_ID_W'(p2_q.queue);
           end
         end
         OP_ADD: begin
           write_valid = 1'b1;
           write_state.inflight = add_inflight;
-          if (p1_add_q.granted) begin
+          if (p2_q.add_granted) begin
             write_state.grant_valid = 1'b1;
-            write_state.grant_frame = p1_add_q.frame;
+            write_state.grant_frame = p2_q.add_frame;
           end
         end
         OP_CLEAR: begin
           write_valid = 1'b1;
           write_state = '0;
-          if (p1_keep_q) begin
+          if (p2_q.keep) begin
             write_state.backlog = state.backlog;
           end
         end
@@ -560,18 +618,26 @@ module elw_rpt
     end
   end
 
-  // Remember the written entry for the next read
+  // Register the write, and keep the writes a later read can miss. An operation
+  // that writes nothing passes its state on unchanged, so every operation is kept.
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_write_valid_q <= 1'b0;
+      write_valid_q   <= 1'b0;
+      written_valid_q <= '0;
     end else begin
-      last_write_valid_q <= write_valid;
+      write_valid_q   <= write_valid;
+      written_valid_q <= {written_valid_q[FORWARDS-2:0], p2_valid_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    last_write_queue_q <= p1_queue_q;
-    last_write_state_q <= write_state;
+    written_queue_q[0] <= p2_q.queue;
+    written_state_q[0] <= write_state;
+    for (int k = 1; k < FORWARDS; k++) begin
+      written_queue_q[k] <= written_queue_q[k-1];
+      written_state_q[k] <= written_state_q[k-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -594,14 +660,14 @@ module elw_rpt
       count_index_q <= '0;
       count_amount_q <= '0;
     end else begin
-      if (p1_demand_q) begin
-        demand_q <= p1_demand_zero_q ? '0 : demand;
+      if (p2_q.demand) begin
+        demand_q <= p2_q.demand_zero ? '0 : demand;
       end
 
-      ack_q <= (table_new && table_simple) || (p1_valid_q && (p1_op_q == OP_TABLE));
+      ack_q <= (table_new && table_simple) || (p2_valid_q && (p2_q.op == OP_TABLE));
       if (table_new && table_simple) begin
         rdata_q <= table_req_i.write ? '0 : counter_read;
-      end else if (p1_valid_q && (p1_op_q == OP_TABLE)) begin
+      end else if (p2_valid_q && (p2_q.op == OP_TABLE)) begin
         rdata_q <= table_word;
       end
 
@@ -642,7 +708,7 @@ module elw_rpt
 
   byte_count_t used_entry;
 
-  assign used_entry.queue = p1_queue_q;
+  assign used_entry.queue = p2_q.queue;
   assign used_entry.bytes = COUNTER_W'(arrival.received_bytes);
 
   elw_fifo_sync #(
@@ -670,8 +736,7 @@ module elw_rpt
   `ELW_ASSERT(lock_op_owned, clk_i, rst_ni,
               (demand_request_i || inflight_add_valid_i) |-> (lock_i && lock_owned))
   `ELW_ASSERT(lock_ops_apart, clk_i, rst_ni, !(demand_request_i && inflight_add_valid_i))
-  `ELW_ASSERT_F(no_record_when_owned, clk_i, rst_ni,
-                !(p1_valid_q && (p1_op_q == OP_RECORD) && lock_owned))
+  `ELW_ASSERT_F(no_record_when_owned, clk_i, rst_ni, !((p1_record || p2_record_op) && lock_owned))
   `ELW_ASSERT(no_ingest_in_clear, clk_i, rst_ni, clear_q |-> (s_report_tready_o == '0))
   `ELW_ASSERT(no_ingest_when_locked, clk_i, rst_ni, lock_i |-> (s_report_tready_o == '0))
   `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)

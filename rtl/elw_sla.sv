@@ -93,6 +93,7 @@ module elw_sla
   logic      c1_valid_q;
   logic      c2_valid_q;
   logic      apply_valid_q;
+  logic      bucket_idle;
 
   assign sweep_last = (sweep_addr_q == queue_t'(NUM_QUEUES - 1));
   assign check_drained = check_reads_done_q && !c1_valid_q && !c2_valid_q;
@@ -122,9 +123,12 @@ module elw_sla
           sweep_addr_q <= '0;
           copy_write_q <= 1'b0;
           check_reads_done_q <= 1'b0;
+          // Let bucket requests in flight write before the copy sweep takes the write port
           if (swap_pending_q) begin
-            mode_q <= MODE_COPY;
-            active_bank_q <= !active_bank_q;
+            if (bucket_idle) begin
+              mode_q <= MODE_COPY;
+              active_bank_q <= !active_bank_q;
+            end
           end else if (check_pending_q) begin
             mode_q <= MODE_CHECK;
           end else if (host_start) begin
@@ -169,7 +173,7 @@ module elw_sla
     end else begin
       if (commit_swap_i) begin
         swap_pending_q <= 1'b1;
-      end else if (mode_q == MODE_IDLE) begin
+      end else if ((mode_q == MODE_IDLE) && bucket_idle) begin
         swap_pending_q <= 1'b0;
       end
 
@@ -461,27 +465,46 @@ module elw_sla
   // Token buckets
   // ---------------------------------------------------------------------------
 
+  // Read, delta, sum and clamp stages, and the three writes that a later read can miss
+  localparam int unsigned FORWARDS = 3;
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] credit;
+    logic signed [SUM_W-1:0] fixed_credit;
+    logic signed [SUM_W-1:0] allowance;
+  } bucket_sum_t;
+
   logic                          q1_valid_q;
   sla_req_t                      q1_request_q;
   logic                          q2_valid_q;
-  sla_op_e                       q2_op_q;
-  queue_t                        q2_queue_q;
+  sla_req_t                      q2_request_q;
   service_entry_t                q2_entry_q;
-  logic signed    [   SUM_W-1:0] q2_credit_sum_q;
-  logic signed    [   SUM_W-1:0] q2_fixed_sum_q;
-  logic signed    [   SUM_W-1:0] q2_allowance_sum_q;
+  bucket_t                       q2_bucket_q;
+  logic                          q3_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Past the delta stage the request carries only its queue, its operation and the checked words
+  sla_req_t                      q3_request_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  service_entry_t                q3_entry_q;
+  bucket_t                       q3_bucket_q;
+  bucket_sum_t                   q3_delta_q;
+  logic           [FORWARDS-1:0] q3_match_q;
+  logic                          q4_valid_q;
+  sla_op_e                       q4_op_q;
+  queue_t                        q4_queue_q;
+  service_entry_t                q4_entry_q;
+  bucket_sum_t                   q4_sum_q;
 
   logic           [BUCKET_W-1:0] bucket_rdata;
   logic                          bucket_write;
   queue_t                        bucket_waddr;
   bucket_t                       bucket_wdata;
-  logic                          last_write_valid_q;
-  queue_t                        last_write_queue_q;
-  bucket_t                       last_write_bucket_q;
+  logic                          request_write;
+  logic           [FORWARDS-1:0] written_valid_q;
+  queue_t                        written_queue_q [FORWARDS];
+  bucket_t                       written_bucket_q[FORWARDS];
+  bucket_sum_t                   delta;
   bucket_t                       bucket;
-  logic signed    [   SUM_W-1:0] credit_sum;
-  logic signed    [   SUM_W-1:0] fixed_sum;
-  logic signed    [   SUM_W-1:0] allowance_sum;
   bucket_t                       updated;
   logic           [CREDIT_W-1:0] cap;
   logic                          refill_skipped;
@@ -493,74 +516,102 @@ module elw_sla
     if (!rst_ni) begin
       q1_valid_q <= 1'b0;
       q2_valid_q <= 1'b0;
-      q2_op_q <= SLA_READ;
+      q3_valid_q <= 1'b0;
+      q4_valid_q <= 1'b0;
+      q4_op_q <= SLA_READ;
     end else begin
       q1_valid_q <= request_i;
       q2_valid_q <= q1_valid_q;
-      q2_op_q <= q1_request_q.op;
+      q3_valid_q <= q2_valid_q;
+      q4_valid_q <= q3_valid_q;
+      q4_op_q <= q3_request_q.op;
     end
   end
 
+  assign bucket_idle = !(q1_valid_q || q2_valid_q || q3_valid_q || q4_valid_q);
+
+  // Register the bucket and the entry read
   always_ff @(posedge clk_i) begin
     q1_request_q <= request_data_i;
+    q2_request_q <= q1_request_q;
+    q2_entry_q   <= active_entry;
+    q2_bucket_q  <= bucket_t'(bucket_rdata);
   end
 
-  // Forward the bucket written in the cycle of this read
-  assign bucket = (last_write_valid_q && (last_write_queue_q == q1_request_q.queue)) ?
-      last_write_bucket_q : bucket_t'(bucket_rdata);
-
-  // Form the unclamped sums
+  // Form the change of each field from the entry or the request
   always_comb begin
-    credit_sum = $signed(SUM_W'(bucket.credit));
-    fixed_sum = $signed(SUM_W'(bucket.fixed_credit));
-    allowance_sum = $signed(SUM_W'(bucket.allowance));
-    unique case (q1_request_q.op)
+    delta = '0;
+    unique case (q2_request_q.op)
       SLA_REFILL: begin
-        credit_sum = credit_sum + $signed(SUM_W'(active_entry.max_rate)) -
-            $signed(SUM_W'({active_entry.fixed_rate, RATE_FRAC_W'(0)}));
-        fixed_sum = fixed_sum + $signed(SUM_W'({active_entry.fixed_rate, RATE_FRAC_W'(0)}));
-        allowance_sum = allowance_sum + $signed(SUM_W'(active_entry.assured_rate));
+        delta.credit = $signed(SUM_W'(q2_entry_q.max_rate)) -
+            $signed(SUM_W'({q2_entry_q.fixed_rate, RATE_FRAC_W'(0)}));
+        delta.fixed_credit = $signed(SUM_W'({q2_entry_q.fixed_rate, RATE_FRAC_W'(0)}));
+        delta.allowance = $signed(SUM_W'(q2_entry_q.assured_rate));
       end
       SLA_DEBIT: begin
-        credit_sum = credit_sum - scale_words(q1_request_q.general_words) +
-            scale_words(q1_request_q.refund_words);
-        allowance_sum = allowance_sum - scale_words(q1_request_q.assured_words) +
-            scale_words(q1_request_q.refund_words);
-        fixed_sum = fixed_sum - scale_words(q1_request_q.fixed_words);
+        delta.credit = scale_words(q2_request_q.refund_words) -
+            scale_words(q2_request_q.general_words);
+        delta.fixed_credit = -scale_words(q2_request_q.fixed_words);
+        delta.allowance = scale_words(q2_request_q.refund_words) -
+            scale_words(q2_request_q.assured_words);
       end
       default: begin
       end
     endcase
   end
 
+  // Match the read against the writes it missed, newest first
   always_ff @(posedge clk_i) begin
-    q2_queue_q <= q1_request_q.queue;
-    q2_entry_q <= active_entry;
-    q2_credit_sum_q <= credit_sum;
-    q2_fixed_sum_q <= fixed_sum;
-    q2_allowance_sum_q <= allowance_sum;
+    q3_request_q <= q2_request_q;
+    q3_entry_q <= q2_entry_q;
+    q3_bucket_q <= q2_bucket_q;
+    q3_delta_q <= delta;
+    q3_match_q[0] <= request_write && (q4_queue_q == q2_request_q.queue);
+    for (int k = 1; k < FORWARDS; k++) begin
+      q3_match_q[k] <= written_valid_q[k-1] && (written_queue_q[k-1] == q2_request_q.queue);
+    end
+  end
+
+  always_comb begin
+    bucket = q3_bucket_q;
+    for (int k = FORWARDS - 1; k >= 0; k--) begin
+      if (q3_match_q[k]) begin
+        bucket = written_bucket_q[k];
+      end
+    end
+  end
+
+  // Add the change to the newest bucket
+  always_ff @(posedge clk_i) begin
+    q4_queue_q <= q3_request_q.queue;
+    q4_entry_q <= q3_entry_q;
+    q4_sum_q.credit <= $signed(SUM_W'(bucket.credit)) + q3_delta_q.credit;
+    q4_sum_q.fixed_credit <= $signed(SUM_W'(bucket.fixed_credit)) + q3_delta_q.fixed_credit;
+    q4_sum_q.allowance <= $signed(SUM_W'(bucket.allowance)) + q3_delta_q.allowance;
   end
 
   // Clamp the sums and write the bucket back
-  assign cap = {q2_entry_q.burst_size, RATE_FRAC_W'(0)};
-  assign refill_skipped = (q2_op_q == SLA_REFILL) && !q2_entry_q.valid;
+  assign cap = {q4_entry_q.burst_size, RATE_FRAC_W'(0)};
+  assign refill_skipped = (q4_op_q == SLA_REFILL) && !q4_entry_q.valid;
 
   always_comb begin
-    updated.credit = clamp(q2_credit_sum_q, cap);
-    updated.allowance = clamp(q2_allowance_sum_q, cap);
-    updated.fixed_credit = (q2_op_q == SLA_DEBIT) ? floor_zero(q2_fixed_sum_q) :
-        clamp(q2_fixed_sum_q, cap);
-    if (q2_op_q == SLA_READ) begin
-      updated.credit = q2_credit_sum_q[CREDIT_W-1:0];
-      updated.allowance = q2_allowance_sum_q[CREDIT_W-1:0];
-      updated.fixed_credit = q2_fixed_sum_q[CREDIT_W-1:0];
+    updated.credit = clamp(q4_sum_q.credit, cap);
+    updated.allowance = clamp(q4_sum_q.allowance, cap);
+    updated.fixed_credit = (q4_op_q == SLA_DEBIT) ? floor_zero(q4_sum_q.fixed_credit) :
+        clamp(q4_sum_q.fixed_credit, cap);
+    if (q4_op_q == SLA_READ) begin
+      updated.credit = q4_sum_q.credit[CREDIT_W-1:0];
+      updated.allowance = q4_sum_q.allowance[CREDIT_W-1:0];
+      updated.fixed_credit = q4_sum_q.fixed_credit[CREDIT_W-1:0];
     end
   end
+
+  assign request_write = q4_valid_q && (q4_op_q != SLA_READ) && !refill_skipped;
 
   // Share the bucket write port
   always_comb begin
     bucket_write = 1'b0;
-    bucket_waddr = q2_queue_q;
+    bucket_waddr = q4_queue_q;
     bucket_wdata = updated;
     if (mode_q == MODE_CLEAR) begin
       bucket_write = 1'b1;
@@ -571,8 +622,8 @@ module elw_sla
       bucket_waddr = apply_addr_q;
       bucket_wdata = '0;
       bucket_wdata.fixed_credit = {apply_burst_q, RATE_FRAC_W'(0)};
-    end else if (q2_valid_q) begin
-      bucket_write = (q2_op_q != SLA_READ) && !refill_skipped;
+    end else begin
+      bucket_write = request_write;
     end
   end
 
@@ -590,17 +641,22 @@ module elw_sla
       .wdata_i(bucket_wdata)
   );
 
+  // Keep the last request writes for forwarding
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_write_valid_q <= 1'b0;
+      written_valid_q <= '0;
     end else begin
-      last_write_valid_q <= bucket_write;
+      written_valid_q <= {written_valid_q[FORWARDS-2:0], request_write};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    last_write_queue_q  <= bucket_waddr;
-    last_write_bucket_q <= bucket_wdata;
+    written_queue_q[0]  <= q4_queue_q;
+    written_bucket_q[0] <= updated;
+    for (int k = 1; k < FORWARDS; k++) begin
+      written_queue_q[k]  <= written_queue_q[k-1];
+      written_bucket_q[k] <= written_bucket_q[k-1];
+    end
   end
 
   // Respond with integer words
@@ -609,12 +665,12 @@ module elw_sla
       response_q <= 1'b0;
       response_data_q <= '0;
     end else begin
-      response_q <= q2_valid_q;
-      if (q2_valid_q) begin
+      response_q <= q4_valid_q;
+      if (q4_valid_q) begin
         if (refill_skipped) begin
           response_data_q <= '0;
         end else begin
-          response_data_q.entry <= q2_entry_q;
+          response_data_q.entry <= q4_entry_q;
           response_data_q.credit <= updated.credit[CREDIT_W-1:RATE_FRAC_W];
           response_data_q.allowance <= updated.allowance[CREDIT_W-1:RATE_FRAC_W];
           response_data_q.fixed_credit <= updated.fixed_credit[CREDIT_W-1:RATE_FRAC_W];
@@ -635,14 +691,16 @@ module elw_sla
   logic [LEN_W:0] credit_words;
 
   // Fronthaul words are admitted against a mirror, so only debits without a refund bound them
-  assign debit_checked = q1_valid_q && (q1_request_q.op == SLA_DEBIT) &&
-      ((active_entry.tier != TIER_FRONTHAUL) || (q1_request_q.refund_words == '0));
+  assign debit_checked = q3_valid_q && (q3_request_q.op == SLA_DEBIT) &&
+      ((q3_entry_q.tier != TIER_FRONTHAUL) || (q3_request_q.refund_words == '0));
   assign credit_words = (LEN_W + 1)'(bucket.credit[CREDIT_W-1:RATE_FRAC_W]);
 
   `ELW_ASSERT_F(debit_within_credit, clk_i, rst_ni,
-                !debit_checked || (q1_request_q.general_words <= credit_words))
+                !debit_checked || (q3_request_q.general_words <= credit_words))
   `ELW_ASSERT(request_queues_apart, clk_i, rst_ni,
               (request_i && q1_valid_q) |-> (request_data_i.queue != q1_request_q.queue))
+  `ELW_ASSERT_F(copy_after_requests, clk_i, rst_ni,
+                !((mode_q == MODE_COPY) && (q1_valid_q || q2_valid_q || q3_valid_q || q4_valid_q)))
   `ELW_ASSERT(request_not_busy, clk_i, rst_ni, request_i |-> !busy_o)
   `ELW_ASSERT(response_latency, clk_i, rst_ni, request_i |-> ##SLA_LATENCY response_o)
   `ELW_ASSERT(swap_not_checking, clk_i, rst_ni, commit_swap_i |-> (mode_q != MODE_CHECK))
