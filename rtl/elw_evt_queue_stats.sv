@@ -67,16 +67,24 @@ module elw_evt_queue_stats
   queue_t issue_queue;
   logic [COUNTER_W-1:0] issue_amount;
 
+  // Fetch stage
+  localparam int unsigned FORWARDS = 4;
+
+  logic fetch_valid_q;
+  counter_op_e fetch_op_q;
+  queue_t fetch_queue_q;
+  logic [COUNTER_W-1:0] fetch_amount_q;
+  queue_counters_t fetch_entry;
+
   // Lower stage
   logic low_valid_q;
   counter_op_e low_op_q;
   queue_t low_queue_q;
   logic [COUNTER_W-1:0] low_amount_q;
-  queue_counters_t read_entry;
+  queue_counters_t low_read_q;
+  logic [FORWARDS-1:0] low_match_q;
   queue_counters_t low_base;
   upper_t low_upper;
-  logic near_match;
-  logic far_match;
   logic [HALF_W:0] low_sum;
   logic [15:0] miss_sum;
 
@@ -88,14 +96,17 @@ module elw_evt_queue_stats
   queue_counters_t high_entry_q;
   upper_t high_upper_q;
   logic high_carry_q;
-  logic high_from_last_q;
+  logic high_from_write_q;
   upper_t high_base;
   queue_counters_t high_result;
 
-  // Last write, for forwarding
+  // Write stage and the two writes a later read can miss
+  logic write_valid_q;
+  queue_t write_queue_q;
+  queue_counters_t write_entry_q;
   logic last_valid_q;
-  queue_t last_queue_q;
-  queue_counters_t last_entry_q;
+  queue_t last_queue_q[2];
+  queue_counters_t last_entry_q[2];
   logic write;
   queue_t write_queue;
   queue_counters_t write_entry;
@@ -159,28 +170,65 @@ module elw_evt_queue_stats
       .rst_ni (rst_ni),
       .read_i (issue),
       .raddr_i(issue_queue),
-      .rdata_o(read_entry),
+      .rdata_o(fetch_entry),
       .write_i(write),
       .waddr_i(write_queue),
       .wdata_i(write_entry)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= 1'b0;
+      low_valid_q   <= 1'b0;
+      high_valid_q  <= 1'b0;
+      write_valid_q <= 1'b0;
+      last_valid_q  <= 1'b0;
+    end else begin
+      fetch_valid_q <= issue;
+      low_valid_q   <= fetch_valid_q;
+      high_valid_q  <= low_valid_q;
+      write_valid_q <= high_valid_q;
+      last_valid_q  <= write_valid_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fetch and match
+  // ---------------------------------------------------------------------------
+
+  // Register the entry and match it against the four operations ahead, whose writes it missed
+  always_ff @(posedge clk_i) begin
+    fetch_op_q <= issue_op;
+    fetch_queue_q <= issue_queue;
+    fetch_amount_q <= issue_amount;
+
+    low_op_q <= fetch_op_q;
+    low_queue_q <= fetch_queue_q;
+    low_amount_q <= fetch_amount_q;
+    low_read_q <= fetch_entry;
+    low_match_q[0] <= low_valid_q && (low_queue_q == fetch_queue_q);
+    low_match_q[1] <= high_valid_q && (high_queue_q == fetch_queue_q);
+    low_match_q[2] <= write_valid_q && (write_queue_q == fetch_queue_q);
+    low_match_q[3] <= last_valid_q && (last_queue_q[0] == fetch_queue_q);
+  end
+
   // ---------------------------------------------------------------------------
   // Lower halves and the miss count
   // ---------------------------------------------------------------------------
 
-  // The previous operation has not written yet, and the one before wrote in
-  // the cycle of this read, so both are forwarded
-  assign near_match = high_valid_q && (high_queue_q == low_queue_q);
-  assign far_match  = last_valid_q && (last_queue_q == low_queue_q);
-
+  // The operation just ahead has finished only its lower halves, so its upper
+  // halves are taken in the next stage
   always_comb begin
-    if (near_match) begin
+    if (low_match_q[0]) begin
       low_base = high_entry_q;
-    end else if (far_match) begin
-      low_base = last_entry_q;
+    end else if (low_match_q[1]) begin
+      low_base = write_entry_q;
+    end else if (low_match_q[2]) begin
+      low_base = last_entry_q[0];
+    end else if (low_match_q[3]) begin
+      low_base = last_entry_q[1];
     end else begin
-      low_base = read_entry;
+      low_base = low_read_q;
     end
     low_upper = upper_t'{
         used: low_base.used[COUNTER_W-1:HALF_W],
@@ -198,25 +246,11 @@ module elw_evt_queue_stats
     miss_sum = (low_base.misses == '1) ? low_base.misses : low_base.misses + 1'b1;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      low_valid_q  <= 1'b0;
-      high_valid_q <= 1'b0;
-    end else begin
-      low_valid_q  <= issue;
-      high_valid_q <= low_valid_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    low_op_q <= issue_op;
-    low_queue_q <= issue_queue;
-    low_amount_q <= issue_amount;
-
     high_op_q <= low_op_q;
     high_queue_q <= low_queue_q;
     high_amount_q <= low_amount_q[COUNTER_W-1:HALF_W];
-    high_from_last_q <= near_match;
+    high_from_write_q <= low_match_q[0];
     high_upper_q <= low_upper;
     high_carry_q <= low_sum[HALF_W];
     high_entry_q <= low_base;
@@ -235,9 +269,12 @@ module elw_evt_queue_stats
   // Upper halves and write
   // ---------------------------------------------------------------------------
 
-  // The previous operation's upper halves land in the last-write register now
-  assign high_base = high_from_last_q ? upper_t
-'{used: last_entry_q.used[COUNTER_W-1:HALF_W], granted: last_entry_q.granted[COUNTER_W-1:HALF_W]}
+  // The previous operation's upper halves land in the write register now
+  assign high_base = high_from_write_q ? upper_t
+'{
+          used: write_entry_q.used[COUNTER_W-1:HALF_W],
+          granted: write_entry_q.granted[COUNTER_W-1:HALF_W]
+      }
       : high_upper_q;
 
   always_comb begin
@@ -253,15 +290,24 @@ module elw_evt_queue_stats
     end
   end
 
-  assign write = clearing_q || high_valid_q;
-  assign write_queue = clearing_q ? clear_queue_q : high_queue_q;
-  assign write_entry = clearing_q ? '0 : high_result;
+  // Write from a register, because the RAM inputs sit behind the tile decode
+  always_ff @(posedge clk_i) begin
+    write_queue_q   <= high_queue_q;
+    write_entry_q   <= high_result;
+    last_queue_q[0] <= write_queue_q;
+    last_entry_q[0] <= write_entry_q;
+    last_queue_q[1] <= last_queue_q[0];
+    last_entry_q[1] <= last_entry_q[0];
+  end
+
+  assign write = clearing_q || write_valid_q;
+  assign write_queue = clearing_q ? clear_queue_q : write_queue_q;
+  assign write_entry = clearing_q ? '0 : write_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clearing_q <= 1'b1;
       clear_queue_q <= '0;
-      last_valid_q <= 1'b0;
     end else begin
       if (clearing_q) begin
         clear_queue_q <= clear_queue_q + 1'b1;
@@ -269,13 +315,7 @@ module elw_evt_queue_stats
           clearing_q <= 1'b0;
         end
       end
-      last_valid_q <= high_valid_q;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    last_queue_q <= high_queue_q;
-    last_entry_q <= high_result;
   end
 
   // ---------------------------------------------------------------------------
