@@ -57,8 +57,8 @@ a slot count and an ONU bitmap per channel.
 Between units, every transfer that may wait uses a valid and ready pair.
 Transfers that always complete in a fixed number of cycles (demand reads,
 bucket operations, fronthaul debits) use a request pulse and a response a
-fixed latency later, named ``RPT_LATENCY``, ``SLA_LATENCY`` and ``FH_LATENCY``
-in the package. Streams that must mark their end (the final sweep, the build stream and the
+fixed latency later, named ``RPT_LATENCY`` (3 cycles), ``SLA_LATENCY`` (5) and
+``FH_LATENCY`` (2) in the package. Streams that must mark their end (the final sweep, the build stream and the
 EqD stream) close with a terminator beat, so a frame with nothing to send
 still completes its handshake. The fixed preload ends with the budget pulse.
 
@@ -101,6 +101,49 @@ queue counters                     1,024       1R1W       evt
 ONU counters                       256         1R1W       evt
 event FIFO                         64          1R1W       evt
 =================================  ==========  =========  ======
+
+Read-modify-write pipelines register the read data before they use it, make
+their one update in the next stage and write the RAM from a register in the
+stage after that, so no path runs from a RAM output through logic into a RAM
+input. A read therefore misses the writes of the operations just ahead of it.
+Their results stay in registers and are forwarded, newest first. The queue
+match is decided one stage early, so the forwarding multiplexer has registered
+selects.
+
+=====================  ======  ===============  ================
+Storage                Unit    Read to write    Writes forwarded
+=====================  ======  ===============  ================
+token buckets          sla     4 cycles         3
+queue state            rpt     3 cycles         3
+fixed words, refunds   dba     3 cycles         3
+queue counters         evt     4 cycles         4
+=====================  ======  ===============  ================
+
+Two bucket requests for one queue must be at least two cycles apart, which
+the allocator meets because every pass visits each queue once. A commit swap
+waits until the bucket requests in flight have written, because the copy
+sweep then takes the bucket write port.
+
+Allocator pipeline
+------------------
+
+The refill front end requests the bucket refill as it issues a queue and
+places its other reads so that each answer is registered before it is used.
+The last grant frame is read ``SLA_LATENCY - 4`` stages after the issue, the
+fixed words ``SLA_LATENCY - 3`` stages after it and the demand
+``SLA_LATENCY - 1 - RPT_LATENCY`` stages after it, so the demand arrives one
+stage before the bucket response. The deficit quantum, ``weight * QUANTUM``,
+is formed as two 8 by 8 bit products that are added in the following stage.
+
+The round scanner registers the queue it issues, because that queue addresses
+the state and deficit RAMs. The rounds register both reads and then compute
+the demand and credit limit and the new deficit side by side. The final sweep
+registers the state, fixed-word and refund reads before they fan out to the
+placement FIFOs and the debit adders.
+
+The capacity and slot recurrences of the grant unit are one subtract and a
+select per cycle. Capacity is held in 18 bits, the width of the largest gap
+total that placement can offer.
 
 Clock-domain crossings
 ----------------------
