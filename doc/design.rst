@@ -57,7 +57,7 @@ a slot count and an ONU bitmap per channel.
 Between units, every transfer that may wait uses a valid and ready pair.
 Transfers that always complete in a fixed number of cycles (demand reads,
 bucket operations, fronthaul debits) use a request pulse and a response a
-fixed latency later, named ``RPT_LATENCY`` (3 cycles), ``SLA_LATENCY`` (5) and
+fixed latency later, named ``RPT_LATENCY`` (4 cycles), ``SLA_LATENCY`` (5) and
 ``FH_LATENCY`` (2) in the package. Streams that must mark their end (the final sweep, the build stream and the
 EqD stream) close with a terminator beat, so a frame with nothing to send
 still completes its handshake. The fixed preload ends with the budget pulse.
@@ -118,6 +118,10 @@ queue state            rpt     3 cycles         3
 fixed words, refunds   dba     3 cycles         3
 queue counters         evt     4 cycles         4
 =====================  ======  ===============  ================
+
+Report ingest registers each operation before it addresses the state RAM,
+because a record's queue and valid arrive late from the framer port and the
+address fans out to every tile of the RAM.
 
 Two bucket requests for one queue must be at least two cycles apart, which
 the allocator meets because every pass visits each queue once. A commit swap

@@ -439,7 +439,7 @@ package elw_pkg;
   // ---------------------------------------------------------------------------
 
   // Fixed read latencies of the allocator's side ports
-  localparam int unsigned RPT_LATENCY = 3;
+  localparam int unsigned RPT_LATENCY = 4;
   localparam int unsigned SLA_LATENCY = 5;
   localparam int unsigned FH_LATENCY = 2;
 

@@ -54,7 +54,7 @@ module elw_rpt
   localparam int unsigned CHANNEL_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned LOCK_WAIT = 8;
   localparam int unsigned LOCK_AGE_W = $clog2(LOCK_WAIT + 1);
-  localparam int unsigned USED_DEPTH = 4;
+  localparam int unsigned USED_DEPTH = 6;
   localparam int unsigned USED_LEVEL_W = $clog2(USED_DEPTH + 1);
   localparam int unsigned NUM_COUNTERS = 6;
   localparam int unsigned COUNTER_INDEX_W = 3;
@@ -258,10 +258,13 @@ module elw_rpt
   queue_t                         issue_queue;
 
   operation_t                     issue_operation;
+  logic                           p0_valid_q;
+  operation_t                     p0_q;
   logic                           p1_valid_q;
   operation_t                     p1_q;
   logic                           p2_valid_q;
   operation_t                     p2_q;
+  logic                           p0_record;
   logic                           p1_record;
   logic                           p2_record_op;
 
@@ -284,12 +287,14 @@ module elw_rpt
     end
   end
 
-  assign pick_data   = s_report_tdata_i[pick_channel];
+  assign pick_data = s_report_tdata_i[pick_channel];
   assign pick_record = report_rec_t'(pick_data);
 
   // Reserve a used slot for every record still in the pipeline
-  assign p1_record   = p1_valid_q && (p1_q.op == OP_RECORD);
-  assign used_room   = (32'(used_level) + 32'(p1_record) + 32'(p2_record_op)) < USED_DEPTH;
+  assign p0_record = p0_valid_q && (p0_q.op == OP_RECORD);
+  assign p1_record = p1_valid_q && (p1_q.op == OP_RECORD);
+  assign used_room   = (32'(used_level) + 32'(p0_record) + 32'(p1_record) + 32'(p2_record_op)) <
+      USED_DEPTH;
 
   assign ingest_take = pick_found && used_room && !clear_q && !lock_i && !lock_op && !table_wait_q;
 
@@ -333,7 +338,8 @@ module elw_rpt
     end
   end
 
-  // Register the operation while the state word is read
+  // Register the operation before it addresses the state RAM, whose address and read enable
+  // fan out to every tile, and carry it while the state word is read
   always_comb begin
     issue_operation = '0;
     issue_operation.op = issue_op;
@@ -351,13 +357,17 @@ module elw_rpt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
+      p0_q <= '0;
       p1_valid_q <= 1'b0;
       p1_q <= '0;
       p2_valid_q <= 1'b0;
       p2_q <= '0;
     end else begin
-      p1_valid_q <= issue_valid;
-      p1_q <= issue_operation;
+      p0_valid_q <= issue_valid;
+      p0_q <= issue_operation;
+      p1_valid_q <= p0_valid_q;
+      p1_q <= p0_q;
       p2_valid_q <= p1_valid_q;
       p2_q <= p1_q;
     end
@@ -381,8 +391,8 @@ module elw_rpt
   ) u_state_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .read_i (issue_valid),
-      .raddr_i(issue_queue),
+      .read_i (p0_valid_q),
+      .raddr_i(p0_q.queue),
       .rdata_o(ram_rdata),
       .write_i(write_valid_q),
       .waddr_i(written_queue_q[0]),
@@ -736,7 +746,8 @@ module elw_rpt
   `ELW_ASSERT(lock_op_owned, clk_i, rst_ni,
               (demand_request_i || inflight_add_valid_i) |-> (lock_i && lock_owned))
   `ELW_ASSERT(lock_ops_apart, clk_i, rst_ni, !(demand_request_i && inflight_add_valid_i))
-  `ELW_ASSERT_F(no_record_when_owned, clk_i, rst_ni, !((p1_record || p2_record_op) && lock_owned))
+  `ELW_ASSERT_F(no_record_when_owned, clk_i, rst_ni,
+                !((p0_record || p1_record || p2_record_op) && lock_owned))
   `ELW_ASSERT(no_ingest_in_clear, clk_i, rst_ni, clear_q |-> (s_report_tready_o == '0))
   `ELW_ASSERT(no_ingest_when_locked, clk_i, rst_ni, lock_i |-> (s_report_tready_o == '0))
   `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)

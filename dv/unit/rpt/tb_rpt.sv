@@ -847,7 +847,7 @@ module tb_rpt;
     join
     lock_release();
     check(value == model_state_word(10'd70, 0), "host read while locked returns the backlog");
-    check(wait_cycles >= 99 && wait_cycles <= 104, $sformatf(
+    check(wait_cycles >= 99 && wait_cycles <= 102 + RPT_LATENCY, $sformatf(
           "host read acknowledged %0d cycles after the request", wait_cycles));
     check_events_done();
   endtask
