@@ -62,7 +62,7 @@ module elw_dba_sweep
 
   `include "elw_assert.svh"
 
-  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_DEPTH = 6;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WORDS_W = LEN_W + 1;
   localparam int unsigned TOTAL_W = LEN_W + 2;
@@ -86,6 +86,10 @@ module elw_dba_sweep
   logic [NUM_CHANNELS-1:0] fifo_empty;
   logic [LEVEL_W-1:0] fifo_level[NUM_CHANNELS];
   sweep_grant_t beat[NUM_CHANNELS];
+
+  logic request_valid_q;
+  logic request_last_q;
+  logic [INDEX_W-1:0] request_queue_q;
 
   logic read_valid_q;
   logic read_last_q;
@@ -148,13 +152,13 @@ module elw_dba_sweep
   // Walk
   // ---------------------------------------------------------------------------
 
-  // Issue a queue only when every channel FIFO has room for it and the two ahead
+  // Issue a queue only when every channel FIFO has room for it and the three ahead
   always_comb begin
     room = 1'b1;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       logic [LEVEL_W:0] claimed;
       claimed = (LEVEL_W + 1)'(fifo_level[c]) + (LEVEL_W + 1)'(s1_valid_q) +
-          (LEVEL_W + 1)'(read_valid_q);
+          (LEVEL_W + 1)'(read_valid_q) + (LEVEL_W + 1)'(request_valid_q);
       if (claimed >= (LEVEL_W + 1)'(FIFO_DEPTH)) begin
         room = 1'b0;
       end
@@ -162,8 +166,10 @@ module elw_dba_sweep
   end
 
   assign fire = walk_q && room;
-  assign read_o = fire && !walk_end_q;
-  assign read_queue_o = walk_queue_q;
+
+  // Read from registers, because the read selects the address of every allocator RAM
+  assign read_o = request_valid_q && !request_last_q;
+  assign read_queue_o = request_queue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,13 +197,17 @@ module elw_dba_sweep
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      request_valid_q <= 1'b0;
+      request_last_q <= 1'b0;
       read_valid_q <= 1'b0;
       read_last_q <= 1'b0;
       s1_valid_q <= 1'b0;
       s1_last_q <= 1'b0;
     end else begin
-      read_valid_q <= fire;
-      read_last_q <= fire && walk_end_q;
+      request_valid_q <= fire;
+      request_last_q <= fire && walk_end_q;
+      read_valid_q <= request_valid_q;
+      read_last_q <= request_last_q;
       s1_valid_q <= read_valid_q;
       s1_last_q <= read_last_q;
     end
@@ -205,7 +215,8 @@ module elw_dba_sweep
 
   // Register the reads before they fan out
   always_ff @(posedge clk_i) begin
-    read_queue_q <= walk_queue_q;
+    request_queue_q <= walk_queue_q;
+    read_queue_q <= request_queue_q;
     s1_queue_q <= read_queue_q;
     s1_dynamic_q <= dynamic_i;
     s1_assured_q <= assured_i;
@@ -423,8 +434,9 @@ module elw_dba_sweep
   assign fh_mirror_valid_o = mirror_valid_q;
   assign fh_mirror_o = mirror_q;
 
-  assign drained_o = !walk_q && !read_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
-      !s4_valid_q && !s5_valid_q && !(|debit_valid_q) && !mirror_valid_q && !start_i;
+  assign drained_o = !walk_q && !request_valid_q && !read_valid_q && !s1_valid_q &&
+      !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q && !(|debit_valid_q) &&
+      !mirror_valid_q && !start_i;
   assign done_o = drained_o && (&fifo_empty);
 
   // Pipeline alignment
