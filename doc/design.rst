@@ -139,11 +139,11 @@ fixed words ``SLA_LATENCY - 3`` stages after it and the demand
 stage before the bucket response. The deficit quantum, ``weight * QUANTUM``,
 is formed as two 8 by 8 bit products that are added in the following stage.
 
-The round scanner registers the queue it issues, because that queue addresses
-the state and deficit RAMs. The rounds register both reads and then compute
-the demand and credit limit and the new deficit side by side. The final sweep
-registers the state, fixed-word and refund reads before they fan out to the
-placement FIFOs and the debit adders.
+The round scanner and the final sweep register the queue they read, because
+that queue addresses the state, deficit, fixed-word and refund RAMs. The rounds
+register both reads and then compute the demand and credit limit and the new
+deficit side by side. The final sweep registers the state, fixed-word and
+refund reads before they fan out to the placement FIFOs and the debit adders.
 
 The capacity and slot recurrences of the grant unit are one subtract and a
 select per cycle. Capacity is held in 18 bits, the width of the largest gap
