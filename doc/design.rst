@@ -119,9 +119,9 @@ fixed words, refunds   dba     3 cycles         3
 queue counters         evt     4 cycles         4
 =====================  ======  ===============  ================
 
-Report ingest registers each operation before it addresses the state RAM,
-because a record's queue and valid arrive late from the framer port and the
-address fans out to every tile of the RAM.
+Report ingest and the queue counters register each operation before it
+addresses their RAM, because the operation is chosen late, from the framer
+port or by an arbiter, and the address fans out to every tile of the RAM.
 
 Two bucket requests for one queue must be at least two cycles apart, which
 the allocator meets because every pass visits each queue once. A commit swap

@@ -67,7 +67,12 @@ module elw_evt_queue_stats
   queue_t issue_queue;
   logic [COUNTER_W-1:0] issue_amount;
 
-  // Fetch stage
+  // Request and fetch stages
+  logic request_valid_q;
+  counter_op_e request_op_q;
+  queue_t request_queue_q;
+  logic [COUNTER_W-1:0] request_amount_q;
+
   localparam int unsigned FORWARDS = 4;
 
   logic fetch_valid_q;
@@ -162,14 +167,21 @@ module elw_evt_queue_stats
     end
   end
 
+  // Register the request, because the arbiter decides it late and its queue addresses every tile
+  always_ff @(posedge clk_i) begin
+    request_op_q <= issue_op;
+    request_queue_q <= issue_queue;
+    request_amount_q <= issue_amount;
+  end
+
   elw_ram_1r1w #(
       .WIDTH($bits(queue_counters_t)),
       .DEPTH(NUM_QUEUES)
   ) u_counters (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .read_i (issue),
-      .raddr_i(issue_queue),
+      .read_i (request_valid_q),
+      .raddr_i(request_queue_q),
       .rdata_o(fetch_entry),
       .write_i(write),
       .waddr_i(write_queue),
@@ -178,17 +190,19 @@ module elw_evt_queue_stats
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      request_valid_q <= 1'b0;
       fetch_valid_q <= 1'b0;
-      low_valid_q   <= 1'b0;
-      high_valid_q  <= 1'b0;
+      low_valid_q <= 1'b0;
+      high_valid_q <= 1'b0;
       write_valid_q <= 1'b0;
-      last_valid_q  <= 1'b0;
+      last_valid_q <= 1'b0;
     end else begin
-      fetch_valid_q <= issue;
-      low_valid_q   <= fetch_valid_q;
-      high_valid_q  <= low_valid_q;
+      request_valid_q <= issue;
+      fetch_valid_q <= request_valid_q;
+      low_valid_q <= fetch_valid_q;
+      high_valid_q <= low_valid_q;
       write_valid_q <= high_valid_q;
-      last_valid_q  <= write_valid_q;
+      last_valid_q <= write_valid_q;
     end
   end
 
@@ -198,9 +212,9 @@ module elw_evt_queue_stats
 
   // Register the entry and match it against the four operations ahead, whose writes it missed
   always_ff @(posedge clk_i) begin
-    fetch_op_q <= issue_op;
-    fetch_queue_q <= issue_queue;
-    fetch_amount_q <= issue_amount;
+    fetch_op_q <= request_op_q;
+    fetch_queue_q <= request_queue_q;
+    fetch_amount_q <= request_amount_q;
 
     low_op_q <= fetch_op_q;
     low_queue_q <= fetch_queue_q;
