@@ -31,7 +31,8 @@ foreach clock_object [all_clocks] {
   puts "sta $name: searching the paths of $clock"
 
   # List the failing endpoints and pick the worst endpoint of each register,
-  # so that one wide bus does not fill the list. Read every path property in
+  # so that one wide bus does not fill the list. Bit and generate indices are
+  # dropped, so the macros of one RAM and the copies of one block count once. Read every path property in
   # this loop, because the next search reuses the path objects.
   set worst ""
   set failing {}
@@ -49,7 +50,7 @@ foreach clock_object [all_clocks] {
       lappend failing [format "failing %s %s %.1f" $clock $endpoint_name $slack]
     }
     regsub {\$_\w+/\w+$} $endpoint_name {} register
-    regsub {(\[\d+\])+$} $register {} register
+    regsub -all {\[\d+\]} $register {} register
     if {[llength $chosen] < $path_count && ![dict exists $registers $register]} {
       dict set registers $register 1
       lappend chosen $endpoint

@@ -30,6 +30,12 @@ PNR_UNITS ?= elw_regs elw_tod elw_rpt elw_sla elw_dba elw_cts elw_plc elw_rng el
 
 CHECK_DIR = $(SYN_DIR)/check
 
+# Simulate the macro view on the behavioral macro models instead of the plain
+# arrays, for example make unit SIM_MACROS=1 BUILD_DIR=build/macros
+ifeq ($(SIM_MACROS),1)
+VERILATOR_SIM_FLAGS += -DELW_SYNTH_MACROS -f syn/elw_macros.f -y dv/macro
+endif
+
 .PHONY: synth synth-unit synth-check pnr syn-flow-home
 
 syn-flow-home:
