@@ -38,6 +38,8 @@ foreach clock_object [all_clocks] {
   set failing {}
   set chosen {}
   set registers [dict create]
+  set unit_worst {}
+  set units [dict create]
   foreach path [find_timing_paths -path_delay max -to $clock_object -sort_by_slack \
       -group_path_count 10000000 -endpoint_path_count 1] {
     set endpoint [get_property $path endpoint]
@@ -55,6 +57,20 @@ foreach clock_object [all_clocks] {
       dict set registers $register 1
       lappend chosen $endpoint
     }
+
+    # Keep the worst failing endpoint of each instance below the top
+    set parts [split $endpoint_name /]
+    if {[llength $parts] > 2} {
+      set unit [lindex $parts 0]
+    } elseif {[llength $parts] == 2} {
+      set unit $top
+    } else {
+      set unit (port)
+    }
+    if {$slack < 0 && ![dict exists $units $unit]} {
+      dict set units $unit 1
+      lappend unit_worst $endpoint
+    }
   }
   if {$worst eq ""} {
     puts $summary "clock $clock period $period no_paths"
@@ -70,6 +86,14 @@ foreach clock_object [all_clocks] {
   puts "sta $name: writing the worst paths of $clock"
   report_checks -path_delay max -to $chosen -group_path_count $path_count \
     -endpoint_path_count 1 -format json > $out/paths_${name}_$clock.json
+  if {[llength $unit_worst]} {
+    report_checks -path_delay max -to $unit_worst -group_path_count [llength $unit_worst] \
+      -endpoint_path_count 1 -format json > $out/unit_paths_${name}_$clock.json
+  } else {
+    set empty [open $out/unit_paths_${name}_$clock.json w]
+    puts $empty {{"checks": []}}
+    close $empty
+  }
   report_checks -path_delay max -to $clock_object -group_path_count 3 \
     -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
     > $out/paths_${name}_$clock.txt

@@ -158,6 +158,20 @@ def path_row(check, top):
     }
 
 
+def unit_of(endpoint, top):
+    parts = endpoint.split("/")
+    if len(parts) > 2:
+        return parts[0]
+    return top if len(parts) == 2 else "(port)"
+
+
+def read_paths(path, top):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing {path}")
+    with open(path) as handle:
+        return [path_row(check, top) for check in json.load(handle)["checks"]]
+
+
 def timing_section(out, directory, name, top):
     clocks = {}
     failing = {}
@@ -190,21 +204,27 @@ def timing_section(out, directory, name, top):
         # Count the failing endpoints of each unit
         units = {}
         for endpoint, slack in failing.get(clock, []):
-            parts = endpoint.split("/")
-            unit = parts[0] if len(parts) > 2 else (top if len(parts) == 2 else "(port)")
+            unit = unit_of(endpoint, top)
             worst_unit, unit_count = units.get(unit, (slack, 0))
             units[unit] = (min(worst_unit, slack), unit_count + 1)
         for unit, (worst_unit, unit_count) in sorted(units.items()):
             out.append(f"  failing in {unit}: {unit_count} endpoints, worst {worst_unit:.1f} ps")
 
+        # Give the worst path into each unit
+        unit_rows = read_paths(os.path.join(directory, f"unit_paths_{name}_{clock}.json"), top)
+        if len(unit_rows) != len(units):
+            raise ReportError(f"unit_paths_{name}_{clock}.json holds {len(unit_rows)} paths "
+                              f"for {len(units)} units with failing endpoints")
+        for row in sorted(unit_rows, key=lambda row: row["slack"]):
+            unit = unit_of(row["end"], top)
+            out.append(f"  worst in {unit}: slack {row['slack']:.1f} ps, {row['depth']} cells")
+            out.append(f"     from {row['start']}")
+            out.append(f"     to   {row['end']}")
+
         # Detail the worst paths
-        path_file = os.path.join(directory, f"paths_{name}_{clock}.json")
-        if not os.path.isfile(path_file):
-            raise ReportError(f"missing {path_file}")
-        with open(path_file) as handle:
-            rows = [path_row(check, top) for check in json.load(handle)["checks"]]
+        rows = read_paths(os.path.join(directory, f"paths_{name}_{clock}.json"), top)
         if not rows:
-            raise ReportError(f"{path_file} holds no path")
+            raise ReportError(f"paths_{name}_{clock}.json holds no path")
         rows.sort(key=lambda row: row["slack"])
         rows = rows[:PATH_COUNT]
         out.append(f"  {len(rows)} worst paths, one per end register")
