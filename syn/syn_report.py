@@ -143,6 +143,13 @@ def path_row(check, top):
         points[-1]["instance"] + "/")
     logic = instances[(1 if start_is_cell else 0):(len(instances) - (1 if end_is_cell else 0))]
 
+    # Find the slowest stage, which is often one unbuffered net before placement
+    stage = (0.0, 0.0, "")
+    for previous, point in zip(points, points[1:]):
+        delay = point["arrival"] - previous["arrival"]
+        if "capacitance" in point and delay > stage[0]:
+            stage = (delay, point["capacitance"], point["pin"])
+
     crossed = []
     for point in points:
         level = hierarchy_of(point["instance"], top)
@@ -155,6 +162,7 @@ def path_row(check, top):
         "depth": len(logic),
         "crossed": " > ".join(crossed),
         "group": check["path_group"],
+        "stage": f"{stage[0] * 1e12:.0f} ps driving {stage[1] * 1e15:.1f} fF at {stage[2]}",
     }
 
 
@@ -220,6 +228,7 @@ def timing_section(out, directory, name, top):
             out.append(f"  worst in {unit}: slack {row['slack']:.1f} ps, {row['depth']} cells")
             out.append(f"     from {row['start']}")
             out.append(f"     to   {row['end']}")
+            out.append(f"     slowest stage {row['stage']}")
 
         # Detail the worst paths
         rows = read_paths(os.path.join(directory, f"paths_{name}_{clock}.json"), top)
@@ -234,6 +243,7 @@ def timing_section(out, directory, name, top):
             out.append(f"     from {row['start']}")
             out.append(f"     to   {row['end']}")
             out.append(f"     through {row['crossed']}")
+            out.append(f"     slowest stage {row['stage']}")
         out.append("")
 
     # Refuse any gap in the constraints
