@@ -1270,6 +1270,41 @@ module tb_regs;
     end_test();
   endtask
 
+  // Swap at ticks of even and odd frames with every event frame bit set and clear. The
+  // values are fixed so that the random stream of the later tests stays as it was.
+  task automatic test_commit_frame();
+    frame_t frames[6] = '{
+        32'h0002_0000,
+        32'h0002_0001,
+        32'h0000_FFFE,
+        32'h0001_FFFF,
+        32'h1234_5AA4,
+        32'h8765_A55B
+    };
+    begin_test("commit event frame");
+    fill_valid_profiles();
+    foreach (frames[n]) begin
+      set_checkers(2 * n + 1);
+      write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT");
+      wait_cycles(30);
+      read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_OK), 32'hF, "checks passed before the tick");
+
+      // Swap at the tick and look for the event
+      event_log.delete();
+      tick(frames[n]);
+      check(count_events(EVT_COMMIT_DONE) == 1, $sformatf(
+            "one EVT_COMMIT_DONE at the tick of frame 0x%08h", frames[n]));
+      check(has_event(EVT_COMMIT_DONE, 16'd0, 1'b1, rframe_t'(frames[n])), $sformatf(
+            "EVT_COMMIT_DONE carries frame 0x%04h of the swap tick", rframe_t'(frames[n])));
+
+      // Tick once more without a commit
+      event_log.delete();
+      tick(frames[n] + 1);
+      check(count_events(EVT_COMMIT_DONE) == 0, "no EVT_COMMIT_DONE without a commit");
+    end
+    end_test();
+  endtask
+
   task automatic refused_commit(commit_status_e expected, string what);
     event_log.delete();
     swap_cycles.delete();
@@ -1592,6 +1627,29 @@ module tb_regs;
     end_test();
   endtask
 
+  // Capture even and odd PPS nanoseconds, because one random value leaves its low bit to chance
+  task automatic test_pps_parity();
+    snapshot_t value;
+    logic [NS_W-1:0] nanoseconds[4] = '{
+        NS_W'(0),
+        NS_W'(999_999_999),
+        NS_W'('h2AAA_AAAA),
+        NS_W'('h1555_5555)
+    };
+    begin_test("PPS nanoseconds parity");
+    foreach (nanoseconds[n]) begin
+      value = snapshot;
+      value.valid = 1'b1;
+      value.pps_nanoseconds = nanoseconds[n];
+      snapshot <= value;
+      @(posedge clk);
+      read_expect(ADDR_PPS_SECONDS_LO, value.pps_seconds[31:0], '1, "PPS_SECONDS_LO");
+      read_expect(ADDR_PPS_NANOSECONDS, 32'(nanoseconds[n]), 32'h3FFF_FFFF, $sformatf(
+                  "PPS_NANOSECONDS %0d", nanoseconds[n]));
+    end
+    end_test();
+  endtask
+
   task automatic test_ranging();
     begin_test("ranging request");
     ranging_cycles.delete();
@@ -1792,6 +1850,8 @@ module tb_regs;
     reset_blocks();
     test_commit_success();
     reset_blocks();
+    test_commit_frame();
+    reset_blocks();
     test_commit_refused();
     test_pending_refusals();
     reset_blocks();
@@ -1800,6 +1860,7 @@ module tb_regs;
     test_next_frame();
     test_timeline_restart();
     test_time_registers();
+    test_pps_parity();
     test_ranging();
     test_table_timeout();
     test_reset_mid_traffic();
