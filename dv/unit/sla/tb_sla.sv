@@ -786,6 +786,66 @@ module tb_sla;
     test_random_buckets(3000);
   endtask
 
+  // Refill two queues in alternate cycles, so every bucket read after the first is forwarded
+  task automatic test_forward_fraction();
+    service_entry_t entry;
+    sla_rsp_t value;
+    $display("test forward_fraction: an allowance of 1/256 word per refill, forwarded every time");
+    rst_n <= 1'b0;
+    cycles(2);
+    model_reset();
+    rst_n <= 1'b1;
+    cycles(1);
+    wait_idle();
+
+    // Give queues 0 and 1 of ONU 0 an assured rate of 1/256 word and a one-word cap
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.tier = TIER_NON_ASSURED;
+    entry.assured_rate = RATE_W'(1);
+    entry.max_rate = RATE_W'(256);
+    entry.burst_size = BURST_W'(1);
+    for (int q = 0; q < 2; q++) begin
+      host_write_entry(q, entry);
+    end
+    commit_ok();
+
+    // Refill each queue 255 times, leaving 255/256 word
+    repeat (255) begin
+      for (int q = 0; q < 2; q++) begin
+        send_request(make_request(SLA_REFILL, 10'(q)));
+      end
+    end
+    flush_requests();
+    for (int q = 0; q < 2; q++) begin
+      read_bucket(10'(q), value);
+      check(value.allowance == 0 && value.credit == 1 && value.fixed_credit == 1, $sformatf(
+            "queue %0d after 255 refills holds allowance %0d credit %0d fixed %0d, expected 0 1 1",
+            q,
+            value.allowance,
+            value.credit,
+            value.fixed_credit
+            ));
+    end
+
+    // Read back to back, then refill once more to reach one whole word
+    for (int k = 0; k < 4; k++) begin
+      send_request(make_request(SLA_READ, 10'd0));
+      send_request(make_request(SLA_READ, 10'd1));
+    end
+    send_request(make_request(SLA_REFILL, 10'd0));
+    send_request(make_request(SLA_REFILL, 10'd1));
+    flush_requests();
+    for (int q = 0; q < 2; q++) begin
+      read_bucket(10'(q), value);
+      check(value.allowance == 1, $sformatf(
+            "queue %0d after 256 refills of 1/256 word holds allowance %0d, expected 1",
+            q,
+            value.allowance
+            ));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -823,6 +883,7 @@ module tb_sla;
     commit_ok();
     test_random_buckets(5000);
     test_reset_traffic();
+    test_forward_fraction();
 
     $finish;
   end
