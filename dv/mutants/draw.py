@@ -460,7 +460,8 @@ def main():
         header = [
             "# Every row below is a deliberate test bug, planted in a copy of rtl/ to show that the unit tests catch it.",
             f"# Drawn with dv/mutants/draw.py --seed {args.seed} --count {args.count} --units {args.units}",
-            "# Status is new until the first run, then killed, survived or timeout, and a survivor may become equivalent or waived with its reason.",
+            "# Status is new until the first run, then killed, survived or timeout. A survivor may become equivalent, which make mutants "
+            "proves again with eqy on every run, or waived with its reason.",
             "\t".join(TABLE_COLUMNS),
         ]
     else:

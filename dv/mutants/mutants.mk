@@ -2,11 +2,12 @@
 
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_BUILD_LIMIT ?= 900
-MUTANT_RUN_LIMIT ?= 300
+MUTANT_RUN_LIMIT ?= 60
+MUTANT_RUN_FACTOR ?= 5
 
 .PHONY: mutants
 
-# Run every mutant of the table against its unit test, four at a time
+# Run every mutant of the table against its unit test, one bench build each
 mutants:
 	@BUILD_DIR=$(BUILD_DIR) MUTANT_BUILD_LIMIT=$(MUTANT_BUILD_LIMIT) MUTANT_RUN_LIMIT=$(MUTANT_RUN_LIMIT) \
-		dv/mutants/run.sh $(MUTANT_TABLE)
+		MUTANT_RUN_FACTOR=$(MUTANT_RUN_FACTOR) dv/mutants/run.sh $(MUTANT_TABLE)

@@ -5,111 +5,208 @@ set -u
 cd "$(dirname "$0")/../.."
 repo=$(pwd)
 table=$(realpath "${1:-dv/mutants/mutants.tsv}")
-out=$(realpath -m "${BUILD_DIR:-build}")/mutants
+build_dir=$(realpath -m "${BUILD_DIR:-build}")
+out=$build_dir/mutants
 build_limit=${MUTANT_BUILD_LIMIT:-900}
-run_limit=${MUTANT_RUN_LIMIT:-300}
-parallel=${MUTANT_PARALLEL:-4}
+run_floor=${MUTANT_RUN_LIMIT:-60}
+run_factor=${MUTANT_RUN_FACTOR:-5}
+cores=$(nproc)
+parallel=${MUTANT_PARALLEL:-$((cores > 3 ? cores / 2 : 1))}
+waiver_limit=2
 rm -rf "$out"
 mkdir -p "$out"
 started=$(date +%s)
 
-# Copy the files a unit test reads into a fresh folder
+# Share compiled Verilator runtime objects between builds
+if command -v ccache > /dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=$build_dir/ccache
+  echo "mutants: ccache in $CCACHE_DIR"
+else
+  echo "mutants: ccache not found, so every build compiles the Verilator runtime again"
+fi
+
+# Copy rtl/ and one unit bench with what its file list names
 stage() {
-  mkdir -p "$1"
-  cp -r "$repo/Makefile" "$repo/rtl" "$repo/dv" "$1/"
+  local dir=$1 unit=$2 path
+  mkdir -p "$dir/dv/unit" "$dir/dv/mutants"
+  cp "$repo/Makefile" "$dir/"
+  cp "$repo/dv/mutants/mutants.mk" "$dir/dv/mutants/"
+  cp -r "$repo/rtl" "$dir/"
+  cp -r "$repo/dv/unit/$unit" "$dir/dv/unit/"
+  for path in $(sed -E 's/^\+incdir\+//; s/^-f[[:space:]]+//' "$repo/dv/unit/$unit/tb.f" | grep -E '^dv/' | grep -v "^dv/unit/$unit/"); do
+    mkdir -p "$dir/$(dirname "$path")"
+    cp -r "$repo/$path" "$dir/$path"
+  done
 }
 
-# Run a unit test in a copy and print pass, fail, build or timeout
+# Run a unit test in a copy and print its verdict and simulation seconds
 run_test() {
-  local dir=$1 unit=$2 test=$3
+  local dir=$1 unit=$2 test=$3 limit=$4
   (cd "$dir" && exec timeout "$build_limit" make -s "$test" BUILD_DIR=build JOBS=2) > "$dir.log" 2>&1 &
   local pid=$! running=0 expired=0
 
-  # Stop a simulation that outlives the run limit, because a bench watchdog counted in
-  # simulated time can lie far beyond it in wall-clock time
+  # Stop a simulation that outlives its limit, because a watchdog counted in
+  # simulated time can lie far beyond it in wall-clock time. The signal to
+  # timeout reaches its whole process group, the simulator included.
   while kill -0 "$pid" 2> /dev/null; do
-    sleep 2
+    sleep 1
     if [ "$running" -eq 0 ] && grep -q "^unit $unit: running" "$dir.log"; then
       running=$(date +%s)
-    elif [ "$running" -ne 0 ] && [ $(($(date +%s) - running)) -gt "$run_limit" ]; then
+    elif [ "$running" -ne 0 ] && [ $(($(date +%s) - running)) -gt "$limit" ]; then
       expired=1
       kill -TERM "$pid" 2> /dev/null
     fi
   done
   wait "$pid"
-  local rc=$?
+  local rc=$? seconds=0
+  [ "$running" -ne 0 ] && seconds=$(($(date +%s) - running))
   if [ "$rc" -eq 124 ] || [ "$expired" -eq 1 ]; then
-    echo timeout
+    echo "timeout $seconds"
   elif ! grep -q "^unit $unit: running" "$dir.log"; then
-    echo build
+    echo "no-build 0"
   elif [ "$rc" -eq 0 ]; then
-    echo pass
+    echo "pass $seconds"
   else
-    echo fail
+    echo "fail $seconds"
   fi
 }
 
-# Check the unmutated unit test, so that a broken bench cannot pass for a kill
+# Build and run the unmutated unit test, so that a broken bench cannot pass for a kill
 run_baseline() {
   local unit=$1
   local dir=$out/baseline-$unit
-  stage "$dir"
-  local verdict
-  verdict=$(run_test "$dir" "$unit" "unit-$unit")
+  stage "$dir" "$unit"
+  local verdict seconds
+  read -r verdict seconds <<< "$(run_test "$dir" "$unit" "unit-$unit" "$build_limit")"
   rm -rf "$dir"
-  echo "$verdict" > "$out/baseline-$unit.verdict"
-  echo "baseline $unit: $verdict"
+  echo "$verdict $seconds" > "$out/baseline-$unit.verdict.part"
+  mv "$out/baseline-$unit.verdict.part" "$out/baseline-$unit.verdict"
+  echo "baseline $unit: $verdict after ${seconds} s of simulation"
+}
+
+# Print file and line of every line whose trimmed text is OLD
+find_text() {
+  (cd "$repo" && awk '
+    {
+      text = $0
+      sub(/^[ \t]+/, "", text)
+      sub(/[ \t]+$/, "", text)
+      if (text == ENVIRON["OLD"]) {
+        print FILENAME "\t" FNR
+      }
+    }' "$@")
+}
+
+# Find the row's line by number, else by its text in the named file, else in the unit's other files
+locate() {
+  local unit=$1 file=$2 line=$3
+  local others=() hits= path
+  [ -f "$repo/$file" ] || file=
+  if [ -n "$file" ] && [ "$(sed -n "${line}p" "$repo/$file" | sed -E 's/^[[:space:]]+//; s/[[:space:]]+$//')" = "$OLD" ]; then
+    printf '%s\t%s\n' "$file" "$line"
+    return
+  fi
+  [ -n "$file" ] && hits=$(find_text "$file")
+  if [ -z "$hits" ]; then
+    for path in "$repo"/rtl/elw_"$unit"*.sv; do
+      path=rtl/$(basename "$path")
+      [ -f "$repo/$path" ] && [ "$path" != "$file" ] && others+=("$path")
+    done
+    ((${#others[@]})) && hits=$(find_text "${others[@]}")
+  fi
+  case $(printf '%s' "$hits" | grep -c .) in
+    0) echo gone ;;
+    1) echo "$hits" ;;
+    *) echo ambiguous ;;
+  esac
+}
+
+# List the RTL sources a unit bench compiles, following nested file lists
+rtl_sources() {
+  local entry
+  while read -r entry; do
+    case $entry in
+      -f\ *) rtl_sources < "$repo/${entry#-f }" ;;
+      rtl/*.sv) echo "$entry" ;;
+    esac
+  done
+}
+
+# Prove with eqy that the mutated module equals the original in synthesis, and print
+# proved, or refuted when the proof fails or cannot finish
+prove_equivalent() {
+  local id=$1 dir=$2 target=$3 unit=$4
+  local top sources
+  top=$(basename "$target" .sv)
+  sources=$(rtl_sources < "$repo/dv/unit/$unit/tb.f" | tr '\n' ' ')
+  cat > "$out/$id.eqy" << CONFIG
+[gold]
+read_slang -I $repo/rtl $(printf "$repo/%s " $sources)--top $top -DSYNTHESIS
+prep -top $top
+
+[gate]
+read_slang -I $dir/rtl $(printf "$dir/%s " $sources)--top $top -DSYNTHESIS
+prep -top $top
+
+[strategy sat]
+use sat
+CONFIG
+  if (cd "$out" && TMPDIR=/tmp timeout "$build_limit" eqy -j 2 -d "$id-eqy" "$id.eqy") > "$out/$id.eqy.log" 2>&1 &&
+    grep -q "Successfully proved designs equivalent" "$out/$id.eqy.log"; then
+    echo proved
+  else
+    echo refuted
+  fi
 }
 
 # Plant one fault in a copy and run its test
 run_mutant() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local dir=$out/$id
-  local begin
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 status=$8
+  local dir=$out/$id begin verdict seconds=0 where target number proof=none
   begin=$(date +%s)
-  stage "$dir"
-  local verdict
-  # Find the line at its number, or as the one line with that text if it moved
-  if OLD=$old NEW=$new LINE=$line awk '
-      {
-        line[NR] = $0
-        text = $0
-        sub(/^[ \t]+/, "", text)
-        sub(/[ \t]+$/, "", text)
-        if (text == ENVIRON["OLD"]) {
-          matches++
-          last = NR
-        }
-        if (text == ENVIRON["OLD"] && NR == ENVIRON["LINE"] + 0) {
-          target = NR
-        }
-      }
-      END {
-        if (!target && matches == 1) {
-          target = last
-        }
-        for (i = 1; i <= NR; i++) {
-          if (i == target) {
-            match(line[i], /^[ \t]*/)
-            line[i] = substr(line[i], 1, RLENGTH) ENVIRON["NEW"]
-          }
-          print line[i]
-        }
-        exit !target
-      }' "$repo/$file" > "$dir/$file"; then
-    diff "$repo/$file" "$dir/$file" > "$out/$id.diff"
-    case $(run_test "$dir" "$unit" "$test") in
-      fail) verdict=killed ;;
-      pass) verdict=survived ;;
-      timeout) verdict=timeout ;;
-      *) verdict=no-build ;;
-    esac
-  else
-    verdict=line-gone
+  read -r verdict seconds < "$out/baseline-$unit.verdict"
+  if [ "$verdict" != pass ]; then
+    echo "no-baseline 0 0 none" > "$out/$id.verdict"
+    echo "$id $unit: not run, the $unit baseline gave $verdict"
+    return
+  fi
+  local limit=$((run_factor * seconds > run_floor ? run_factor * seconds : run_floor))
+
+  where=$(OLD=$old locate "$unit" "$file" "$line")
+  case $where in
+    gone | ambiguous)
+      echo "line-$where 0 0 none" > "$out/$id.verdict"
+      echo "$id $unit: line $where"
+      return
+      ;;
+  esac
+  IFS=$'\t' read -r target number <<< "$where"
+  if [ "$target:$number" != "$file:$line" ]; then
+    echo "$id $unit: line found at $target:$number"
+  fi
+
+  stage "$dir" "$unit"
+  rm "$dir/$target"
+  NEW=$new LINE=$number awk '
+    NR == ENVIRON["LINE"] + 0 {
+      match($0, /^[ \t]*/)
+      $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
+    }
+    { print }' "$repo/$target" > "$dir/$target"
+  diff "$repo/$target" "$dir/$target" > "$out/$id.diff"
+  read -r verdict seconds <<< "$(run_test "$dir" "$unit" "$test" "$limit")"
+  case $verdict in
+    fail) verdict=killed ;;
+    pass) verdict=survived ;;
+  esac
+  if [ "$verdict" = survived ] && [[ $status == equivalent:* ]]; then
+    proof=$(prove_equivalent "$id" "$dir" "$target" "$unit")
+    echo "$id $unit: eqy $proof the survivor equivalent"
   fi
   rm -rf "$dir"
-  echo "$verdict $(($(date +%s) - begin))" > "$out/$id.verdict"
-  echo "$id $unit $verdict"
+  echo "$verdict $seconds $(($(date +%s) - begin)) $proof" > "$out/$id.verdict"
+  echo "$id $unit: $verdict in $(($(date +%s) - begin)) s"
 }
 
 # Read the table rows
@@ -121,7 +218,7 @@ while IFS= read -r row; do
   esac
 done < "$table"
 units=$(printf '%s\n' "${rows[@]}" | cut -f2 | sort -u)
-echo "mutants: ${#rows[@]} rows, $(echo "$units" | wc -l) baselines, $parallel at a time"
+echo "mutants: ${#rows[@]} rows, $(echo "$units" | wc -l) baselines, $parallel at a time on $cores cores, load $(cut -d' ' -f1-3 /proc/loadavg)"
 
 # Weigh a unit by the size of the sources its bench compiles
 weigh() {
@@ -132,85 +229,131 @@ weigh() {
   } | xargs cat | wc -c
 }
 
-# Wait for a free slot
-throttle() {
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
-    wait -n
-  done
-}
-
-# Start the heaviest benches first so that no long build is left for the end
+# Queue every baseline ahead of the mutants, heaviest bench first
 declare -A weight
 for unit in $units; do
   weight[$unit]=$(weigh "$unit")
 done
-queue=$(
+pending=()
+while IFS=$'\t' read -r _ type item; do
+  pending+=("$type:$item")
+done < <(
   for unit in $units; do
     printf '%s\t0\t%s\n' "${weight[$unit]}" "$unit"
   done
   for index in "${!rows[@]}"; do
     printf '%s\t1\t%s\n' "${weight[$(cut -f2 <<< "${rows[$index]}")]}" "$index"
-  done
+  done | sort -s -t $'\t' -k1,1nr -k2,2n
 )
-queue=$(sort -s -t $'\t' -k1,1nr -k2,2n <<< "$queue")
 
-while IFS=$'\t' read -r _ type item; do
-  throttle
-  if [ "$type" = 0 ]; then
-    run_baseline "$item" < /dev/null &
-  else
-    IFS=$'\t' read -r id unit file line _ _ old new test _ <<< "${rows[$item]}"
-    run_mutant "$id" "$unit" "$file" "$line" "$old" "$new" "$test" < /dev/null &
+# Start the first queued item that can run, a mutant only once its baseline is done
+while ((${#pending[@]})); do
+  if [ "$(jobs -rp | wc -l)" -lt "$parallel" ]; then
+    for position in "${!pending[@]}"; do
+      item=${pending[$position]}
+      if [ "${item%%:*}" = 0 ]; then
+        run_baseline "${item#*:}" < /dev/null &
+      else
+        IFS=$'\t' read -r id unit file line _ _ old new test status <<< "${rows[${item#*:}]}"
+        [ -f "$out/baseline-$unit.verdict" ] || continue
+        run_mutant "$id" "$unit" "$file" "$line" "$old" "$new" "$test" "$status" < /dev/null &
+      fi
+      unset "pending[$position]"
+      continue 2
+    done
   fi
-done <<< "$queue"
+  sleep 1
+done
 wait
 
-# Count kills, waivers and proofs against survivors
+# Count kills, proofs and waivers against everything else
 passed=0
 failed=0
 waived=0
 summary=$out/summary.tsv
-printf 'id\tunit\tverdict\tseconds\tcounted\n' > "$summary"
+printf 'id\tunit\tverdict\tsimulation_s\ttotal_s\tcounted\n' > "$summary"
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id unit _ _ _ _ _ _ _ status <<< "$row"
-  read -r verdict seconds < "$out/$id.verdict"
-  baseline=$(cat "$out/baseline-$unit.verdict")
+  read -r verdict seconds total proof < "$out/$id.verdict"
   counted=failed
-  if [ "$verdict" = killed ] && [ "$baseline" = pass ]; then
-    counted=passed
-  elif [ "$verdict" = killed ]; then
-    echo "mutants: $id kill does not count, the $unit baseline gave $baseline"
-  elif [[ $verdict =~ ^(survived|timeout)$ && $status == equivalent* ]]; then
-    counted=passed
-  elif [[ $verdict =~ ^(survived|timeout)$ && $status == waived* ]]; then
-    waived=$((waived + 1))
-    if [ "$waived" -le 2 ]; then
+  reason=${status#*:}
+  case $verdict:$status in
+    killed:equivalent:*)
       counted=passed
-    else
-      echo "mutants: $id is waived past the two waivers allowed"
-    fi
-  fi
-  if [ "$counted" = passed ]; then
-    passed=$((passed + 1))
-  else
+      echo "mutants: $id is marked equivalent but was killed"
+      ;;
+    killed:*)
+      counted=passed
+      ;;
+    survived:equivalent:* | survived:waived:*)
+      if [ -z "${reason// /}" ]; then
+        echo "mutants: $id gives no reason for ${status%%:*}"
+      elif [ "${status%%:*}" = equivalent ] && [ "$proof" = proved ]; then
+        counted=equivalent
+      elif [ "${status%%:*}" = equivalent ]; then
+        echo "mutants: $id is marked equivalent but eqy did not prove it, see $out/$id.eqy.log"
+      else
+        waived=$((waived + 1))
+        counted=waived
+        if [ "$waived" -gt "$waiver_limit" ]; then
+          echo "mutants: $id is waived past the $waiver_limit waivers allowed"
+          counted=failed
+        fi
+      fi
+      ;;
+  esac
+  if [ "$counted" = failed ]; then
     failed=$((failed + 1))
+  else
+    passed=$((passed + 1))
   fi
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$verdict" "$seconds" "$counted" >> "$summary"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$verdict" "$seconds" "$total" "$counted" >> "$summary"
 done
 
+# Record the verdicts in the table's status column when asked
+if [ "${MUTANT_RECORD:-0}" = 1 ]; then
+  awk -F '\t' -v OFS='\t' '
+    FNR == NR {
+      if (FNR > 1 && $3 ~ /^(killed|survived|timeout)$/) {
+        verdict[$1] = $3
+      }
+      next
+    }
+    /^#/ || /^id\t/ || !($1 in verdict) {
+      print
+      next
+    }
+    $10 ~ /^(equivalent|waived):/ && verdict[$1] != "killed" {
+      print
+      next
+    }
+    {
+      $10 = verdict[$1]
+      print
+    }' "$summary" "$table" > "$out/table.tsv"
+  cp "$out/table.tsv" "$table"
+  echo "mutants: verdicts recorded in $table"
+fi
+
 elapsed=$(($(date +%s) - started))
-killed=$(grep -c $'\tkilled\t' "$summary")
+count() {
+  awk -F '\t' -v verdict="$1" -v counted="$2" \
+    'NR > 1 && (verdict == "" || $3 == verdict) && (counted == "" || $6 == counted) { n++ } END { print n + 0 }' "$summary"
+}
 {
   echo "rows: ${#rows[@]}"
-  echo "killed: $killed"
-  echo "survived: $(grep -c $'\tsurvived\t' "$summary")"
-  echo "timed out: $(grep -c $'\ttimeout\t' "$summary")"
-  echo "did not build: $(grep -c $'\tno-build\t' "$summary")"
-  echo "line gone: $(grep -c $'\tline-gone\t' "$summary")"
-  echo "wall time: ${elapsed} s"
-  echo "$passed passed, $failed failed"
+  echo "killed: $(count killed '')"
+  echo "equivalent, proved by eqy: $(count '' equivalent)"
+  echo "waived: $(count '' waived)"
+  echo "survived without proof or waiver: $(count survived failed)"
+  echo "timed out: $(count timeout '')"
+  echo "did not build: $(count no-build '')"
+  echo "line gone: $(count line-gone '')"
+  echo "line ambiguous: $(count line-ambiguous '')"
+  echo "baseline failed: $(count no-baseline '')"
+  echo "wall time: ${elapsed} s with $parallel at a time on $cores cores, load $(cut -d' ' -f1-3 /proc/loadavg) at the end"
 } > "$out/summary.txt"
-echo "mutants: $killed of ${#rows[@]} killed in ${elapsed} s, details in $summary"
-grep -E $'\t(survived|timeout|no-build|line-gone)\t' "$summary" | cut -f1-3 | sed 's/^/  /'
+sed 's/^/mutants: /' "$out/summary.txt"
+awk -F '\t' 'NR > 1 && $6 == "failed" { print "  failed: " $1 " " $2 " " $3 }' "$summary"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
