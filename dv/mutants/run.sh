@@ -172,6 +172,11 @@ run_mutant() {
     return
   fi
   local limit=$((run_factor * seconds > run_floor ? run_factor * seconds : run_floor))
+  if [ "$test" != "unit-$unit" ]; then
+    echo "bad-test 0 0 none" > "$out/$id.verdict"
+    echo "$id $unit: test $test is not the unit bench unit-$unit"
+    return
+  fi
 
   where=$(OLD=$old locate "$unit" "$file" "$line")
   case $where in
@@ -351,6 +356,7 @@ count() {
   echo "line gone: $(count line-gone '')"
   echo "line ambiguous: $(count line-ambiguous '')"
   echo "baseline failed: $(count no-baseline '')"
+  echo "test not a unit bench: $(count bad-test '')"
   echo "wall time: ${elapsed} s with $parallel at a time on $cores cores, load $(cut -d' ' -f1-3 /proc/loadavg) at the end"
 } > "$out/summary.txt"
 sed 's/^/mutants: /' "$out/summary.txt"
