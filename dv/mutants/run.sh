@@ -191,6 +191,13 @@ run_mutant() {
     echo "$id $unit: line found at $target:$number"
   fi
 
+  # Refuse a file the bench does not compile, where the fault could never show
+  if ! rtl_sources < "$repo/dv/unit/$unit/tb.f" | grep -qx "$target"; then
+    echo "line-outside 0 0 none" > "$out/$id.verdict"
+    echo "$id $unit: $target is not compiled by the $unit bench"
+    return
+  fi
+
   stage "$dir" "$unit"
   rm "$dir/$target"
   NEW=$new LINE=$number awk '
@@ -199,7 +206,12 @@ run_mutant() {
       $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]
     }
     { print }' "$repo/$target" > "$dir/$target"
-  diff "$repo/$target" "$dir/$target" > "$out/$id.diff"
+  if diff "$repo/$target" "$dir/$target" > "$out/$id.diff"; then
+    rm -rf "$dir"
+    echo "no-change 0 0 none" > "$out/$id.verdict"
+    echo "$id $unit: the new text leaves the line unchanged"
+    return
+  fi
   read -r verdict seconds <<< "$(run_test "$dir" "$unit" "$test" "$limit")"
   case $verdict in
     fail) verdict=killed ;;
@@ -357,6 +369,8 @@ count() {
   echo "line ambiguous: $(count line-ambiguous '')"
   echo "baseline failed: $(count no-baseline '')"
   echo "test not a unit bench: $(count bad-test '')"
+  echo "line outside the bench: $(count line-outside '')"
+  echo "line unchanged: $(count no-change '')"
   echo "wall time: ${elapsed} s with $parallel at a time on $cores cores, load $(cut -d' ' -f1-3 /proc/loadavg) at the end"
 } > "$out/summary.txt"
 sed 's/^/mutants: /' "$out/summary.txt"
