@@ -105,3 +105,26 @@ proof:
 	@! grep -q ': fail' $(BUILD_DIR)/proof.txt
 
 .PHONY: proof
+
+# Measure the cooperative targets on both builds: the long full-load run, verdict latency with
+# every occurrence but the earliest full, rate exceeded, a time step and a word reset
+COOP_SEED ?= 31
+COOP_FRAMES ?= 40
+COOP_TESTS := coop_load coop_latency coop_rate coop_step coop_reset
+coop:
+	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$$build/sim || exit 1; done
+	@for test in $(COOP_TESTS); do for build in $(BUILDS); do echo "$$test $$build"; done; done \
+	  | xargs -P $(JOBS) -L 1 sh -c '$(BUILD_DIR)/top_$$1/sim +test=$$0 +seed=$(COOP_SEED) \
+	  +coop_frames=$(COOP_FRAMES) +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(COOP_SEED) \
+	  > $(BUILD_DIR)/coop-$$0-$$1.log 2>&1; \
+	  if grep -Eq "^[0-9]+ passed, 0 failed$$" $(BUILD_DIR)/coop-$$0-$$1.log && \
+	    grep -q "measure coop:" $(BUILD_DIR)/coop-$$0-$$1.log; then echo "coop $$0 $$1: pass"; \
+	  else echo "coop $$0 $$1: fail"; fi' | tee $(BUILD_DIR)/coop.txt
+	@for test in $(COOP_TESTS); do for build in $(BUILDS); do \
+	  echo "$$test $$build:"; \
+	  grep -E "measure coop|^[0-9]+ passed" $(BUILD_DIR)/coop-$$test-$$build.log | sed 's/^\[[0-9]*\] /  /'; \
+	done; done
+	@echo "$$(grep -c ': pass' $(BUILD_DIR)/coop.txt) passed, $$(grep -c ': fail' $(BUILD_DIR)/coop.txt) failed"
+	@! grep -q ': fail' $(BUILD_DIR)/coop.txt
+
+.PHONY: coop

@@ -2009,12 +2009,14 @@ package elw_model_pkg;
         return reject(verdict, REASON_DEADLINE_PAST);
       end
 
-      // Book the chosen occurrence
+      // Book the chosen occurrence. The verdict names the first word of the request's own words.
       key = booking_key(best_channel, best_frame, best_entry);
       if (!bookings.exists(key)) begin
         bookings[key].queue = queue;
         bookings[key].words = 0;
       end
+      verdict.start_word = word_t'(int'(periodic_active[best_channel][best_entry].offset) +
+                                   bookings[key].words);
       bookings[key].words += words;
       fh_outstanding[queue] += words;
 
@@ -2022,7 +2024,6 @@ package elw_model_pkg;
       verdict.reason = REASON_ADMITTED;
       verdict.channel = best_channel[0];
       verdict.frame = rframe_t'(best_frame);
-      verdict.start_word = periodic_active[best_channel][best_entry].offset;
       return verdict;
     endfunction
 

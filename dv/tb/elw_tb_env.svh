@@ -14,6 +14,7 @@ class elw_tb_env;
   elw_tb_tables tables;
   elw_tb_onus onus;
   elw_tb_measure measure;
+  elw_tb_coop coop;
   elw_tb_receiver receivers[TB_CHANNELS];
   elw_tb_map_sink sinks[TB_CHANNELS];
   elw_tb_build builds[longint unsigned];
@@ -28,6 +29,7 @@ class elw_tb_env;
     tables  = new;
     onus    = new;
     measure = new;
+    coop    = new;
     for (int c = 0; c < TB_CHANNELS; c++) begin
       receivers[c] = new(c);
       sinks[c] = new(c);
@@ -45,6 +47,7 @@ class elw_tb_env;
     tables.frame_tick();
     onus.frame_tick();
     model.frame_tick(rx_frame);
+    coop.frame_tick(tables);
     ticks_done++;
     for (longint unsigned t = rx_frame + MIN_LEAD; t <= rx_frame + MAX_LEAD + 1; t++) begin
       for (int c = 0; c < num_channels; c++) begin
@@ -100,6 +103,7 @@ class elw_tb_env;
           info($sformatf("channel %0d frame %0d lost", c, build.frame));
         end
       endcase
+      coop.map_settled(c, build.frame, result, maps, tables);
       maps_compared++;
     end
 
@@ -207,6 +211,7 @@ class elw_tb_env;
     longint error;
     int unsigned head;
     onus.plan_burst(burst);
+    coop.burst_planned(burst);
     head = tables.footprint_head(burst.profile);
     span.onu = burst.onu;
     span.frame = burst.frame;
@@ -248,6 +253,7 @@ class elw_tb_env;
 
   function void word_restart(longint unsigned last_frame);
     model.word_restart();
+    coop.word_restart();
     onus.word_restart(last_frame);
     builds.delete();
     for (int c = 0; c < TB_CHANNELS; c++) begin

@@ -207,6 +207,7 @@ package elw_tb_pkg;
   `include "elw_tb_onus.svh"
   `include "elw_tb_receiver.svh"
   `include "elw_tb_maps.svh"
+  `include "elw_tb_coop.svh"
   `include "elw_tb_env.svh"
 
 elw_tb_env env;

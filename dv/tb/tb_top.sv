@@ -257,16 +257,30 @@ module tb_top
   end
 
   elw_tb_du u_du (
-      .clk_i           (clk_core),
-      .rst_ni          (rst_core_n),
-      .request_tvalid_o(s_coop_tvalid),
-      .request_tready_i(s_coop_tready),
-      .request_tdata_o (s_coop_tdata),
-      .request_tlast_o (s_coop_tlast),
-      .verdict_tvalid_i(m_verdict_tvalid),
-      .verdict_tready_o(m_verdict_tready),
-      .verdict_tdata_i (m_verdict_tdata),
-      .verdict_tlast_i (m_verdict_tlast)
+      .clk_i                 (clk_core),
+      .rst_ni                (rst_core_n),
+      .request_tvalid_o      (s_coop_tvalid),
+      .request_tready_i      (s_coop_tready),
+      .request_tdata_o       (s_coop_tdata),
+      .request_tlast_o       (s_coop_tlast),
+      .verdict_tvalid_i      (m_verdict_tvalid),
+      .verdict_tready_o      (m_verdict_tready),
+      .verdict_tdata_i       (m_verdict_tdata),
+      .verdict_tlast_i       (m_verdict_tlast),
+      .clk_word_i            (clk_word),
+      .rst_word_ni           (rst_word_n),
+      .word_frame_i          (word_frame),
+      .word_count_i          (word_count),
+      .pps_i                 (pps),
+      .tod_load_valid_i      (tod_load_valid),
+      .tod_load_seconds_i    (tod_load_seconds),
+      .tod_load_nanoseconds_i(tod_load_nanoseconds),
+      .tod_step_valid_i      (tod_step_valid),
+      .tod_step_ns_i         (tod_step_ns),
+      .tod_slew_valid_i      (tod_slew_valid),
+      .tod_slew_ns_i         (tod_slew_ns),
+      .tod_trim_valid_i      (tod_trim_valid),
+      .tod_trim_i            (tod_trim)
   );
 
   elw_tb_time u_time (
@@ -509,12 +523,16 @@ module tb_top
   `include "test_resets.svh"
   `include "test_corners.svh"
   `include "test_assured.svh"
+  `include "test_coop.svh"
+  `include "test_coop_load.svh"
+  `include "test_coop_time.svh"
 
   task automatic end_test();
     ending = 1;
     info($sformatf("host: %0d writes, %0d reads", u_host.writes_done, u_host.reads_done));
     for (int c = 0; c < NUM_CHANNELS; c++) env.receivers[c].report(env.sinks[c].maps_seen);
     env.measure.report();
+    env.coop.report();
     info($sformatf("test %s done after %0d core cycles", test_name, core_cycle));
     $finish;
   endtask
@@ -569,6 +587,13 @@ module tb_top
       "resets": test_resets();
       "corners": test_corners();
       "assured": test_assured();
+      "coop": test_coop();
+      "coop_latency": test_coop_latency();
+      "coop_rate": test_coop_rate();
+      "coop_window": test_coop_window();
+      "coop_load": test_coop_load();
+      "coop_step": test_coop_step();
+      "coop_reset": test_coop_reset();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     check(checks_passed > 0, "test made at least one check");

@@ -1,0 +1,119 @@
+// Cooperative full-load test
+
+// Offered load per channel, in words of each frame with burst overhead: 85% of the frame, 30%
+// of it fronthaul
+localparam int unsigned COOP_LOAD_REGIONS = 8;
+localparam int unsigned COOP_LOAD_REGION_WORDS = 1480;
+localparam int unsigned COOP_LOAD_OTHER_WORDS = 28_900;
+
+// 256 active ONUs with drift and reports, eight fronthaul regions per channel and discovery
+// windows, with requests that keep the regions nearly full
+task automatic test_coop_load();
+  int unsigned queues[$];
+  int unsigned entry_count[TB_CHANNELS];
+  int unsigned other_onus[TB_CHANNELS];
+  int unsigned onu_words;
+  int unsigned frames;
+  int unsigned per_frame;
+  bit [1:0] channels;
+  int unsigned home;
+  int unsigned fixed_index;
+  int unsigned fixed_onus[$];
+  bit fixed_onu[int unsigned];
+
+  if (!$value$plusargs("coop_frames=%d", frames)) frames = 4;
+  setup_profiles();
+  reg_write(REG_REPORT_POLL, {16'd8, 8'd0, 8'd4});
+  reg_write(REG_FRONTHAUL_MARGIN, 32'(env.tables.drift_margin_written + 1));
+  entry_count[0] = 0;
+  entry_count[1] = 0;
+  other_onus[0]  = 0;
+  other_onus[1]  = 0;
+
+  // Fronthaul ONUs are 3, 7, ... 31, on both channels in the dual build
+  for (int k = 0; k < COOP_LOAD_REGIONS; k++) queues.push_back(2 * (4 * k + 3));
+  for (int o = 0; o < NUM_ONUS; o++) begin
+    channels = channels_of(o);
+    if (o % 4 == 3 && o < 4 * COOP_LOAD_REGIONS) continue;
+    for (int c = 0; c < NUM_CHANNELS; c++) if (channels[c]) other_onus[c]++;
+  end
+
+  // Share the other words among the ONUs of the busier channel, less the average overhead
+  onu_words = COOP_LOAD_OTHER_WORDS / other_onus[0];
+  if (NUM_CHANNELS > 1 && other_onus[1] > other_onus[0]) begin
+    onu_words = COOP_LOAD_OTHER_WORDS / other_onus[1];
+  end
+  onu_words -= 40;
+  info($sformatf(
+       "coop load: %0d ONUs per channel besides fronthaul, %0d payload words each",
+       other_onus[0],
+       onu_words
+       ));
+
+  // Seven ONUs on one channel hold a fixed grant each
+  for (int o = 0; fixed_onus.size() < COOP_LOAD_REGIONS - 1; o++) begin
+    if (o % 4 != 3 && channels_of(o) != 2'b11) begin
+      fixed_onus.push_back(o);
+      fixed_onu[o] = 1;
+    end
+  end
+
+  for (int o = 0; o < NUM_ONUS; o++) begin
+    channels = channels_of(o);
+    add_onu(o, o % 4, channels, $urandom_range(40_000, 500), $urandom_range(999_999, 0),
+            $urandom_range(2000, 0) - 1000);
+    if (o % 4 == 3 && o < 4 * COOP_LOAD_REGIONS) begin
+      coop_add_queue(2 * o, o, 2 * COOP_LOAD_REGION_WORDS, 32 * COOP_LOAD_REGION_WORDS);
+      continue;
+    end
+    add_queue(2 * o, o, TIER_NON_ASSURED, policy_of(channels, 2 * o), 1 + $urandom_range(254, 0),
+              fixed_onu.exists(o) ? 100 : 0, 1024, onu_words / 2, onu_words + (fixed_onu.exists(o
+              ) ? 100 : 0), onu_words * 4);
+    add_queue(2 * o + 1, o, TIER_BEST_EFFORT, policy_of(channels, 2 * o + 1), 1 + $urandom_range(
+              254, 0), 0, 1024, 0, onu_words, onu_words * 4);
+  end
+
+  // Regions every 6,000 words from word 1,000, fixed grants between them, a window at 3,000
+  for (int k = 0; k < COOP_LOAD_REGIONS; k++) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      add_periodic(c, entry_count[c], PERIODIC_FRONTHAUL, queues[k], 4 * k + 3, 1000 + 6000 * k,
+                   COOP_LOAD_REGION_WORDS);
+      entry_count[c]++;
+    end
+    if (k == 0) continue;
+    fixed_index = fixed_onus[k-1];
+    home = (channels_of(fixed_index) == 2'b10) ? 1 : 0;
+    add_periodic(home, entry_count[home], PERIODIC_FIXED, 2 * fixed_index, fixed_index,
+                 4000 + 6000 * k, 100);
+    entry_count[home]++;
+  end
+  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd8, 7'd0, 1'b1});
+  reg_write(REG_DISCOVERY_WINDOW, {16'd2400, 16'd3000});
+
+  start_building();
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    env.sinks[c].ready_mode = READY_RANDOM;
+    env.sinks[c].ready_percent = 90;
+  end
+  coop_load_time();
+  wait_ticks(env.tables.map_lead + 2);
+
+  // Offer a little more than the regions hold, so some requests find no room. The load is
+  // measured once twelve frames of requests reach a map, until the requests end.
+  per_frame = 3 * COOP_LOAD_REGIONS * NUM_CHANNELS;
+  env.coop.load_first = current_frame + 12;
+  env.coop.load_last = current_frame + frames + 4;
+  for (int f = 0; f < frames; f++) begin
+    info(
+        $sformatf(
+        "coop load: request frame %0d of %0d, %0d admitted so far", f + 1, frames, env.coop.admitted
+        ));
+    coop_random_requests(queues, per_frame, 300, 700);
+    wait_ticks(1);
+  end
+  coop_drain();
+  expect_outcomes(frames * NUM_CHANNELS);
+  expect_strobes();
+  check(env.windows_seen > 0, $sformatf("%0d quiet windows checked", env.windows_seen));
+  coop_expect_targets(frames * COOP_LOAD_REGIONS);
+endtask
