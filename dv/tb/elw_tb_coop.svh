@@ -84,10 +84,10 @@ class elw_tb_coop;
 
   // Count a verdict, measure its latency and note an admitted booking
   // Latency is measured only while the verdict port is always ready, because a stalled verdict
-  // holds back the ones behind it. Bookings follow the model's verdict, so a verdict that
-  // differs from it is counted once, where the two are compared.
-  function void verdict(verdict_rec_t record, verdict_rec_t expected, int unsigned words,
-                        longint deadline_word, longint unsigned latency, bit measured);
+  // holds back the ones behind it. Every request the design admits is followed to its arrival,
+  // also where the model's verdict differs, which is counted once where the two are compared.
+  function void verdict(verdict_rec_t record, int unsigned words, longint deadline_word,
+                        longint unsigned latency, bit measured);
     coop_booking_t   booking;
     longint unsigned frame;
     verdicts++;
@@ -115,13 +115,12 @@ class elw_tb_coop;
       check(latency <= 2000, $sformatf(
             "insertion of tag %0d took %0d core cycles", record.tag, latency));
     end
-    if (!expected.admit) return;
-    frame = full_frame(expected.frame);
-    booking.tag = expected.tag;
-    booking.queue = expected.queue;
+    frame = full_frame(record.frame);
+    booking.tag = record.tag;
+    booking.queue = record.queue;
     booking.words = words;
     booking.deadline_word = deadline_word;
-    booked[key(expected.channel, frame, expected.start_word)].push_back(booking);
+    booked[key(record.channel, frame, record.start_word)].push_back(booking);
   endfunction
 
   // Check the requests of every fronthaul grant of a burst on its actual arrival. Each verdict

@@ -459,7 +459,6 @@ module elw_tb_du
 
   function automatic void take_verdict();
     verdict_rec_t verdict;
-    verdict_rec_t predicted;
     pending_t entry;
     longint unsigned latency;
     verdict = verdict_rec_t'(verdict_tdata_i);
@@ -469,11 +468,10 @@ module elw_tb_du
     end else begin
       check(verdict_tdata_i == expected[0], $sformatf(
             "verdict %016h, model %016h", verdict_tdata_i, expected[0]));
-      predicted = expected.pop_front();
-      entry = pending.pop_front();
+      void'(expected.pop_front());
+      entry   = pending.pop_front();
       latency = verdict_valid_cycle - entry.done_cycle;
-      env.coop.verdict(verdict, predicted, entry.words, entry.deadline_word, latency,
-                       entry.measured);
+      env.coop.verdict(verdict, entry.words, entry.deadline_word, latency, entry.measured);
       verdicts.push_back(verdict);
       verdict_latencies.push_back(latency);
     end

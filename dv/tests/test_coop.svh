@@ -174,7 +174,10 @@ endtask
 task automatic test_coop_latency();
   int unsigned queues[$];
   int unsigned candidates;
+  longint unsigned earliest;
   longint far_ns;
+  verdict_rec_t verdict;
+  longint unsigned latency;
   coop_setup_moderate(queues);
   u_du.ready_percent = 100;
   start_building();
@@ -188,12 +191,26 @@ task automatic test_coop_latency();
   far_ns = longint'(BOOKING_HORIZON + 2) * FRAME_NS;
   candidates *= NUM_CHANNELS;
   info($sformatf("coop: filling %0d occurrences of queue 101 latest first", candidates - 1));
+  earliest = model.last_built_frame() + 1;
   for (int i = 0; i < candidates - 1; i++) coop_post(101, 800, far_ns);
   coop_post(101, 800, far_ns);
   coop_post(101, 1, far_ns);
   for (int i = 0; i < 32; i++) coop_post(queues[i%4], 1 + $urandom_range(300, 0), far_ns);
+
+  // Check that the last full request took the earliest occurrence and the next found no room
+  for (int i = 0; i < candidates + 1; i++) begin
+    u_du.wait_verdict(verdict, latency);
+    if (i == candidates - 1) begin
+      check(verdict.admit && verdict.frame == rframe_t'(earliest), $sformatf(
+            "request with only the earliest occurrence free: verdict %016h, frame %0d expected",
+            64'(verdict),
+            earliest
+            ));
+    end
+  end
+  check(!verdict.admit && verdict.reason == REASON_NO_ROOM, $sformatf(
+        "request after every occurrence is full: verdict %016h", 64'(verdict)));
   u_du.wait_all_verdicts();
-  check(env.coop.rejected[REASON_NO_ROOM] > 0, "a request found every occurrence full");
 
   // Repeat back to back with random verdict backpressure
   u_du.ready_percent = 60;

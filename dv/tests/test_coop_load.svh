@@ -5,6 +5,12 @@
 localparam int unsigned COOP_LOAD_REGIONS = 8;
 localparam int unsigned COOP_LOAD_REGION_WORDS = 1480;
 localparam int unsigned COOP_LOAD_OTHER_WORDS = 28_900;
+localparam int unsigned COOP_LOAD_OVERHEAD = 40;
+
+// Give the channel a queue of this policy is granted on first
+function automatic int unsigned home_of(channel_policy_e policy);
+  return (policy == POLICY_CH1 || policy == POLICY_BOTH_CH1) ? 1 : 0;
+endfunction
 
 // 256 active ONUs with drift and reports, eight fronthaul regions per channel and discovery
 // windows, with requests that keep the regions nearly full
@@ -12,7 +18,9 @@ task automatic test_coop_load();
   int unsigned queues[$];
   int unsigned entry_count[TB_CHANNELS];
   int unsigned other_onus[TB_CHANNELS];
-  int unsigned onu_words;
+  int unsigned other_queues[TB_CHANNELS];
+  int unsigned queue_words[TB_CHANNELS];
+  int unsigned words;
   int unsigned frames;
   int unsigned per_frame;
   bit [1:0] channels;
@@ -30,25 +38,27 @@ task automatic test_coop_load();
   other_onus[0]  = 0;
   other_onus[1]  = 0;
 
-  // Fronthaul ONUs are 3, 7, ... 31, on both channels in the dual build
+  // Fronthaul ONUs are 3, 7, ... 31, on both channels in the dual build. Count the other ONUs
+  // and queues of each channel, a queue counting on its home channel.
   for (int k = 0; k < COOP_LOAD_REGIONS; k++) queues.push_back(2 * (4 * k + 3));
   for (int o = 0; o < NUM_ONUS; o++) begin
     channels = channels_of(o);
     if (o % 4 == 3 && o < 4 * COOP_LOAD_REGIONS) continue;
     for (int c = 0; c < NUM_CHANNELS; c++) if (channels[c]) other_onus[c]++;
+    for (int k = 0; k < 2; k++) other_queues[home_of(policy_of(channels, 2*o+k))]++;
   end
 
-  // Share the other words among the ONUs of the busier channel, less the average overhead
-  onu_words = COOP_LOAD_OTHER_WORDS / other_onus[0];
-  if (NUM_CHANNELS > 1 && other_onus[1] > other_onus[0]) begin
-    onu_words = COOP_LOAD_OTHER_WORDS / other_onus[1];
+  // Share the other words of each channel among its queues, less the overhead of its bursts
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    queue_words[c] = (COOP_LOAD_OTHER_WORDS - other_onus[c] * COOP_LOAD_OVERHEAD) / other_queues[c];
+    info($sformatf(
+         "coop load: channel %0d has %0d other ONUs and %0d queues of %0d words each",
+         c,
+         other_onus[c],
+         other_queues[c],
+         queue_words[c]
+         ));
   end
-  onu_words -= 40;
-  info($sformatf(
-       "coop load: %0d ONUs per channel besides fronthaul, %0d payload words each",
-       other_onus[0],
-       onu_words
-       ));
 
   // Seven ONUs on one channel hold a fixed grant each
   for (int o = 0; fixed_onus.size() < COOP_LOAD_REGIONS - 1; o++) begin
@@ -66,11 +76,13 @@ task automatic test_coop_load();
       coop_add_queue(2 * o, o, 2 * COOP_LOAD_REGION_WORDS, 32 * COOP_LOAD_REGION_WORDS);
       continue;
     end
+    words = queue_words[home_of(policy_of(channels, 2*o))];
     add_queue(2 * o, o, TIER_NON_ASSURED, policy_of(channels, 2 * o), 1 + $urandom_range(254, 0),
-              fixed_onu.exists(o) ? 100 : 0, 1024, onu_words / 2, onu_words + (fixed_onu.exists(o
-              ) ? 100 : 0), onu_words * 4);
+              fixed_onu.exists(o) ? 100 : 0, 1024, words / 2, 2 * words + (fixed_onu.exists(o
+              ) ? 100 : 0), words * 8);
+    words = queue_words[home_of(policy_of(channels, 2*o+1))];
     add_queue(2 * o + 1, o, TIER_BEST_EFFORT, policy_of(channels, 2 * o + 1), 1 + $urandom_range(
-              254, 0), 0, 1024, 0, onu_words, onu_words * 4);
+              254, 0), 0, 1024, 0, 2 * words, words * 8);
   end
 
   // Regions every 6,000 words from word 1,000, fixed grants between them, a window at 3,000

@@ -52,6 +52,9 @@ task automatic test_coop_step();
   coop_setup_moderate(queues);
   start_building();
   coop_load_time();
+
+  // Run the time base about 5 ppm fast, so conversions use the rate correction
+  u_time.trim(50_000);
   wait_ticks(env.tables.map_lead + 2);
   coop_check_snapshot_registers();
   coop_random_requests(queues, 8, 20, 200);
