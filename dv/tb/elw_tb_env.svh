@@ -75,7 +75,9 @@ class elw_tb_env;
       model.map_outcome(c, build.frame, result);
       measure.outcomes[result]++;
       model.get_map(c, build.frame, expected);
-      if (maps.valid_seen) measure.emission(maps.first_valid_cycle - build.tick_cycle);
+      if (maps.valid_seen) begin
+        measure.emission(c, build.frame, maps.first_valid_cycle - build.tick_cycle);
+      end
       case (result)
         COMMIT_NORMAL: begin
           compare_records($sformatf("channel %0d map of frame %0d", c, build.frame), maps.normal,

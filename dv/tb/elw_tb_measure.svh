@@ -7,21 +7,31 @@ class elw_tb_measure;
   longint unsigned emission_sum;
   longint unsigned emission_min;
   longint unsigned emission_max;
+  longint unsigned emission_max_frame;
+  int unsigned emission_max_channel;
+  int unsigned emission_over_budget;
   int unsigned largest_map;
   int unsigned outcomes[3];
   int unsigned received_words[int unsigned][longint unsigned];
   int unsigned assured_target[int unsigned];
   int unsigned assured_slack[int unsigned];
+  bit assured_quiet;
 
   function new();
     emission_min = '1;
   endfunction
 
-  function void emission(longint unsigned cycles);
+  // Note the core cycles from the frame start to the first header of a normal map
+  function void emission(int unsigned channel, longint unsigned frame, longint unsigned cycles);
     emission_count++;
     emission_sum += cycles;
+    if (cycles > BUILD_BUDGET) emission_over_budget++;
     if (cycles < emission_min) emission_min = cycles;
-    if (cycles > emission_max) emission_max = cycles;
+    if (cycles > emission_max) begin
+      emission_max = cycles;
+      emission_max_frame = frame;
+      emission_max_channel = channel;
+    end
   endfunction
 
   function void received(int unsigned queue, longint unsigned frame, int unsigned words);
@@ -70,12 +80,14 @@ class elw_tb_measure;
         end
         if (sum < least) least = sum;
       end
-      info($sformatf(
-           "measure assured queue %0d: least %0d words in 8 frames, target %0d",
-           q,
-           least,
-           8 * longint'(assured_target[q]) - longint'(assured_slack[q])
-           ));
+      if (!assured_quiet) begin
+        info($sformatf(
+             "measure assured queue %0d: least %0d words in 8 frames, target %0d",
+             q,
+             least,
+             8 * longint'(assured_target[q]) - longint'(assured_slack[q])
+             ));
+      end
     end
     check(windows > 0, "assured rate measured over at least one 8-frame window");
     if (windows > 0) begin
@@ -104,6 +116,14 @@ class elw_tb_measure;
            emission_sum / emission_count,
            emission_max,
            emission_count
+           ));
+      info($sformatf(
+           "measure build cycles: largest %0d on channel %0d in frame %0d, %0d maps over %0d",
+           emission_max,
+           emission_max_channel,
+           emission_max_frame,
+           emission_over_budget,
+           BUILD_BUDGET
            ));
     end
   endfunction

@@ -17,6 +17,7 @@ package elw_tb_pkg;
   localparam int unsigned REPORT_WINDOW_CLOSE = 65_000;
   localparam int unsigned STROBE_LOOKAHEAD = 300;
   localparam int unsigned SPAN_KEEP_FRAMES = 3;
+  localparam int unsigned BUILD_BUDGET = 18_000;
 
   // Register map
   localparam bit [15:0] REG_ID = 16'h0000;
