@@ -397,6 +397,39 @@ module tb_top
   end
 
   // ---------------------------------------------------------------------------
+  // No frame start while the word domain is in reset or in its release
+  // ---------------------------------------------------------------------------
+
+  bit frame_start_check;
+  bit frame_start_watched;
+  bit frame_start_loud;
+  int unsigned frame_start_release;
+  int unsigned frame_start_resets;
+
+  // Count release cycles here, because the timeline block below updates its own count at the
+  // same edge
+  always @(negedge clk_word) begin
+    if (!rst_word_n) frame_start_release = 0;
+    else if (frame_start_release <= RESET_SYNC_CYCLES) frame_start_release++;
+    if (frame_start_check && (!rst_word_n || frame_start_release < RESET_SYNC_CYCLES)) begin
+      frame_start_watched = 1;
+      if (frame_start !== 1'b0 && !frame_start_loud) begin
+        info($sformatf(
+             "frame_start_o is %b %0d word cycles after the word reset pin rose",
+             frame_start,
+             frame_start_release
+             ));
+        frame_start_loud = 1;
+      end
+    end else if (frame_start_watched) begin
+      check(!frame_start_loud, "frame_start_o low during word reset and its release");
+      frame_start_resets++;
+      frame_start_watched = 0;
+      frame_start_loud = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Word timeline and frame ticks
   // ---------------------------------------------------------------------------
 

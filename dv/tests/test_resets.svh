@@ -17,6 +17,7 @@ task automatic test_resets();
   setup_basic();
   start_building();
   wait_ticks(env.tables.map_lead + 3);
+  frame_start_check = 1;
 
   info("resets: core reset alone");
   wait_word(40_000);
@@ -96,5 +97,6 @@ task automatic test_resets();
   check(env.measure.outcomes[COMMIT_NORMAL] >= normal_before + 4 * NUM_CHANNELS,
         "maps committed after the word reset");
   check(dynamic_so_far(9) > served_before, "queue 9 granted again after the word reset");
+  check(frame_start_resets == 1, "frame_start_o watched through one word reset");
   expect_strobes();
 endtask
