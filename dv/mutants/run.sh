@@ -29,9 +29,10 @@ fi
 # Copy rtl/ and one unit bench with what its file list names
 stage() {
   local dir=$1 unit=$2 path
-  mkdir -p "$dir/dv/unit" "$dir/dv/mutants"
+  mkdir -p "$dir/dv/unit" "$dir/dv/mutants" "$dir/syn"
   cp "$repo/Makefile" "$dir/"
   cp "$repo/dv/mutants/mutants.mk" "$dir/dv/mutants/"
+  cp "$repo/syn/syn.mk" "$dir/syn/"
   cp -r "$repo/rtl" "$dir/"
   cp -r "$repo/dv/unit/$unit" "$dir/dv/unit/"
   for path in $(sed -E 's/^\+incdir\+//; s/^-f[[:space:]]+//' "$repo/dv/unit/$unit/tb.f" | grep -E '^dv/' | grep -v "^dv/unit/$unit/"); do
