@@ -1363,6 +1363,17 @@ module tb_plc;
     $finish;
   end
 
+  // Stop a hung run at about twice the length of a passing one (about 448,000 cycles)
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
+
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      failed++;
+      $display("FAIL watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
   // Print the result after the simulator's finish notice
   final $display("%0d passed, %0d failed", passed, failed);
 
