@@ -42,6 +42,9 @@ module elw_cts_walk
   localparam int unsigned INDEX_W = $clog2(DEAD_W);
 
   logic [DEAD_W-1:0] dead_q;
+  logic [DEAD_W-1:0] dead_d;
+  logic dead_any;
+  logic busy_q;
   logic [SLOT_W-1:0] slot_q;
   logic channel_q;
   rframe_t base_q;
@@ -51,7 +54,7 @@ module elw_cts_walk
   logic [ROW_W-1:0] row;
   logic take;
 
-  assign take   = miss_valid_o && miss_ready_i;
+  assign take = miss_valid_o && miss_ready_i;
 
   // Take the lowest dead lane first
   elw_cts_first #(
@@ -59,7 +62,7 @@ module elw_cts_walk
       .HIGHEST(1'b0)
   ) u_first (
       .bits_i (dead_q),
-      .found_o(busy_o),
+      .found_o(dead_any),
       .index_o(index)
   );
 
@@ -74,19 +77,31 @@ module elw_cts_walk
     end
   end
 
+  always_comb begin
+    dead_d = dead_q;
+    if (load_i) begin
+      dead_d = dead_i;
+    end else if (take) begin
+      dead_d[index] = 1'b0;
+    end
+  end
+
+  // Register the busy flag from the next dead lanes. The store stops its
+  // reads on it, and an OR of the lanes held would sit in front of the read
+  // enables of every booking row.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dead_q <= '0;
+      busy_q <= 1'b0;
       release_valid_o <= 1'b0;
     end else begin
+      dead_q <= dead_d;
+      busy_q <= dead_d != '0;
       release_valid_o <= take;
-      if (load_i) begin
-        dead_q <= dead_i;
-      end else if (take) begin
-        dead_q[index] <= 1'b0;
-      end
     end
   end
+
+  assign busy_o = busy_q;
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
@@ -104,6 +119,7 @@ module elw_cts_walk
   assign miss_queue_o = slot_queue_i[slot_q];
   assign miss_frame_o = base_q + rframe_t'(LANE_W'(lane - base_q[LANE_W-1:0]));
 
+  `ELW_ASSERT_F(busy_when_dead, clk_i, rst_ni, busy_q == dead_any)
   `ELW_ASSERT(load_when_idle, clk_i, rst_ni, load_i |-> !busy_o)
   `ELW_ASSERT_STREAM(miss_held, clk_i, rst_ni, miss_valid_o, miss_ready_i, {miss_queue_o,
                                                                             miss_frame_o})
