@@ -384,8 +384,10 @@ module elw_cts_store
     end
   end
 
+  // Address the descriptors by the request's slot whatever is issued. Only a
+  // request reads them, and the address then no longer waits for the issue choice.
   assign desc_read_o = issue && (issue_kind == OP_REQUEST);
-  assign desc_slot_o = issue_slot;
+  assign desc_slot_o = issue_request.slot;
 
   // Measure the frame distances from the receiver frame at issue
   always_comb begin
