@@ -1,0 +1,192 @@
+# Synthesis and timing
+
+The design is synthesized for the ASAP7 predictive PDK with Yosys through
+`read_slang` and timed with OpenSTA at the slow corner. Every library, LEF and
+map file is read from `$FLOW_HOME`, and nothing from the platform is copied
+into the repository.
+
+## RAM macros
+
+The RAM wrappers `elw_ram_1rw` and `elw_ram_1r1w` keep their plain array for
+simulation, lint and elaboration. When `ELW_SYNTH_MACROS` is defined, an array
+of more than 4,096 bits is tiled onto the fake macros of the ASAP7 platform,
+and a smaller one stays in flops. One-port arrays use the one-port `fakeram7_*`
+and `fakeram_*` macros. Two-port arrays use the `fakeregfile_*` register
+files, which have a separate read and write port.
+
+The tiling is chosen during elaboration from the shape table in
+`rtl/elw_ram_macro_pkg.sv`. For each shape the wrapper counts the macro rows
+(depth) and columns (width) and picks the shape whose tiling has the smallest
+footprint, counting a 2 um placement halo around every macro. A tie goes to the
+earlier table entry. Unused columns of the last macro are written as zero.
+
+| Configuration | Single / dual | Storage | Macro | Rows x columns |
+|---|---|---|---|---|
+| 1RW 128 x 1024 | 2 / 2 | service table banks (sla) | `fakeram_256x128` | 4 x 1 |
+| 1RW 72 x 1024 | 2 / 4 | map buffers (map) | `fakeram_512x8` | 2 x 9 |
+| 1RW 32 x 128 | 4 / 8 | periodic table (plc) | flops | |
+| 1R1W 83 x 5120 | 1 / 2 | expected-arrival table (brx) | `fakeregfile_128x64` | 40 x 2 |
+| 1R1W 118 x 1024, 135 x 1024 in dual | 1 / 1 | allocator state (dba) | `fakeregfile_128x64` | 8 x 2, 8 x 3 |
+| 1R1W 112 x 1024 | 1 / 1 | queue counters (evt) | `fakeregfile_128x64` | 8 x 2 |
+| 1R1W 82 x 1024 | 1 / 1 | queue state (rpt) | `fakeregfile_128x64` | 8 x 2 |
+| 1R1W 72 x 1024 | 1 / 1 | token buckets (sla) | `fakeregfile_128x64` | 8 x 2 |
+| 1R1W 33 x 1024 | 1 / 1 | last grants (dba) | `fakeregfile_128x64` | 8 x 1 |
+| 1R1W 24 x 1024 | 1 / 1 | deficits (dba) | `fakeregfile_128x64` | 8 x 1 |
+| 1R1W 17 x 1024 | 2 / 2 | fixed and refund accumulators (dba) | `fakeregfile_128x64` | 8 x 1 |
+| 1R1W 36 x 512 | 2 / 4 | sweep buffers (plc) | `fakeregfile_128x64` | 4 x 1 |
+| 1R1W 256 x 64 | 4 / 8 | store rows (cts) | `fakeregfile_64x64` | 1 x 4 |
+| 1R1W 128 x 130 | 1 / 2 | reservation list (plc) | `fakeregfile_128x64` | 2 x 2 |
+| 1R1W 36 x 131 | 1 / 2 | gap list (plc) | `fakeregfile_128x64` | 2 x 1 |
+| 1R1W 71 x 128 | 1 / 2 | capture buffer (cts) | `fakeregfile_128x64` | 1 x 2 |
+| 1R1W 58 x 256, 42 x 256 | 2 / 4 | filter and host queues (rng) | `fakeregfile_128x64` | 2 x 1 |
+| 1R1W 36 x 256 | 1 / 2 | ONU totals (plc) | `fakeregfile_128x64` | 2 x 1 |
+| 1R1W 32 x 256 | 1 / 1 | ONU counters (evt) | `fakeregfile_128x64` | 2 x 1 |
+| 1R1W 26 x 256, 18 x 256 | 2 / 4 | filter state and EqD table (rng) | `fakeregfile_128x64` | 2 x 1 |
+| 1R1W 64 x 64, 40 x 64, 42 x 32 | 6 / 11 | region descriptors (cts), event FIFO (evt), plans (rng) | flops | |
+
+The macro view reproduces the plain view exactly. Read data appears one cycle
+after the request and holds until the next read, although the macro output is
+only defined in the cycle after a read. A two-port read of the word written in
+the same cycle returns the old word. To get this without relying on the
+register file's behaviour when a read and a write meet on one word, each write
+is held in a one-word buffer for a cycle before it reaches the macros. A read
+of the buffered word is answered from the buffer and never reaches a macro.
+This address compare sits on the macro read enable.
+
+The behavioral models of the macros are in `dv/macro/`. The platform's Verilog
+views are not simulation models. The models drive read data for one cycle
+only, make it unknown otherwise, and flag a read and a write of one word on the
+same edge of a register file.
+
+## Targets
+
+| Target | What it runs | Output in `$(BUILD_DIR)/syn` |
+|---|---|---|
+| `make synth-check` | Verilator comparison of the macro view and the plain view of every RAM configuration in both builds, with random traffic | `check/run.log` |
+| `make synth` | synthesis and timing of both builds at full size | `report_elw_top_single.txt`, `report_elw_top_dual.txt` |
+| `make synth-unit UNIT=elw_cts` | the same synthesis and timing of one module with its default parameters | `report_elw_cts.txt` |
+| `make unit SIM_MACROS=1`, `make top-test SIM_MACROS=1` | the unit and top-level tests on the macro view and the macro models | as without `SIM_MACROS` |
+| `make pnr` | the OpenROAD flow on each unit in turn, or on the units in `PNR_UNITS`, from `syn/pnr/config.mk` and `syn/elw.sdc` | `pnr/` |
+
+`make synth-check` elaborates both builds to find the RAM configurations, so a
+new wrapper instance is covered without editing the test. Each configuration
+passes when the two views agree on every cycle that follows a read of a written
+word. Use a separate `BUILD_DIR` with `SIM_MACROS=1`, because the switch is
+not part of the simulation's dependencies.
+
+## Synthesis
+
+`syn/elw_synth.tcl` reads the macros' Liberty files as black boxes and the RTL
+with `SYNTHESIS` and `ELW_SYNTH_MACROS` defined. It keeps the instances down to
+two levels below the top, and every reset synchronizer, as their own modules
+and flattens the rest. It then runs generic synthesis, maps the flops to the
+slow corner (SS) RVT library, and maps the logic with ABC at a delay target of
+1,739 ps. The ABC script is the default delay script of Yosys without its
+`&fraig` step, which ran for many minutes on the multipliers of `elw_cts`,
+followed by buffering and gate sizing.
+
+`syn/syn_report.py` reads the cell statistics, the constraint check and the
+timing results and writes `report_<design>.txt`. It lists cells, area and
+macros per top-level instance, each macro with its LEF size, and for each clock
+the worst setup slack, the failing endpoints per instance, the worst path into
+each instance, and the 20 worst paths (one per end register) with start, end,
+slack, cell count, the hierarchy crossed and the slowest stage. It exits 1 on
+negative slack and 2 on a missing file, a missing LEF, an unconstrained
+endpoint that a reset does not explain, or any log or report line it does not
+recognize. The report is written in the first two cases.
+
+## Constraints
+
+`syn/elw.sdc` serves the full design, every unit alone and the layout flow.
+
+| Clock | Period | Ports |
+|---|---|---|
+| `clk_core_i` | 1,739 ps | every port not listed for the word clock, and `clk_i` of every unit except `elw_brx` |
+| `clk_word_i` | 2,572 ps | `rst_word_ni`, `phy_*`, `pps_i`, `tod_*`, `frame_start_o`, `word_frame_o`, `word_count_o`, and `clk_i` of `elw_brx` |
+
+| Delay | Value |
+|---|---|
+| input, maximum | 25 % of the period |
+| input, minimum | 5 % of the period |
+| output, maximum | 25 % of the period |
+| output, minimum | 0 |
+
+Inputs are driven by a `BUFx2` cell and outputs load 4 fF. The two clocks are
+not declared asynchronous. Each crossing has its own exception, and any other
+path between the clocks is timed as a synchronous path, which leaves it almost
+no time, so it fails.
+
+| Exception | Paths | Reason |
+|---|---|---|
+| recovery and removal not checked | every asynchronous reset pin | resets are unbuffered before placement |
+| false path | from the reset ports and the outputs of every reset synchronizer | the same, and a reset used as data is timed in layout |
+| maximum delay 1,739 ps, no hold check | into the first flop of every two-flop synchronizer | keeps the skew of a gray-coded FIFO pointer below one source cycle, and bounds the other synchronized levels and toggles |
+| maximum delay 1,739 ps, no hold check | from the async FIFO storage and the bundle synchronizer data register into the other clock | the data is stable for two destination cycles before the synchronized pointer or request lets the destination read it |
+
+An endpoint that is left unconstrained only because its sole source is a reset
+(the word-reset status synchronizer of `elw_tod`) is listed in the report.
+
+## Results
+
+Every figure below was measured with `make synth` from a clean clone of commit
+e3d98be of this branch, at the slow corner and before placement. The single
+build's netlist came from commit f10e84e, whose RTL and synthesis script are
+the same, and was timed and reported with the scripts of e3d98be. Areas are
+the Liberty areas of the cells and macros.
+
+| Figure | Single | Dual | Make target |
+|---|---|---|---|
+| Standard cells | 594,235 | 997,409 | `make synth` |
+| Macros | 264 | 430 | `make synth` |
+| Area of cells and macros | 158,944 um2 | 255,502 um2 | `make synth` |
+| Area of flops | 34,748 um2 | 58,110 um2 | `make synth` |
+| Worst setup slack, `clk_core_i` | -2,752 ps | -2,897 ps | `make synth` |
+| Failing endpoints, `clk_core_i` | 27,759 | 49,811 | `make synth` |
+| Worst setup slack, `clk_word_i` | -1,257 ps | -1,437 ps | `make synth` |
+| Failing endpoints, `clk_word_i` | 734 | 1,470 | `make synth` |
+
+| Macro | Single | Dual |
+|---|---|---|
+| `fakeram_256x128` | 8 | 8 |
+| `fakeram_512x8` | 36 | 72 |
+| `fakeregfile_128x64` | 204 | 318 |
+| `fakeregfile_64x64` | 16 | 32 |
+
+Neither build meets setup timing. The failing endpoints lie in these units.
+
+| Unit | Single | Dual | Worst path |
+|---|---|---|---|
+| `elw_cts` | -2,752 ps, 27,358 endpoints | -2,897 ps, 49,044 endpoints | capture buffer read data through the slot queue compare and priority encoder of `u_regions` into the descriptor and reverse-lookup arrays, about 110 cells |
+| `elw_brx` | -1,257 ps, 734 endpoints | -1,437 ps, 1,470 endpoints | the table read pointer into the address and read enable of 80 register files, one unbuffered 400 fF net |
+| `elw_map` | -439 ps, 400 endpoints | -345 ps, 728 endpoints | `m_grant_tready_i` through the reader into the map buffer macro address |
+| `elw_dba` | met | -90 ps, 24 endpoints | scan result into the state RAM read enable |
+| `elw_rpt` | met | -25 ps, 14 endpoints | `s_report_tvalid_i` into the state RAM read enable |
+| output `s_coop_tready_o` | -675 ps | -890 ps | the frame compare of the `elw_cts` store into the request accept |
+
+Synthesis does not buffer nets that end at macro pins, so the `elw_brx`,
+`elw_map` and `elw_dba` figures are partly the load of one unbuffered net. The
+report names the slowest stage of each path so that you can tell these from
+logic depth. Yosys took 36 minutes for the single build and 26 minutes for the
+dual build on a shared machine under heavy load (467 s and 713 s of CPU time).
+No endpoint in the async FIFOs, the synchronizers or `elw_tod` fails, and no
+endpoint is unconstrained.
+
+| Check | Result | Make target |
+|---|---|---|
+| Macro view against plain view | 26 of 26 RAM configurations of both builds agree | `make synth-check` |
+| Unit tests on the macro view | 13 of 13 benches pass, 9 of them with macros | `make unit SIM_MACROS=1` |
+| Top-level test `load` on the macro view, single | 61,653 checks passed, 0 failed | `make top-test TEST=load BUILD=single SIM_MACROS=1` |
+| Top-level test `load` on the macro view, dual | 71,350 checks passed, 0 failed | `make top-test TEST=load BUILD=dual SIM_MACROS=1` |
+
+The top-level tests ran with `SEED=1` and random initial state
+(`+verilator+rand+reset+2 +verilator+seed+1`). Hold timing, the fast corner,
+layout and simulation of the synthesized netlist have not been run.
+
+## Layout
+
+`make pnr` lays out each unit of `elw_top` on its own with the stock OpenROAD
+flow, from one configuration, `syn/pnr/config.mk`, and the SDC above. The full
+design is well past 40,000 cells. The units are built with their default
+parameters, which match the single build. `syn/pnr_check.py` requires no
+router DRC violation and no negative setup or hold slack over both corners.
+No layout has been run on this revision.
