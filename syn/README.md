@@ -81,19 +81,20 @@ with `SYNTHESIS` and `ELW_SYNTH_MACROS` defined. It keeps the instances down to
 two levels below the top, and every reset synchronizer, as their own modules
 and flattens the rest. It then runs generic synthesis, maps the flops to the
 slow corner (SS) RVT library, and maps the logic with ABC at a delay target of
-1,739 ps. The ABC script is the default delay script of Yosys without its
-`&fraig` step, which ran for many minutes on the multipliers of `elw_cts`,
-followed by buffering and gate sizing.
+1,739 ps. The ABC script is the default delay script of Yosys with its
+`&fraig` step left out, because that step ran for many minutes on the
+multipliers of `elw_cts`. Buffering and gate sizing follow the mapping.
 
 `syn/syn_report.py` reads the cell statistics, the constraint check and the
 timing results and writes `report_<design>.txt`. It lists cells, area and
 macros per top-level instance, each macro with its LEF size, and for each clock
 the worst setup slack, the failing endpoints per instance, the worst path into
 each instance, and the 20 worst paths (one per end register) with start, end,
-slack, cell count, the hierarchy crossed and the slowest stage. It exits 1 on
-negative slack and 2 on a missing file, a missing LEF, an unconstrained
-endpoint that a reset does not explain, or any log or report line it does not
-recognize. The report is written in the first two cases.
+slack, cell count, the hierarchy crossed and the slowest stage. It exits 0
+when setup timing is met and 1 on negative slack, and writes the report in
+both cases. It exits 2 without a report on a missing file, a missing LEF, an
+unconstrained endpoint that a reset does not explain, or any log or report
+line it does not recognize.
 
 ## Constraints
 
@@ -124,7 +125,8 @@ no time, so it fails.
 | maximum delay 1,739 ps, no hold check | from the async FIFO storage and the bundle synchronizer data register into the other clock | the data is stable for two destination cycles before the synchronized pointer or request lets the destination read it |
 
 An endpoint that is left unconstrained only because its sole source is a reset
-(the word-reset status synchronizer of `elw_tod`) is listed in the report.
+(the word-reset status synchronizer of `elw_tod` when that unit is run alone)
+is listed in the report.
 
 ## Results
 
