@@ -1,15 +1,12 @@
 #!/usr/bin/env python3
-"""Report cells, area, macros and setup timing of one synthesized design.
-
-Exits 0 when setup timing is met, 1 on negative slack and 2 when an input
-is missing or holds a line that this script does not recognize. The report is
-written to report_<name>.txt in every case where the inputs could be read.
-"""
+"""Synthesis and timing report"""
 
 import json
 import os
 import re
 import sys
+
+PATH_COUNT = int(os.environ.get("ELW_PATH_COUNT", "20"))
 
 # OpenSTA prints its banner and a known library warning on every run
 STA_LOG_KNOWN = [
@@ -267,10 +264,8 @@ def check_section(directory, name):
             raise ReportError(f"setup_check_{name}.txt:{number}: {line}")
 
 
-PATH_COUNT = int(os.environ.get("ELW_PATH_COUNT", "20"))
-
-
 def main():
+    # Exit 0 on met timing, 1 on negative slack and 2 on any input it cannot read
     directory, name, top, lef_dir = sys.argv[1:5]
     out = [f"report {name}"]
     try:
