@@ -102,13 +102,13 @@ ONU counters                       256         1R1W       evt
 event FIFO                         64          1R1W       evt
 =================================  ==========  =========  ======
 
-Read-modify-write pipelines register the read data before they use it, make
-their one update in the next stage and write the RAM from a register in the
-stage after that, so no path runs from a RAM output through logic into a RAM
-input. A read therefore misses the writes of the operations just ahead of it.
-Their results stay in registers and are forwarded, newest first. The queue
-match is decided one stage early, so the forwarding multiplexer has registered
-selects.
+The per-queue read-modify-write pipelines of the table below register the read
+data before they use it, make their one update in the next stage and write the
+RAM from a register in the stage after that, so no path runs from their RAM
+output through logic into their RAM input. A read therefore misses the writes
+of the operations just ahead of it. Their results stay in registers and are
+forwarded, newest first. The queue match is decided one stage early, so the
+forwarding multiplexer has registered selects.
 
 =====================  ======  ===============  ================
 Storage                Unit    Read to write    Writes forwarded
