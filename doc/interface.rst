@@ -15,12 +15,12 @@ bit down, exactly as the packed structs declare them.
 Builds
 ------
 
-=========  ==============  ===================================================
+=========  ================  ===================================================
 Build      ``NUM_CHANNELS``  Content
-=========  ==============  ===================================================
-single     1               one upstream channel
-dual       2               two upstream wavelengths with bonded accounting
-=========  ==============  ===================================================
+=========  ================  ===================================================
+single     1                 one upstream channel
+dual       2                 two upstream wavelengths with bonded accounting
+=========  ================  ===================================================
 
 Sizes
 -----
@@ -171,9 +171,10 @@ Cooperative request, beat 1 (``coop_req1_t``, ``tlast`` high)
 
 Verdict (``verdict_rec_t``, ``tlast`` high)
   ``tag`` (16), ``queue`` (10), ``admit`` (1), ``reason`` (4), ``channel`` (1),
-  ``frame`` (16), ``start_word`` (16). For an admitted request, ``channel``,
-  ``frame`` and ``start_word`` give the booked occurrence. For a rejection
-  they are zero.
+  ``frame`` (16), ``start_word`` (16). For an admitted request, ``channel``
+  and ``frame`` give the booked occurrence, and ``start_word`` is the first
+  word of the request's own words in it (see Cooperative requests). For a
+  rejection they are zero.
 
 Map header (``map_header_t``)
   ``rec_type`` (4, 1), ``kind`` (2, 0 normal, 1 fallback), ``reserved`` (15),
@@ -295,52 +296,52 @@ to an unmapped address, or to a channel 1 table in the single build, returns
 and one write at a time, and a write and a read presented together are both
 served, the write first.
 
-=======  ====================  =====  ========  ================================================
-Offset   Name                  Type   Reset     Fields
-=======  ====================  =====  ========  ================================================
-0x0000   ``ID``                RO     0x454C5744 block identifier
-0x0004   ``BUILD``             RO     —         [1:0] channels, [15:8] version 1
-0x0008   ``CONTROL``           RW     0         [0] enable
-0x000C   ``STATUS``            RO     —         [0] enabled, [1] word_up, [2] time_valid,
-                                                [3] commit_pending, [4] lead_refused (sticky,
-                                                cleared by reading STATUS)
-0x0010   ``MAP_LEAD``          RW     4         [3:0] map lead ``L`` in frames, 2 to 8
-0x0014   ``MAP_DEADLINE``      RW     60000     [16:0] core cycles after the build start,
-                                                1,000 to 70,000
-0x0018   ``DRIFT_MARGIN``      RW     1         [2:0] words on each side of a burst, 1 to 7
-0x001C   ``QUANTUM``           RW     64        [15:0] round robin quantum in words
-0x0020   ``ROUND_LIMIT``       RW     4         [3:0] rounds per tier, 1 to 8
-0x0024   ``AGE_LIMIT``         RW     0         [7:0] frames before a backlog ages to zero,
-                                                0 disables ageing
-0x0028   ``FILTER_COUNT``      RW     4         [3:0] equal residuals before an EqD update, 1 to 15
-0x002C   ``FRONTHAUL_MARGIN``  RW     0         [15:0] words taken off every converted deadline
-0x0030   ``REPORT_POLL``       RW     0         [7:0] poll interval in frames (0 off),
-                                                [31:16] poll grant words
-0x0034   ``DISCOVERY``         RW     0         [0] enable, [15:8] period in frames,
-                                                [18:16] maximum deferral. Shadowed.
-0x0038   ``DISCOVERY_WINDOW``  RW     0         [15:0] offset word, [31:16] length words.
-                                                Shadowed.
-0x003C   ``RANGING``           WO     —         [7:0] ONU, [8] channel. Requests one directed
-                                                ranging window.
-0x0040   ``COMMIT``            WO     —         [0] write 1 to request a commit
-0x0044   ``COMMIT_STATUS``     RO     0         [3:0] ``commit_status_e`` of the last request
-0x0048   ``FRAME``             RO     0         receiver frame as seen by the core
-0x004C   ``NEXT_FRAME``        RO     0         next frame to build
-0x0050   ``IRQ_STATUS``        RW1C   0         [7:0] interrupt causes
-0x0054   ``IRQ_MASK``          RW     0         [7:0] 1 enables a cause onto ``irq_o``
-0x0058   ``EVENT_LO``          RO     —         reading pops the event FIFO head: [31] valid,
-                                                [23:16] type, [15:0] identifier
-0x005C   ``EVENT_HI``          RO     —         [15:0] frame of the event last popped
-0x0060   ``EVENT_STATUS``      RO     0         [15:0] FIFO level, [31:16] events dropped
-0x0070   ``TOD_SECONDS_LO``    RO     —         reading latches the latest snapshot, seconds [31:0]
-0x0074   ``TOD_SECONDS_HI``    RO     —         latched seconds [47:32]
-0x0078   ``TOD_NANOSECONDS``   RO     —         latched nanoseconds, [31] valid
-0x007C   ``TOD_FRAME``         RO     —         latched frame
-0x0080   ``PPS_SECONDS_LO``    RO     —         reading latches the last PPS capture, seconds [31:0]
-0x0084   ``PPS_SECONDS_HI``    RO     —         latched seconds [47:32]
-0x0088   ``PPS_NANOSECONDS``   RO     —         latched nanoseconds
-0x008C   ``PPS_COUNT``         RO     —         latched PPS count
-=======  ====================  =====  ========  ================================================
+=======  ====================  =====  ==========  ================================================
+Offset   Name                  Type   Reset       Fields
+=======  ====================  =====  ==========  ================================================
+0x0000   ``ID``                RO     0x454C5744  block identifier
+0x0004   ``BUILD``             RO     —           [1:0] channels, [15:8] version 1
+0x0008   ``CONTROL``           RW     0           [0] enable
+0x000C   ``STATUS``            RO     —           [0] enabled, [1] word_up, [2] time_valid,
+                                                  [3] commit_pending, [4] lead_refused (sticky,
+                                                  cleared by reading STATUS)
+0x0010   ``MAP_LEAD``          RW     4           [3:0] map lead ``L`` in frames, 2 to 8
+0x0014   ``MAP_DEADLINE``      RW     60000       [16:0] core cycles after the build start,
+                                                  1,000 to 70,000
+0x0018   ``DRIFT_MARGIN``      RW     1           [2:0] words on each side of a burst, 1 to 7
+0x001C   ``QUANTUM``           RW     64          [15:0] round robin quantum in words
+0x0020   ``ROUND_LIMIT``       RW     4           [3:0] rounds per tier, 1 to 8
+0x0024   ``AGE_LIMIT``         RW     0           [7:0] frames before a backlog ages to zero,
+                                                  0 disables ageing
+0x0028   ``FILTER_COUNT``      RW     4           [3:0] equal residuals before an EqD update, 1 to 15
+0x002C   ``FRONTHAUL_MARGIN``  RW     0           [15:0] words taken off every converted deadline
+0x0030   ``REPORT_POLL``       RW     0           [7:0] poll interval in frames (0 off),
+                                                  [31:16] poll grant words
+0x0034   ``DISCOVERY``         RW     0           [0] enable, [15:8] period in frames,
+                                                  [18:16] maximum deferral. Shadowed.
+0x0038   ``DISCOVERY_WINDOW``  RW     0           [15:0] offset word, [31:16] length words.
+                                                  Shadowed.
+0x003C   ``RANGING``           WO     —           [7:0] ONU, [8] channel. Requests one directed
+                                                  ranging window.
+0x0040   ``COMMIT``            WO     —           [0] write 1 to request a commit
+0x0044   ``COMMIT_STATUS``     RO     0           [3:0] ``commit_status_e`` of the last request
+0x0048   ``FRAME``             RO     0           receiver frame as seen by the core
+0x004C   ``NEXT_FRAME``        RO     0           next frame to build
+0x0050   ``IRQ_STATUS``        RW1C   0           [7:0] interrupt causes
+0x0054   ``IRQ_MASK``          RW     0           [7:0] 1 enables a cause onto ``irq_o``
+0x0058   ``EVENT_LO``          RO     —           reading pops the event FIFO head: [31] valid,
+                                                  [23:16] type, [15:0] identifier
+0x005C   ``EVENT_HI``          RO     —           [15:0] frame of the event last popped
+0x0060   ``EVENT_STATUS``      RO     0           [15:0] FIFO level, [31:16] events dropped
+0x0070   ``TOD_SECONDS_LO``    RO     —           reading latches the latest snapshot, seconds [31:0]
+0x0074   ``TOD_SECONDS_HI``    RO     —           latched seconds [47:32]
+0x0078   ``TOD_NANOSECONDS``   RO     —           latched nanoseconds, [31] valid
+0x007C   ``TOD_FRAME``         RO     —           latched frame
+0x0080   ``PPS_SECONDS_LO``    RO     —           reading latches the last PPS capture, seconds [31:0]
+0x0084   ``PPS_SECONDS_HI``    RO     —           latched seconds [47:32]
+0x0088   ``PPS_NANOSECONDS``   RO     —           latched nanoseconds
+0x008C   ``PPS_COUNT``         RO     —           latched PPS count
+=======  ====================  =====  ==========  ================================================
 
 Table accesses are answered by the unit that owns the table. If it does not
 answer within 4,096 core cycles, the access ends with ``SLVERR``. Reserved bits
@@ -471,29 +472,29 @@ Events and interrupts
 Every unit reports events on one event bus into a 64-entry FIFO of
 ``(type, identifier, frame)``. A full FIFO drops the event and counts it.
 
-=======================  ============================  =========================
-Type                     Identifier                    Cause
-=======================  ============================  =========================
-``EVT_COMMIT_DONE``      0                             tables swapped
-``EVT_COMMIT_REFUSED``   commit status                 a check failed
-``EVT_LEAD_REFUSED``     0                             MAP_LEAD written while enabled
-``EVT_MAP_FALLBACK``     channel                       fallback map sent
-``EVT_MAP_LOST``         channel                       frame lost
-``EVT_BUILD_OVERRUN``    channel                       build not done by the deadline
-``EVT_FIXED_DROPPED``    queue                         fixed grant dropped by an EqD move
-``EVT_GRANT_REFUNDED``   queue                         grant left unplaced
-``EVT_REPORT_DROPPED``   reason (0 malformed,          report or arrival record dropped
-                         1 unknown, 2 stale)
-``EVT_INFLIGHT_LOST``    queue                         in-flight words cleared as lost
-``EVT_MISSING_BURST``    ONU                           expected burst missing
-``EVT_UNEXPECTED_DELIM`` channel                       delimiter outside every window
-``EVT_EQD_UPDATE``       ONU                           EqD update issued
-``EVT_RANGING_RESULT``   ONU                           ranging measurement
-``EVT_DEADLINE_MISS``    queue                         admitted booking not delivered
-``EVT_BOOKING_LOST``     queue                         booking dropped by a lost map
-``EVT_TIMELINE_RESTART`` 0                             word domain restarted
-``EVT_TIME_STEP``        step count                    time of day stepped
-=======================  ============================  =========================
+========================  ============================  =========================
+Type                      Identifier                    Cause
+========================  ============================  =========================
+``EVT_COMMIT_DONE``       0                             tables swapped
+``EVT_COMMIT_REFUSED``    commit status                 a check failed
+``EVT_LEAD_REFUSED``      0                             MAP_LEAD written while enabled
+``EVT_MAP_FALLBACK``      channel                       fallback map sent
+``EVT_MAP_LOST``          channel                       frame lost
+``EVT_BUILD_OVERRUN``     channel                       build not done by the deadline
+``EVT_FIXED_DROPPED``     queue                         fixed grant dropped by an EqD move
+``EVT_GRANT_REFUNDED``    queue                         grant left unplaced
+``EVT_REPORT_DROPPED``    reason (0 malformed,          report or arrival record dropped
+                          1 unknown, 2 stale)
+``EVT_INFLIGHT_LOST``     queue                         in-flight words cleared as lost
+``EVT_MISSING_BURST``     ONU                           expected burst missing
+``EVT_UNEXPECTED_DELIM``  channel                       delimiter outside every window
+``EVT_EQD_UPDATE``        ONU                           EqD update issued
+``EVT_RANGING_RESULT``    ONU                           ranging measurement
+``EVT_DEADLINE_MISS``     queue                         admitted booking not delivered
+``EVT_BOOKING_LOST``      queue                         booking dropped by a lost map
+``EVT_TIMELINE_RESTART``  0                             word domain restarted
+``EVT_TIME_STEP``         step count                    time of day stepped
+========================  ============================  =========================
 
 Interrupt causes set a bit of ``IRQ_STATUS``. ``irq_o`` is high while any
 status bit with its mask bit set is high.
