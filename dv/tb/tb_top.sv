@@ -542,6 +542,13 @@ module tb_top
   `include "test_resets.svh"
   `include "test_corners.svh"
   `include "test_assured.svh"
+  `include "elw_tb_grants.svh"
+  `include "test_bonded.svh"
+  `include "test_poll.svh"
+  `include "test_assured_all.svh"
+  `include "test_fixed_credit.svh"
+  `include "test_cycles.svh"
+  `include "test_service_burst.svh"
 
   task automatic end_test();
     ending = 1;
@@ -602,6 +609,12 @@ module tb_top
       "resets": test_resets();
       "corners": test_corners();
       "assured": test_assured();
+      "bonded": test_bonded();
+      "poll": test_poll();
+      "assured_all": test_assured_all();
+      "fixed_credit": test_fixed_credit();
+      "cycles": test_cycles();
+      "service_burst": test_service_burst();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     check(checks_passed > 0, "test made at least one check");

@@ -1,0 +1,89 @@
+// Build-cycle test
+
+// DBA plus placement for 1,024 backlogged queues, with every map of every channel at the most
+// grant records the slot budget allows, 8 rounds per tier and every round granting. The figure
+// of each map is taken at the ports: the core cycles from the core clock edge at which
+// frame_start_o is seen high to the first edge at which m_grant_tvalid_o shows the header of the
+// normal map built at that tick. It includes the tick synchronizer, the table swap cycle and the
+// seal, so it bounds DBA plus placement from above.
+//
+// Each map holds at most 511 grant records here, not 512. The budget sets one slot aside per gap
+// for a split, and a frame with one gap and no reserved items leaves 511 slots, while the last gap
+// never splits.
+task automatic test_cycles();
+  localparam int unsigned MEASURED_FRAMES = 12;
+  localparam int unsigned SLOT_LIMIT = MAX_GRANTS - 1;
+  localparam int unsigned ONUS = 64;
+  localparam int unsigned QUEUES_PER_ONU = NUM_QUEUES / ONUS;
+  bit [1:0] channels;
+  int unsigned queue;
+  longint unsigned first_build;
+  longint unsigned first;
+  longint unsigned last;
+  int unsigned records;
+  int unsigned fewest;
+  longint unsigned fewest_frame;
+
+  setup_profiles();
+  reg_write(REG_ROUND_LIMIT, 32'd8);
+  reg_write(REG_QUANTUM, 32'd1);
+  reg_write(REG_REPORT_POLL, {16'd8, 8'd0, 8'd4});
+
+  // Sixty-four ONUs of 16 queues, half of them on each channel, so each channel has 512 queues
+  // for its 511 slots. Host EqD writes take effect eight per frame and block each ONU for its
+  // frame, so few ONUs let the maps reach the slot limit once the writes are through.
+  for (int o = 0; o < ONUS; o++) begin
+    channels = (NUM_CHANNELS == 1 || o % 2 == 0) ? 2'b01 : 2'b10;
+    add_random_onu(o, o % 4, channels);
+    for (int k = 0; k < QUEUES_PER_ONU; k++) begin
+      queue = QUEUES_PER_ONU * o + k;
+      add_queue(queue, o, (k % 2 == 0) ? TIER_NON_ASSURED : TIER_BEST_EFFORT, policy_of(
+                channels, queue), 1, 0, 512, 4, 64, 0, 1);
+    end
+  end
+
+  start_building();
+  first_build_after_tick(first_build);
+  wait_ticks(2 * env.tables.map_lead + MEASURED_FRAMES + 3);
+
+  // Count grant records once every queue has reported, because before that only polls are granted
+  info("cycles: grant records of every map");
+  first = first_build + 2 * env.tables.map_lead + 2;
+  last = latest_settled();
+  fewest = MAX_GRANTS;
+  fewest_frame = first;
+  for (longint unsigned f = first; f <= last; f++) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      records = grant_records(c, f);
+      if (records < fewest) begin
+        fewest = records;
+        fewest_frame = f;
+      end
+    end
+  end
+  check(fewest == SLOT_LIMIT, $sformatf(
+        "fewest grant records %0d in frame %0d of frames %0d to %0d, every map should hold %0d",
+        fewest,
+        fewest_frame,
+        first,
+        last,
+        SLOT_LIMIT
+        ));
+
+  info("cycles: build figure of every map");
+  check(
+      env.measure.emission_count == env.maps_compared && env.maps_compared >= MEASURED_FRAMES *
+        NUM_CHANNELS,
+      $sformatf(
+      "%0d build figures taken for %0d settled maps", env.measure.emission_count, env.maps_compared
+      ));
+  check(env.measure.emission_over_budget == 0, $sformatf(
+        "%0d maps built later than %0d core cycles, the largest %0d in frame %0d",
+        env.measure.emission_over_budget,
+        BUILD_BUDGET,
+        env.measure.emission_max,
+        env.measure.emission_max_frame
+        ));
+  expect_outcomes(MEASURED_FRAMES * NUM_CHANNELS);
+  expect_strobes();
+endtask
