@@ -1,15 +1,17 @@
 // Assured-rate test
 
-// Fixed plus assured queues and gaps shorter than one allocation, over at least 64 frames
+// Fixed plus assured queues and gaps shorter than one allocation, over 64 frames unless a
+// shorter run is asked for with +frames
 task automatic test_assured();
   localparam int unsigned SPACING = 1100;
   localparam int unsigned FIXED_LENGTH = 300;
   localparam int unsigned FIXED_ENTRIES = 42;
-  localparam int unsigned MEASURED_FRAMES = 64;
+  int unsigned measured_frames;
   int unsigned entry;
   longint unsigned first_frame;
   longint unsigned last_frame;
 
+  if (!$value$plusargs("frames=%d", measured_frames)) measured_frames = 64;
   setup_profiles();
   reg_write(REG_REPORT_POLL, {16'd16, 8'd0, 8'd2});
 
@@ -62,15 +64,15 @@ task automatic test_assured();
   wait_ticks(2 * env.tables.map_lead + 6);
   first_frame = current_frame + env.tables.map_lead + 1;
   info($sformatf("assured: measuring from frame %0d", first_frame));
-  wait_ticks(env.tables.map_lead + MEASURED_FRAMES + 10);
+  wait_ticks(env.tables.map_lead + measured_frames + 10);
   last_frame = current_frame - 2;
   env.measure.check_assured(first_frame, last_frame);
-  check(last_frame + 1 >= first_frame + MEASURED_FRAMES + 7, $sformatf(
+  check(last_frame + 1 >= first_frame + measured_frames + 7, $sformatf(
         "assured rate measured over frames %0d to %0d", first_frame, last_frame));
   check(env.split_grants.exists(60), "the queue larger than any gap was split across gaps");
   if (env.split_grants.exists(60)) begin
     info($sformatf("assured: queue 60 split in %0d maps", env.split_grants[60]));
   end
-  expect_outcomes(MEASURED_FRAMES);
+  expect_outcomes(measured_frames);
   expect_strobes();
 endtask
