@@ -81,11 +81,32 @@ top-test: $(BUILD_DIR)/top_$(BUILD)/sim
 test:
 	@BUILD_DIR=$(BUILD_DIR) dv/bin/regress
 
-# Measure the assured-rate target over more than 64 frames
+# Measure the assured-rate target over more than 64 frames on both builds
 assured:
-	@$(MAKE) --no-print-directory top-test TEST=assured BUILD=single SEED=11
+	@status=0; \
+	for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory top-test TEST=assured BUILD=$$build SEED=11 \
+	    PLUSARGS="+verilator+rand+reset+2 +verilator+seed+11" || status=1; \
+	done; \
+	exit $$status
 
 .PHONY: assured
+
+# Measure DBA plus placement on every frame of both builds and report the largest figure
+CYCLES_SEED ?= 12
+cycles:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory top-test TEST=cycles BUILD=$$build SEED=$(CYCLES_SEED) \
+	    PLUSARGS="+verilator+rand+reset+2 +verilator+seed+$(CYCLES_SEED)" || status=1; \
+	done; \
+	for build in $(BUILDS); do \
+	  line=$$(grep -h 'measure build cycles' $(BUILD_DIR)/top_$$build/cycles.log) || status=1; \
+	  echo "cycles $$build: $${line#*] }"; \
+	done; \
+	exit $$status
+
+.PHONY: cycles
 
 include dv/mutants/mutants.mk
 
