@@ -113,7 +113,9 @@ yet says so.
      - high
      - A queue not granted for ``REPORT_POLL`` frames receives a poll grant
        in the assured pass, counted in capacity and credit.
-     - unit-dba (poll builds); a top-level test of an idle ONU is not yet written
+     - unit-dba (poll builds); top ``poll`` (an idle ONU polled every 4
+       frames reports, returns to service and gets its EqD update, with drift
+       scaled to one word per 40 frames so the run fits CI)
    * - S2
      - With 1,024 backlogged assured queues and 512 grant records per map,
        queues 512 to 1,023 are never reached by an assured pass that always
@@ -121,7 +123,10 @@ yet says so.
      - high
      - The assured pass starts where the previous one ran out of capacity
        or slots, and refunds return assured allowance.
-     - unit-dba (tight slots move the assured start pointer); a top-level test with 1,024 assured queues is not yet written
+     - unit-dba (tight slots move the assured start pointer); top
+       ``assured_all`` (1,024 backlogged assured queues on both builds). No
+       queue is starved, but the uneven spacing of the rotating pointer
+       misses the assured-rate target by up to 27 words, a listed known issue
    * - S3
      - A map declared lost has its last beat accepted after the tick. The
        framer holds a complete map, but the receiver control has no records
@@ -152,5 +157,7 @@ yet says so.
      - high
      - Fixed grants spend a fixed credit refilled by the fixed rate and set to
        the burst size at commit.
-     - unit-sla and unit-dba (fixed credit refill and debit); the case of 800
-       words every 8 frames is not yet written at the top level
+     - unit-sla and unit-dba (fixed credit refill and debit); top
+       ``fixed_credit`` (800 words every 8 frames with assured 50 and maximum
+       200, granted words within both credits, assured rate over every 8
+       frames)
