@@ -12,6 +12,13 @@ task automatic commit_refused(commit_status_e expected, string what);
         "EVT_COMMIT_REFUSED with status %0d raised once for %s", expected, what));
 endtask
 
+// Request a commit that passes and wait for its swap, because shadow writes are refused until then
+task automatic commit_swapped(string what);
+  info($sformatf("service_burst: %s", what));
+  commit();
+  wait_ticks(1);
+endtask
+
 // The SERVICE_BURST commit check: burst_size must cover the longest fixed periodic entry of its
 // queue on every channel, and one frame of max_rate. Each refused commit changes nothing, and the
 // tables accepted last are then built and compared with the model.
@@ -41,14 +48,12 @@ task automatic test_service_burst();
   entry = env.tables.service_shadow[0];
   entry.valid = 0;
   write_service(0, entry);
-  info("service_burst: longer fixed entry of a queue that is not valid");
-  commit();
+  commit_swapped("longer fixed entry of a queue that is not valid");
 
   // Equal lengths pass, and another queue's longer entry does not count
   add_queue(0, 0, TIER_NON_ASSURED, POLICY_CH0, 16, 100, BURST, 0, BURST, 2000);
   add_periodic(0, 0, PERIODIC_FIXED, 0, 0, FIXED_OFFSET, BURST);
-  info("service_burst: fixed entry as long as the burst size");
-  commit();
+  commit_swapped("fixed entry as long as the burst size");
 
   // One frame of max_rate above the burst size
   add_queue(0, 0, TIER_NON_ASSURED, POLICY_CH0, 16, 100, BURST, 0, BURST + 1, 2000);
@@ -66,8 +71,7 @@ task automatic test_service_burst();
   add_random_onu(2, 2, 2'b01);
   add_queue(8, 2, TIER_FRONTHAUL, POLICY_CH0, 16, 0, BURST, 0, BURST, 0);
   add_periodic(0, 2, PERIODIC_FRONTHAUL, 8, 2, 40_000, BURST + 100);
-  info("service_burst: fronthaul entry longer than its queue's burst size");
-  commit();
+  commit_swapped("fronthaul entry longer than its queue's burst size");
 
   // Build with the accepted tables
   set_enable(1);
