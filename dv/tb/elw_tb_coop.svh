@@ -107,14 +107,13 @@ class elw_tb_coop;
     end
     admitted++;
 
-    // Bound the insertion by the verdict's tvalid
-    if (measured) begin
-      insertion_count++;
-      if (latency > insertion_latency_max) insertion_latency_max = latency;
-      if (latency > 2000) insertion_over++;
-      check(latency <= 2000, $sformatf(
-            "insertion of tag %0d took %0d core cycles", record.tag, latency));
-    end
+    // Bound the insertion by the verdict's tvalid, which comes later whatever the backpressure
+    insertion_count++;
+    if (latency > insertion_latency_max) insertion_latency_max = latency;
+    if (latency > 2000) insertion_over++;
+    check(latency <= 2000, $sformatf(
+          "insertion of tag %0d took %0d core cycles", record.tag, latency));
+
     frame = full_frame(record.frame);
     booking.tag = record.tag;
     booking.queue = record.queue;
@@ -231,15 +230,17 @@ class elw_tb_coop;
       credit_skipped++;
       return;
     end
-    map_frames++;
+    if (frame >= load_first && frame <= load_last) map_frames++;
     foreach (maps.normal[i]) begin
       if (maps.normal[i][63:60] != MAP_GRANT) continue;
       grant = map_grant_t'(maps.normal[i]);
       if (grant.flags.ranging) continue;
-      map_words += grant.length;
-      if (grant.flags.first) map_words += tables.overhead(grant.profile);
+      if (frame >= load_first && frame <= load_last) begin
+        map_words += grant.length;
+        if (grant.flags.first) map_words += tables.overhead(grant.profile);
+        if (grant.flags.fronthaul) fronthaul_words += grant.length + tables.overhead(grant.profile);
+      end
       if (!grant.flags.fronthaul) continue;
-      fronthaul_words += grant.length + tables.overhead(grant.profile);
       if (!sealed.exists(frame) || !sealed[frame].exists(grant.queue))
         sealed[frame][grant.queue] = 0;
       sealed[frame][grant.queue] += grant.length;

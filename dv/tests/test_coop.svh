@@ -33,13 +33,14 @@ endtask
 
 // Send requests of random queues, sizes and deadlines in one safe window, back to back in bursts
 task automatic coop_random_requests(int unsigned queues[$], int unsigned count,
-                                    int unsigned min_words, int unsigned max_words);
+                                    int unsigned min_words, int unsigned max_words,
+                                    int unsigned min_frames = 4);
   u_du.wait_safe();
   for (int i = 0; i < count; i++) begin
     int unsigned pick;
     longint deadline_ns;
     pick = $urandom_range(99, 0);
-    deadline_ns = longint'($urandom_range(17 * FRAME_NS, 4 * FRAME_NS));
+    deadline_ns = longint'($urandom_range(17 * FRAME_NS, min_frames * FRAME_NS));
     if (pick < 3) deadline_ns = longint'($urandom_range(FRAME_NS, 1));
     coop_post(queues[$urandom_range(queues.size()-1, 0)], $urandom_range(max_words, min_words),
               deadline_ns);

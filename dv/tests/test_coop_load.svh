@@ -1,10 +1,11 @@
 // Cooperative full-load test
 
-// Offered load per channel, in words of each frame with burst overhead: 85% of the frame, 30%
-// of it fronthaul
+// Offered load per channel, in words of each frame. The other queues are offered more than
+// their share of 85% of the frame because idle ONUs send no burst overhead, and the requests
+// overfill the regions, so the committed maps come near 85% with 30% of it fronthaul.
 localparam int unsigned COOP_LOAD_REGIONS = 8;
 localparam int unsigned COOP_LOAD_REGION_WORDS = 1480;
-localparam int unsigned COOP_LOAD_OTHER_WORDS = 28_900;
+localparam int unsigned COOP_LOAD_OTHER_WORDS = 32_000;
 localparam int unsigned COOP_LOAD_OVERHEAD = 40;
 
 // Give the channel a queue of this policy is granted on first
@@ -110,9 +111,9 @@ task automatic test_coop_load();
   coop_load_time();
   wait_ticks(env.tables.map_lead + 2);
 
-  // Offer a little more than the regions hold, so some requests find no room. The load is
-  // measured once twelve frames of requests reach a map, until the requests end.
-  per_frame = 3 * COOP_LOAD_REGIONS * NUM_CHANNELS;
+  // Offer more than the regions hold, so some requests find no room. The load is measured once
+  // twelve frames of requests reach a map, until the requests end.
+  per_frame = 4 * COOP_LOAD_REGIONS * NUM_CHANNELS;
   env.coop.load_first = current_frame + 12;
   env.coop.load_last = current_frame + frames + 4;
   for (int f = 0; f < frames; f++) begin
@@ -120,7 +121,7 @@ task automatic test_coop_load();
         $sformatf(
         "coop load: request frame %0d of %0d, %0d admitted so far", f + 1, frames, env.coop.admitted
         ));
-    coop_random_requests(queues, per_frame, 300, 700);
+    coop_random_requests(queues, per_frame, 300, 700, 5);
     wait_ticks(1);
   end
   coop_drain();
