@@ -1219,12 +1219,13 @@ module tb_model;
     check_verdict("trim -2^30", got, verdict(2, 200, REASON_ADMITTED, 0, 108, 30000));
     check("deadline word at trim -2^30", model.last_deadline_word, 101 * 48600 + 395211);
 
-    // A margin of 20000 words moves 109:20000 to 109:0
+    // A margin of 20000 words moves 109:20000 to 109:0, and the request's words follow the 10
+    // words booked in 108 before it
     model.host_write(FRONTHAUL_MARGIN, 20000);
     model.frame_tick(102);
     model.time_snapshot(1, 0, 102, 0, 1000, 0, 0);
     got = request(model, 3, 200, 80, 926441);
-    check_verdict("margin", got, verdict(3, 200, REASON_ADMITTED, 0, 108, 30000));
+    check_verdict("margin", got, verdict(3, 200, REASON_ADMITTED, 0, 108, 30010));
     check("deadline word with the margin", model.last_deadline_word, 109 * 48600);
     check("booked in 108", model.booked_words(0, 108, 2), 20);
   endtask
