@@ -41,7 +41,7 @@ yet says so.
      - high
      - An outstanding count of admitted words per fronthaul queue is taken
        off the mirror at admission.
-     - unit-cts (booking far ahead until rate exceeded)
+     - top ``coop_rate`` (booking far ahead until rate exceeded, credit checker on); unit-cts
    * - R4
      - An ONU whose fiber delay crosses a word arrives one word late into the
        next burst's guard for the filter count plus L frames, with its strobes
@@ -56,7 +56,7 @@ yet says so.
      - high
      - The booking store is banked by region, one read returns every
        occurrence, and a priority encoder picks the latest feasible one.
-     - unit-cts (every occurrence but the earliest full, verdict latency measured)
+     - top ``coop_latency`` (every occurrence but the earliest full, back-to-back requests, verdict latency measured on every request); unit-cts
    * - R6
      - A queue whose grant was dropped by a fallback map keeps its words in
        flight forever, so its demand stays zero. A lost arrival record does
@@ -71,7 +71,7 @@ yet says so.
      - high
      - The core treats the restart as a new timeline and clears every
        frame-stamped state.
-     - top ``resets`` (word reset alone in mid-traffic, reports and tracking resume); unit-rpt
+     - top ``resets`` (word reset alone in mid-traffic, reports and tracking resume); top ``coop_reset`` (word reset with bookings open, each counted as a miss); unit-rpt
    * - R8
      - Changing the map lead from 4 to 2 builds two frames twice, and from 2
        to 8 skips six frames.
@@ -85,7 +85,7 @@ yet says so.
      - medium
      - A snapshot is latched after every load, step or slew start, and
        requests are rejected with "time stepped" while it crosses.
-     - unit-cts (step during a request); unit-tod (snapshot in the cycle after a step)
+     - top ``coop_step`` on both builds (step during a request); unit-cts; unit-tod (snapshot in the cycle after a step)
    * - R10
      - A dynamic burst appended to a fixed grant inside the cursor stream can
        overlap bursts already placed and break start-word order.
