@@ -130,22 +130,20 @@ is listed in the report.
 
 ## Results
 
-Every figure below was measured with `make synth` from a clean clone of commit
-e3d98be of this branch, at the slow corner and before placement. The single
-build's netlist came from commit f10e84e, whose RTL and synthesis script are
-the same, and was timed and reported with the scripts of e3d98be. Areas are
-the Liberty areas of the cells and macros.
+Every figure below was measured with `make synth` on a clean clone of commit
+2c8876b, whose RTL is the RTL of this revision, at the slow corner and before
+placement. Areas are the Liberty areas of the cells and macros.
 
 | Figure | Single | Dual | Make target |
 |---|---|---|---|
-| Standard cells | 594,235 | 997,409 | `make synth` |
+| Standard cells | 608,087 | 1,019,168 | `make synth` |
 | Macros | 264 | 430 | `make synth` |
-| Area of cells and macros | 158,944 um2 | 255,502 um2 | `make synth` |
-| Area of flops | 34,748 um2 | 58,110 um2 | `make synth` |
-| Worst setup slack, `clk_core_i` | -2,752 ps | -2,897 ps | `make synth` |
-| Failing endpoints, `clk_core_i` | 27,759 | 49,811 | `make synth` |
-| Worst setup slack, `clk_word_i` | -1,257 ps | -1,437 ps | `make synth` |
-| Failing endpoints, `clk_word_i` | 734 | 1,470 | `make synth` |
+| Area of cells and macros | 161,216 um2 | 259,013 um2 | `make synth` |
+| Area of flops | 36,640 um2 | 60,878 um2 | `make synth` |
+| Worst setup slack, `clk_core_i` | -16.8 ps | -673.2 ps | `make synth` |
+| Failing endpoints, `clk_core_i` | 5 | 1,383 | `make synth` |
+| Worst setup slack, `clk_word_i` | +218.3 ps | +157.3 ps | `make synth` |
+| Failing endpoints, `clk_word_i` | 0 | 0 | `make synth` |
 
 | Macro | Single | Dual |
 |---|---|---|
@@ -154,23 +152,20 @@ the Liberty areas of the cells and macros.
 | `fakeregfile_128x64` | 204 | 318 |
 | `fakeregfile_64x64` | 16 | 32 |
 
-Neither build meets setup timing. The failing endpoints lie in these units.
+The word clock meets setup in both builds. The core clock misses in two
+units, and in both the slowest stage is one net that ends at many register
+file read enables.
 
 | Unit | Single | Dual | Worst path |
 |---|---|---|---|
-| `elw_cts` | -2,752 ps, 27,358 endpoints | -2,897 ps, 49,044 endpoints | capture buffer read data through the slot queue compare and priority encoder of `u_regions` into the descriptor and reverse-lookup arrays, about 110 cells |
-| `elw_brx` | -1,257 ps, 734 endpoints | -1,437 ps, 1,470 endpoints | the table read pointer into the address and read enable of 80 register files, one unbuffered 400 fF net |
-| `elw_map` | -439 ps, 400 endpoints | -345 ps, 728 endpoints | `m_grant_tready_i` through the reader into the map buffer macro address |
-| `elw_dba` | met | -90 ps, 24 endpoints | scan result into the state RAM read enable |
-| `elw_rpt` | met | -25 ps, 14 endpoints | `s_report_tvalid_i` into the state RAM read enable |
-| output `s_coop_tready_o` | -675 ps | -890 ps | the frame compare of the `elw_cts` store into the request accept |
+| `elw_cts` | -16.8 ps, 5 endpoints | -673.2 ps, 1,236 endpoints | the control state through the store's read choice into the read enables of the booking store rows, one net of 81 fF (162 fF in the dual build, which has twice the rows) |
+| `elw_dba` | met | -167.8 ps, 147 endpoints | the scan's issue queue into the read enable of the allocator state RAM, one net of 121 fF |
 
-Synthesis does not buffer nets that end at macro pins, so the `elw_brx`,
-`elw_map` and `elw_dba` figures are partly the load of one unbuffered net. The
-report names the slowest stage of each path so that you can tell these from
-logic depth. Yosys took 36 minutes for the single build and 26 minutes for the
-dual build on a shared machine under heavy load (467 s and 713 s of CPU time).
-No endpoint in the async FIFOs, the synchronizers or `elw_tod` fails, and no
+Synthesis does not buffer nets that end at macro pins, so part of each miss is
+the load of one unbuffered net. The report names the slowest stage of each
+path so that you can tell these from logic depth. Yosys took 18 minutes for
+the single build and 32 minutes for the dual build, run side by side. No
+endpoint in the async FIFOs, the synchronizers or `elw_tod` fails, and no
 endpoint is unconstrained.
 
 | Check | Result | Make target |
@@ -180,8 +175,10 @@ endpoint is unconstrained.
 | Top-level test `load` on the macro view, single | 61,653 checks passed, 0 failed | `make top-test TEST=load BUILD=single SIM_MACROS=1` |
 | Top-level test `load` on the macro view, dual | 71,350 checks passed, 0 failed | `make top-test TEST=load BUILD=dual SIM_MACROS=1` |
 
-The top-level tests ran with `SEED=1` and random initial state
-(`+verilator+rand+reset+2 +verilator+seed+1`). Hold timing, the fast corner,
+These checks ran on commit 6000c60, before the units were pipelined for
+timing, and have not been rerun on this revision. The top-level tests ran
+with `SEED=1` and random initial state (`+verilator+rand+reset+2
++verilator+seed+1`). Hold timing, the fast corner,
 layout and simulation of the synthesized netlist have not been run.
 
 ## Layout
