@@ -1,12 +1,19 @@
 // Cooperative full-load test
 
 // Offered load per channel, in words of each frame. The other queues are offered more than
-// their share of 85% of the frame because idle ONUs send no burst overhead, and the requests
-// overfill the regions, so the committed maps come near 85% with 30% of it fronthaul.
+// their share of 85% of the frame because idle ONUs send no burst overhead. The requests are
+// small beside a region and overfill it, so the committed maps reach 85% with 30% of it
+// fronthaul. A region stays under 2,000 words so that the first one ends before the quiet
+// window at word 3,000. The plusargs +coop_region_words, +coop_other_words, +coop_requests,
+// +coop_min_words, +coop_max_words and +coop_min_frames override these values.
 localparam int unsigned COOP_LOAD_REGIONS = 8;
-localparam int unsigned COOP_LOAD_REGION_WORDS = 1480;
-localparam int unsigned COOP_LOAD_OTHER_WORDS = 32_000;
+localparam int unsigned COOP_LOAD_REGION_WORDS = 1950;
+localparam int unsigned COOP_LOAD_OTHER_WORDS = 36_000;
 localparam int unsigned COOP_LOAD_OVERHEAD = 40;
+localparam int unsigned COOP_LOAD_REQUESTS = 10;
+localparam int unsigned COOP_LOAD_MIN_WORDS = 100;
+localparam int unsigned COOP_LOAD_MAX_WORDS = 350;
+localparam int unsigned COOP_LOAD_MIN_FRAMES = 6;
 
 // Give the channel a queue of this policy is granted on first
 function automatic int unsigned home_of(channel_policy_e policy);
@@ -29,8 +36,31 @@ task automatic test_coop_load();
   int unsigned fixed_index;
   int unsigned fixed_onus[$];
   bit fixed_onu[int unsigned];
+  int unsigned region_words;
+  int unsigned other_words;
+  int unsigned requests;
+  int unsigned min_words;
+  int unsigned max_words;
+  int unsigned min_frames;
 
+  // Take the offered load from the plusargs
   if (!$value$plusargs("coop_frames=%d", frames)) frames = 4;
+  if (!$value$plusargs("coop_region_words=%d", region_words)) region_words = COOP_LOAD_REGION_WORDS;
+  if (!$value$plusargs("coop_other_words=%d", other_words)) other_words = COOP_LOAD_OTHER_WORDS;
+  if (!$value$plusargs("coop_requests=%d", requests)) requests = COOP_LOAD_REQUESTS;
+  if (!$value$plusargs("coop_min_words=%d", min_words)) min_words = COOP_LOAD_MIN_WORDS;
+  if (!$value$plusargs("coop_max_words=%d", max_words)) max_words = COOP_LOAD_MAX_WORDS;
+  if (!$value$plusargs("coop_min_frames=%d", min_frames)) min_frames = COOP_LOAD_MIN_FRAMES;
+  info($sformatf(
+       "coop load: regions of %0d words, %0d other words, %0d requests of %0d to %0d words per region and frame, deadlines from %0d frames",
+       region_words,
+       other_words,
+       requests,
+       min_words,
+       max_words,
+       min_frames
+       ));
+
   setup_profiles();
   reg_write(REG_REPORT_POLL, {16'd8, 8'd0, 8'd4});
   reg_write(REG_FRONTHAUL_MARGIN, 32'(env.tables.drift_margin_written + 1));
@@ -51,7 +81,7 @@ task automatic test_coop_load();
 
   // Share the other words of each channel among its queues, less the overhead of its bursts
   for (int c = 0; c < NUM_CHANNELS; c++) begin
-    queue_words[c] = (COOP_LOAD_OTHER_WORDS - other_onus[c] * COOP_LOAD_OVERHEAD) / other_queues[c];
+    queue_words[c] = (other_words - other_onus[c] * COOP_LOAD_OVERHEAD) / other_queues[c];
     info($sformatf(
          "coop load: channel %0d has %0d other ONUs and %0d queues of %0d words each",
          c,
@@ -74,7 +104,7 @@ task automatic test_coop_load();
     add_onu(o, o % 4, channels, $urandom_range(40_000, 500), $urandom_range(999_999, 0),
             $urandom_range(2000, 0) - 1000);
     if (o % 4 == 3 && o < 4 * COOP_LOAD_REGIONS) begin
-      coop_add_queue(2 * o, o, 2 * COOP_LOAD_REGION_WORDS, 32 * COOP_LOAD_REGION_WORDS);
+      coop_add_queue(2 * o, o, 2 * region_words, 32 * region_words);
       continue;
     end
     words = queue_words[home_of(policy_of(channels, 2*o))];
@@ -90,7 +120,7 @@ task automatic test_coop_load();
   for (int k = 0; k < COOP_LOAD_REGIONS; k++) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       add_periodic(c, entry_count[c], PERIODIC_FRONTHAUL, queues[k], 4 * k + 3, 1000 + 6000 * k,
-                   COOP_LOAD_REGION_WORDS);
+                   region_words);
       entry_count[c]++;
     end
     if (k == 0) continue;
@@ -113,7 +143,7 @@ task automatic test_coop_load();
 
   // Offer more than the regions hold, so some requests find no room. The load is measured once
   // twelve frames of requests reach a map, until the requests end.
-  per_frame = 4 * COOP_LOAD_REGIONS * NUM_CHANNELS;
+  per_frame = requests * COOP_LOAD_REGIONS * NUM_CHANNELS;
   env.coop.load_first = current_frame + 12;
   env.coop.load_last = current_frame + frames + 4;
   for (int f = 0; f < frames; f++) begin
@@ -121,7 +151,7 @@ task automatic test_coop_load();
         $sformatf(
         "coop load: request frame %0d of %0d, %0d admitted so far", f + 1, frames, env.coop.admitted
         ));
-    coop_random_requests(queues, per_frame, 300, 700, 5);
+    coop_random_requests(queues, per_frame, min_words, max_words, min_frames);
     wait_ticks(1);
   end
   coop_drain();
