@@ -183,7 +183,9 @@ Map header (``map_header_t``)
 Grant (``map_grant_t``)
   ``rec_type`` (4, 2), ``queue`` (10), ``onu`` (8), ``start_word`` (16),
   ``length`` (16, payload words), ``profile`` (2), ``flags`` (5: ``fixed``,
-  ``fronthaul``, ``ranging``, ``discovery``, ``first``), ``reserved`` (3).
+  ``fronthaul``, ``ranging``, ``discovery``, ``first``), ``length_high`` (3).
+  ``length_high`` holds bits [18:16] of a quiet window's length and is zero in
+  every other grant record.
 
 EqD update (``map_eqd_t``)
   ``rec_type`` (4, 3), ``onu`` (8), ``eqd`` (18, words), ``reserved`` (2),
@@ -197,9 +199,13 @@ Abort (``map_abort_t``, ``tlast`` high)
 A map is the header, then its EqD update records, then its grant records in
 ascending start word, with ``tlast`` on the last record. Grants of one burst
 follow each other with no gap, and only the first carries the ``first`` flag.
-A quiet window is sent as one grant record with the ``ranging`` flag and, for
-a discovery window, the ``discovery`` flag. Its ``onu`` is the ranged ONU, or 0
-for discovery, and its ``queue`` is 0.
+A quiet window is sent as one grant record in the map of the frame in which
+it opens, with the ``ranging`` flag and, for a discovery window, the
+``discovery`` flag. Its ``start_word`` is the window's first word in that
+frame and its length (``length_high`` and ``length``) is the whole window,
+which may run through up to five further frames. Its ``onu`` is the ranged
+ONU, or 0 for discovery, and its ``queue`` is 0. The frames after the first
+carry no record of the window.
 
 Time base
 ---------
@@ -274,8 +280,10 @@ the start word, and it becomes the ONU's tracked residual from then on. An
 expected arrival without a pulse in its window counts a missing burst. A
 pulse outside every window counts an unexpected delimiter. A pulse that lies
 in several windows goes to the oldest open one, and a matched burst takes no
-further pulse. Every pulse inside a quiet window gives a ranging measurement,
-and a quiet window without one reports silence. When an EqD update record is
+further pulse. A quiet window stays open from its start word to its end,
+across frame boundaries. Every pulse inside it gives a ranging measurement
+with the pulse word less the window start (up to 19 bits), and a quiet window
+without one reports silence. When an EqD update record is
 committed for an ONU, its tracked residual is zero for every burst of the map
 of the effective frame and later maps, and matches of bursts of earlier maps
 no longer change it. A burst always belongs to the map of its grant, even when
@@ -319,8 +327,8 @@ Offset   Name                  Type   Reset       Fields
                                                   [31:16] poll grant words
 0x0034   ``DISCOVERY``         RW     0           [0] enable, [15:8] period in frames,
                                                   [18:16] maximum deferral. Shadowed.
-0x0038   ``DISCOVERY_WINDOW``  RW     0           [15:0] offset word, [31:16] length words.
-                                                  Shadowed.
+0x0038   ``DISCOVERY_WINDOW``  RW     0           [15:0] offset word of a discovery window,
+                                                  0 to 48,599. Shadowed.
 0x003C   ``RANGING``           WO     —           [7:0] ONU, [8] channel. Requests one directed
                                                   ranging window.
 0x0040   ``COMMIT``            WO     —           [0] write 1 to request a commit
@@ -333,6 +341,12 @@ Offset   Name                  Type   Reset       Fields
                                                   [23:16] type, [15:0] identifier
 0x005C   ``EVENT_HI``          RO     —           [15:0] frame of the event last popped
 0x0060   ``EVENT_STATUS``      RO     0           [15:0] FIFO level, [31:16] events dropped
+0x0064   ``DISCOVERY_LENGTH``  RW     0           [18:0] discovery window length in words,
+                                                  0 to 291,600. Shadowed.
+0x0068   ``RANGING_WINDOW``    RW     0           [15:0] offset word of a directed ranging
+                                                  window, 0 to 48,599, [31:16] its length
+                                                  in words. Shadowed.
+0x006C   ``EVENT_DATA``        RO     0           [19:0] data of the event last popped
 0x0070   ``TOD_SECONDS_LO``    RO     —           reading latches the latest snapshot, seconds [31:0]
 0x0074   ``TOD_SECONDS_HI``    RO     —           latched seconds [47:32]
 0x0078   ``TOD_NANOSECONDS``   RO     —           latched nanoseconds, [31] valid
@@ -341,6 +355,11 @@ Offset   Name                  Type   Reset       Fields
 0x0084   ``PPS_SECONDS_HI``    RO     —           latched seconds [47:32]
 0x0088   ``PPS_NANOSECONDS``   RO     —           latched nanoseconds
 0x008C   ``PPS_COUNT``         RO     —           latched PPS count
+0x0090   ``WINDOW_DEFERRED``   RO     0           windows deferred, [15:0] channel 0,
+                                                  [31:16] channel 1, each saturating
+0x0094   ``WINDOW_FORCED``     RO     0           windows forced, same layout
+0x0098   ``ITEMS_SUSPENDED``   RO     0           periodic occurrences suspended under a
+                                                  quiet slice, same layout
 =======  ====================  =====  ==========  ================================================
 
 Table accesses are answered by the unit that owns the table. If it does not
@@ -351,7 +370,10 @@ return 0.
 A write of ``MAP_LEAD`` while ``CONTROL.enable`` is set is refused with
 ``SLVERR``, sets ``STATUS.lead_refused`` and raises ``EVT_LEAD_REFUSED``. A
 value outside its range in ``MAP_LEAD``, ``MAP_DEADLINE``, ``DRIFT_MARGIN``,
-``ROUND_LIMIT`` or ``FILTER_COUNT`` is refused with ``SLVERR``. The other registers take effect at
+``ROUND_LIMIT``, ``FILTER_COUNT``, ``DISCOVERY_WINDOW``, ``DISCOVERY_LENGTH``
+or the offset of ``RANGING_WINDOW`` is refused with ``SLVERR``. A write of
+``RANGING`` is refused with ``SLVERR`` when the ranging queue of its channel
+holds 16 requests, or when it names channel 1 in the single build. The other registers take effect at
 the next frame tick.
 
 Tables
@@ -462,15 +484,21 @@ Status                Check on the shadow banks
                       queue indices. Entries that are not valid may lie inside it.
 ``PROFILE_OFFSET``    Every strobe offset is at most ``guard + preamble + delimiter``
                       of its profile.
-``WINDOW_OVERLAP``    The window position of ``DISCOVERY_WINDOW``, used by discovery and
-                      ranging windows alike, does not overlap a fixed periodic entry.
+``WINDOW_CAPACITY``   With discovery enabled, on every channel ``c`` the assured words
+                      of 8 frames fit beside the discovery windows of any 8-frame span:
+                      ``8 * S(c) + n * DISCOVERY_LENGTH <= 8 * 48600``, where ``S(c)``
+                      is the sum of ``fixed_rate`` and the integer part of
+                      ``assured_rate`` over the valid entries whose home channel is
+                      ``c``, and ``n`` is 9, 5, 4, 3 and 2 for a period of 1, 2, 3, 4
+                      to 7, and 8 or more frames (a period of 0 counts as 1).
 ====================  =============================================================
 
 Events and interrupts
 ---------------------
 
 Every unit reports events on one event bus into a 64-entry FIFO of
-``(type, identifier, frame)``. A full FIFO drops the event and counts it.
+``(type, identifier, frame, data)``. A full FIFO drops the event and counts it.
+The data is zero unless the table below gives it.
 
 ========================  ============================  =========================
 Type                      Identifier                    Cause
@@ -483,13 +511,25 @@ Type                      Identifier                    Cause
 ``EVT_BUILD_OVERRUN``     channel                       build not done by the deadline
 ``EVT_FIXED_DROPPED``     queue                         fixed grant dropped by an EqD move
 ``EVT_GRANT_REFUNDED``    queue                         grant left unplaced
+``EVT_ITEM_SUSPENDED``    queue                         periodic occurrence left
+                                                        out under a quiet slice,
+                                                        data is the channel
 ``EVT_REPORT_DROPPED``    reason (0 malformed,          report or arrival record dropped
                           1 unknown, 2 stale)
 ``EVT_INFLIGHT_LOST``     queue                         in-flight words cleared as lost
 ``EVT_MISSING_BURST``     ONU                           expected burst missing
 ``EVT_UNEXPECTED_DELIM``  channel                       delimiter outside every window
 ``EVT_EQD_UPDATE``        ONU                           EqD update issued
-``EVT_RANGING_RESULT``    ONU                           ranging measurement
+``EVT_RANGING_RESULT``    ONU                           ranging measurement, data
+                                                        [18:0] pulse word less
+                                                        window start, [19] channel
+``EVT_WINDOW_DEFERRED``   channel                       window deferred one frame
+``EVT_WINDOW_FORCED``     channel                       window forced at maximum
+                                                        deferral
+``EVT_RANGING_REQUEUED``  ONU                           planned ranging request
+                                                        returned to the queue
+``EVT_RANGING_SILENT``    ONU                           quiet window without a
+                                                        pulse, data [19] channel
 ``EVT_DEADLINE_MISS``     queue                         admitted booking not delivered
 ``EVT_BOOKING_LOST``      queue                         booking dropped by a lost map
 ``EVT_TIMELINE_RESTART``  0                             word domain restarted
@@ -526,8 +566,9 @@ tables one cycle after the tick, and the build starts one cycle after that.
 
 The build of frame ``T`` runs these steps, on every channel at once:
 
-1. Planning. The quiet windows of ``T`` and ``T + 1`` and the EqD updates that
-   take effect in ``T`` are fixed.
+1. Planning. The quiet slices of ``T - 1``, ``T`` and ``T + 1`` and the EqD
+   updates that take effect in ``T`` are fixed, and the window that opens in
+   ``T + 16`` is planned (see Quiet windows).
 2. Reserved list. Placement lists the reserved items of ``T``, works out the
    gaps between them and preloads the fixed grants into the allocator.
 3. Allocation. The refill and assured pass, the non-assured rounds, the
@@ -554,16 +595,23 @@ The reserved items of ``T`` on channel ``c`` are:
 * The carried tail. When the previous build was of ``T - 1``, its last
   footprint end ``E`` above 48,600 leaves the item ``[0, E - 48600)``. It is
   not sent again.
-* The quiet window of ``T``, with footprint ``[start, start + length)``.
+* The quiet slices of ``T`` (see Quiet windows), each with its own range as
+  footprint. The slice of a window that opens in ``T`` becomes the window's
+  grant record.
 * Every periodic entry of channel ``c`` that occurs in ``T`` (see the periodic
   entry format), with footprint ``[offset - pre, offset + length + m)`` for the
   profile of the entry's ONU. A fixed entry whose ONU is inactive or not on
   channel ``c`` is left out. A fixed entry whose ONU is blocked for ``T`` by a
-  large EqD move is left out with ``EVT_FIXED_DROPPED``. A fronthaul entry that
-  overlaps the quiet window of ``T`` is left out.
+  large EqD move is left out with ``EVT_FIXED_DROPPED``. A fixed or fronthaul
+  entry whose footprint meets a quiet slice is suspended: it is left out,
+  counted in ``ITEMS_SUSPENDED`` and reported with ``EVT_ITEM_SUSPENDED``. The
+  footprint is compared with the slices of ``T``, with those of ``T - 1``
+  (shifted down by 48,600) when it starts below 0, and with those of ``T + 1``
+  (shifted up by 48,600) when it ends above 48,600. A suspended fixed entry is
+  not preloaded, so its fixed credit is kept.
 
 The build limit is ``48600 + min(h, MAX_SPAN)``, where ``h`` is the smallest
-footprint start among the quiet window of ``T + 1`` and the periodic entries of
+footprint start among the quiet slices of ``T + 1`` and the periodic entries of
 channel ``c`` that occur in ``T + 1`` (with no entry left out), or ``MAX_SPAN``
 when there are none. ``h`` is negative when such an entry's footprint starts in
 frame ``T``, and the limit is then below 48,600. The gaps are the maximal runs of words in ``[0, limit)``
@@ -576,8 +624,8 @@ The budget handed to the allocator for channel ``c`` is:
   where ``n`` is the number of gaps and ``ovh_max`` is the largest ``ovh`` of
   the four profiles;
 * slots: ``MAX_GRANTS`` less the reserved items that become grant records
-  (the window, the fixed entries, the fronthaul entries) less ``n``, floored at
-  0.
+  (the window that opens in ``T``, the fixed entries, the fronthaul entries)
+  less ``n``, floored at 0.
 
 The fixed preload gives the allocator the queue and length of every fixed
 entry kept in the list, in table order.
@@ -768,14 +816,75 @@ does not change the filter.
 Quiet windows
 -------------
 
-At each build of frame ``T``, the window of frame ``T + 16`` is planned. It is
-a discovery window when discovery is enabled and ``T + 16`` is a discovery
-frame. The first discovery frame is the first frame planned after enable, after
-a timeline restart or after a commit that enables discovery, and then every
-``period`` frames follow (a period of 0 counts as 1). Otherwise it is a ranging window for the oldest directed ranging
-request, if any. Both use the offset and length of ``DISCOVERY_WINDOW``.
-Frames planned before the first build after enable have no window. Deferral
-around fronthaul regions is not built.
+A quiet window is a range of the receiver timeline on one channel in which no
+granted burst may arrive, so that ONUs with an unknown or stale EqD can
+answer. A window opens at word ``start`` of frame ``P`` and covers the
+absolute words ``[P * 48600 + start, P * 48600 + start + length)``, which may
+run through up to five further frames. Its slice of a frame ``g`` is the part
+of that range inside ``g``, taken relative to word 0 of ``g``. A frame holds at
+most two slices: the tail of a window opened in an earlier frame, which
+starts at word 0, and the slice of the window that opens in it. Windows of one
+channel never overlap.
+
+==============  ===================================  ======================
+Kind            Start and length                     ``onu`` of the record
+==============  ===================================  ======================
+discovery       ``DISCOVERY_WINDOW``,                0
+                ``DISCOVERY_LENGTH``
+directed        ``RANGING_WINDOW`` offset and        the ranged ONU
+ranging         length
+==============  ===================================  ======================
+
+Planning
+  At the build of frame ``T``, each channel plans at most one window, which
+  opens in ``P = T + 16``. It is a discovery window when discovery is enabled
+  and ``P`` is at or after the channel's next discovery frame, and otherwise a
+  directed ranging window for the oldest unplanned request in the channel's
+  ranging queue. A window of length 0 is never planned. The first discovery
+  frame is the first frame planned after enable, after a timeline restart or
+  after a commit that enables discovery. When a discovery window is planned
+  to open in ``P``, the next discovery frame is ``P + period`` (a period of 0
+  counts as 1). Start and length are taken from the active registers at
+  planning.
+
+Waiting
+  When the candidate would start before the end of the channel's last planned
+  window, nothing is planned at this build and the candidate is tried again
+  at the next one. This is not a deferral.
+
+Deferral
+  The candidate meets a fronthaul entry of the channel's active periodic
+  table when the entry occurs in some frame ``g`` whose footprint
+  ``[g * 48600 + offset - pre, g * 48600 + offset + length + m)`` overlaps the
+  window's range (``pre`` and ``m`` as in the reserved list, for the profile
+  of the entry's ONU). A candidate that meets one is deferred while the
+  channel's deferrals since its last planned window are fewer than
+  ``DISCOVERY.max_deferral``: nothing is planned, ``WINDOW_DEFERRED`` counts it,
+  ``EVT_WINDOW_DEFERRED`` is raised, and the next build tries again one frame
+  later. Otherwise the window is planned anyway, forced, and ``WINDOW_FORCED``
+  counts it with ``EVT_WINDOW_FORCED``. Every frame a window covers lies
+  beyond the booking horizon when it is planned, so no booking exists there
+  yet. Occurrences under its slices are suspended by placement and blocked by
+  cooperative admission.
+
+Directed ranging requests
+  Each channel keeps up to 16 requests in the order of their ``RANGING``
+  writes. A request planned into frame ``P`` is marked planned and stays in
+  the queue. When the map of ``P`` commits as a normal map, the request leaves
+  the queue. When it commits as a fallback map or is lost, the request loses
+  its mark and ``EVT_RANGING_REQUEUED`` is raised, so it is again the oldest
+  unplanned request. A timeline restart clears every mark, raising the event
+  for each marked request, and forgets every planned window.
+
+A queue that loses assured service to a slice keeps it. When the refill and
+assured pass of a build with a quiet slice in ``T`` on the queue's home
+channel does not grant a queue's whole assured request, the words missing
+raise the queue's carry, and the carry lasts for the builds of ``T + 1`` to
+``T + 8``. While a carry lasts, the allowance and the general credit are
+capped at ``burst_size`` plus the carry instead of ``burst_size``. A new
+shortfall adds its words to the carry, saturating at ``2^16 - 1``, and
+restarts the eight builds. The assured start pointer already makes the first
+queue left short the first one served by the next pass.
 
 Cooperative requests
 --------------------
@@ -801,8 +910,11 @@ channel, in frames after the channel's seal pointer and at most
 ``BOOKING_HORIZON`` frames after the receiver frame. An occurrence with ``B``
 words booked fits a request of ``w`` words when ``B + w`` is at most its length
 and word ``offset + B + w`` of its frame is at or before the deadline word. The
-latest occurrence that fits, is not blocked by a quiet window and has room is
-booked, and its words become ``B + w``. Between two occurrences in the same
+latest occurrence that fits, is not blocked and has room is booked, and its
+words become ``B + w``. An occurrence is blocked when its footprint, taken
+with the overhead of its ONU's profile as in the reserved list, meets a quiet
+slice planned on its channel, compared with the slices of the frames it
+touches as placement does. Between two occurrences in the same
 frame and at the same offset, channel 0 wins. When none fits the reason is
 ``BLOCKED`` if only blocked occurrences would fit, ``NO_ROOM`` if some end by
 the deadline, and ``DEADLINE_PAST`` otherwise. A request whose chosen frame

@@ -132,7 +132,8 @@ module elw_cts_events
           valid: 1'b1,
           event_type: EVT_DEADLINE_MISS,
           id: EVENT_ID_W'(second_incident_q.queue),
-          frame: second_incident_q.frame
+          frame: second_incident_q.frame,
+          data: '0
       };
       miss_push = 1'b1;
     end else if (lost_any) begin
@@ -140,14 +141,16 @@ module elw_cts_events
           valid: 1'b1,
           event_type: EVT_BOOKING_LOST,
           id: EVENT_ID_W'(lost_next.queue),
-          frame: lost_next.frame
+          frame: lost_next.frame,
+          data: '0
       };
     end else if (sweep_take) begin
       event_d = '{
           valid: 1'b1,
           event_type: EVT_DEADLINE_MISS,
           id: EVENT_ID_W'(sweep_miss_queue_i),
-          frame: sweep_miss_frame_i
+          frame: sweep_miss_frame_i,
+          data: '0
       };
       miss_push = 1'b1;
       miss_push_queue = sweep_miss_queue_i;

@@ -75,8 +75,8 @@ module elw_cts_windows
     always_ff @(posedge clk_i) begin
       if (window_plan_valid_i[c]) begin
         stamp_q[c][write_index] <= window_plan_i[c].frame[INDEX_W+STAMP_W-1:INDEX_W];
-        start_q[c][write_index] <= window_plan_i[c].start;
-        end_q[c][write_index]   <= {1'b0, window_plan_i[c].start} + {1'b0, window_plan_i[c].length};
+        start_q[c][write_index] <= window_plan_i[c].slices.open.start;
+        end_q[c][write_index]   <= {1'b0, window_plan_i[c].slices.open_end};
       end
     end
 

@@ -35,6 +35,7 @@ module elw_evt_fifo
     event_type_e event_type;
     logic [EVENT_ID_W-1:0] id;
     rframe_t frame;
+    logic [EVENT_DATA_W-1:0] data;
   } entry_t;
 
   // Holding FIFOs
@@ -86,7 +87,12 @@ module elw_evt_fifo
         .wr_valid_i(hold_push[s]),
         .wr_ready_o(hold_ready[s]),
         .wr_data_i(entry_t
-'{event_type: event_i[s].event_type, id: event_i[s].id, frame: event_i[s].frame}
+'{
+            event_type: event_i[s].event_type,
+            id: event_i[s].id,
+            frame: event_i[s].frame,
+            data: event_i[s].data
+        }
         ),
         .rd_valid_o(hold_valid[s]),
         .rd_ready_i(hold_pop[s]),
@@ -188,7 +194,8 @@ module elw_evt_fifo
             valid: 1'b1,
             event_type: read_entry.event_type,
             id: read_entry.id,
-            frame: read_entry.frame
+            frame: read_entry.frame,
+            data: read_entry.data
         };
       end
     end

@@ -116,14 +116,16 @@ module elw_evt_onu_stats
               valid: 1'b1,
               event_type: EVT_MISSING_BURST,
               id: EVENT_ID_W'(rx_event_i[c].onu),
-              frame: rx_event_i[c].frame
+              frame: rx_event_i[c].frame,
+              data: '0
           };
         end else if (unexpected[c]) begin
           event_o[c] <= event_t'{
               valid: 1'b1,
               event_type: EVT_UNEXPECTED_DELIM,
               id: EVENT_ID_W'(c),
-              frame: rx_event_i[c].frame
+              frame: rx_event_i[c].frame,
+              data: '0
           };
         end
       end

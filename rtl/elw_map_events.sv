@@ -39,7 +39,8 @@ module elw_map_events
             valid: 1'b1,
             event_type: EVT_BUILD_OVERRUN,
             id: EVENT_ID_W'(CHANNEL),
-            frame: overrun_frame_q
+            frame: overrun_frame_q,
+            data: '0
         };
         overrun_pending_q <= 1'b0;
       end else if (lost_pending_q) begin
@@ -47,7 +48,8 @@ module elw_map_events
             valid: 1'b1,
             event_type: EVT_MAP_LOST,
             id: EVENT_ID_W'(CHANNEL),
-            frame: lost_frame_q
+            frame: lost_frame_q,
+            data: '0
         };
         lost_pending_q <= 1'b0;
       end else if (fallback_pending_q) begin
@@ -55,7 +57,8 @@ module elw_map_events
             valid: 1'b1,
             event_type: EVT_MAP_FALLBACK,
             id: EVENT_ID_W'(CHANNEL),
-            frame: fallback_frame_q
+            frame: fallback_frame_q,
+            data: '0
         };
         fallback_pending_q <= 1'b0;
       end

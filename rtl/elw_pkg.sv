@@ -60,6 +60,10 @@ package elw_pkg;
   localparam int unsigned FILTER_W = 4;
   localparam int unsigned PERIOD_LOG2_W = 3;
   localparam int unsigned PHASE_W = 7;
+  localparam int unsigned WINDOW_LEN_W = 19;
+  localparam int unsigned EVENT_DATA_W = 20;
+  localparam int unsigned RANGING_QUEUE_DEPTH = 16;
+  localparam int unsigned MAX_WINDOW_WORDS = 6 * WORDS_PER_FRAME;
 
   // Time base constants
   localparam logic [NS_W-1:0] NS_PER_SECOND = 30'd1_000_000_000;
@@ -74,6 +78,7 @@ package elw_pkg;
   typedef logic [FRAME_W-1:0] frame_t;
   typedef logic [RFRAME_W-1:0] rframe_t;
   typedef logic [LEN_W-1:0] len_t;
+  typedef logic [WINDOW_LEN_W-1:0] window_len_t;
   typedef logic [EQD_W-1:0] eqd_t;
   typedef logic [PROFILE_W-1:0] profile_t;
   typedef logic [ENTRY_W-1:0] entry_index_t;
@@ -186,7 +191,7 @@ package elw_pkg;
     len_t length;
     profile_t profile;
     grant_flags_t flags;
-    logic [2:0] reserved;
+    logic [2:0] length_high;
   } map_grant_t;
 
   typedef struct packed {
@@ -306,8 +311,10 @@ package elw_pkg;
     logic discovery_enable;
     logic [7:0] discovery_period;
     word_t discovery_offset;
-    len_t discovery_length;
+    window_len_t discovery_length;
     logic [2:0] max_deferral;
+    word_t ranging_offset;
+    len_t ranging_length;
   } config_t;
 
   // ---------------------------------------------------------------------------
@@ -367,7 +374,7 @@ package elw_pkg;
     COMMIT_SERVICE_BURST    = 4'd6,
     COMMIT_ONU_RANGE        = 4'd7,
     COMMIT_PROFILE_OFFSET   = 4'd8,
-    COMMIT_WINDOW_OVERLAP   = 4'd9,
+    COMMIT_WINDOW_CAPACITY  = 4'd9,
     COMMIT_BUSY             = 4'd10
   } commit_status_e;
 
@@ -410,7 +417,7 @@ package elw_pkg;
     onu_t onu;
     rframe_t frame;
     word_t word;
-    len_t length;
+    window_len_t length;
     logic [7:0] rx_reset_offset;
     logic [7:0] agc_reset_offset;
     logic [7:0] cdr_lock_offset;
@@ -430,7 +437,7 @@ package elw_pkg;
     logic deactivated;
     onu_t onu;
     rframe_t frame;
-    word_t word;
+    logic [WINDOW_LEN_W-1:0] word;
     logic signed [RESIDUAL_W-1:0] residual;
   } rx_event_t;
 
@@ -502,20 +509,27 @@ package elw_pkg;
     rframe_t frame;
   } inflight_add_t;
 
-  // Quiet window of one frame, start relative to that frame
+  // Quiet window, opening at start in its frame and running length words
   typedef struct packed {
-    logic  valid;
-    logic  discovery;
-    onu_t  onu;
-    word_t start;
-    len_t  length;
+    logic        valid;
+    logic        discovery;
+    onu_t        onu;
+    word_t       start;
+    window_len_t length;
   } window_t;
 
-  // Planned quiet window, for booking blocks
+  // Quiet slices of one frame: [0, tail_end) of a window opened earlier and
+  // [open.start, open_end) of the window opening in the frame
   typedef struct packed {
-    frame_t frame;
-    word_t  start;
-    len_t   length;
+    word_t   tail_end;
+    word_t   open_end;
+    window_t open;
+  } frame_slices_t;
+
+  // Slices of one planned frame, for booking blocks
+  typedef struct packed {
+    frame_t        frame;
+    frame_slices_t slices;
   } window_plan_t;
 
   // Active fronthaul entry, sent to elw_cts after each commit
@@ -560,12 +574,17 @@ package elw_pkg;
     EVT_BUILD_OVERRUN    = 8'h12,
     EVT_FIXED_DROPPED    = 8'h13,
     EVT_GRANT_REFUNDED   = 8'h14,
+    EVT_ITEM_SUSPENDED   = 8'h15,
     EVT_REPORT_DROPPED   = 8'h20,
     EVT_INFLIGHT_LOST    = 8'h21,
     EVT_MISSING_BURST    = 8'h30,
     EVT_UNEXPECTED_DELIM = 8'h31,
     EVT_EQD_UPDATE       = 8'h32,
     EVT_RANGING_RESULT   = 8'h33,
+    EVT_WINDOW_DEFERRED  = 8'h34,
+    EVT_WINDOW_FORCED    = 8'h35,
+    EVT_RANGING_REQUEUED = 8'h36,
+    EVT_RANGING_SILENT   = 8'h37,
     EVT_DEADLINE_MISS    = 8'h40,
     EVT_BOOKING_LOST     = 8'h41,
     EVT_TIMELINE_RESTART = 8'h50,
@@ -577,6 +596,7 @@ package elw_pkg;
     event_type_e event_type;
     logic [EVENT_ID_W-1:0] id;
     rframe_t frame;
+    logic [EVENT_DATA_W-1:0] data;
   } event_t;
 
   // Interrupt causes

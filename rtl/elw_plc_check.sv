@@ -328,7 +328,7 @@ module elw_plc_check
           end else if (tail_fail_q) begin
             status_q <= COMMIT_CARRIED_TAIL;
           end else if (window_fail_q) begin
-            status_q <= COMMIT_WINDOW_OVERLAP;
+            status_q <= COMMIT_WINDOW_CAPACITY;
           end else begin
             status_q <= COMMIT_OK;
           end

@@ -47,6 +47,12 @@ package elw_regs_pkg;
   localparam logic [7:0] OFFSET_PPS_SECONDS_HI = 8'h84;
   localparam logic [7:0] OFFSET_PPS_NANOSECONDS = 8'h88;
   localparam logic [7:0] OFFSET_PPS_COUNT = 8'h8C;
+  localparam logic [7:0] OFFSET_DISCOVERY_LENGTH = 8'h64;
+  localparam logic [7:0] OFFSET_RANGING_WINDOW = 8'h68;
+  localparam logic [7:0] OFFSET_EVENT_DATA = 8'h6C;
+  localparam logic [7:0] OFFSET_WINDOW_DEFERRED = 8'h90;
+  localparam logic [7:0] OFFSET_WINDOW_FORCED = 8'h94;
+  localparam logic [7:0] OFFSET_ITEMS_SUSPENDED = 8'h98;
 
   localparam config_t CONFIG_RESET = '{
       enable: 1'b0,
@@ -64,7 +70,9 @@ package elw_regs_pkg;
       discovery_period: '0,
       discovery_offset: '0,
       discovery_length: '0,
-      max_deferral: '0
+      max_deferral: '0,
+      ranging_offset: '0,
+      ranging_length: '0
   };
 
   // Access targets of the address decode

@@ -632,14 +632,16 @@ module elw_rng
           valid: 1'b1,
           event_type: EVT_RANGING_RESULT,
           id: EVENT_ID_W'(rx_event_i.onu),
-          frame: rx_event_i.frame
+          frame: rx_event_i.frame,
+          data: '0
       };
     end else begin
       event_push_data = event_t'{
           valid: 1'b1,
           event_type: EVT_EQD_UPDATE,
           id: EVENT_ID_W'(slot_onu_q[apply_index_q[SLOT_W-1:0]]),
-          frame: list_frame_q[RFRAME_W-1:0]
+          frame: list_frame_q[RFRAME_W-1:0],
+          data: '0
       };
     end
   end

@@ -11,7 +11,7 @@ module elw_rng_window
     input logic        discovery_enable_i,
     input logic  [7:0] discovery_period_i,
     input word_t       discovery_offset_i,
-    input len_t        discovery_length_i,
+    input window_len_t discovery_length_i,
     input logic        timeline_restart_i,
 
     // Directed ranging requests
@@ -189,7 +189,10 @@ module elw_rng_window
       window_next_o <= written_q[frame_index_q+1'b1] ? read_data : '0;
     end
     if (state_q == PLAN_WRITE) begin
-      window_plan_o <= window_plan_t'{frame: planned_q, start: plan.start, length: plan.length};
+      window_plan_o <= '0;
+      window_plan_o.frame <= planned_q;
+      window_plan_o.slices.open <= plan;
+      window_plan_o.slices.open_end <= plan.start + word_t'(plan.length);
     end
   end
 
