@@ -532,11 +532,13 @@ package elw_pkg;
     frame_slices_t slices;
   } window_plan_t;
 
-  // Active fronthaul entry, sent to elw_cts after each commit
+  // Active fronthaul entry, sent after each commit, with guard, preamble and
+  // delimiter of its ONU's profile in head
   typedef struct packed {
     logic last;
     entry_index_t index;
     periodic_entry_t entry;
+    logic [9:0] head;
   } fh_entry_t;
 
   typedef enum logic [1:0] {

@@ -320,7 +320,7 @@ module elw_plc_table
       fh_flush_q <= beat_copy_q && (beat_index_q == LAST_ENTRY);
       if (beat_copy_q && (beat_entry.kind == PERIODIC_FRONTHAUL)) begin
         fh_valid_q <= fh_hold_valid_q;
-        fh_q <= '{last: 1'b0, index: fh_hold_index_q, entry: fh_hold_entry_q};
+        fh_q <= '{last: 1'b0, index: fh_hold_index_q, entry: fh_hold_entry_q, head: '0};
         fh_hold_valid_q <= 1'b1;
         fh_hold_index_q <= beat_index_q;
         fh_hold_entry_q <= beat_entry;
@@ -329,9 +329,9 @@ module elw_plc_table
         fh_valid_q <= 1'b1;
         fh_hold_valid_q <= 1'b0;
         if (fh_hold_valid_q) begin
-          fh_q <= '{last: 1'b1, index: fh_hold_index_q, entry: fh_hold_entry_q};
+          fh_q <= '{last: 1'b1, index: fh_hold_index_q, entry: fh_hold_entry_q, head: '0};
         end else begin
-          fh_q <= '{last: 1'b1, index: '0, entry: '0};
+          fh_q <= '{last: 1'b1, index: '0, entry: '0, head: '0};
         end
       end
     end
