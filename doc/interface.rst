@@ -840,7 +840,9 @@ Planning
   opens in ``P = T + 16``. It is a discovery window when discovery is enabled
   and ``P`` is at or after the channel's next discovery frame, and otherwise a
   directed ranging window for the oldest unplanned request in the channel's
-  ranging queue. A window of length 0 is never planned. The first discovery
+  ranging queue. A window of length 0 is never planned, and a discovery
+  window that is due with ``DISCOVERY_LENGTH`` 0 leaves the build without a
+  plan, so no directed ranging window is planned in its place. The first discovery
   frame is the first frame planned after enable, after a timeline restart or
   after a commit that enables discovery. When a discovery window is planned
   to open in ``P``, the next discovery frame is ``P + period`` (a period of 0
@@ -873,8 +875,12 @@ Directed ranging requests
   the queue. When the map of ``P`` commits as a normal map, the request leaves
   the queue. When it commits as a fallback map or is lost, the request loses
   its mark and ``EVT_RANGING_REQUEUED`` is raised, so it is again the oldest
-  unplanned request. A timeline restart clears every mark, raising the event
-  for each marked request, and forgets every planned window.
+  unplanned request. A timeline restart, and a build that restarts the frame
+  count after a tick without a build, clear every mark, raising the event for
+  each marked request, forget every planned window and make the next planned
+  frame a discovery frame. The window events and ``EVT_RANGING_REQUEUED``
+  carry the low 16 bits of ``P`` as their frame. The window counters are
+  cleared only by a core reset.
 
 A queue that loses assured service to a slice keeps it. When the refill and
 assured pass of a build with a quiet slice in ``T`` on the queue's home
