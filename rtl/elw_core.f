@@ -49,6 +49,9 @@ rtl/elw_plc.sv
 rtl/elw_rng_queue.sv
 rtl/elw_rng_updates.sv
 rtl/elw_rng_filter.sv
+rtl/elw_rng_fronthaul.sv
+rtl/elw_rng_requests.sv
+rtl/elw_rng_events.sv
 rtl/elw_rng_window.sv
 rtl/elw_rng.sv
 rtl/elw_map_reader.sv

@@ -21,16 +21,23 @@ module elw_rng
     input logic           timeline_restart_i,
     input logic           build_start_i,
     input frame_t         build_frame_i,
-    input logic           ranging_request_i,
-    input onu_t           ranging_onu_i,
 
-    // Windows and blocked ONUs for placement
-    output logic                        windows_valid_o,
-    output window_t                     window_this_o,
-    output window_t                     window_next_o,
-    output logic         [NUM_ONUS-1:0] blocked_onus_o,
-    output logic                        window_plan_valid_o,
-    output window_plan_t                window_plan_o,
+    // Directed ranging requests and fronthaul entries
+    input  logic      ranging_request_i,
+    input  onu_t      ranging_onu_i,
+    output logic      ranging_full_o,
+    input  logic      fh_entry_valid_i,
+    input  fh_entry_t fh_entry_i,
+
+    // Slices and blocked ONUs for placement, plans for admission
+    output logic                         slices_valid_o,
+    output frame_slices_t                slices_prev_o,
+    output frame_slices_t                slices_this_o,
+    output frame_slices_t                slices_next_o,
+    output logic                         quiet_this_o,
+    output logic          [NUM_ONUS-1:0] blocked_onus_o,
+    output logic                         window_plan_valid_o,
+    output window_plan_t                 window_plan_o,
 
     // EqD update records to the map
     output logic     eqd_valid_o,
@@ -43,7 +50,7 @@ module elw_rng
     input map_commit_t map_commit_i,
     input logic        rx_event_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The deactivated flag and the word do not matter to equalization
+    // The deactivated flag does not matter to equalization
     input rx_event_t   rx_event_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -54,7 +61,10 @@ module elw_rng
     /* verilator lint_on UNUSEDSIGNAL */
     output table_rsp_t table_rsp_o,
 
-    output event_t event_o
+    // Window counters and events
+    output logic   [15:0] deferred_count_o,
+    output logic   [15:0] forced_count_o,
+    output event_t        event_o
 );
 
   `include "elw_assert.svh"
@@ -163,8 +173,9 @@ module elw_rng
   logic signed [EQD_W+1:0] current_eqd;
   logic window_done_q;
   logic window_done;
-  logic window_plan_done;
+  logic slices_done;
   logic stream_start;
+  frame_slices_t slices_this;
 
   // Stream and apply
   stream_state_e stream_state_q;
@@ -181,15 +192,29 @@ module elw_rng
   eqd_t host_wdata_q;
   logic host_control;
 
+  // Quiet windows and ranging requests
+  logic request_valid;
+  onu_t request_onu;
+  logic request_hold;
+  logic request_mark;
+  frame_t request_frame;
+  logic forget;
+  logic requeue_valid;
+  onu_t requeue_onu;
+  rframe_t requeue_frame;
+  logic requeue_ready;
+  logic plan_event_valid;
+  event_t plan_event;
+  logic plan_event_ready;
+
   // Events
-  logic ranging_event;
+  logic result_valid;
+  event_t result_event;
+  event_t requeue_event;
+  logic update_valid;
+  event_t update_event;
+  logic update_ready;
   logic apply_event;
-  logic event_push;
-  event_t event_push_data;
-  logic event_ready;
-  logic event_valid;
-  event_t event_head;
-  logic [3:0] event_level;
 
   assign slot = slot_index_q[SLOT_W-1:0];
 
@@ -356,14 +381,18 @@ module elw_rng
       retry_count_q <= '0;
       slot_index_q <= '0;
       window_done_q <= 1'b0;
-      windows_valid_o <= 1'b0;
+      slices_valid_o <= 1'b0;
+      quiet_this_o <= 1'b0;
       blocked_onus_o <= '0;
       applying_q <= 1'b0;
       apply_index_q <= '0;
     end else begin
-      windows_valid_o <= 1'b0;
-      if (window_plan_done) begin
+      slices_valid_o <= 1'b0;
+      if (slices_done) begin
         window_done_q <= 1'b1;
+      end
+      if (build_start_i) begin
+        quiet_this_o <= 1'b0;
       end
 
       unique case (build_state_q)
@@ -422,7 +451,8 @@ module elw_rng
 
         BUILD_FINISH: begin
           if (window_done) begin
-            windows_valid_o <= 1'b1;
+            slices_valid_o <= 1'b1;
+            quiet_this_o <= (slices_this.tail_end != '0) || slices_this.open.valid;
             slot_count_q <= slot_index_q;
             list_state_q <= LIST_INFLIGHT;
             build_state_q <= BUILD_IDLE;
@@ -454,6 +484,7 @@ module elw_rng
         retry_count_q <= '0;
         applying_q <= 1'b0;
         blocked_onus_o <= '0;
+        quiet_this_o <= 1'b0;
       end
     end
   end
@@ -488,24 +519,63 @@ module elw_rng
   // Quiet windows
   // ---------------------------------------------------------------------------
 
-  elw_rng_window u_window (
+  elw_rng_window #(
+      .CHANNEL(CHANNEL)
+  ) u_window (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .enable_i           (config_i.enable),
       .discovery_enable_i (config_i.discovery_enable),
       .discovery_period_i (config_i.discovery_period),
       .discovery_offset_i (config_i.discovery_offset),
       .discovery_length_i (config_i.discovery_length),
+      .ranging_offset_i   (config_i.ranging_offset),
+      .ranging_length_i   (config_i.ranging_length),
+      .max_deferral_i     (config_i.max_deferral),
+      .drift_margin_i     (config_i.drift_margin),
       .timeline_restart_i (timeline_restart_i),
-      .ranging_request_i  (ranging_request_i),
-      .ranging_onu_i      (ranging_onu_i),
+      .fh_entry_valid_i   (fh_entry_valid_i),
+      .fh_entry_i         (fh_entry_i),
       .plan_start_i       (build_start_i && build_state_q == BUILD_IDLE),
       .plan_frame_i       (build_frame_i),
-      .plan_done_o        (window_plan_done),
-      .window_this_o      (window_this_o),
-      .window_next_o      (window_next_o),
+      .slices_done_o      (slices_done),
+      .slices_prev_o      (slices_prev_o),
+      .slices_this_o      (slices_this),
+      .slices_next_o      (slices_next_o),
+      .request_valid_i    (request_valid),
+      .request_onu_i      (request_onu),
+      .request_hold_o     (request_hold),
+      .request_mark_o     (request_mark),
+      .request_frame_o    (request_frame),
+      .forget_o           (forget),
       .window_plan_valid_o(window_plan_valid_o),
-      .window_plan_o      (window_plan_o)
+      .window_plan_o      (window_plan_o),
+      .event_valid_o      (plan_event_valid),
+      .event_o            (plan_event),
+      .event_ready_i      (plan_event_ready),
+      .deferred_count_o   (deferred_count_o),
+      .forced_count_o     (forced_count_o)
+  );
+
+  assign slices_this_o = slices_this;
+
+  elw_rng_requests u_requests (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (ranging_request_i),
+      .push_onu_i       (ranging_onu_i),
+      .full_o           (ranging_full_o),
+      .candidate_valid_o(request_valid),
+      .candidate_onu_o  (request_onu),
+      .hold_i           (request_hold),
+      .mark_i           (request_mark),
+      .mark_frame_i     (request_frame),
+      .commit_valid_i   (map_commit_valid_i),
+      .commit_i         (map_commit_i),
+      .unmark_all_i     (timeline_restart_i || forget),
+      .requeue_valid_o  (requeue_valid),
+      .requeue_onu_o    (requeue_onu),
+      .requeue_frame_o  (requeue_frame),
+      .requeue_ready_i  (requeue_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -621,54 +691,58 @@ module elw_rng
   // Events
   // ---------------------------------------------------------------------------
 
-  assign ranging_event = rx_event_valid_i && rx_event_i.kind == RX_RANGING;
-  assign apply_event = applying_q && event_ready && !ranging_event &&
-      (apply_index_q != slot_count_q);
-  assign event_push = ranging_event || apply_event;
+  // Build the receiver result of a quiet window
+  assign result_valid = rx_event_valid_i &&
+      (rx_event_i.kind == RX_RANGING || rx_event_i.kind == RX_SILENT_WINDOW);
 
   always_comb begin
-    if (ranging_event) begin
-      event_push_data = event_t'{
+    result_event = event_t'{
+        valid: 1'b1,
+        event_type: EVT_RANGING_RESULT,
+        id: EVENT_ID_W'(rx_event_i.onu),
+        frame: rx_event_i.frame,
+        data: {1'(CHANNEL), rx_event_i.word}
+    };
+    if (rx_event_i.kind == RX_SILENT_WINDOW) begin
+      result_event.event_type = EVT_RANGING_SILENT;
+      result_event.data = {1'(CHANNEL), {WINDOW_LEN_W{1'b0}}};
+    end
+  end
+
+  assign requeue_event = event_t'{
           valid: 1'b1,
-          event_type: EVT_RANGING_RESULT,
-          id: EVENT_ID_W'(rx_event_i.onu),
-          frame: rx_event_i.frame,
+          event_type: EVT_RANGING_REQUEUED,
+          id: EVENT_ID_W'(requeue_onu),
+          frame: requeue_frame,
           data: '0
       };
-    end else begin
-      event_push_data = event_t'{
+
+  assign update_valid = applying_q && (apply_index_q != slot_count_q);
+  assign apply_event = update_valid && update_ready;
+  assign update_event = event_t'{
           valid: 1'b1,
           event_type: EVT_EQD_UPDATE,
           id: EVENT_ID_W'(slot_onu_q[apply_index_q[SLOT_W-1:0]]),
           frame: list_frame_q[RFRAME_W-1:0],
           data: '0
       };
-    end
-  end
 
-  elw_fifo_sync #(
-      .WIDTH($bits(event_t)),
-      .DEPTH(8)
-  ) u_events (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .flush_i   (1'b0),
-      .wr_valid_i(event_push),
-      .wr_ready_o(event_ready),
-      .wr_data_i (event_push_data),
-      .rd_valid_o(event_valid),
-      .rd_ready_i(1'b1),
-      .rd_data_o (event_head),
-      .level_o   (event_level)
+  elw_rng_events u_events (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .result_valid_i (result_valid),
+      .result_i       (result_event),
+      .requeue_valid_i(requeue_valid),
+      .requeue_i      (requeue_event),
+      .requeue_ready_o(requeue_ready),
+      .plan_valid_i   (plan_event_valid),
+      .plan_i         (plan_event),
+      .plan_ready_o   (plan_event_ready),
+      .update_valid_i (update_valid),
+      .update_i       (update_event),
+      .update_ready_o (update_ready),
+      .event_o        (event_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_o <= '0;
-    end else begin
-      event_o <= event_valid ? event_head : '0;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -679,10 +753,8 @@ module elw_rng
               ({eqd_o, eqd_last_o})))
   `ELW_ASSERT(completion_kept, clk_i, rst_ni, complete_valid |-> completion_ready)
   `ELW_ASSERT(filter_update_kept, clk_i, rst_ni, filter_push |-> !filter_full)
-  `ELW_ASSERT(ranging_event_kept, clk_i, rst_ni, ranging_event |-> event_ready)
   `ELW_ASSERT(build_when_idle, clk_i, rst_ni, build_start_i |-> (build_state_q == BUILD_IDLE))
   `ELW_ASSERT_F(slot_bound, clk_i, rst_ni, slot_count_q <= SLOT_COUNT_W'(MAX_EQD_PER_FRAME))
   `ELW_ASSERT_F(completion_level_bound, clk_i, rst_ni, completion_level <= 4'd8)
-  `ELW_ASSERT_F(event_level_bound, clk_i, rst_ni, event_level <= 4'd8)
 
 endmodule

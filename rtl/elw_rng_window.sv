@@ -2,77 +2,150 @@
 
 module elw_rng_window
   import elw_pkg::*;
-(
+#(
+    parameter int unsigned CHANNEL = 0,
+    parameter int unsigned PLAN_SETTLE = 512
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Configuration
-    input logic        enable_i,
-    input logic        discovery_enable_i,
-    input logic  [7:0] discovery_period_i,
-    input word_t       discovery_offset_i,
-    input window_len_t discovery_length_i,
-    input logic        timeline_restart_i,
+    input logic                         discovery_enable_i,
+    input logic        [           7:0] discovery_period_i,
+    input word_t                        discovery_offset_i,
+    input window_len_t                  discovery_length_i,
+    input word_t                        ranging_offset_i,
+    input len_t                         ranging_length_i,
+    input logic        [           2:0] max_deferral_i,
+    input logic        [MARGIN_W-1:0] drift_margin_i,
+    input logic                         timeline_restart_i,
+
+    // Fronthaul entries of the channel
+    input logic      fh_entry_valid_i,
+    input fh_entry_t fh_entry_i,
+
+    // Build of frame T
+    input  logic          plan_start_i,
+    input  frame_t        plan_frame_i,
+    output logic          slices_done_o,
+    output frame_slices_t slices_prev_o,
+    output frame_slices_t slices_this_o,
+    output frame_slices_t slices_next_o,
 
     // Directed ranging requests
-    input logic ranging_request_i,
-    input onu_t ranging_onu_i,
+    input  logic   request_valid_i,
+    input  onu_t   request_onu_i,
+    output logic   request_hold_o,
+    output logic   request_mark_o,
+    output frame_t request_frame_o,
+    output logic   forget_o,
 
-    // Planning at each build
-    input  logic         plan_start_i,
-    input  frame_t       plan_frame_i,
-    output logic         plan_done_o,
-    output window_t      window_this_o,
-    output window_t      window_next_o,
-    output logic         window_plan_valid_o,
-    output window_plan_t window_plan_o
+    // Plans, events and counters
+    output logic                window_plan_valid_o,
+    output window_plan_t        window_plan_o,
+    output logic                event_valid_o,
+    output event_t              event_o,
+    input  logic                event_ready_i,
+    output logic         [15:0] deferred_count_o,
+    output logic         [15:0] forced_count_o
 );
 
   `include "elw_assert.svh"
 
-  localparam int unsigned PLAN_ENTRIES = 32;
-  localparam int unsigned PLAN_W = $clog2(PLAN_ENTRIES);
+  localparam int unsigned ENTRIES = 32;
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned SETTLE_W = $clog2(PLAN_SETTLE + 1);
+  localparam int unsigned POSITION_W = 21;
+  localparam int unsigned SPAN_W = WINDOW_LEN_W + 1;
+  localparam logic [SPAN_W-1:0] FRAME_WORDS = SPAN_W'(WORDS_PER_FRAME);
+  localparam logic [SPAN_W-1:0] TWO_FRAME_WORDS = SPAN_W'(2 * WORDS_PER_FRAME);
+  localparam logic signed [POSITION_W-1:0] LOOKBACK_WORDS = POSITION_W'(2 * WORDS_PER_FRAME);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PLAN_IDLE,
-    PLAN_READ_NEXT,
-    PLAN_TAKE_NEXT,
+    PLAN_SETTLE_WAIT,
+    PLAN_CHOOSE,
+    PLAN_WAITING,
+    PLAN_WINDOW,
+    PLAN_CHECK,
+    PLAN_DECIDE,
     PLAN_WRITE
   } plan_state_e;
 
-  plan_state_e state_q;
-  logic [PLAN_W-1:0] frame_index_q;
-  frame_t planned_q;
-  logic discovery_behind_q;
-  logic [PLAN_ENTRIES-1:0] written_q;
+  typedef struct packed {
+    frame_t frame;
+    frame_slices_t slices;
+  } stored_slices_t;
+
+  // Slice table
+  logic [ENTRIES-1:0] valid_q;
   logic read;
-  logic [PLAN_W-1:0] read_index;
-  window_t read_data;
+  logic [INDEX_W-1:0] read_index;
+  stored_slices_t read_data;
+  stored_slices_t capture_q;
+  logic [2:0] read_step_q;
+  logic [2:0] read_valid_q;
+  logic [2:0] capture_valid_q;
   logic write;
-  logic [PLAN_W-1:0] write_index;
-  window_t plan;
-  logic enable_q;
+  logic [INDEX_W-1:0] write_index;
+  stored_slices_t write_data;
+
+  // Build frames
+  frame_t frame_q;
+  frame_t frame_prev_q;
+  frame_t frame_next_q;
+  frame_t expected_frame;
+  logic built_q;
+  frame_t next_build_q;
+  logic fresh;
+  logic stream_open;
+
+  // Planning state
+  plan_state_e state_q;
+  frame_t planned_q;
+  logic [SETTLE_W-1:0] settle_q;
   logic discovery_enable_q;
   logic armed_q;
   frame_t next_discovery_q;
+  logic [2:0] deferrals_q;
+  logic has_last_q;
+  frame_t last_end_frame_q;
+  word_t last_end_word_q;
+  frame_t discovery_distance_q;
+  frame_t end_distance_q;
+
+  // Candidate
+  logic candidate_discovery_q;
+  onu_t candidate_onu_q;
+  word_t candidate_start_q;
+  window_len_t candidate_length_q;
+  word_t tail_q;
+  logic signed [POSITION_W-1:0] window_low_q;
+  logic signed [POSITION_W-1:0] window_high_q;
+  logic [SPAN_W-1:0] window_end_q;
+  logic check_start_q;
+  logic check_done;
+  logic check_meet;
+  logic meet_q;
   logic discovery_due;
-  logic ranging_valid;
-  onu_t ranging_onu;
-  logic ranging_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A full request FIFO simply drops the request
-  logic ranging_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [4:0] ranging_level;
+  logic ending_here;
+  logic before_end;
+
+  // Slice writes
+  frame_t write_frame_q;
+  logic write_first_q;
+  logic [SPAN_W-1:0] remaining_q;
+  logic more_q;
+  word_t slice_end;
 
   // ---------------------------------------------------------------------------
-  // Plan table, indexed by the low frame bits
+  // Slice table, indexed by the low frame bits and tagged with the frame
   // ---------------------------------------------------------------------------
 
   elw_ram_1r1w #(
-      .WIDTH($bits(window_t)),
-      .DEPTH(PLAN_ENTRIES)
-  ) u_plans (
+      .WIDTH($bits(stored_slices_t)),
+      .DEPTH(ENTRIES)
+  ) u_slices (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .read_i (read),
@@ -80,145 +153,342 @@ module elw_rng_window
       .rdata_o(read_data),
       .write_i(write),
       .waddr_i(write_index),
-      .wdata_i(plan)
+      .wdata_i(write_data)
   );
+
+  // Read T - 1, T and T + 1 in three cycles from the build start
+  assign fresh = !built_q || (plan_frame_i != next_build_q);
 
   always_comb begin
     read = 1'b0;
-    read_index = frame_index_q;
+    read_index = frame_q[INDEX_W-1:0];
     if (plan_start_i) begin
       read = 1'b1;
-      read_index = plan_frame_i[PLAN_W-1:0];
-    end else if (state_q == PLAN_READ_NEXT) begin
+      read_index = plan_frame_i[INDEX_W-1:0] - 1'b1;
+    end else if (read_step_q[0]) begin
       read = 1'b1;
-      read_index = frame_index_q + 1'b1;
+      read_index = frame_q[INDEX_W-1:0];
+    end else if (read_step_q[1]) begin
+      read = 1'b1;
+      read_index = frame_q[INDEX_W-1:0] + 1'b1;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Window choice for frame T + BOOKING_HORIZON
-  // ---------------------------------------------------------------------------
-
-  assign discovery_due = discovery_enable_i && (armed_q || discovery_behind_q);
 
   always_comb begin
-    plan = '0;
-    ranging_pop = 1'b0;
-    if (discovery_length_i != '0) begin
-      if (discovery_due) begin
-        plan.valid = 1'b1;
-        plan.discovery = 1'b1;
-      end else if (ranging_valid) begin
-        plan.valid = 1'b1;
-        plan.onu = ranging_onu;
-        ranging_pop = (state_q == PLAN_WRITE);
-      end
-    end
-    if (plan.valid) begin
-      plan.start  = discovery_offset_i;
-      plan.length = discovery_length_i;
+    expected_frame = frame_next_q;
+    if (capture_valid_q[0]) begin
+      expected_frame = frame_prev_q;
+    end else if (capture_valid_q[1]) begin
+      expected_frame = frame_q;
     end
   end
 
-  assign write = (state_q == PLAN_WRITE);
-  assign write_index = planned_q[PLAN_W-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_step_q <= '0;
+      read_valid_q <= '0;
+      capture_valid_q <= '0;
+      slices_done_o <= 1'b0;
+      built_q <= 1'b0;
+      next_build_q <= '0;
+      slices_prev_o <= '0;
+      slices_this_o <= '0;
+      slices_next_o <= '0;
+    end else begin
+      read_step_q <= {read_step_q[1:0], plan_start_i};
+      if (plan_start_i) begin
+        read_valid_q[0] <= valid_q[read_index] && !fresh;
+        built_q <= 1'b1;
+      end
+      if (read_step_q[0]) begin
+        read_valid_q[1] <= valid_q[read_index];
+      end
+      if (read_step_q[1]) begin
+        read_valid_q[2] <= valid_q[read_index];
+      end
+      capture_valid_q <= read_step_q;
+      slices_done_o <= capture_valid_q[2];
+
+      // Keep a slice only when its tag names the frame read
+      if (capture_valid_q[0]) begin
+        slices_prev_o <= (read_valid_q[0] && capture_q.frame == expected_frame) ?
+            capture_q.slices : '0;
+      end
+      if (capture_valid_q[1]) begin
+        slices_this_o <= (read_valid_q[1] && capture_q.frame == expected_frame) ?
+            capture_q.slices : '0;
+      end
+      if (capture_valid_q[2]) begin
+        slices_next_o <= (read_valid_q[2] && capture_q.frame == expected_frame) ?
+            capture_q.slices : '0;
+      end
+      if (read_step_q[0]) begin
+        next_build_q <= frame_q + 1'b1;
+      end
+      if (timeline_restart_i) begin
+        built_q <= 1'b0;
+      end
+    end
+  end
+
+  // Hold each read word a cycle before its tag is compared
+  always_ff @(posedge clk_i) begin
+    if (plan_start_i) begin
+      frame_q <= plan_frame_i;
+    end
+    if (read_step_q[0]) begin
+      frame_prev_q <= frame_q - 1'b1;
+      frame_next_q <= frame_q + 1'b1;
+    end
+    capture_q <= read_data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Candidate for frame P = T + 16
+  // ---------------------------------------------------------------------------
+
+  assign discovery_due = discovery_enable_i && (armed_q || !discovery_distance_q[FRAME_W-1]);
+  assign ending_here = has_last_q && (end_distance_q == '0);
+  assign before_end = has_last_q && (end_distance_q[FRAME_W-1] ||
+      ((end_distance_q == '0) && (candidate_start_q < last_end_word_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= PLAN_IDLE;
-      written_q <= '0;
-      enable_q <= 1'b0;
+      planned_q <= '0;
+      settle_q <= '0;
       discovery_enable_q <= 1'b0;
-      armed_q <= 1'b0;
+      armed_q <= 1'b1;
       next_discovery_q <= '0;
-      discovery_behind_q <= 1'b0;
+      deferrals_q <= '0;
+      has_last_q <= 1'b0;
+      last_end_frame_q <= '0;
+      last_end_word_q <= '0;
+      check_start_q <= 1'b0;
+      meet_q <= 1'b0;
+      valid_q <= '0;
+      request_hold_o <= 1'b0;
+      request_mark_o <= 1'b0;
+      request_frame_o <= '0;
+      forget_o <= 1'b0;
+      event_valid_o <= 1'b0;
+      event_o <= '0;
+      deferred_count_o <= '0;
+      forced_count_o <= '0;
       window_plan_valid_o <= 1'b0;
-      plan_done_o <= 1'b0;
+      window_plan_o <= '0;
+      write_frame_q <= '0;
+      write_first_q <= 1'b0;
+      remaining_q <= '0;
+      more_q <= 1'b0;
     end else begin
-      enable_q <= enable_i;
       discovery_enable_q <= discovery_enable_i;
+      check_start_q <= 1'b0;
+      request_hold_o <= 1'b0;
+      request_mark_o <= 1'b0;
+      forget_o <= 1'b0;
       window_plan_valid_o <= 1'b0;
-      plan_done_o <= 1'b0;
+      if (event_valid_o && event_ready_i) begin
+        event_valid_o <= 1'b0;
+      end
+
+      // Measure the planned frame against the discovery frame and the last end
+      discovery_distance_q <= planned_q - next_discovery_q;
+      end_distance_q <= planned_q - last_end_frame_q;
 
       unique case (state_q)
+        // Forget every plan when the build count starts again
         PLAN_IDLE: begin
           if (plan_start_i) begin
-            state_q <= PLAN_READ_NEXT;
+            planned_q <= plan_frame_i + frame_t'(BOOKING_HORIZON);
+            settle_q  <= '0;
+            state_q   <= PLAN_SETTLE_WAIT;
+            if (fresh) begin
+              valid_q <= '0;
+              armed_q <= 1'b1;
+              deferrals_q <= '0;
+              has_last_q <= 1'b0;
+              forget_o <= 1'b1;
+            end
           end
         end
-        PLAN_READ_NEXT: state_q <= PLAN_TAKE_NEXT;
-        // Compare the planned frame with the discovery frame a cycle ahead of the write
-        PLAN_TAKE_NEXT: begin
-          discovery_behind_q <= $signed(planned_q - next_discovery_q) >= 0;
-          state_q <= PLAN_WRITE;
+
+        // Give the fronthaul stream of a commit at this tick time to land
+        PLAN_SETTLE_WAIT: begin
+          if (settle_q != SETTLE_W'(PLAN_SETTLE)) begin
+            settle_q <= settle_q + 1'b1;
+          end else if (!stream_open) begin
+            state_q <= PLAN_CHOOSE;
+          end
         end
+
+        PLAN_CHOOSE: begin
+          candidate_onu_q <= '0;
+          candidate_discovery_q <= 1'b0;
+          tail_q <= ending_here ? last_end_word_q : '0;
+          state_q <= PLAN_WAITING;
+          if (discovery_due) begin
+            candidate_discovery_q <= 1'b1;
+            candidate_start_q <= discovery_offset_i;
+            candidate_length_q <= discovery_length_i;
+            if (discovery_length_i == '0) begin
+              state_q <= PLAN_IDLE;
+            end
+          end else if (request_valid_i && ranging_length_i != '0) begin
+            candidate_onu_q <= request_onu_i;
+            candidate_start_q <= ranging_offset_i;
+            candidate_length_q <= WINDOW_LEN_W'(ranging_length_i);
+            request_hold_o <= 1'b1;
+          end else begin
+            state_q <= PLAN_IDLE;
+          end
+        end
+
+        // Wait without deferring while the last window has not ended
+        PLAN_WAITING: begin
+          window_low_q <= $signed(POSITION_W'(candidate_start_q)) + LOOKBACK_WORDS;
+          window_end_q <= SPAN_W'(candidate_start_q) + SPAN_W'(candidate_length_q);
+          state_q <= before_end ? PLAN_IDLE : PLAN_WINDOW;
+        end
+
+        PLAN_WINDOW: begin
+          window_high_q <= $signed(POSITION_W'(window_end_q)) + LOOKBACK_WORDS;
+          check_start_q <= 1'b1;
+          state_q <= PLAN_CHECK;
+        end
+
+        PLAN_CHECK: begin
+          if (check_done) begin
+            meet_q  <= check_meet;
+            state_q <= PLAN_DECIDE;
+          end
+        end
+
+        // Defer while deferrals remain, otherwise plan, forced when it meets
+        PLAN_DECIDE: begin
+          event_o <= event_t'{
+              valid: 1'b1,
+              event_type: (deferrals_q < max_deferral_i) ? EVT_WINDOW_DEFERRED : EVT_WINDOW_FORCED,
+              id: EVENT_ID_W'(CHANNEL),
+              frame: planned_q[RFRAME_W-1:0],
+              data: '0
+          };
+          if (meet_q && (deferrals_q < max_deferral_i)) begin
+            deferrals_q <= deferrals_q + 1'b1;
+            event_valid_o <= 1'b1;
+            if (deferred_count_o != '1) begin
+              deferred_count_o <= deferred_count_o + 1'b1;
+            end
+            state_q <= PLAN_IDLE;
+          end else begin
+            deferrals_q <= '0;
+            if (meet_q) begin
+              event_valid_o <= 1'b1;
+              if (forced_count_o != '1) begin
+                forced_count_o <= forced_count_o + 1'b1;
+              end
+            end
+            if (candidate_discovery_q) begin
+              armed_q <= 1'b0;
+              next_discovery_q <= planned_q +
+                  ((discovery_period_i == '0) ? frame_t'(1) : frame_t'(discovery_period_i));
+            end else begin
+              request_mark_o  <= 1'b1;
+              request_frame_o <= planned_q;
+            end
+            write_frame_q <= planned_q;
+            write_first_q <= 1'b1;
+            remaining_q <= window_end_q;
+            more_q <= window_end_q > FRAME_WORDS;
+            state_q <= PLAN_WRITE;
+          end
+        end
+
+        // Write and broadcast the slices of each frame the window covers
         PLAN_WRITE: begin
-          written_q[write_index] <= 1'b1;
-          window_plan_valid_o <= plan.valid;
-          plan_done_o <= 1'b1;
-          if (plan.valid && plan.discovery) begin
-            armed_q <= 1'b0;
-            next_discovery_q <= planned_q + frame_t'(discovery_period_i);
+          valid_q[write_index] <= 1'b1;
+          window_plan_valid_o <= 1'b1;
+          window_plan_o <= window_plan_t'{frame: write_frame_q, slices: write_data.slices};
+          write_frame_q <= write_frame_q + 1'b1;
+          write_first_q <= 1'b0;
+          remaining_q <= remaining_q - FRAME_WORDS;
+          more_q <= remaining_q > TWO_FRAME_WORDS;
+          if (!more_q) begin
+            has_last_q <= 1'b1;
+            last_end_frame_q <= write_frame_q;
+            last_end_word_q <= slice_end;
+            state_q <= PLAN_IDLE;
           end
-          state_q <= PLAN_IDLE;
         end
+
         default: state_q <= PLAN_IDLE;
       endcase
 
-      // Forget every plan when building starts again on a new timeline
-      if ((enable_i && !enable_q) || timeline_restart_i) begin
-        written_q <= '0;
-        armed_q   <= 1'b1;
-        state_q   <= PLAN_IDLE;
-      end
       if (discovery_enable_i && !discovery_enable_q) begin
         armed_q <= 1'b1;
       end
-    end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (plan_start_i) begin
-      frame_index_q <= plan_frame_i[PLAN_W-1:0];
-      planned_q <= plan_frame_i + frame_t'(BOOKING_HORIZON);
-    end
-    if (state_q == PLAN_READ_NEXT) begin
-      window_this_o <= written_q[frame_index_q] ? read_data : '0;
-    end
-    if (state_q == PLAN_TAKE_NEXT) begin
-      window_next_o <= written_q[frame_index_q+1'b1] ? read_data : '0;
-    end
-    if (state_q == PLAN_WRITE) begin
-      window_plan_o <= '0;
-      window_plan_o.frame <= planned_q;
-      window_plan_o.slices.open <= plan;
-      window_plan_o.slices.open_end <= plan.start + word_t'(plan.length);
+      if (timeline_restart_i) begin
+        state_q <= PLAN_IDLE;
+        valid_q <= '0;
+        armed_q <= 1'b1;
+        deferrals_q <= '0;
+        has_last_q <= 1'b0;
+        window_plan_valid_o <= 1'b0;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Ranging requests, oldest first
+  // Fronthaul entries and the deferral check
   // ---------------------------------------------------------------------------
 
-  // A request beyond the sixteen that wait is dropped
-
-  elw_fifo_sync #(
-      .WIDTH($bits(onu_t)),
-      .DEPTH(16)
-  ) u_ranging (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .flush_i   (1'b0),
-      .wr_valid_i(ranging_request_i),
-      .wr_ready_o(ranging_ready),
-      .wr_data_i (ranging_onu_i),
-      .rd_valid_o(ranging_valid),
-      .rd_ready_i(ranging_pop),
-      .rd_data_o (ranging_onu),
-      .level_o   (ranging_level)
+  elw_rng_fronthaul u_fronthaul (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .abort_i         (timeline_restart_i),
+      .fh_entry_valid_i(fh_entry_valid_i),
+      .fh_entry_i      (fh_entry_i),
+      .stream_open_o   (stream_open),
+      .check_start_i   (check_start_q),
+      .check_frame_i   (planned_q[PHASE_W-1:0]),
+      .window_low_i    (window_low_q),
+      .window_high_i   (window_high_q),
+      .margin_i        (drift_margin_i),
+      .check_done_o    (check_done),
+      .check_meet_o    (check_meet)
   );
 
+  // ---------------------------------------------------------------------------
+  // Slices of the frame being written
+  // ---------------------------------------------------------------------------
+
+  assign slice_end = more_q ? word_t'(WORDS_PER_FRAME) : remaining_q[WORD_W-1:0];
+  assign write = (state_q == PLAN_WRITE) && !timeline_restart_i;
+  assign write_index = write_frame_q[INDEX_W-1:0];
+
+  always_comb begin
+    write_data = '0;
+    write_data.frame = write_frame_q;
+    if (write_first_q) begin
+      write_data.slices.tail_end = tail_q;
+      write_data.slices.open_end = slice_end;
+      write_data.slices.open = window_t'{
+          valid: 1'b1,
+          discovery: candidate_discovery_q,
+          onu: candidate_onu_q,
+          start: candidate_start_q,
+          length: candidate_length_q
+      };
+    end else begin
+      write_data.slices.tail_end = slice_end;
+    end
+  end
+
   `ELW_ASSERT(plan_when_idle, clk_i, rst_ni, plan_start_i |-> (state_q == PLAN_IDLE))
-  `ELW_ASSERT_F(ranging_level_bound, clk_i, rst_ni, ranging_level <= 5'd16)
+  `ELW_ASSERT(event_taken, clk_i, rst_ni, (state_q == PLAN_DECIDE) |-> !event_valid_o)
+  `ELW_ASSERT(slices_in_frame, clk_i, rst_ni, write |-> (slice_end <= word_t'(WORDS_PER_FRAME)))
+  `ELW_ASSERT(window_in_bound, clk_i, rst_ni,
+              write |-> (window_end_q <= SPAN_W'(MAX_WINDOW_WORDS + WORDS_PER_FRAME)))
 
 endmodule

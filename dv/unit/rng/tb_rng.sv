@@ -3,8 +3,8 @@
 module tb_rng;
   import elw_pkg::*;
 
-  localparam int FRAMES = 90;
-  localparam int FRAME_CYCLES = 1000;
+  localparam int FRAMES = 150;
+  localparam int FRAME_CYCLES = 4000;
   localparam int LEAD = 3;
   localparam int FIRST_TICK = 600;
   localparam frame_t FIRST_RX_FRAME = 32'h0000_FFC0;
@@ -32,9 +32,14 @@ module tb_rng;
   frame_t build_frame;
   logic ranging_request;
   onu_t ranging_onu;
-  logic windows_valid;
-  window_t window_this;
-  window_t window_next;
+  logic ranging_full;
+  logic fh_valid;
+  fh_entry_t fh_entry;
+  logic slices_valid;
+  frame_slices_t slices_prev;
+  frame_slices_t slices_this;
+  frame_slices_t slices_next;
+  logic quiet_this;
   logic [NUM_ONUS-1:0] blocked_onus;
   logic window_plan_valid;
   window_plan_t window_plan;
@@ -48,6 +53,8 @@ module tb_rng;
   rx_event_t rx_event;
   table_req_t table_req;
   table_rsp_t table_rsp;
+  logic [15:0] deferred_count;
+  logic [15:0] forced_count;
   event_t event_data;
 
   elw_rng #(
@@ -65,9 +72,14 @@ module tb_rng;
       .build_frame_i      (build_frame),
       .ranging_request_i  (ranging_request),
       .ranging_onu_i      (ranging_onu),
-      .windows_valid_o    (windows_valid),
-      .window_this_o      (window_this),
-      .window_next_o      (window_next),
+      .ranging_full_o     (ranging_full),
+      .fh_entry_valid_i   (fh_valid),
+      .fh_entry_i         (fh_entry),
+      .slices_valid_o     (slices_valid),
+      .slices_prev_o      (slices_prev),
+      .slices_this_o      (slices_this),
+      .slices_next_o      (slices_next),
+      .quiet_this_o       (quiet_this),
       .blocked_onus_o     (blocked_onus),
       .window_plan_valid_o(window_plan_valid),
       .window_plan_o      (window_plan),
@@ -81,6 +93,8 @@ module tb_rng;
       .rx_event_i         (rx_event),
       .table_req_i        (table_req),
       .table_rsp_o        (table_rsp),
+      .deferred_count_o   (deferred_count),
+      .forced_count_o     (forced_count),
       .event_o            (event_data)
   );
 
@@ -130,23 +144,16 @@ module tb_rng;
   update_t retry[$];
   update_t inflight[$];
   frame_t inflight_frame;
-  window_t plans[frame_t];
-  bit armed = 0;
-  frame_t next_discovery = '0;
-  onu_t ranging_queue[$];
 
   update_t want_records[$];
   logic [NUM_ONUS-1:0] want_blocked;
-  window_t want_this;
-  window_t want_next;
-  window_plan_t want_plan[$];
   event_t want_events[$];
   event_t events[$];
   int completions = 0;
   int blocked_total = 0;
   int retried = 0;
-  int discovery_windows = 0;
-  int ranging_windows = 0;
+
+`include "rng_window_model.svh"
 
   function automatic int serial(rframe_t a, rframe_t b);
     return int'($signed(16'(a - b)));
@@ -197,14 +204,11 @@ module tb_rng;
       queued[o] = 0;
       effective_valid[o] = 0;
     end
-    plans.delete();
-    armed = 1;
+    model_restart_windows();
   endfunction
 
   // Take retried updates, then the oldest eligible ones, and plan T + 16
   function automatic void model_build(frame_t frame, rframe_t tick);
-    frame_t  planned;
-    window_t plan;
     want_records.delete();
     want_blocked = '0;
     foreach (retry[k]) want_records.push_back(retry[k]);
@@ -239,48 +243,18 @@ module tb_rng;
     inflight = want_records;
     inflight_frame = frame;
 
-    want_this = plans.exists(frame) ? plans[frame] : '0;
-    want_next = plans.exists(frame + 1) ? plans[frame+1] : '0;
-    planned = frame + frame_t'(BOOKING_HORIZON);
-    plan = '0;
-    if (config_value.discovery_length != 0) begin
-      if (config_value.discovery_enable && (armed || $signed(planned - next_discovery) >= 0)) begin
-        plan = '{
-            valid: 1'b1,
-            discovery: 1'b1,
-            onu: '0,
-            start: config_value.discovery_offset,
-            length: config_value.discovery_length
-        };
-        armed = 0;
-        next_discovery = planned + frame_t'(config_value.discovery_period);
-        discovery_windows++;
-      end else if (ranging_queue.size() > 0) begin
-        plan = '{
-            valid: 1'b1,
-            discovery: 1'b0,
-            onu: ranging_queue.pop_front(),
-            start: config_value.discovery_offset,
-            length: config_value.discovery_length
-        };
-        ranging_windows++;
-      end
-    end
-    plans[planned] = plan;
-    if (plan.valid) begin
-      want_plan.push_back('{frame: planned, start: plan.start, length: plan.length});
-    end
+    model_plan(frame);
   endfunction
 
   function automatic void model_commit(map_outcome_e outcome, frame_t frame);
+    model_request_commit(outcome, frame);
     if (inflight.size() == 0 || frame != inflight_frame) return;
     if (outcome == COMMIT_LOST) begin
       retry = inflight;
     end else begin
       foreach (inflight[k]) begin
         eqd_table[inflight[k].onu] = inflight[k].eqd;
-        want_events.push_back('{valid: 1'b1, event_type: EVT_EQD_UPDATE,
-                              id: EVENT_ID_W'(inflight[k].onu), frame: rframe_t'(frame)});
+        push_event(EVT_EQD_UPDATE, int'(inflight[k].onu), rframe_t'(frame), 0);
       end
     end
     inflight.delete();
@@ -293,6 +267,10 @@ module tb_rng;
   map_eqd_t records_seen[$];
   int builds_checked = 0;
   int plans_seen = 0;
+  longint build_cycle = 0;
+  bit planning = 0;
+  int slices_latency = 0;
+  int plan_latency = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -303,12 +281,29 @@ module tb_rng;
         if (want_plan.size() > 0) void'(want_plan.pop_front());
         plans_seen++;
       end
-      if (windows_valid) begin
+      if (slices_valid) begin
         check(blocked_onus == want_blocked, "blocked ONUs");
-        check(window_this == want_this, $sformatf(
-              "window of T %p, expected %p", window_this, want_this));
-        check(window_next == want_next, $sformatf(
-              "window of T + 1 %p, expected %p", window_next, want_next));
+        check(slices_prev == want_prev, $sformatf(
+              "slices of T - 1 %p, expected %p", slices_prev, want_prev));
+        check(slices_this == want_this, $sformatf(
+              "slices of T %p, expected %p", slices_this, want_this));
+        check(slices_next == want_next, $sformatf(
+              "slices of T + 1 %p, expected %p", slices_next, want_next));
+        check(quiet_this == (want_this.tail_end != 0 || want_this.open.valid),
+              "quiet frame flag");
+        check(deferred_count == 16'(counted_deferred) && forced_count == 16'(counted_forced),
+              $sformatf("counters %0d deferred, %0d forced, expected %0d and %0d",
+              deferred_count, forced_count, counted_deferred, counted_forced));
+        if (cycle - build_cycle > slices_latency) slices_latency = int'(cycle - build_cycle);
+      end
+
+      // Time the slices and the plan of each build
+      if (build_start) begin
+        build_cycle <= cycle;
+        planning <= 1'b1;
+      end else if (planning && u_dut.u_window.state_q == 0) begin
+        planning <= 1'b0;
+        if (cycle - build_cycle > plan_latency) plan_latency = int'(cycle - build_cycle);
       end
       if (eqd_valid && eqd_ready) begin
         if (eqd_last) begin
@@ -358,12 +353,11 @@ module tb_rng;
     rx_event.kind = kind;
     rx_event.onu = onu;
     rx_event.frame = frame;
+    rx_event.word = window_len_t'($urandom_range(MAX_WINDOW_WORDS - 1));
     rx_event.residual = RESIDUAL_W'(residual);
     if (kind == RX_MATCH) model_residual(onu, frame, residual);
-    if (kind == RX_RANGING) begin
-      want_events.push_back('{valid: 1'b1, event_type: EVT_RANGING_RESULT, id: EVENT_ID_W'(onu),
-                            frame: frame});
-    end
+    if (kind == RX_RANGING) push_event(EVT_RANGING_RESULT, int'(onu), frame, int'(rx_event.word));
+    if (kind == RX_SILENT_WINDOW) push_event(EVT_RANGING_SILENT, int'(onu), frame, 0);
     @(negedge clk);
     rx_valid = 1'b0;
   endtask
@@ -413,14 +407,188 @@ module tb_rng;
     commit_valid = 1'b0;
   endtask
 
+  // Send the channel's fronthaul entries after a commit, ending with last
+  task automatic send_fronthaul(fronthaul_model_t entries[$]);
+    bit terminator;
+    terminator = (entries.size() == 0) || ($urandom_range(1) == 0);
+    repeat ($urandom_range(3, 60)) @(negedge clk);
+    foreach (entries[e]) begin
+      fh_entry = '0;
+      fh_entry.last = !terminator && (e == entries.size() - 1);
+      fh_entry.index = entry_index_t'(e);
+      fh_entry.entry.kind = PERIODIC_FRONTHAUL;
+      fh_entry.entry.queue = queue_t'($urandom);
+      fh_entry.entry.onu = onu_t'($urandom);
+      fh_entry.entry.period_log2 = PERIOD_LOG2_W'(entries[e].period_log2);
+      fh_entry.entry.phase = PHASE_W'(entries[e].phase);
+      fh_entry.entry.offset = word_t'(entries[e].offset);
+      fh_entry.entry.length = len_t'(entries[e].length);
+      fh_entry.head = 10'(entries[e].head);
+      fh_valid = 1'b1;
+      @(negedge clk);
+      fh_valid = 1'b0;
+      repeat ($urandom_range(1)) @(negedge clk);
+    end
+    if (terminator) begin
+      fh_entry = '0;
+      fh_entry.last = 1'b1;
+      fh_valid = 1'b1;
+      @(negedge clk);
+      fh_valid = 1'b0;
+    end
+  endtask
+
+  function automatic fronthaul_model_t random_entry();
+    fronthaul_model_t entry;
+    entry.offset = $urandom_range(WORDS_PER_FRAME - 1);
+    entry.length = 1 + $urandom_range(3000);
+    entry.head = $urandom_range(1023);
+    entry.period_log2 = $urandom_range(7);
+    entry.phase = $urandom_range(127);
+    return entry;
+  endfunction
+
+  // A region whose footprint runs into the next frame, as in the boundary case
+  function automatic fronthaul_model_t crossing_entry();
+    return '{offset: 48100, length: 1200, head: 40, period_log2: 0, phase: 0};
+  endfunction
+
+  // Pick the fronthaul table of a frame, or none when it keeps the last one
+  function automatic bit choose_fronthaul(int k, ref fronthaul_model_t entries[$]);
+    entries.delete();
+    if (k == 1 || k == 24) begin
+      repeat ($urandom_range(1, 4)) entries.push_back(random_entry());
+    end else if (k == 58) begin
+      // Clear the table so that long windows follow each other undeferred
+    end else if (k == 20) begin
+      // Fill the table with entries far from the small windows to time the longest walk
+      for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+        entries.push_back('{offset: 40000 + e, length: 10, head: 20, period_log2: 0, phase: 0});
+      end
+    end else if (k == 30) begin
+      entries.push_back(crossing_entry());
+      entries.push_back('{offset: 10000, length: 500, head: 30, period_log2: 3, phase: 5});
+    end else if (k >= 100 && $urandom_range(9) == 0) begin
+      repeat ($urandom_range(4)) entries.push_back(random_entry());
+      if ($urandom_range(1)) entries.push_back(crossing_entry());
+    end else begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Window registers of each part of the run
+  task automatic set_windows(int k);
+    if (k == 0) begin
+      config_value.discovery_period = 8'd5;
+      config_value.discovery_offset = 16'd20000;
+      config_value.discovery_length = 19'd600;
+      config_value.ranging_offset = 16'd30000;
+      config_value.ranging_length = 16'd600;
+      config_value.max_deferral = 3'd2;
+      config_value.drift_margin = 3'd2;
+    end else if (k < 30) begin
+      if ($urandom_range(15) == 0) config_value.discovery_period = 8'($urandom_range(7));
+      if ($urandom_range(15) == 0)
+        config_value.discovery_length = ($urandom_range(5) == 0) ? '0 :
+            window_len_t'(1 + $urandom_range(2000));
+      if ($urandom_range(15) == 0) config_value.max_deferral = 3'($urandom_range(1, 3));
+    end else if (k == 30) begin
+      config_value.discovery_enable = 1'b1;
+      config_value.discovery_period = 8'd4;
+      config_value.discovery_offset = 16'd200;
+      config_value.discovery_length = 19'd2000;
+      config_value.max_deferral = 3'd2;
+    end else if (k == 60) begin
+      config_value.discovery_period = 8'd1;
+      config_value.discovery_offset = 16'd20000;
+      config_value.discovery_length = 19'd60000;
+    end else if (k == 76) begin
+      config_value.discovery_period = 8'd2;
+      config_value.discovery_offset = 16'd0;
+      config_value.discovery_length = 19'(MAX_WINDOW_WORDS);
+    end else if (k == 83) begin
+      config_value.discovery_offset = 16'd100;
+    end else if (k == 90) begin
+      config_value.discovery_enable = 1'b0;
+      config_value.ranging_offset = 16'd40000;
+      config_value.ranging_length = 16'd10000;
+    end else if (k >= 100) begin
+      if ($urandom_range(7) == 0) config_value.discovery_period = 8'($urandom_range(9));
+      if ($urandom_range(7) == 0) begin
+        case ($urandom_range(4))
+          0: config_value.discovery_length = '0;
+          1: config_value.discovery_length = window_len_t'(1 + $urandom_range(2000));
+          2: config_value.discovery_length = window_len_t'(48000 + $urandom_range(40000));
+          default: config_value.discovery_length = window_len_t'($urandom_range(MAX_WINDOW_WORDS));
+        endcase
+      end
+      if ($urandom_range(7) == 0) config_value.discovery_offset = word_t'($urandom_range(48599));
+      if ($urandom_range(7) == 0) config_value.ranging_offset = word_t'($urandom_range(48599));
+      if ($urandom_range(7) == 0)
+        config_value.ranging_length = ($urandom_range(5) == 0) ? '0 : len_t'($urandom);
+      if ($urandom_range(7) == 0) config_value.max_deferral = 3'($urandom_range(7));
+      if ($urandom_range(7) == 0) config_value.drift_margin = 3'($urandom_range(1, 7));
+    end
+  endtask
+
+  // Write ranging requests as the register block does, refusing them while full
+  task automatic request_ranging(int count);
+    repeat (count) begin
+      check(ranging_full == (requests.size() == RANGING_QUEUE_DEPTH), $sformatf(
+            "ranging queue full flag %0b with %0d requests", ranging_full, requests.size()));
+      if (ranging_full) begin
+        full_seen++;
+      end else begin
+        ranging_request = 1'b1;
+        ranging_onu = onu_t'($urandom);
+        requests.push_back('{onu: ranging_onu, planned: 0, frame: '0});
+        @(negedge clk);
+        ranging_request = 1'b0;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // Compare the events of each type in order
+  task automatic check_events();
+    event_type_e kinds[] = '{
+        EVT_EQD_UPDATE,
+        EVT_RANGING_RESULT,
+        EVT_RANGING_SILENT,
+        EVT_WINDOW_DEFERRED,
+        EVT_WINDOW_FORCED,
+        EVT_RANGING_REQUEUED
+    };
+    int total = 0;
+    foreach (kinds[t]) begin
+      event_t seen[$];
+      event_t wanted[$];
+      seen = events.find with (item.event_type == kinds[t]);
+      wanted = want_events.find with (item.event_type == kinds[t]);
+      total += seen.size();
+      check(seen.size() == wanted.size(), $sformatf(
+            "%s: %0d events, expected %0d", kinds[t].name(), seen.size(), wanted.size()));
+      foreach (wanted[k]) begin
+        if (k < seen.size() && seen[k] != wanted[k]) begin
+          check(0, $sformatf("%s %0d: %p, expected %p", kinds[t].name(), k, seen[k], wanted[k]));
+          break;
+        end
+      end
+      $display("events %s: %0d seen, %0d expected", kinds[t].name(), seen.size(), wanted.size());
+    end
+    check(total == events.size(), "every event has an expected type");
+  endtask
+
   initial begin
     int seed;
     frame_t next_build;
     bit building;
-    map_outcome_e lost_pending;
     frame_t lost_frame;
     bit lost_due;
     int accesses;
+    fronthaul_model_t entries[$];
+    bit new_table;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -431,6 +599,8 @@ module tb_rng;
     build_frame = '0;
     ranging_request = 1'b0;
     ranging_onu = '0;
+    fh_valid = 1'b0;
+    fh_entry = '0;
     commit_valid = 1'b0;
     commit = '0;
     rx_valid = 1'b0;
@@ -439,9 +609,6 @@ module tb_rng;
     rx_frame = FIRST_RX_FRAME - 1;
     config_value = '0;
     config_value.filter_count = 4'd3;
-    config_value.discovery_period = 8'd5;
-    config_value.discovery_offset = 16'd20000;
-    config_value.discovery_length = 16'd600;
     profile_active[0] = '0;
     profile_active[0].guard = 8'd3;
     profile_active[1] = '0;
@@ -459,7 +626,7 @@ module tb_rng;
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    $display("tb_rng: %0d frames, seed %0d", FRAMES, seed);
+    $display("tb_rng: %0d frames of %0d cycles, seed %0d", FRAMES, FRAME_CYCLES, seed);
 
     for (int k = 0; k < FRAMES; k++) begin
       longint tick;
@@ -467,34 +634,29 @@ module tb_rng;
 
       // Change the configuration at the tick, as the register block does
       wait_cycle(tick - 1);
-      if (k == 0 || (k > 4 && $urandom_range(29) == 0)) begin
+      if (k == 0 || (k > 100 && $urandom_range(29) == 0)) begin
         config_value.enable = 1'b1;
-      end else if (k > 4 && $urandom_range(39) == 0) begin
+      end else if (k > 100 && $urandom_range(39) == 0) begin
         config_value.enable = 1'b0;
       end
-      if (k == 2 || $urandom_range(19) == 0) begin
+      begin
         bit was;
         was = config_value.discovery_enable;
-        config_value.discovery_enable = (k == 2) ? 1'b1 : !was;
+        if (k == 2 || (k < 30 && $urandom_range(19) == 0) || (k > 100 && $urandom_range(9) == 0))
+          config_value.discovery_enable = (k == 2) ? 1'b1 : !was;
+        set_windows(k);
         if (config_value.discovery_enable && !was) armed = 1;
       end
-      if ($urandom_range(15) == 0) config_value.discovery_period = 8'($urandom_range(7));
-      if ($urandom_range(15) == 0)
-        config_value.discovery_length = ($urandom_range(
-            5
-        ) == 0) ? 16'd0 : 16'(1 + $urandom_range(
-            2000
-        ));
       if ($urandom_range(15) == 0) config_value.filter_count = 4'(1 + $urandom_range(4));
+      new_table = choose_fronthaul(k, entries);
+      if (new_table) fronthaul = entries;
       @(negedge clk);
 
       // Tick, then the build two cycles later
       rx_frame   = FIRST_RX_FRAME + frame_t'(k);
       frame_tick = 1'b1;
       if (config_value.enable && !building) begin
-        plans.delete();
-        armed = 1;
-        building = 1;
+        building   = 1;
         next_build = rx_frame + LEAD;
       end else if (!config_value.enable) begin
         building = 0;
@@ -518,8 +680,11 @@ module tb_rng;
       @(negedge clk);
       build_start = 1'b0;
 
+      // The fronthaul stream of a commit at this tick runs beside the build
+      if (new_table) send_fronthaul(entries);
+
       // Receiver results for bursts of this frame and a few late ones of the last
-      wait_cycle(tick + 200);
+      wait_cycle(tick + 1200);
       for (int o = 0; o < DRIFTING; o++) begin
         if ($urandom_range(9) == 0)
           drift[o] = ($urandom_range(
@@ -550,12 +715,15 @@ module tb_rng;
       if ($urandom_range(3) == 0) begin
         send_rx(RX_RANGING, onu_t'($urandom), rframe_t'(rx_frame), 0);
       end
+      if ($urandom_range(5) == 0) begin
+        send_rx(RX_SILENT_WINDOW, onu_t'($urandom), rframe_t'(rx_frame), 0);
+      end
       if ($urandom_range(3) == 0) begin
         send_rx(RX_MISSING, onu_t'($urandom_range(DRIFTING - 1)), rframe_t'(rx_frame), 3);
       end
 
       // Host accesses and ranging requests
-      wait_cycle(tick + 700);
+      wait_cycle(tick + 2800);
       accesses = $urandom_range(3);
       for (int h = 0; h < accesses; h++) begin
         int onu;
@@ -570,31 +738,26 @@ module tb_rng;
         end
       end
       if (k % 7 == 3) foreign_access();
-      if ($urandom_range(2) == 0) begin
-        ranging_request = 1'b1;
-        ranging_onu = onu_t'($urandom);
-        if (ranging_queue.size() < 16) ranging_queue.push_back(ranging_onu);
-        @(negedge clk);
-        ranging_request = 1'b0;
-      end
+      if (k >= 66 && k < 100) request_ranging(3);
+      else if ($urandom_range(2) == 0) request_ranging(1);
 
       // Map outcome of this build
       if (building) begin
         int pick;
         pick = $urandom_range(9);
         if (pick < 6) begin
-          commit_at(tick + 850, COMMIT_NORMAL, next_build - 1);
+          commit_at(tick + 3400, COMMIT_NORMAL, next_build - 1);
         end else if (pick < 8) begin
-          commit_at(tick + 850, COMMIT_FALLBACK, next_build - 1);
+          commit_at(tick + 3400, COMMIT_FALLBACK, next_build - 1);
         end else begin
           lost_due   = 1;
           lost_frame = next_build - 1;
         end
       end
 
-      // An occasional timeline restart between frames
-      if (k > 6 && $urandom_range(24) == 0) begin
-        wait_cycle(tick + 900);
+      // A timeline restart between frames, once with planned requests and then at random
+      if (k == 75 || (k > 100 && $urandom_range(24) == 0)) begin
+        wait_cycle(tick + 3600);
         timeline_restart = 1'b1;
         model_restart();
         lost_due = 0;
@@ -604,7 +767,8 @@ module tb_rng;
         $display("cycle %0d: timeline restart", cycle);
       end
       if (k % 15 == 14)
-        $display("cycle %0d: %0d frames, %0d builds checked", cycle, k + 1, builds_checked);
+        $display("cycle %0d: %0d frames, %0d builds checked, %0d plans seen", cycle, k + 1,
+                 builds_checked, plans_seen);
     end
 
     repeat (FRAME_CYCLES) @(negedge clk);
@@ -613,22 +777,31 @@ module tb_rng;
     for (int o = 0; o < DRIFTING + 12; o++) host_access(1'b0, o, '0);
 
     check(want_plan.size() == 0, $sformatf("%0d window plans never seen", want_plan.size()));
-    check(events.size() == want_events.size(), $sformatf(
-          "%0d events, expected %0d", events.size(), want_events.size()));
-    foreach (want_events[k]) begin
-      if (k < events.size() && events[k] != want_events[k]) begin
-        check(0, $sformatf("event %0d: %p, expected %p", k, events[k], want_events[k]));
-        break;
-      end
-    end
-    check(
-        completions > 20 && blocked_total > 0 && retried > 0 && discovery_windows > 0 &&
-          ranging_windows > 0,
-        "every feature was exercised");
+    check_events();
+    check(completions > 20 && blocked_total > 0 && retried > 0, "every EqD feature was exercised");
+    check(discovery_windows > 0 && ranging_windows > 0, "discovery and ranging windows planned");
+    check(windows_by_frames[1] > 0 && windows_by_frames[2] > 0 && windows_by_frames[6] > 0,
+          "windows of 1, 2 and 6 frames planned");
+    check(waits > 0 && shared_frames > 0, "waiting and back-to-back windows");
+    check(deferred_windows > 0 && forced_by_crossing > 0, "deferral then forcing at a crossing");
+    check(full_seen > 0, "ranging queue full");
+    check(requeued_fallback > 0 && requeued_lost > 0 && requeued_restart > 0,
+          "requeue on fallback, lost map and restart");
+    check(plan_latency < CORE_CYCLES_PER_FRAME, "plan done within a frame");
     $display("builds %0d, filter completions %0d, blocked %0d, retried %0d", builds_checked,
              completions, blocked_total, retried);
     $display("windows: %0d discovery, %0d ranging, %0d plans seen", discovery_windows,
              ranging_windows, plans_seen);
+    $display("windows by frames covered: 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7:%0d",
+             windows_by_frames[1], windows_by_frames[2], windows_by_frames[3],
+             windows_by_frames[4], windows_by_frames[5], windows_by_frames[6],
+             windows_by_frames[7]);
+    $display("waits %0d, shared frames %0d, deferred %0d, forced %0d (%0d by a crossing entry)",
+             waits, shared_frames, deferred_windows, forced_windows, forced_by_crossing);
+    $display("requeued %0d fallback, %0d lost, %0d restart, queue full %0d times",
+             requeued_fallback, requeued_lost, requeued_restart, full_seen);
+    $display("longest slices latency %0d cycles, longest plan %0d cycles", slices_latency,
+             plan_latency);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -1,0 +1,85 @@
+// Equalization event queue
+
+module elw_rng_events
+  import elw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Receiver results, which cannot wait
+    input logic   result_valid_i,
+    input event_t result_i,
+
+    // Held sources, served in this order
+    input  logic   requeue_valid_i,
+    input  event_t requeue_i,
+    output logic   requeue_ready_o,
+    input  logic   plan_valid_i,
+    input  event_t plan_i,
+    output logic   plan_ready_o,
+    input  logic   update_valid_i,
+    input  event_t update_i,
+    output logic   update_ready_o,
+
+    output event_t event_o
+);
+
+  `include "elw_assert.svh"
+
+  localparam int unsigned DEPTH = 16;
+  localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
+
+  logic push_ready;
+  logic push;
+  event_t push_data;
+  logic head_valid;
+  event_t head;
+  logic [LEVEL_W-1:0] level;
+
+  // Grant one source a cycle
+  assign requeue_ready_o = push_ready && !result_valid_i;
+  assign plan_ready_o = requeue_ready_o && !requeue_valid_i;
+  assign update_ready_o = plan_ready_o && !plan_valid_i;
+  assign push = result_valid_i || (push_ready &&
+      (requeue_valid_i || plan_valid_i || update_valid_i));
+
+  always_comb begin
+    if (result_valid_i) begin
+      push_data = result_i;
+    end else if (requeue_valid_i) begin
+      push_data = requeue_i;
+    end else if (plan_valid_i) begin
+      push_data = plan_i;
+    end else begin
+      push_data = update_i;
+    end
+  end
+
+  elw_fifo_sync #(
+      .WIDTH($bits(event_t)),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (1'b0),
+      .wr_valid_i(push),
+      .wr_ready_o(push_ready),
+      .wr_data_i (push_data),
+      .rd_valid_o(head_valid),
+      .rd_ready_i(1'b1),
+      .rd_data_o (head),
+      .level_o   (level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_o <= '0;
+    end else begin
+      event_o <= head_valid ? head : '0;
+    end
+  end
+
+  `ELW_ASSERT(result_kept, clk_i, rst_ni, result_valid_i |-> push_ready)
+  `ELW_ASSERT_F(level_bound, clk_i, rst_ni, level <= LEVEL_W'(DEPTH))
+
+endmodule
