@@ -452,10 +452,10 @@ module elw_rng
         BUILD_FINISH: begin
           if (window_done) begin
             slices_valid_o <= 1'b1;
-            quiet_this_o <= (slices_this.tail_end != '0) || slices_this.open.valid;
-            slot_count_q <= slot_index_q;
-            list_state_q <= LIST_INFLIGHT;
-            build_state_q <= BUILD_IDLE;
+            quiet_this_o   <= (slices_this.tail_end != '0) || slices_this.open.valid;
+            slot_count_q   <= slot_index_q;
+            list_state_q   <= LIST_INFLIGHT;
+            build_state_q  <= BUILD_IDLE;
           end
         end
 

@@ -65,6 +65,7 @@ module elw_rng_requests
   logic [INDEX_W-1:0] report_index;
   logic remove;
   logic [INDEX_W-1:0] remove_index;
+  logic [DEPTH-1:0] returned;
   logic push;
 
   // ---------------------------------------------------------------------------
@@ -134,6 +135,13 @@ module elw_rng_requests
   // ---------------------------------------------------------------------------
 
   assign remove = match_valid_q && (match_outcome_q == COMMIT_NORMAL) && (match_q != '0);
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      returned[i] = (match_valid_q && match_outcome_q != COMMIT_NORMAL && match_q[i]) ||
+          (unmark_all_i && entry_q[i].planned && COUNT_W'(i) < count_q);
+    end
+  end
   assign push = push_i && !full_o;
 
   always_comb begin
@@ -145,13 +153,11 @@ module elw_rng_requests
       entry_d[report_index].report = 1'b0;
     end
 
-    // Return planned requests of a fallback or lost map
-    if (match_valid_q && match_outcome_q != COMMIT_NORMAL) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (match_q[i]) begin
-          entry_d[i].planned = 1'b0;
-          entry_d[i].report  = 1'b1;
-        end
+    // Return planned requests of a fallback or lost map, or all on a restart
+    for (int i = 0; i < DEPTH; i++) begin
+      if (returned[i]) begin
+        entry_d[i].planned = 1'b0;
+        entry_d[i].report  = 1'b1;
       end
     end
 
@@ -159,16 +165,6 @@ module elw_rng_requests
     if (mark_i) begin
       entry_d[hold_index_q].planned = 1'b1;
       entry_d[hold_index_q].frame   = mark_frame_i;
-    end
-
-    // Return every planned request on a restart
-    if (unmark_all_i) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (entry_q[i].planned && COUNT_W'(i) < count_q) begin
-          entry_d[i].planned = 1'b0;
-          entry_d[i].report  = 1'b1;
-        end
-      end
     end
 
     // Close the gap of a request served by a normal map

@@ -10,15 +10,15 @@ module elw_rng_window
     input logic rst_ni,
 
     // Configuration
-    input logic                         discovery_enable_i,
-    input logic        [           7:0] discovery_period_i,
-    input word_t                        discovery_offset_i,
-    input window_len_t                  discovery_length_i,
-    input word_t                        ranging_offset_i,
-    input len_t                         ranging_length_i,
-    input logic        [           2:0] max_deferral_i,
+    input logic                       discovery_enable_i,
+    input logic        [         7:0] discovery_period_i,
+    input word_t                      discovery_offset_i,
+    input window_len_t                discovery_length_i,
+    input word_t                      ranging_offset_i,
+    input len_t                       ranging_length_i,
+    input logic        [         2:0] max_deferral_i,
     input logic        [MARGIN_W-1:0] drift_margin_i,
-    input logic                         timeline_restart_i,
+    input logic                       timeline_restart_i,
 
     // Fronthaul entries of the channel
     input logic      fh_entry_valid_i,
@@ -207,7 +207,7 @@ module elw_rng_window
         read_valid_q[2] <= valid_q[read_index];
       end
       capture_valid_q <= read_step_q;
-      slices_done_o <= capture_valid_q[2];
+      slices_done_o   <= capture_valid_q[2];
 
       // Keep a slice only when its tag names the frame read
       if (capture_valid_q[0]) begin
@@ -374,7 +374,7 @@ module elw_rng_window
               data: '0
           };
           if (meet_q && (deferrals_q < max_deferral_i)) begin
-            deferrals_q <= deferrals_q + 1'b1;
+            deferrals_q   <= deferrals_q + 1'b1;
             event_valid_o <= 1'b1;
             if (deferred_count_o != '1) begin
               deferred_count_o <= deferred_count_o + 1'b1;

@@ -153,7 +153,7 @@ module tb_rng;
   int blocked_total = 0;
   int retried = 0;
 
-`include "rng_window_model.svh"
+  `include "rng_window_model.svh"
 
   function automatic int serial(rframe_t a, rframe_t b);
     return int'($signed(16'(a - b)));
@@ -289,11 +289,15 @@ module tb_rng;
               "slices of T %p, expected %p", slices_this, want_this));
         check(slices_next == want_next, $sformatf(
               "slices of T + 1 %p, expected %p", slices_next, want_next));
-        check(quiet_this == (want_this.tail_end != 0 || want_this.open.valid),
-              "quiet frame flag");
+        check(quiet_this == (want_this.tail_end != 0 || want_this.open.valid), "quiet frame flag");
         check(deferred_count == 16'(counted_deferred) && forced_count == 16'(counted_forced),
-              $sformatf("counters %0d deferred, %0d forced, expected %0d and %0d",
-              deferred_count, forced_count, counted_deferred, counted_forced));
+              $sformatf(
+              "counters %0d deferred, %0d forced, expected %0d and %0d",
+              deferred_count,
+              forced_count,
+              counted_deferred,
+              counted_forced
+              ));
         if (cycle - build_cycle > slices_latency) slices_latency = int'(cycle - build_cycle);
       end
 
@@ -463,7 +467,8 @@ module tb_rng;
     end else if (k == 20) begin
       // Fill the table with entries far from the small windows to time the longest walk
       for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
-        entries.push_back('{offset: 40000 + e, length: 10, head: 20, period_log2: 0, phase: 0});
+        entries.push_back('{offset: 40000 + e, length: 10, head: 20, period_log2: 0, phase: 0
+                          });
       end
     end else if (k == 30) begin
       entries.push_back(crossing_entry());
@@ -490,8 +495,11 @@ module tb_rng;
     end else if (k < 30) begin
       if ($urandom_range(15) == 0) config_value.discovery_period = 8'($urandom_range(7));
       if ($urandom_range(15) == 0)
-        config_value.discovery_length = ($urandom_range(5) == 0) ? '0 :
-            window_len_t'(1 + $urandom_range(2000));
+        config_value.discovery_length = ($urandom_range(
+            5
+        ) == 0) ? '0 : window_len_t'(1 + $urandom_range(
+            2000
+        ));
       if ($urandom_range(15) == 0) config_value.max_deferral = 3'($urandom_range(1, 3));
     end else if (k == 30) begin
       config_value.discovery_enable = 1'b1;
@@ -511,12 +519,14 @@ module tb_rng;
       config_value.discovery_offset = 16'd100;
     end else if (k == 90) begin
       config_value.discovery_enable = 1'b0;
-      config_value.ranging_offset = 16'd40000;
-      config_value.ranging_length = 16'd10000;
+      config_value.ranging_offset   = 16'd40000;
+      config_value.ranging_length   = 16'd10000;
     end else if (k >= 100) begin
       if ($urandom_range(7) == 0) config_value.discovery_period = 8'($urandom_range(9));
       if ($urandom_range(7) == 0) begin
-        case ($urandom_range(4))
+        case ($urandom_range(
+            4
+        ))
           0: config_value.discovery_length = '0;
           1: config_value.discovery_length = window_len_t'(1 + $urandom_range(2000));
           2: config_value.discovery_length = window_len_t'(48000 + $urandom_range(40000));
@@ -562,9 +572,9 @@ module tb_rng;
     };
     int total = 0;
     foreach (kinds[t]) begin
-      event_t seen[$];
+      event_t seen  [$];
       event_t wanted[$];
-      seen = events.find with (item.event_type == kinds[t]);
+      seen   = events.find with (item.event_type == kinds[t]);
       wanted = want_events.find with (item.event_type == kinds[t]);
       total += seen.size();
       check(seen.size() == wanted.size(), $sformatf(
@@ -756,7 +766,7 @@ module tb_rng;
       end
 
       // A timeline restart between frames, once with planned requests and then at random
-      if (k == 75 || (k > 100 && $urandom_range(24) == 0)) begin
+      if (k == 97 || (k > 100 && $urandom_range(24) == 0)) begin
         wait_cycle(tick + 3600);
         timeline_restart = 1'b1;
         model_restart();
@@ -767,8 +777,13 @@ module tb_rng;
         $display("cycle %0d: timeline restart", cycle);
       end
       if (k % 15 == 14)
-        $display("cycle %0d: %0d frames, %0d builds checked, %0d plans seen", cycle, k + 1,
-                 builds_checked, plans_seen);
+        $display(
+            "cycle %0d: %0d frames, %0d builds checked, %0d plans seen",
+            cycle,
+            k + 1,
+            builds_checked,
+            plans_seen
+        );
     end
 
     repeat (FRAME_CYCLES) @(negedge clk);
@@ -793,9 +808,8 @@ module tb_rng;
     $display("windows: %0d discovery, %0d ranging, %0d plans seen", discovery_windows,
              ranging_windows, plans_seen);
     $display("windows by frames covered: 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7:%0d",
-             windows_by_frames[1], windows_by_frames[2], windows_by_frames[3],
-             windows_by_frames[4], windows_by_frames[5], windows_by_frames[6],
-             windows_by_frames[7]);
+             windows_by_frames[1], windows_by_frames[2], windows_by_frames[3], windows_by_frames[4],
+             windows_by_frames[5], windows_by_frames[6], windows_by_frames[7]);
     $display("waits %0d, shared frames %0d, deferred %0d, forced %0d (%0d by a crossing entry)",
              waits, shared_frames, deferred_windows, forced_windows, forced_by_crossing);
     $display("requeued %0d fallback, %0d lost, %0d restart, queue full %0d times",
