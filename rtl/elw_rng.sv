@@ -49,10 +49,7 @@ module elw_rng
     input logic        map_commit_valid_i,
     input map_commit_t map_commit_i,
     input logic        rx_event_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The deactivated flag does not matter to equalization
     input rx_event_t   rx_event_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Host access to the EqD table
     /* verilator lint_off UNUSEDSIGNAL */
@@ -208,11 +205,7 @@ module elw_rng
   logic plan_event_ready;
 
   // Events
-  logic result_valid;
-  event_t result_event;
-  event_t requeue_event;
   logic update_valid;
-  event_t update_event;
   logic update_ready;
   logic apply_event;
 
@@ -691,55 +684,26 @@ module elw_rng
   // Events
   // ---------------------------------------------------------------------------
 
-  // Build the receiver result of a quiet window
-  assign result_valid = rx_event_valid_i &&
-      (rx_event_i.kind == RX_RANGING || rx_event_i.kind == RX_SILENT_WINDOW);
-
-  always_comb begin
-    result_event = event_t'{
-        valid: 1'b1,
-        event_type: EVT_RANGING_RESULT,
-        id: EVENT_ID_W'(rx_event_i.onu),
-        frame: rx_event_i.frame,
-        data: {1'(CHANNEL), rx_event_i.word}
-    };
-    if (rx_event_i.kind == RX_SILENT_WINDOW) begin
-      result_event.event_type = EVT_RANGING_SILENT;
-      result_event.data = {1'(CHANNEL), {WINDOW_LEN_W{1'b0}}};
-    end
-  end
-
-  assign requeue_event = event_t'{
-          valid: 1'b1,
-          event_type: EVT_RANGING_REQUEUED,
-          id: EVENT_ID_W'(requeue_onu),
-          frame: requeue_frame,
-          data: '0
-      };
-
   assign update_valid = applying_q && (apply_index_q != slot_count_q);
-  assign apply_event = update_valid && update_ready;
-  assign update_event = event_t'{
-          valid: 1'b1,
-          event_type: EVT_EQD_UPDATE,
-          id: EVENT_ID_W'(slot_onu_q[apply_index_q[SLOT_W-1:0]]),
-          frame: list_frame_q[RFRAME_W-1:0],
-          data: '0
-      };
+  assign apply_event  = update_valid && update_ready;
 
-  elw_rng_events u_events (
+  elw_rng_events #(
+      .CHANNEL(CHANNEL)
+  ) u_events (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .result_valid_i (result_valid),
-      .result_i       (result_event),
+      .rx_valid_i     (rx_event_valid_i),
+      .rx_event_i     (rx_event_i),
       .requeue_valid_i(requeue_valid),
-      .requeue_i      (requeue_event),
+      .requeue_onu_i  (requeue_onu),
+      .requeue_frame_i(requeue_frame),
       .requeue_ready_o(requeue_ready),
       .plan_valid_i   (plan_event_valid),
       .plan_i         (plan_event),
       .plan_ready_o   (plan_event_ready),
       .update_valid_i (update_valid),
-      .update_i       (update_event),
+      .update_onu_i   (slot_onu_q[apply_index_q[SLOT_W-1:0]]),
+      .update_frame_i (list_frame_q[RFRAME_W-1:0]),
       .update_ready_o (update_ready),
       .event_o        (event_o)
   );
