@@ -266,6 +266,16 @@ module elw_rng_window
       last_end_word_q <= '0;
       check_start_q <= 1'b0;
       meet_q <= 1'b0;
+      discovery_distance_q <= '0;
+      end_distance_q <= '0;
+      candidate_discovery_q <= 1'b0;
+      candidate_onu_q <= '0;
+      candidate_start_q <= '0;
+      candidate_length_q <= '0;
+      tail_q <= '0;
+      window_low_q <= '0;
+      window_high_q <= '0;
+      window_end_q <= '0;
       valid_q <= '0;
       request_hold_o <= 1'b0;
       request_mark_o <= 1'b0;
