@@ -98,6 +98,64 @@ module tb_rng;
       .event_o            (event_data)
   );
 
+  // A second unit on channel 1 sees the same inputs and must give the same
+  // window and ranging events with its own channel in them
+  logic one_full;
+  logic one_slices_valid;
+  frame_slices_t one_slices[3];
+  logic one_quiet;
+  logic [NUM_ONUS-1:0] one_blocked;
+  logic one_plan_valid;
+  window_plan_t one_plan;
+  logic one_eqd_valid;
+  map_eqd_t one_eqd;
+  logic one_eqd_last;
+  table_rsp_t one_rsp;
+  logic [15:0] one_deferred;
+  logic [15:0] one_forced;
+  event_t one_event;
+
+  elw_rng #(
+      .CHANNEL(1)
+  ) u_dut_one (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .config_i           (config_value),
+      .onu_active_i       (onu_active),
+      .profile_active_i   (profile_active),
+      .rx_frame_i         (rx_frame),
+      .frame_tick_i       (frame_tick),
+      .timeline_restart_i (timeline_restart),
+      .build_start_i      (build_start),
+      .build_frame_i      (build_frame),
+      .ranging_request_i  (ranging_request),
+      .ranging_onu_i      (ranging_onu),
+      .ranging_full_o     (one_full),
+      .fh_entry_valid_i   (fh_valid),
+      .fh_entry_i         (fh_entry),
+      .slices_valid_o     (one_slices_valid),
+      .slices_prev_o      (one_slices[0]),
+      .slices_this_o      (one_slices[1]),
+      .slices_next_o      (one_slices[2]),
+      .quiet_this_o       (one_quiet),
+      .blocked_onus_o     (one_blocked),
+      .window_plan_valid_o(one_plan_valid),
+      .window_plan_o      (one_plan),
+      .eqd_valid_o        (one_eqd_valid),
+      .eqd_ready_i        (1'b1),
+      .eqd_o              (one_eqd),
+      .eqd_last_o         (one_eqd_last),
+      .map_commit_valid_i (commit_valid),
+      .map_commit_i       (commit),
+      .rx_event_valid_i   (rx_valid),
+      .rx_event_i         (rx_event),
+      .table_req_i        (table_req),
+      .table_rsp_o        (one_rsp),
+      .deferred_count_o   (one_deferred),
+      .forced_count_o     (one_forced),
+      .event_o            (one_event)
+  );
+
   // ---------------------------------------------------------------------------
   // Checks and clock
   // ---------------------------------------------------------------------------
@@ -272,9 +330,14 @@ module tb_rng;
   int slices_latency = 0;
   int plan_latency = 0;
 
+  event_t one_events[$];
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (event_data.valid) events.push_back(event_data);
+      if (one_event.valid && one_event.event_type != EVT_EQD_UPDATE)
+        one_events.push_back(one_event);
+      if (one_plan_valid) check(one_plan == window_plan, "channel 1 plan differs");
       if (window_plan_valid) begin
         check(want_plan.size() > 0 && window_plan == want_plan[0], $sformatf(
               "window plan %p, expected %p", window_plan, want_plan.size() ? want_plan[0] : '0));
@@ -590,6 +653,26 @@ module tb_rng;
     check(total == events.size(), "every event has an expected type");
   endtask
 
+  // Compare the channel 1 events with those of channel 0
+  task automatic check_channel_one();
+    event_t own[$];
+    int mismatches = 0;
+    own = events.find with (item.event_type != EVT_EQD_UPDATE);
+    check(one_events.size() == own.size(), $sformatf(
+          "channel 1: %0d events, expected %0d", one_events.size(), own.size()));
+    foreach (own[k]) begin
+      event_t want;
+      want = own[k];
+      if (want.event_type == EVT_RANGING_RESULT || want.event_type == EVT_RANGING_SILENT)
+        want.data[EVENT_DATA_W-1] = 1'b1;
+      if (want.event_type == EVT_WINDOW_DEFERRED || want.event_type == EVT_WINDOW_FORCED)
+        want.id = EVENT_ID_W'(1);
+      if (k < one_events.size() && one_events[k] != want) mismatches++;
+    end
+    check(mismatches == 0, $sformatf("channel 1: %0d events differ", mismatches));
+    $display("channel 1: %0d window and ranging events compared", one_events.size());
+  endtask
+
   initial begin
     int seed;
     frame_t next_build;
@@ -793,6 +876,7 @@ module tb_rng;
 
     check(want_plan.size() == 0, $sformatf("%0d window plans never seen", want_plan.size()));
     check_events();
+    check_channel_one();
     check(completions > 20 && blocked_total > 0 && retried > 0, "every EqD feature was exercised");
     check(discovery_windows > 0 && ranging_windows > 0, "discovery and ranging windows planned");
     check(windows_by_frames[1] > 0 && windows_by_frames[2] > 0 && windows_by_frames[6] > 0,
