@@ -32,9 +32,80 @@ module tb_rng;
   frame_t build_frame;
   logic ranging_request;
   onu_t ranging_onu;
-  logic ranging_full;
   logic fh_valid;
   fh_entry_t fh_entry;
+  logic commit_valid;
+  map_commit_t commit;
+  logic rx_valid;
+  rx_event_t rx_event;
+  table_req_t table_req;
+  logic eqd_ready;
+
+  // Outputs of the units on channels 0 and 1
+  logic ranging_full_all[2];
+  logic slices_valid_all[2];
+  frame_slices_t slices_prev_all[2];
+  frame_slices_t slices_this_all[2];
+  frame_slices_t slices_next_all[2];
+  logic quiet_this_all[2];
+  logic [NUM_ONUS-1:0] blocked_onus_all[2];
+  logic window_plan_valid_all[2];
+  window_plan_t window_plan_all[2];
+  logic eqd_valid_all[2];
+  map_eqd_t eqd_record_all[2];
+  logic eqd_last_all[2];
+  table_rsp_t table_rsp_all[2];
+  logic [15:0] deferred_count_all[2];
+  logic [15:0] forced_count_all[2];
+  event_t event_all[2];
+
+  // The unit on channel 1 sees the same inputs and must give the same window
+  // and ranging events with its own channel in them
+  for (genvar c = 0; c < 2; c++) begin : g_unit
+    elw_rng #(
+        .CHANNEL(c)
+    ) u_dut (
+        .clk_i              (clk),
+        .rst_ni             (rst_n),
+        .config_i           (config_value),
+        .onu_active_i       (onu_active),
+        .profile_active_i   (profile_active),
+        .rx_frame_i         (rx_frame),
+        .frame_tick_i       (frame_tick),
+        .timeline_restart_i (timeline_restart),
+        .build_start_i      (build_start),
+        .build_frame_i      (build_frame),
+        .ranging_request_i  (ranging_request),
+        .ranging_onu_i      (ranging_onu),
+        .ranging_full_o     (ranging_full_all[c]),
+        .fh_entry_valid_i   (fh_valid),
+        .fh_entry_i         (fh_entry),
+        .slices_valid_o     (slices_valid_all[c]),
+        .slices_prev_o      (slices_prev_all[c]),
+        .slices_this_o      (slices_this_all[c]),
+        .slices_next_o      (slices_next_all[c]),
+        .quiet_this_o       (quiet_this_all[c]),
+        .blocked_onus_o     (blocked_onus_all[c]),
+        .window_plan_valid_o(window_plan_valid_all[c]),
+        .window_plan_o      (window_plan_all[c]),
+        .eqd_valid_o        (eqd_valid_all[c]),
+        .eqd_ready_i        ((c == 0) ? eqd_ready : 1'b1),
+        .eqd_o              (eqd_record_all[c]),
+        .eqd_last_o         (eqd_last_all[c]),
+        .map_commit_valid_i (commit_valid),
+        .map_commit_i       (commit),
+        .rx_event_valid_i   (rx_valid),
+        .rx_event_i         (rx_event),
+        .table_req_i        (table_req),
+        .table_rsp_o        (table_rsp_all[c]),
+        .deferred_count_o   (deferred_count_all[c]),
+        .forced_count_o     (forced_count_all[c]),
+        .event_o            (event_all[c])
+    );
+  end
+
+  // Check channel 0 against the model
+  logic ranging_full;
   logic slices_valid;
   frame_slices_t slices_prev;
   frame_slices_t slices_this;
@@ -44,117 +115,29 @@ module tb_rng;
   logic window_plan_valid;
   window_plan_t window_plan;
   logic eqd_valid;
-  logic eqd_ready;
   map_eqd_t eqd_record;
   logic eqd_last;
-  logic commit_valid;
-  map_commit_t commit;
-  logic rx_valid;
-  rx_event_t rx_event;
-  table_req_t table_req;
   table_rsp_t table_rsp;
   logic [15:0] deferred_count;
   logic [15:0] forced_count;
   event_t event_data;
 
-  elw_rng #(
-      .CHANNEL(0)
-  ) u_dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .config_i           (config_value),
-      .onu_active_i       (onu_active),
-      .profile_active_i   (profile_active),
-      .rx_frame_i         (rx_frame),
-      .frame_tick_i       (frame_tick),
-      .timeline_restart_i (timeline_restart),
-      .build_start_i      (build_start),
-      .build_frame_i      (build_frame),
-      .ranging_request_i  (ranging_request),
-      .ranging_onu_i      (ranging_onu),
-      .ranging_full_o     (ranging_full),
-      .fh_entry_valid_i   (fh_valid),
-      .fh_entry_i         (fh_entry),
-      .slices_valid_o     (slices_valid),
-      .slices_prev_o      (slices_prev),
-      .slices_this_o      (slices_this),
-      .slices_next_o      (slices_next),
-      .quiet_this_o       (quiet_this),
-      .blocked_onus_o     (blocked_onus),
-      .window_plan_valid_o(window_plan_valid),
-      .window_plan_o      (window_plan),
-      .eqd_valid_o        (eqd_valid),
-      .eqd_ready_i        (eqd_ready),
-      .eqd_o              (eqd_record),
-      .eqd_last_o         (eqd_last),
-      .map_commit_valid_i (commit_valid),
-      .map_commit_i       (commit),
-      .rx_event_valid_i   (rx_valid),
-      .rx_event_i         (rx_event),
-      .table_req_i        (table_req),
-      .table_rsp_o        (table_rsp),
-      .deferred_count_o   (deferred_count),
-      .forced_count_o     (forced_count),
-      .event_o            (event_data)
-  );
-
-  // A second unit on channel 1 sees the same inputs and must give the same
-  // window and ranging events with its own channel in them
-  logic one_full;
-  logic one_slices_valid;
-  frame_slices_t one_slices[3];
-  logic one_quiet;
-  logic [NUM_ONUS-1:0] one_blocked;
-  logic one_plan_valid;
-  window_plan_t one_plan;
-  logic one_eqd_valid;
-  map_eqd_t one_eqd;
-  logic one_eqd_last;
-  table_rsp_t one_rsp;
-  logic [15:0] one_deferred;
-  logic [15:0] one_forced;
-  event_t one_event;
-
-  elw_rng #(
-      .CHANNEL(1)
-  ) u_dut_one (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .config_i           (config_value),
-      .onu_active_i       (onu_active),
-      .profile_active_i   (profile_active),
-      .rx_frame_i         (rx_frame),
-      .frame_tick_i       (frame_tick),
-      .timeline_restart_i (timeline_restart),
-      .build_start_i      (build_start),
-      .build_frame_i      (build_frame),
-      .ranging_request_i  (ranging_request),
-      .ranging_onu_i      (ranging_onu),
-      .ranging_full_o     (one_full),
-      .fh_entry_valid_i   (fh_valid),
-      .fh_entry_i         (fh_entry),
-      .slices_valid_o     (one_slices_valid),
-      .slices_prev_o      (one_slices[0]),
-      .slices_this_o      (one_slices[1]),
-      .slices_next_o      (one_slices[2]),
-      .quiet_this_o       (one_quiet),
-      .blocked_onus_o     (one_blocked),
-      .window_plan_valid_o(one_plan_valid),
-      .window_plan_o      (one_plan),
-      .eqd_valid_o        (one_eqd_valid),
-      .eqd_ready_i        (1'b1),
-      .eqd_o              (one_eqd),
-      .eqd_last_o         (one_eqd_last),
-      .map_commit_valid_i (commit_valid),
-      .map_commit_i       (commit),
-      .rx_event_valid_i   (rx_valid),
-      .rx_event_i         (rx_event),
-      .table_req_i        (table_req),
-      .table_rsp_o        (one_rsp),
-      .deferred_count_o   (one_deferred),
-      .forced_count_o     (one_forced),
-      .event_o            (one_event)
-  );
+  assign ranging_full = ranging_full_all[0];
+  assign slices_valid = slices_valid_all[0];
+  assign slices_prev = slices_prev_all[0];
+  assign slices_this = slices_this_all[0];
+  assign slices_next = slices_next_all[0];
+  assign quiet_this = quiet_this_all[0];
+  assign blocked_onus = blocked_onus_all[0];
+  assign window_plan_valid = window_plan_valid_all[0];
+  assign window_plan = window_plan_all[0];
+  assign eqd_valid = eqd_valid_all[0];
+  assign eqd_record = eqd_record_all[0];
+  assign eqd_last = eqd_last_all[0];
+  assign table_rsp = table_rsp_all[0];
+  assign deferred_count = deferred_count_all[0];
+  assign forced_count = forced_count_all[0];
+  assign event_data = event_all[0];
 
   // ---------------------------------------------------------------------------
   // Checks and clock
@@ -335,9 +318,10 @@ module tb_rng;
   always @(posedge clk) begin
     if (rst_n) begin
       if (event_data.valid) events.push_back(event_data);
-      if (one_event.valid && one_event.event_type != EVT_EQD_UPDATE)
-        one_events.push_back(one_event);
-      if (one_plan_valid) check(one_plan == window_plan, "channel 1 plan differs");
+      if (event_all[1].valid && event_all[1].event_type != EVT_EQD_UPDATE)
+        one_events.push_back(event_all[1]);
+      if (window_plan_valid_all[1])
+        check(window_plan_all[1] == window_plan && window_plan_valid, "channel 1 plan differs");
       if (window_plan_valid) begin
         check(want_plan.size() > 0 && window_plan == want_plan[0], $sformatf(
               "window plan %p, expected %p", window_plan, want_plan.size() ? want_plan[0] : '0));
@@ -368,7 +352,7 @@ module tb_rng;
       if (build_start) begin
         build_cycle <= cycle;
         planning <= 1'b1;
-      end else if (planning && u_dut.u_window.state_q == 0) begin
+      end else if (planning && g_unit[0].u_dut.u_window.state_q == 0) begin
         planning <= 1'b0;
         if (cycle - build_cycle > plan_latency) plan_latency = int'(cycle - build_cycle);
       end
