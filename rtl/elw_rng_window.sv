@@ -323,7 +323,9 @@ module elw_rng_window
           end
         end
 
-        // Give the fronthaul stream of a commit at this tick time to land
+        // Wait PLAN_SETTLE cycles and for an open fronthaul stream before the
+        // check. A commit swapped at this tick streams its entries during the
+        // first few hundred cycles of the build, and the plan needs them.
         PLAN_SETTLE_WAIT: begin
           if (settle_q != SETTLE_W'(PLAN_SETTLE)) begin
             settle_q <= settle_q + 1'b1;
