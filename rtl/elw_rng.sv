@@ -10,8 +10,9 @@ module elw_rng
 
     // Configuration and frame schedule
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the equalization and discovery fields, the profile guard and the
-    // low receiver frame bits are used, and the tick is not needed here
+    // Only the equalization and window fields, the drift margin, the profile
+    // guard and the low receiver frame bits are used, and the tick is not
+    // needed here
     input config_t        config_i,
     input onu_entry_t     onu_active_i      [    NUM_ONUS],
     input profile_entry_t profile_active_i  [NUM_PROFILES],
