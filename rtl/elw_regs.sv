@@ -54,10 +54,14 @@ module elw_regs
     output logic                             build_start_o,
     output frame_t                           build_frame_o,
 
-    // Directed ranging
-    output logic ranging_request_o,
-    output onu_t ranging_onu_o,
-    output logic ranging_channel_o,
+    // Directed ranging and quiet window counters
+    input  logic [NUM_CHANNELS-1:0] ranging_full_i,
+    output logic                    ranging_request_o,
+    output onu_t                    ranging_onu_o,
+    output logic                    ranging_channel_o,
+    input  logic [            15:0] window_deferred_i[NUM_CHANNELS],
+    input  logic [            15:0] window_forced_i  [NUM_CHANNELS],
+    input  logic [            15:0] items_suspended_i[NUM_CHANNELS],
 
     // Host table bus
     output table_req_t table_req_o,
@@ -96,6 +100,8 @@ module elw_regs
   onu_t                                      onu_index;
 
   // Execution
+  logic                                      ranging_wait;
+  logic                                      register_hold;
   logic                                      local_access;
   logic                                      write_allowed;
   logic                                      register_refused;
@@ -193,7 +199,10 @@ module elw_regs
   // Registers
   // ---------------------------------------------------------------------------
 
-  assign local_access = access_valid && !table_busy;
+  // Hold a RANGING write until the full flag of its channel has settled
+  assign register_hold = access_valid && access_write && (target == TARGET_REGISTER) &&
+      ranging_wait;
+  assign local_access = access_valid && !table_busy && !register_hold;
   assign write_allowed = local_access && access_write && access_full_strobe;
   assign profile_write = write_allowed && (target == TARGET_PROFILE) && !commit_pending;
   assign onu_write = write_allowed && (target == TARGET_ONU) && !commit_pending;
@@ -219,8 +228,13 @@ module elw_regs
       .commit_status_i   (commit_status),
       .rx_frame_i        (rx_frame),
       .next_frame_i      (next_frame),
+      .window_deferred_i (window_deferred_i),
+      .window_forced_i   (window_forced_i),
+      .items_suspended_i (items_suspended_i),
       .config_o          (config_active),
       .config_written_o  (config_written),
+      .ranging_full_i    (ranging_full_i),
+      .ranging_wait_o    (ranging_wait),
       .ranging_request_o (ranging_request_o),
       .ranging_onu_o     (ranging_onu_o),
       .ranging_channel_o (ranging_channel_o)
@@ -297,7 +311,7 @@ module elw_regs
       access_done  = table_done;
       access_resp  = table_ok ? RESP_OKAY : RESP_SLVERR;
       access_rdata = (table_ok && !access_write) ? table_rdata : '0;
-    end else if (access_valid) begin
+    end else if (local_access) begin
       access_done = !table_issue;
       case (target)
         TARGET_REGISTER: begin
@@ -395,6 +409,7 @@ module elw_regs
   // ---------------------------------------------------------------------------
 
   `ELW_ASSERT(one_access_path, clk_i, rst_ni, table_issue |-> !access_done)
+  `ELW_ASSERT(held_write_waits, clk_i, rst_ni, register_hold |-> !access_done)
   `ELW_ASSERT_KNOWN(event_known, clk_i, rst_ni, event_o.valid)
 
 endmodule

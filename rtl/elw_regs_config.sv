@@ -29,38 +29,57 @@ module elw_regs_config
     input frame_t         rx_frame_i,
     input frame_t         next_frame_i,
 
+    // Quiet window counters
+    input logic [15:0] window_deferred_i[NUM_CHANNELS],
+    input logic [15:0] window_forced_i  [NUM_CHANNELS],
+    input logic [15:0] items_suspended_i[NUM_CHANNELS],
+
     // Configuration
     output config_t config_o,
     output config_t config_written_o,
 
     // Directed ranging
-    output logic ranging_request_o,
-    output onu_t ranging_onu_o,
-    output logic ranging_channel_o
+    input  logic [NUM_CHANNELS-1:0] ranging_full_i,
+    output logic                    ranging_wait_o,
+    output logic                    ranging_request_o,
+    output onu_t                    ranging_onu_o,
+    output logic                    ranging_channel_o
 );
 
   `include "elw_assert.svh"
 
-  logic                 register_write;
-  logic                 register_refused;
-  logic                 lead_refused;
-  logic    [      31:0] register_rdata;
+  localparam int unsigned SETTLE_W = $clog2(RANGING_SETTLE + 1);
 
-  config_t              config_written_q;
-  config_t              config_q;
-  logic                 lead_refused_q;
-  logic                 ranging_request_q;
-  onu_t                 ranging_onu_q;
-  logic                 ranging_channel_q;
-  logic    [SEC_W-33:0] tod_seconds_high_q;
-  logic    [  NS_W-1:0] tod_nanoseconds_q;
-  logic                 tod_valid_q;
-  frame_t               tod_frame_q;
-  logic    [SEC_W-33:0] pps_seconds_high_q;
-  logic    [  NS_W-1:0] pps_nanoseconds_q;
-  logic    [       7:0] pps_count_q;
+  logic                   register_write;
+  logic                   register_refused;
+  logic                   lead_refused;
+  logic    [        31:0] register_rdata;
 
-  logic                 unused_inputs;
+  config_t                config_written_q;
+  config_t                config_q;
+  logic                   lead_refused_q;
+  logic    [        31:0] deferred_word;
+  logic    [        31:0] forced_word;
+  logic    [        31:0] suspended_word;
+
+  logic                   ranging_full;
+  logic                   ranging_wait;
+  logic                   ranging_write;
+  logic                   request_full;
+  logic    [SETTLE_W-1:0] ranging_settle_q   [NUM_CHANNELS];
+  logic                   ranging_request_q;
+  onu_t                   ranging_onu_q;
+  logic                   ranging_channel_q;
+
+  logic    [  SEC_W-33:0] tod_seconds_high_q;
+  logic    [    NS_W-1:0] tod_nanoseconds_q;
+  logic                   tod_valid_q;
+  frame_t                 tod_frame_q;
+  logic    [  SEC_W-33:0] pps_seconds_high_q;
+  logic    [    NS_W-1:0] pps_nanoseconds_q;
+  logic    [         7:0] pps_count_q;
+
+  logic                   unused_inputs;
 
   assign unused_inputs = ^{snapshot_i.step_count, snapshot_i.word, snapshot_i.trim};
 
@@ -68,14 +87,31 @@ module elw_regs_config
   assign register_refused_o = register_refused;
   assign lead_refusal_o = write_i && lead_refused;
 
+  // Look up the full flag and the settle time of the written channel
+  always_comb begin
+    ranging_full = 1'b1;
+    ranging_wait = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (access_wdata_i[8] == 1'(c)) begin
+        ranging_full = ranging_full_i[c];
+        ranging_wait = (ranging_settle_q[c] != '0);
+      end
+    end
+  end
+
+  assign ranging_wait_o = (register_offset_i == OFFSET_RANGING) && ranging_wait;
+
   // Refuse read-only targets, values out of range and shadow writes while pending
   always_comb begin
     register_refused = 1'b0;
     lead_refused = 1'b0;
     case (register_offset_i)
       OFFSET_CONTROL, OFFSET_QUANTUM, OFFSET_AGE_LIMIT, OFFSET_FRONTHAUL_MARGIN,
-      OFFSET_REPORT_POLL, OFFSET_RANGING: begin
+      OFFSET_REPORT_POLL: begin
         register_refused = 1'b0;
+      end
+      OFFSET_RANGING: begin
+        register_refused = ranging_full;
       end
       OFFSET_MAP_DEADLINE: begin
         register_refused = (access_wdata_i[DEADLINE_W-1:0] < DEADLINE_W'(DEADLINE_MIN)) ||
@@ -96,8 +132,16 @@ module elw_regs_config
       OFFSET_FILTER_COUNT: begin
         register_refused = (access_wdata_i[FILTER_W-1:0] == '0);
       end
-      OFFSET_DISCOVERY, OFFSET_DISCOVERY_WINDOW: begin
+      OFFSET_DISCOVERY: begin
         register_refused = commit_pending_i;
+      end
+      OFFSET_DISCOVERY_WINDOW, OFFSET_RANGING_WINDOW: begin
+        register_refused = commit_pending_i ||
+            (access_wdata_i[WORD_W-1:0] >= WORD_W'(WORDS_PER_FRAME));
+      end
+      OFFSET_DISCOVERY_LENGTH: begin
+        register_refused = commit_pending_i ||
+            (access_wdata_i[WINDOW_LEN_W-1:0] > WINDOW_LEN_W'(MAX_WINDOW_WORDS));
       end
       OFFSET_COMMIT: begin
         register_refused = access_wdata_i[0] && commit_pending_i;
@@ -153,8 +197,14 @@ module elw_regs_config
           config_written_q.max_deferral <= access_wdata_i[18:16];
         end
         OFFSET_DISCOVERY_WINDOW: begin
-          config_written_q.discovery_offset <= access_wdata_i[15:0];
-          config_written_q.discovery_length <= access_wdata_i[31:16];
+          config_written_q.discovery_offset <= access_wdata_i[WORD_W-1:0];
+        end
+        OFFSET_DISCOVERY_LENGTH: begin
+          config_written_q.discovery_length <= access_wdata_i[WINDOW_LEN_W-1:0];
+        end
+        OFFSET_RANGING_WINDOW: begin
+          config_written_q.ranging_offset <= access_wdata_i[WORD_W-1:0];
+          config_written_q.ranging_length <= access_wdata_i[31:16];
         end
         default: begin
         end
@@ -173,6 +223,8 @@ module elw_regs_config
     end
   end
 
+  assign ranging_write = register_write && (register_offset_i == OFFSET_RANGING);
+
   // Pulse a ranging request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,10 +232,28 @@ module elw_regs_config
       ranging_onu_q <= '0;
       ranging_channel_q <= 1'b0;
     end else begin
-      ranging_request_q <= register_write && (register_offset_i == OFFSET_RANGING);
-      if (register_write && (register_offset_i == OFFSET_RANGING)) begin
+      ranging_request_q <= ranging_write;
+      if (ranging_write) begin
         ranging_onu_q <= access_wdata_i[ONU_W-1:0];
         ranging_channel_q <= access_wdata_i[8];
+      end
+    end
+  end
+
+  // Hold the next write of a channel until its full flag counts the request. The flag follows
+  // the request pulse by a few cycles, and a write decided in between could overfill the queue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        ranging_settle_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (ranging_write && (access_wdata_i[8] == 1'(c))) begin
+          ranging_settle_q[c] <= SETTLE_W'(RANGING_SETTLE);
+        end else if (ranging_settle_q[c] != '0) begin
+          ranging_settle_q[c] <= ranging_settle_q[c] - 1'b1;
+        end
       end
     end
   end
@@ -214,6 +284,18 @@ module elw_regs_config
         pps_nanoseconds_q <= snapshot_i.pps_nanoseconds;
         pps_count_q <= snapshot_i.pps_count;
       end
+    end
+  end
+
+  // Pack the channel counters, channel 1 reading 0 in the single build
+  always_comb begin
+    deferred_word  = '0;
+    forced_word    = '0;
+    suspended_word = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      deferred_word[16*c+:16]  = window_deferred_i[c];
+      forced_word[16*c+:16]    = window_forced_i[c];
+      suspended_word[16*c+:16] = items_suspended_i[c];
     end
   end
 
@@ -251,9 +333,14 @@ module elw_regs_config
           config_written_q.discovery_enable
         };
       end
-      OFFSET_DISCOVERY_WINDOW: begin
-        register_rdata = {config_written_q.discovery_length, config_written_q.discovery_offset};
+      OFFSET_DISCOVERY_WINDOW: register_rdata = 32'(config_written_q.discovery_offset);
+      OFFSET_DISCOVERY_LENGTH: register_rdata = 32'(config_written_q.discovery_length);
+      OFFSET_RANGING_WINDOW: begin
+        register_rdata = {config_written_q.ranging_length, config_written_q.ranging_offset};
       end
+      OFFSET_WINDOW_DEFERRED: register_rdata = deferred_word;
+      OFFSET_WINDOW_FORCED: register_rdata = forced_word;
+      OFFSET_ITEMS_SUSPENDED: register_rdata = suspended_word;
       OFFSET_COMMIT_STATUS: register_rdata = 32'(commit_status_i);
       OFFSET_FRAME: register_rdata = rx_frame_i;
       OFFSET_NEXT_FRAME: register_rdata = next_frame_i;
@@ -297,6 +384,8 @@ module elw_regs_config
         config_q.max_deferral <= config_written_q.max_deferral;
         config_q.discovery_offset <= config_written_q.discovery_offset;
         config_q.discovery_length <= config_written_q.discovery_length;
+        config_q.ranging_offset <= config_written_q.ranging_offset;
+        config_q.ranging_length <= config_written_q.ranging_length;
       end
     end
   end
@@ -305,6 +394,17 @@ module elw_regs_config
   assign config_written_o = config_written_q;
 
   // Checks
+
+  // Find the full flag of the pulsed channel
+  always_comb begin
+    request_full = 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (ranging_channel_q == 1'(c)) begin
+        request_full = ranging_full_i[c];
+      end
+    end
+  end
+
   logic lead_ok;
   logic active_lead_ok;
   logic rounds_ok;
@@ -326,5 +426,12 @@ module elw_regs_config
   `ELW_ASSERT_F(margin_in_range, clk_i, rst_ni, config_written_q.drift_margin != '0)
   `ELW_ASSERT_F(filter_in_range, clk_i, rst_ni, config_written_q.filter_count != '0)
   `ELW_ASSERT(ranging_pulse, clk_i, rst_ni, ranging_request_o |=> !ranging_request_o)
+  `ELW_ASSERT_F(discovery_offset_in_range, clk_i, rst_ni,
+                config_written_q.discovery_offset < WORD_W'(WORDS_PER_FRAME))
+  `ELW_ASSERT_F(ranging_offset_in_range, clk_i, rst_ni,
+                config_written_q.ranging_offset < WORD_W'(WORDS_PER_FRAME))
+  `ELW_ASSERT_F(discovery_length_in_range, clk_i, rst_ni,
+                config_written_q.discovery_length <= WINDOW_LEN_W'(MAX_WINDOW_WORDS))
+  `ELW_ASSERT(request_not_full, clk_i, rst_ni, ranging_request_o |-> !request_full)
 
 endmodule

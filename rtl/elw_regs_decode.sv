@@ -62,7 +62,8 @@ module elw_regs_decode
             OFFSET_COMMIT_STATUS, OFFSET_FRAME, OFFSET_NEXT_FRAME, OFFSET_TOD_SECONDS_LO,
             OFFSET_TOD_SECONDS_HI, OFFSET_TOD_NANOSECONDS, OFFSET_TOD_FRAME,
             OFFSET_PPS_SECONDS_LO, OFFSET_PPS_SECONDS_HI, OFFSET_PPS_NANOSECONDS,
-            OFFSET_PPS_COUNT: begin
+            OFFSET_PPS_COUNT, OFFSET_DISCOVERY_LENGTH, OFFSET_RANGING_WINDOW,
+            OFFSET_WINDOW_DEFERRED, OFFSET_WINDOW_FORCED, OFFSET_ITEMS_SUSPENDED: begin
               target = TARGET_REGISTER;
             end
             OFFSET_EVENT_LO: begin
@@ -77,6 +78,11 @@ module elw_regs_decode
             OFFSET_EVENT_STATUS: begin
               target = TARGET_TABLE;
               table_word = 2'd2;
+              table_read_only = 1'b1;
+            end
+            OFFSET_EVENT_DATA: begin
+              target = TARGET_TABLE;
+              table_word = 2'd3;
               table_read_only = 1'b1;
             end
             OFFSET_IRQ_STATUS, OFFSET_IRQ_MASK: begin

@@ -9,6 +9,10 @@ package elw_regs_pkg;
   localparam int unsigned DEADLINE_MIN = 1000;
   localparam int unsigned DEADLINE_MAX = 70000;
 
+  // A RANGING write is decided no earlier than this many cycles after the request pulse of the
+  // last write to its channel, so ranging_full_i must count a request by then
+  localparam int unsigned RANGING_SETTLE = 4;
+
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;

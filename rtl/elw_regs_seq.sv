@@ -63,7 +63,8 @@ module elw_regs_seq
   frame_t         build_frame_q;
   frame_t         next_frame_q;
 
-  // Pick the first failing check in table order
+  // Pick the first failing check in table order. The status codes follow the order of the
+  // checks, WINDOW_CAPACITY last, so the smallest failing code is the first failing check.
   always_comb begin
     refuse_code = profile_fail_q ? COMMIT_PROFILE_OFFSET : COMMIT_OK;
     for (int k = 0; k < CHECK_PORTS; k++) begin
@@ -208,6 +209,8 @@ module elw_regs_seq
   `ELW_ASSERT_F(idle_not_pending, clk_i, rst_ni,
                 (state_q == SEQ_CHECK) || (status_q != COMMIT_PENDING))
   `ELW_ASSERT_F(build_one_per_tick, clk_i, rst_ni, !(build_start_q && build_select))
+  `ELW_ASSERT_F(refusal_is_a_check, clk_i, rst_ni,
+                !checks_finished || (refuse_code != COMMIT_PENDING && refuse_code != COMMIT_BUSY))
   `ELW_ASSERT_KNOWN(commit_known, clk_i, rst_ni, {check_start_o, commit_swap_o, build_start_o})
 
 endmodule
