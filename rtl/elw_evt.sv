@@ -67,6 +67,7 @@ module elw_evt
   logic [15:0] drops;
   logic drop;
   rframe_t popped_frame_q;
+  logic [EVENT_DATA_W-1:0] popped_data_q;
 
   // Host access
   host_state_e host_state_q;
@@ -174,6 +175,8 @@ module elw_evt
       event_word = 32'(popped_frame_q);
     end else if (table_req_i.index == 10'd0 && table_req_i.word == 2'd2) begin
       event_word = {drops, 16'(level)};
+    end else if (table_req_i.index == 10'd0 && table_req_i.word == 2'd3) begin
+      event_word = 32'(popped_data_q);
     end else if (table_req_i.index == 10'd1 && table_req_i.word == 2'd0) begin
       event_word = 32'(status_q);
     end else if (table_req_i.index == 10'd1 && table_req_i.word == 2'd1) begin
@@ -192,6 +195,7 @@ module elw_evt
       host_state_q <= HOST_IDLE;
       table_rsp_o <= '0;
       popped_frame_q <= '0;
+      popped_data_q <= '0;
     end else begin
       table_rsp_o <= '0;
       unique case (host_state_q)
@@ -229,6 +233,7 @@ module elw_evt
             };
             if (pop_event.valid) begin
               popped_frame_q <= pop_event.frame;
+              popped_data_q  <= pop_event.data;
             end
             host_state_q <= HOST_IDLE;
           end

@@ -184,17 +184,21 @@ module tb_evt;
   task automatic pop_and_match(output bit got);
     logic [31:0] word0;
     logic [31:0] word1;
+    logic [31:0] word3;
     event_t seen;
     bit found = 0;
     read(TBL_EVENT, 0, 0, word0);
     got = word0[31];
     if (!got) return;
     read(TBL_EVENT, 0, 1, word1);
+    read(TBL_EVENT, 0, 3, word3);
+    check(word3[31:EVENT_DATA_W] == '0, $sformatf("EVENT_DATA reserved bits read %h", word3));
     seen = '{
         valid: 1'b1,
         event_type: event_type_e'(word0[23:16]),
         id: word0[15:0],
-        frame: word1[15:0]
+        frame: word1[15:0],
+        data: word3[EVENT_DATA_W-1:0]
     };
     foreach (expected_events[s]) begin
       if (!found && expected_events[s].size() > 0 && expected_events[s][0] == seen) begin
@@ -225,7 +229,13 @@ module tb_evt;
   // ---------------------------------------------------------------------------
 
   task automatic pulse_bus(int source, event_type_e kind, int id, int frame, bit expect_kept);
-    bus[source] = '{valid: 1'b1, event_type: kind, id: 16'(id), frame: 16'(frame)};
+    bus[source] = '{
+        valid: 1'b1,
+        event_type: kind,
+        id: 16'(id),
+        frame: 16'(frame),
+        data: EVENT_DATA_W'($urandom)
+    };
     if (expect_kept) expected_events[source].push_back(bus[source]);
     produced++;
   endtask
@@ -258,15 +268,15 @@ module tb_evt;
               if (expect_events) begin
                 expected_events[SOURCES+c].push_back('{valid: 1'b1, event_type: EVT_MISSING_BURST,
                                                      id: EVENT_ID_W'(rx_event[c].onu),
-                                                     frame: rx_event[c].frame});
+                                                     frame: rx_event[c].frame, data: '0});
               end
             end
           end else if (rx_event[c].kind == RX_UNEXPECTED) begin
             unexpected_model[c]++;
             if (expect_events) begin
-              expected_events[SOURCES+c].push_back('{valid: 1'b1,
-                                                   event_type: EVT_UNEXPECTED_DELIM,
-                                                   id: EVENT_ID_W'(c), frame: rx_event[c].frame});
+              expected_events[SOURCES+c].push_back(
+                  '{valid: 1'b1, event_type: EVT_UNEXPECTED_DELIM, id: EVENT_ID_W'(c),
+                  frame: rx_event[c].frame, data: '0});
             end
           end
         end
@@ -340,6 +350,8 @@ module tb_evt;
     rst_n = 1'b1;
     repeat (1100) @(negedge clk);
     $display("tb_evt: seed %0d", seed);
+    read(TBL_EVENT, 0, 3, value);
+    check(value == 32'd0, $sformatf("EVENT_DATA reads %h after reset", value));
 
     // Counters under concurrent sources, read while they change
     $display("cycle %0d: counters under traffic", cycle);
@@ -482,6 +494,40 @@ module tb_evt;
       check(pending_events() == 0, $sformatf("%0d bus events lost", pending_events()));
       read(TBL_EVENT, 0, 2, value);
       check(value == 32'd0, $sformatf("no drops and an empty FIFO, status %h", value));
+    end
+
+    // Event data of ranging results, kept until the next valid pop
+    $display("cycle %0d: event data", cycle);
+    begin
+      logic [EVENT_DATA_W-1:0] data_values[4] = '{20'hFFFFF, 20'h80000, 20'h7FFFF, 20'h00001};
+      foreach (data_values[k]) begin
+        bus[k%SOURCES] = '{
+            valid: 1'b1,
+            event_type: EVT_RANGING_RESULT,
+            id: 16'(k + 40),
+            frame: 16'(k),
+            data: data_values[k]
+        };
+        @(negedge clk);
+        clear_bus();
+        repeat (SOURCES * 2) @(negedge clk);
+        read(TBL_EVENT, 0, 0, value);
+        check(value == {1'b1, 7'd0, EVT_RANGING_RESULT, 16'(k + 40)}, $sformatf(
+              "ranging result %0d pops as %h", k, value));
+        read(TBL_EVENT, 0, 3, value);
+        check(value == 32'(data_values[k]), $sformatf(
+              "EVENT_DATA %h, expected %h", value, data_values[k]));
+      end
+      read(TBL_EVENT, 0, 0, value);
+      check(value == 32'd0, "the FIFO is empty after the ranging results");
+      read(TBL_EVENT, 0, 3, value);
+      check(value == 32'h0000_0001, $sformatf("EVENT_DATA kept over an empty pop, reads %h", value
+            ));
+      read(TBL_EVENT, 0, 1, value);
+      check(value == 32'd3, $sformatf("EVENT_HI kept over an empty pop, reads %h", value));
+      write(TBL_EVENT, 0, 3, 32'hFFFF_FFFF);
+      read(TBL_EVENT, 0, 3, value);
+      check(value == 32'h0000_0001, "a write to EVENT_DATA changes nothing");
     end
 
     // Overflow: the FIFO holds 64, and a full FIFO drops and counts the rest
