@@ -10,4 +10,5 @@ rtl/elw_regs_seq.sv
 rtl/elw_regs.sv
 dv/unit/regs/tb_regs_axil_if.sv
 dv/unit/regs/tb_regs_owner.sv
+dv/unit/regs/tb_regs_ranging_queue.sv
 dv/unit/regs/tb_regs.sv

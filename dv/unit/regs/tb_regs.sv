@@ -2,6 +2,7 @@
 
 module tb_regs;
   import elw_pkg::*;
+  import elw_regs_pkg::RANGING_SETTLE;
 
   // Register map
   localparam logic [15:0] ADDR_ID = 16'h0000;
@@ -29,6 +30,9 @@ module tb_regs;
   localparam logic [15:0] ADDR_EVENT_LO = 16'h0058;
   localparam logic [15:0] ADDR_EVENT_HI = 16'h005C;
   localparam logic [15:0] ADDR_EVENT_STATUS = 16'h0060;
+  localparam logic [15:0] ADDR_DISCOVERY_LENGTH = 16'h0064;
+  localparam logic [15:0] ADDR_RANGING_WINDOW = 16'h0068;
+  localparam logic [15:0] ADDR_EVENT_DATA = 16'h006C;
   localparam logic [15:0] ADDR_TOD_SECONDS_LO = 16'h0070;
   localparam logic [15:0] ADDR_TOD_SECONDS_HI = 16'h0074;
   localparam logic [15:0] ADDR_TOD_NANOSECONDS = 16'h0078;
@@ -37,6 +41,9 @@ module tb_regs;
   localparam logic [15:0] ADDR_PPS_SECONDS_HI = 16'h0084;
   localparam logic [15:0] ADDR_PPS_NANOSECONDS = 16'h0088;
   localparam logic [15:0] ADDR_PPS_COUNT = 16'h008C;
+  localparam logic [15:0] ADDR_WINDOW_DEFERRED = 16'h0090;
+  localparam logic [15:0] ADDR_WINDOW_FORCED = 16'h0094;
+  localparam logic [15:0] ADDR_ITEMS_SUSPENDED = 16'h0098;
 
   // Table windows
   localparam logic [15:0] BASE_PROFILE = 16'h1000;
@@ -100,18 +107,23 @@ module tb_regs;
   logic                             timeline_restart;
 
   logic           [CHECK_PORTS-1:0] check_done;
-  commit_status_e                   check_status     [CHECK_PORTS];
-  int                               check_delay      [CHECK_PORTS];
-  commit_status_e                   check_result     [CHECK_PORTS];
+  commit_status_e                   check_status                   [CHECK_PORTS];
+  int                               check_delay                    [CHECK_PORTS];
+  commit_status_e                   check_result                   [CHECK_PORTS];
 
-  int                               owner_mode       [TABLE_PORTS];
-  int                               owner_delay      [TABLE_PORTS];
-  int                               owner_served     [TABLE_PORTS];
-  int                               owner_abandoned  [TABLE_PORTS];
-  int                               owner_errors     [TABLE_PORTS];
-  int                               single_served    [TABLE_PORTS];
-  int                               single_abandoned [TABLE_PORTS];
-  int                               single_errors    [TABLE_PORTS];
+  int                               owner_mode                     [TABLE_PORTS];
+  int                               owner_delay                    [TABLE_PORTS];
+  int                               owner_served                   [TABLE_PORTS];
+  int                               owner_abandoned                [TABLE_PORTS];
+  int                               owner_errors                   [TABLE_PORTS];
+  int                               single_served                  [TABLE_PORTS];
+  int                               single_abandoned               [TABLE_PORTS];
+  int                               single_errors                  [TABLE_PORTS];
+
+  logic           [           15:0] window_deferred                [          2];
+  logic           [           15:0] window_forced                  [          2];
+  logic           [           15:0] items_suspended                [          2];
+  int                               queue_latency = RANGING_SETTLE;
 
   always #1 clk = ~clk;
 
@@ -126,23 +138,24 @@ module tb_regs;
       .rst_n(rst_n)
   );
 
-  config_t        dual_config;
-  config_t        dual_config_shadow;
-  onu_entry_t     dual_onu_active      [    NUM_ONUS];
-  onu_entry_t     dual_onu_shadow      [    NUM_ONUS];
-  profile_entry_t dual_profile_active  [NUM_PROFILES];
-  profile_entry_t dual_profile_shadow  [NUM_PROFILES];
-  frame_t         dual_rx_frame;
-  logic           dual_check_start;
-  logic           dual_commit_swap;
-  logic           dual_build_start;
-  frame_t         dual_build_frame;
-  logic           dual_ranging_request;
-  onu_t           dual_ranging_onu;
-  logic           dual_ranging_channel;
-  table_req_t     dual_req;
-  table_rsp_t     dual_rsp             [ TABLE_PORTS];
-  event_t         dual_event;
+  config_t              dual_config;
+  config_t              dual_config_shadow;
+  onu_entry_t           dual_onu_active      [    NUM_ONUS];
+  onu_entry_t           dual_onu_shadow      [    NUM_ONUS];
+  profile_entry_t       dual_profile_active  [NUM_PROFILES];
+  profile_entry_t       dual_profile_shadow  [NUM_PROFILES];
+  frame_t               dual_rx_frame;
+  logic                 dual_check_start;
+  logic                 dual_commit_swap;
+  logic                 dual_build_start;
+  frame_t               dual_build_frame;
+  logic                 dual_ranging_request;
+  onu_t                 dual_ranging_onu;
+  logic                 dual_ranging_channel;
+  logic           [1:0] dual_ranging_full;
+  table_req_t           dual_req;
+  table_rsp_t           dual_rsp             [ TABLE_PORTS];
+  event_t               dual_event;
 
   elw_regs #(
       .NUM_CHANNELS(2)
@@ -186,12 +199,27 @@ module tb_regs;
       .commit_swap_o     (dual_commit_swap),
       .build_start_o     (dual_build_start),
       .build_frame_o     (dual_build_frame),
+      .ranging_full_i    (dual_ranging_full),
       .ranging_request_o (dual_ranging_request),
       .ranging_onu_o     (dual_ranging_onu),
       .ranging_channel_o (dual_ranging_channel),
+      .window_deferred_i (window_deferred),
+      .window_forced_i   (window_forced),
+      .items_suspended_i (items_suspended),
       .table_req_o       (dual_req),
       .table_rsp_i       (dual_rsp),
       .event_o           (dual_event)
+  );
+
+  tb_regs_ranging_queue #(
+      .CHANNELS(2)
+  ) u_dual_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request_i(dual_ranging_request),
+      .channel_i(dual_ranging_channel),
+      .latency_i(queue_latency),
+      .full_o   (dual_ranging_full)
   );
 
   for (genvar p = 0; p < TABLE_PORTS; p++) begin : g_dual_owner
@@ -235,9 +263,18 @@ module tb_regs;
   logic                             single_ranging_request;
   onu_t                             single_ranging_onu;
   logic                             single_ranging_channel;
+  logic                             single_ranging_full;
+  logic           [           15:0] single_window_deferred [           1];
+  logic           [           15:0] single_window_forced   [           1];
+  logic           [           15:0] single_items_suspended [           1];
   table_req_t                       single_req;
   table_rsp_t                       single_rsp             [ TABLE_PORTS];
   event_t                           single_event;
+
+  // Give the single build the channel 0 counters
+  assign single_window_deferred[0] = window_deferred[0];
+  assign single_window_forced[0] = window_forced[0];
+  assign single_items_suspended[0] = items_suspended[0];
 
   // Tie every checker of the single build to done and OK
   assign single_check_done = '1;
@@ -287,12 +324,27 @@ module tb_regs;
       .commit_swap_o     (single_commit_swap),
       .build_start_o     (single_build_start),
       .build_frame_o     (single_build_frame),
+      .ranging_full_i    (single_ranging_full),
       .ranging_request_o (single_ranging_request),
       .ranging_onu_o     (single_ranging_onu),
       .ranging_channel_o (single_ranging_channel),
+      .window_deferred_i (single_window_deferred),
+      .window_forced_i   (single_window_forced),
+      .items_suspended_i (single_items_suspended),
       .table_req_o       (single_req),
       .table_rsp_i       (single_rsp),
       .event_o           (single_event)
+  );
+
+  tb_regs_ranging_queue #(
+      .CHANNELS(1)
+  ) u_single_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request_i(single_ranging_request),
+      .channel_i(single_ranging_channel),
+      .latency_i(queue_latency),
+      .full_o   (single_ranging_full)
   );
 
   for (genvar p = 0; p < TABLE_PORTS; p++) begin : g_single_owner
@@ -578,6 +630,10 @@ module tb_regs;
     tick_frame <= '0;
     timeline_restart <= 1'b0;
     word_up <= 1'b1;
+    window_deferred = '{16'd0, 16'd0};
+    window_forced   = '{16'd0, 16'd0};
+    items_suspended = '{16'd0, 16'd0};
+    queue_latency   = RANGING_SETTLE;
     set_owners(OWNER_RANDOM);
     set_checkers(4);
     model_enable = 0;
@@ -637,7 +693,9 @@ module tb_regs;
       '{ADDR_FRONTHAUL_MARGIN, 32'd0, 32'h0000_FFFF},
       '{ADDR_REPORT_POLL, 32'd0, 32'hFFFF_00FF},
       '{ADDR_DISCOVERY, 32'd0, 32'h0007_FF01},
-      '{ADDR_DISCOVERY_WINDOW, 32'd0, 32'hFFFF_FFFF}
+      '{ADDR_DISCOVERY_WINDOW, 32'd0, 32'h0000_FFFF},
+      '{ADDR_DISCOVERY_LENGTH, 32'd0, 32'h0007_FFFF},
+      '{ADDR_RANGING_WINDOW, 32'd0, 32'hFFFF_FFFF}
   };
 
   // A value inside the range of each register
@@ -649,6 +707,9 @@ module tb_regs;
       ADDR_DRIFT_MARGIN: return 32'($urandom_range(1, 7));
       ADDR_ROUND_LIMIT: return 32'($urandom_range(1, 8));
       ADDR_FILTER_COUNT: return 32'($urandom_range(1, 15));
+      ADDR_DISCOVERY_WINDOW: return 32'($urandom_range(0, 48599));
+      ADDR_DISCOVERY_LENGTH: return 32'($urandom_range(0, 291600));
+      ADDR_RANGING_WINDOW: return {16'($urandom), 16'($urandom_range(0, 48599))};
       default: return $urandom;
     endcase
   endfunction
@@ -726,6 +787,9 @@ module tb_regs;
     read_expect(ADDR_COMMIT_STATUS, 32'd0, 32'h0000_000F, "COMMIT_STATUS");
     read_expect(ADDR_FRAME, 32'd0, '1, "FRAME");
     read_expect(ADDR_NEXT_FRAME, 32'd0, '1, "NEXT_FRAME");
+    read_expect(ADDR_WINDOW_DEFERRED, 32'd0, '1, "WINDOW_DEFERRED");
+    read_expect(ADDR_WINDOW_FORCED, 32'd0, '1, "WINDOW_FORCED");
+    read_expect(ADDR_ITEMS_SUSPENDED, 32'd0, '1, "ITEMS_SUSPENDED");
     read_expect(ADDR_STATUS, {27'd0, 1'b0, 1'b0, snapshot.valid, word_up, 1'b0}, 32'h1F, "STATUS");
 
     // Check the configuration outputs
@@ -737,7 +801,8 @@ module tb_regs;
               dual_config.fronthaul_margin == 0 && dual_config.report_interval == 0 &&
               dual_config.report_grant_words == 0 && dual_config.discovery_enable == 0 &&
               dual_config.discovery_period == 0 && dual_config.discovery_offset == 0 &&
-              dual_config.discovery_length == 0 && dual_config.max_deferral == 0,
+              dual_config.discovery_length == 0 && dual_config.max_deferral == 0 &&
+              dual_config.ranging_offset == 0 && dual_config.ranging_length == 0,
         "config_o holds the reset values");
     check(dual_config_shadow == dual_config, "config_shadow_o equals config_o after reset");
 
@@ -774,8 +839,12 @@ module tb_regs;
     check(dual_config_shadow.map_deadline == values[2][16:0], "config_shadow_o.map_deadline");
     check(
         dual_config_shadow.discovery_offset == values[11][15:0] &&
-              dual_config_shadow.discovery_length == values[11][31:16],
+              dual_config_shadow.discovery_length == values[12][18:0],
         "config_shadow_o discovery window");
+    check(
+        dual_config_shadow.ranging_offset == values[13][15:0] &&
+              dual_config_shadow.ranging_length == values[13][31:16],
+        "config_shadow_o ranging window");
     check(
         dual_config_shadow.discovery_enable == values[10][0] &&
               dual_config_shadow.discovery_period == values[10][15:8] &&
@@ -796,8 +865,9 @@ module tb_regs;
         "config_o takes the direct fields at the tick");
     check(
         dual_config.discovery_enable == 0 && dual_config.discovery_offset == 0 &&
-              dual_config.discovery_length == 0 && dual_config.discovery_period == 0,
-        "config_o keeps shadowed discovery fields until a commit");
+              dual_config.discovery_length == 0 && dual_config.discovery_period == 0 &&
+              dual_config.ranging_offset == 0 && dual_config.ranging_length == 0,
+        "config_o keeps shadowed window fields until a commit");
     read_expect(ADDR_FRAME, 32'd100, '1, "FRAME follows the tick");
 
     // Write reserved bits and check the fields alone change
@@ -815,6 +885,8 @@ module tb_regs;
     int bad_leads[4] = '{0, 1, 9, 15};
     int bad_rounds[3] = '{0, 9, 15};
     logic [31:0] bad_deadlines[5] = '{32'd0, 32'd999, 32'd70001, 32'h1FFFF, 32'h0002_0000};
+    logic [31:0] bad_offsets[3] = '{32'd48600, 32'd48601, 32'h0000_FFFF};
+    logic [31:0] bad_lengths[3] = '{32'd291601, 32'd300000, 32'h0007_FFFF};
     begin_test("range refusals");
     foreach (rw_registers[i]) begin
       write_expect(rw_registers[i].addr, rw_registers[i].reset_value, OKAY, "restore");
@@ -859,6 +931,37 @@ module tb_regs;
     read_expect(ADDR_FILTER_COUNT, 32'd4, 32'hF, "FILTER_COUNT unchanged");
     write_expect(ADDR_FILTER_COUNT, 32'd15, OKAY, "FILTER_COUNT 15");
     read_expect(ADDR_FILTER_COUNT, 32'd15, 32'hF, "FILTER_COUNT 15 taken");
+
+    foreach (bad_offsets[i]) begin
+      write_expect(ADDR_DISCOVERY_WINDOW, bad_offsets[i], SLVERR, $sformatf(
+                   "DISCOVERY_WINDOW 0x%08h", bad_offsets[i]));
+      read_expect(ADDR_DISCOVERY_WINDOW, 32'd0, '1, "DISCOVERY_WINDOW unchanged");
+      write_expect(ADDR_RANGING_WINDOW, {16'd500, bad_offsets[i][15:0]}, SLVERR, $sformatf(
+                   "RANGING_WINDOW offset %0d", bad_offsets[i][15:0]));
+      read_expect(ADDR_RANGING_WINDOW, 32'd0, '1, "RANGING_WINDOW unchanged");
+    end
+    write_expect(ADDR_DISCOVERY_WINDOW, 32'd48599, OKAY, "DISCOVERY_WINDOW 48599");
+    read_expect(ADDR_DISCOVERY_WINDOW, 32'd48599, '1, "DISCOVERY_WINDOW 48599 taken");
+    write_expect(ADDR_DISCOVERY_WINDOW, 32'hFFFF_0000, OKAY, "DISCOVERY_WINDOW 0, upper bits set");
+    read_expect(ADDR_DISCOVERY_WINDOW, 32'd0, '1, "DISCOVERY_WINDOW reads 0 above the offset");
+    write_expect(ADDR_RANGING_WINDOW, {16'hFFFF, 16'd48599}, OKAY, "RANGING_WINDOW 48599");
+    read_expect(ADDR_RANGING_WINDOW, {16'hFFFF, 16'd48599}, '1, "RANGING_WINDOW 48599 taken");
+    write_expect(ADDR_RANGING_WINDOW, 32'd0, OKAY, "RANGING_WINDOW 0");
+    read_expect(ADDR_RANGING_WINDOW, 32'd0, '1, "RANGING_WINDOW 0 taken");
+
+    foreach (bad_lengths[i]) begin
+      write_expect(ADDR_DISCOVERY_LENGTH, bad_lengths[i], SLVERR, $sformatf(
+                   "DISCOVERY_LENGTH %0d", bad_lengths[i][18:0]));
+      read_expect(ADDR_DISCOVERY_LENGTH, 32'd0, '1, "DISCOVERY_LENGTH unchanged");
+    end
+    write_expect(ADDR_DISCOVERY_LENGTH, 32'd291600, OKAY, "DISCOVERY_LENGTH 291600");
+    read_expect(ADDR_DISCOVERY_LENGTH, 32'd291600, '1, "DISCOVERY_LENGTH 291600 taken");
+    write_expect(ADDR_DISCOVERY_LENGTH, 32'hFFF8_0000, OKAY, "DISCOVERY_LENGTH 0, upper bits set");
+    read_expect(ADDR_DISCOVERY_LENGTH, 32'd0, '1, "DISCOVERY_LENGTH reads 0 above the field");
+    check(
+        dual_config_shadow.discovery_length == 0 && dual_config_shadow.discovery_offset == 0 &&
+              dual_config_shadow.ranging_offset == 0,
+        "config_shadow_o holds the last accepted windows");
     check(count_events(EVT_LEAD_REFUSED) == 0, "range refusals raise no lead event");
     end_test();
   endtask
@@ -874,6 +977,10 @@ module tb_regs;
         ADDR_EVENT_LO,
         ADDR_EVENT_HI,
         ADDR_EVENT_STATUS,
+        ADDR_EVENT_DATA,
+        ADDR_WINDOW_DEFERRED,
+        ADDR_WINDOW_FORCED,
+        ADDR_ITEMS_SUSPENDED,
         ADDR_TOD_SECONDS_LO,
         ADDR_TOD_SECONDS_HI,
         ADDR_TOD_NANOSECONDS,
@@ -923,10 +1030,9 @@ module tb_regs;
 
   task automatic test_decode_errors();
     logic [15:0] unmapped[$] = '{
-        16'h0064,
-        16'h0068,
-        16'h006C,
-        16'h0090,
+        16'h009C,
+        16'h00A0,
+        16'h00F0,
         16'h00FC,
         16'h0100,
         16'h0FFC,
@@ -997,6 +1103,8 @@ module tb_regs;
     read_expect(ADDR_EVENT_STATUS, owner_default(TPORT_EVT, TBL_EVENT, 0, 0, 2), '1,
                 "EVENT_STATUS");
     expect_request(0, TBL_EVENT, 0, 0, 2, '0, "EVENT_STATUS");
+    read_expect(ADDR_EVENT_DATA, owner_default(TPORT_EVT, TBL_EVENT, 0, 0, 3), '1, "EVENT_DATA");
+    expect_request(0, TBL_EVENT, 0, 0, 3, '0, "EVENT_DATA");
     read_expect(ADDR_IRQ_STATUS, owner_default(TPORT_EVT, TBL_EVENT, 0, 1, 0), '1, "IRQ_STATUS");
     expect_request(0, TBL_EVENT, 0, 1, 0, '0, "IRQ_STATUS");
     write_expect(ADDR_IRQ_STATUS, 32'h0000_0005, OKAY, "IRQ_STATUS one to clear");
@@ -1190,13 +1298,17 @@ module tb_regs;
     end
     fill_valid_profiles();
     write_expect(ADDR_DISCOVERY, 32'h0005_2001, OKAY, "DISCOVERY");
-    write_expect(ADDR_DISCOVERY_WINDOW, 32'h0200_1000, OKAY, "DISCOVERY_WINDOW");
+    write_expect(ADDR_DISCOVERY_WINDOW, 32'h0000_1000, OKAY, "DISCOVERY_WINDOW");
+    write_expect(ADDR_DISCOVERY_LENGTH, 32'd150_000, OKAY, "DISCOVERY_LENGTH");
+    write_expect(ADDR_RANGING_WINDOW, {16'd2400, 16'd45_000}, OKAY, "RANGING_WINDOW");
     check(
         dual_config_shadow.discovery_enable && dual_config_shadow.discovery_period == 8'h20 &&
               dual_config_shadow.max_deferral == 3'd5 &&
               dual_config_shadow.discovery_offset == 16'h1000 &&
-              dual_config_shadow.discovery_length == 16'h0200,
-        "config_shadow_o carries the discovery values");
+              dual_config_shadow.discovery_length == 19'd150_000 &&
+              dual_config_shadow.ranging_offset == 16'd45_000 &&
+              dual_config_shadow.ranging_length == 16'd2400,
+        "config_shadow_o carries the window values");
 
     // Request the commit and watch the checks
     check_delay  = '{10, 30, 5};
@@ -1215,7 +1327,10 @@ module tb_regs;
     for (int i = 0; i < NUM_ONUS; i++) begin
       check(dual_onu_active[i] == '0, $sformatf("onu_active_o[%0d] waits for the tick", i));
     end
-    check(dual_config.discovery_enable == 0, "discovery waits for the tick");
+    check(
+        dual_config.discovery_enable == 0 && dual_config.discovery_length == 0 &&
+              dual_config.ranging_offset == 0 && dual_config.ranging_length == 0,
+        "window values wait for the tick");
 
     // Swap at the tick and build after it
     build_cycles.delete();
@@ -1242,8 +1357,9 @@ module tb_regs;
     check(
         dual_config.discovery_enable && dual_config.discovery_period == 8'h20 &&
               dual_config.max_deferral == 3'd5 && dual_config.discovery_offset == 16'h1000 &&
-              dual_config.discovery_length == 16'h0200,
-        "config_o discovery after the swap");
+              dual_config.discovery_length == 19'd150_000 &&
+              dual_config.ranging_offset == 16'd45_000 && dual_config.ranging_length == 16'd2400,
+        "config_o window values after the swap");
     check(has_event(EVT_COMMIT_DONE, 16'd0, 1'b1, rframe_t'(frame)),
           "EVT_COMMIT_DONE with the frame of the tick");
     check(count_events(EVT_COMMIT_DONE) == 1 && count_events(EVT_COMMIT_REFUSED) == 0,
@@ -1343,10 +1459,22 @@ module tb_regs;
         "active discovery unchanged");
 
     // Several fail and the first in table order wins
-    check_result = '{COMMIT_SERVICE_RATE, COMMIT_WINDOW_OVERLAP, COMMIT_CARRIED_TAIL};
+    check_result = '{COMMIT_SERVICE_RATE, COMMIT_WINDOW_CAPACITY, COMMIT_CARRIED_TAIL};
     refused_commit(COMMIT_CARRIED_TAIL, "three failures");
-    check_result = '{COMMIT_ONU_RANGE, COMMIT_WINDOW_OVERLAP, COMMIT_OK};
-    refused_commit(COMMIT_ONU_RANGE, "ONU range before window overlap");
+    check_result = '{COMMIT_ONU_RANGE, COMMIT_WINDOW_CAPACITY, COMMIT_OK};
+    refused_commit(COMMIT_ONU_RANGE, "ONU range before window capacity");
+
+    // The service checker reports window capacity, and it is last in the order
+    check_result = '{COMMIT_OK, COMMIT_OK, COMMIT_OK};
+    check_result[CHECK_SLA] = COMMIT_WINDOW_CAPACITY;
+    refused_commit(COMMIT_WINDOW_CAPACITY, "window capacity alone");
+    check_result = '{COMMIT_PERIODIC_ORDER, COMMIT_PERIODIC_OVERLAP, COMMIT_PERIODIC_ORDER};
+    check_result[CHECK_SLA] = COMMIT_WINDOW_CAPACITY;
+    refused_commit(COMMIT_PERIODIC_ORDER, "periodic order before window capacity");
+    check_result = '{COMMIT_OK, COMMIT_OK, COMMIT_OK};
+    check_result[CHECK_PLC+1] = COMMIT_CARRIED_TAIL;
+    check_result[CHECK_SLA] = COMMIT_WINDOW_CAPACITY;
+    refused_commit(COMMIT_CARRIED_TAIL, "carried tail on channel 1 before window capacity");
 
     // The block's own profile check takes its place in the order
     write_expect(BASE_PROFILE + 16'h0014, 32'h0000_1D00, OKAY, "AGC offset beyond the overhead");
@@ -1354,8 +1482,9 @@ module tb_regs;
     refused_commit(COMMIT_PROFILE_OFFSET, "profile offset");
     check_result = '{COMMIT_SERVICE_BURST, COMMIT_OK, COMMIT_OK};
     refused_commit(COMMIT_SERVICE_BURST, "service burst before profile offset");
-    check_result = '{COMMIT_OK, COMMIT_WINDOW_OVERLAP, COMMIT_OK};
-    refused_commit(COMMIT_PROFILE_OFFSET, "profile offset before window overlap");
+    check_result = '{COMMIT_OK, COMMIT_OK, COMMIT_OK};
+    check_result[CHECK_SLA] = COMMIT_WINDOW_CAPACITY;
+    refused_commit(COMMIT_PROFILE_OFFSET, "profile offset before window capacity");
 
     // An offset equal to the overhead passes
     write_expect(BASE_PROFILE + 16'h0014, 32'h0000_1C00, OKAY, "AGC offset at the overhead");
@@ -1400,7 +1529,9 @@ module tb_regs;
     write_expect(BASE_ONU + 16'h0020, 32'h0000_001F, SLVERR, "ONU while pending");
     write_expect(BASE_PROFILE + 16'h0008, 32'h0000_0001, SLVERR, "profile while pending");
     write_expect(ADDR_DISCOVERY, 32'h0000_0001, SLVERR, "DISCOVERY while pending");
-    write_expect(ADDR_DISCOVERY_WINDOW, 32'h0001_0001, SLVERR, "DISCOVERY_WINDOW while pending");
+    write_expect(ADDR_DISCOVERY_WINDOW, 32'h0000_0001, SLVERR, "DISCOVERY_WINDOW while pending");
+    write_expect(ADDR_DISCOVERY_LENGTH, 32'h0000_0001, SLVERR, "DISCOVERY_LENGTH while pending");
+    write_expect(ADDR_RANGING_WINDOW, 32'h0001_0001, SLVERR, "RANGING_WINDOW while pending");
     write_expect(BASE_PERIODIC0 + 16'h0010, 32'h1, SLVERR, "periodic 0 while pending");
     write_expect(BASE_PERIODIC1 + 16'h0010, 32'h1, SLVERR, "periodic 1 while pending");
     write_expect(BASE_SERVICE + 16'h0100, 32'h1, SLVERR, "service while pending");
@@ -1408,6 +1539,9 @@ module tb_regs;
     check(table_log.size() == 0, "refused shadow writes are not forwarded");
     check(check_start_cycles.size() == 0, "second COMMIT starts no check");
     read_expect(BASE_ONU + 16'h0020, 32'h3, 32'h1F, "ONU unchanged");
+    read_expect(ADDR_DISCOVERY_WINDOW, 32'd0, '1, "DISCOVERY_WINDOW unchanged");
+    read_expect(ADDR_DISCOVERY_LENGTH, 32'd0, '1, "DISCOVERY_LENGTH unchanged");
+    read_expect(ADDR_RANGING_WINDOW, 32'd0, '1, "RANGING_WINDOW unchanged");
     read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "still pending");
 
     // Keep run-time tables and direct registers open
@@ -1426,6 +1560,8 @@ module tb_regs;
     write_expect(BASE_ONU + 16'h0020, 32'h0000_001F, OKAY, "ONU after the swap");
     write_expect(BASE_PERIODIC0 + 16'h0010, 32'h1, OKAY, "periodic after the swap");
     write_expect(ADDR_DISCOVERY, 32'h0000_0001, OKAY, "DISCOVERY after the swap");
+    write_expect(ADDR_DISCOVERY_LENGTH, 32'h0000_0001, OKAY, "DISCOVERY_LENGTH after the swap");
+    write_expect(ADDR_RANGING_WINDOW, 32'h0001_0001, OKAY, "RANGING_WINDOW after the swap");
     table_log.delete();
     end_test();
   endtask
@@ -1650,7 +1786,61 @@ module tb_regs;
     end_test();
   endtask
 
+  // Check that request pulses of one channel are at least the settle time apart
+  function automatic bit pulses_spaced(logic channel);
+    longint last = -1000;
+    foreach (ranging_cycles[i]) begin
+      if (ranging_channels[i] == channel) begin
+        if (ranging_cycles[i] - last < RANGING_SETTLE + 1) return 0;
+        last = ranging_cycles[i];
+      end
+    end
+    return 1;
+  endfunction
+
+  // Preload both queues, send RANGING writes back to back on the dual block and count the answers
+  task automatic ranging_round(int level0, int level1, logic channels[$], int expected_accepted,
+                               string what);
+    logic [15:0] addrs[$];
+    logic [31:0] values[$];
+    logic [1:0] resps[$];
+    int accepted = 0;
+    int refused = 0;
+    u_dual_queue.set_level(0, level0);
+    u_dual_queue.set_level(1, level1);
+    wait_cycles(2);
+    ranging_cycles.delete();
+    ranging_channels.delete();
+    foreach (channels[i]) begin
+      addrs.push_back(ADDR_RANGING);
+      values.push_back({23'd0, channels[i], 8'(i)});
+    end
+    dual.write_stream(addrs, values, resps);
+    wait_cycles(RANGING_SETTLE + 2);
+
+    foreach (resps[i]) begin
+      if (resps[i] == OKAY) accepted++;
+      else if (resps[i] == SLVERR) refused++;
+    end
+    check(accepted == expected_accepted && refused == channels.size() - expected_accepted,
+          $sformatf(
+          "%s: %0d OKAY and %0d SLVERR, expected %0d OKAY of %0d",
+          what,
+          accepted,
+          refused,
+          expected_accepted,
+          channels.size()
+          ));
+    check(ranging_cycles.size() == accepted, $sformatf(
+          "%s: %0d pulses for %0d accepted writes", what, ranging_cycles.size(), accepted));
+    check(pulses_spaced(1'b0) && pulses_spaced(1'b1), {
+          what, ": pulses of one channel wait for its full flag"});
+    check(u_dual_queue.overfills == 0, {what, ": no queue overfilled"});
+  endtask
+
   task automatic test_ranging();
+    logic channels[$];
+    int pulses_before;
     begin_test("ranging request");
     ranging_cycles.delete();
     ranging_onus.delete();
@@ -1664,6 +1854,69 @@ module tb_regs;
     wait_cycles(3);
     check(ranging_cycles.size() == 2 && ranging_onus[1] == 8'h07 && ranging_channels[1] == 1'b0,
           "second ranging pulse");
+
+    // Refuse a write to a full queue and send no pulse
+    u_dual_queue.set_level(0, 16);
+    wait_cycles(2);
+    write_expect(ADDR_RANGING, 32'h0000_0009, SLVERR, "RANGING to a full channel 0");
+    write_expect(ADDR_RANGING, 32'h0000_0109, OKAY, "RANGING to channel 1 beside a full channel 0");
+    wait_cycles(3);
+    check(ranging_cycles.size() == 3 && ranging_channels[2] == 1'b1,
+          "only the channel 1 write pulses");
+    u_dual_queue.set_level(0, 15);
+    wait_cycles(2);
+    write_expect(ADDR_RANGING, 32'h0000_000A, OKAY, "RANGING once a slot is free");
+    write_expect(ADDR_RANGING, 32'h0000_000B, SLVERR, "RANGING after the last slot");
+    check(u_dual_queue.overfills == 0, "no queue overfilled by single writes");
+
+    // Fill queues with back-to-back writes, the flag following as late as allowed
+    repeat (20) channels.push_back(1'b0);
+    ranging_round(0, 0, channels, 16, "20 writes to channel 0");
+    channels.delete();
+    for (int n = 0; n < 24; n++) channels.push_back(1'(n % 2));
+    ranging_round(12, 10, channels, 10, "24 writes to alternate channels");
+
+    // Fill a queue whose flag follows in one cycle
+    queue_latency = 1;
+    channels.delete();
+    repeat (18) channels.push_back(1'b0);
+    ranging_round(0, 0, channels, 16, "18 writes with a fast flag");
+    queue_latency = RANGING_SETTLE;
+
+    // Refuse channel 1 in the single build
+    pulses_before = u_single_queue.stray_pulses;
+    single_write_expect(ADDR_RANGING, 32'h0000_0103, SLVERR, "single RANGING channel 1");
+    single_write_expect(ADDR_RANGING, 32'h0000_0003, OKAY, "single RANGING channel 0");
+    wait_cycles(3);
+    u_single_queue.set_level(0, 16);
+    wait_cycles(2);
+    single_write_expect(ADDR_RANGING, 32'h0000_0004, SLVERR, "single RANGING to a full queue");
+    wait_cycles(3);
+    check(u_single_queue.stray_pulses == pulses_before, "single build sends no channel 1 pulse");
+    check(u_single_queue.overfills == 0, "single queue never overfilled");
+    u_dual_queue.set_level(0, 0);
+    u_dual_queue.set_level(1, 0);
+    u_single_queue.set_level(0, 0);
+    end_test();
+  endtask
+
+  task automatic test_window_counters();
+    begin_test("window counters");
+    window_deferred = '{16'h1234, 16'hFFFF};
+    window_forced   = '{16'h0001, 16'h8000};
+    items_suspended = '{16'hABCD, 16'h0042};
+    @(posedge clk);
+    read_expect(ADDR_WINDOW_DEFERRED, 32'hFFFF_1234, '1, "WINDOW_DEFERRED");
+    read_expect(ADDR_WINDOW_FORCED, 32'h8000_0001, '1, "WINDOW_FORCED");
+    read_expect(ADDR_ITEMS_SUSPENDED, 32'h0042_ABCD, '1, "ITEMS_SUSPENDED");
+    single_read_expect(ADDR_WINDOW_DEFERRED, 32'h0000_1234, '1, "single WINDOW_DEFERRED");
+    single_read_expect(ADDR_WINDOW_FORCED, 32'h0000_0001, '1, "single WINDOW_FORCED");
+    single_read_expect(ADDR_ITEMS_SUSPENDED, 32'h0000_ABCD, '1, "single ITEMS_SUSPENDED");
+    write_expect(ADDR_WINDOW_FORCED, 32'd0, SLVERR, "WINDOW_FORCED is read-only");
+    read_expect(ADDR_WINDOW_FORCED, 32'h8000_0001, '1, "WINDOW_FORCED unchanged");
+    window_deferred = '{16'd0, 16'd0};
+    window_forced   = '{16'd0, 16'd0};
+    items_suspended = '{16'd0, 16'd0};
     end_test();
   endtask
 
@@ -1777,7 +2030,9 @@ module tb_regs;
         ADDR_AGE_LIMIT,
         ADDR_FRONTHAUL_MARGIN,
         ADDR_REPORT_POLL,
-        ADDR_DISCOVERY_WINDOW
+        ADDR_DISCOVERY_WINDOW,
+        ADDR_DISCOVERY_LENGTH,
+        ADDR_RANGING_WINDOW
     };
     logic [31:0] masks[logic [15:0]];
     begin_test("random traffic");
@@ -1787,6 +2042,8 @@ module tb_regs;
     masks[ADDR_FRONTHAUL_MARGIN] = 32'hFFFF;
     masks[ADDR_REPORT_POLL] = 32'hFFFF_00FF;
     masks[ADDR_DISCOVERY_WINDOW] = '1;
+    masks[ADDR_DISCOVERY_LENGTH] = '1;
+    masks[ADDR_RANGING_WINDOW] = '1;
     for (int i = 0; i < 16; i++) begin
       addresses.push_back(BASE_ONU + 16'(4 * $urandom_range(0, 255)));
       addresses.push_back(BASE_SERVICE + 16'(4 * $urandom_range(0, 4095)));
@@ -1862,6 +2119,7 @@ module tb_regs;
     test_time_registers();
     test_pps_parity();
     test_ranging();
+    test_window_counters();
     test_table_timeout();
     test_reset_mid_traffic();
     reset_blocks();
@@ -1876,6 +2134,10 @@ module tb_regs;
       check(owner_errors[p] == 0 && single_errors[p] == 0, $sformatf(
             "table requests held until ack on port %0d", p));
     end
+    check(u_dual_queue.overfills == 0 && u_single_queue.overfills == 0,
+          "no ranging queue ever overfilled");
+    check(u_dual_queue.stray_pulses == 0 && u_single_queue.stray_pulses == 0,
+          "no ranging pulse names a missing channel");
     check(owner_served[TPORT_CTS] == 0 && owner_abandoned[TPORT_CTS] == 0,
           "no window reaches the fronthaul owner");
     check(

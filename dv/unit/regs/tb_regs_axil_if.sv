@@ -174,6 +174,49 @@ interface tb_regs_axil_if (
     if (!aborted) receive_b(resp);
   endtask
 
+  // Send writes back to back, each address and data beat offered as soon as the last is taken,
+  // and take every response at once. Each valid gets one assignment per cycle, because two in
+  // one time step do not resolve in program order here.
+  task automatic write_stream(input logic [15:0] addrs[$], input logic [31:0] values[$],
+                              output logic [1:0] resps[$]);
+    int aw_index = 0;
+    int w_index = 0;
+    aborted = 0;
+    resps.delete();
+    if (addrs.size() == 0) return;
+    awvalid <= 1'b1;
+    awaddr  <= addrs[0];
+    wvalid  <= 1'b1;
+    wdata   <= values[0];
+    wstrb   <= 4'hF;
+    bready  <= 1'b1;
+    while (resps.size() < addrs.size()) begin
+      @(posedge clk);
+      if (!rst_n) begin
+        aborted = 1;
+        break;
+      end
+
+      // Offer the next address and data once the current ones are taken
+      if (aw_index < addrs.size() && awready) begin
+        aw_index++;
+        if (aw_index < addrs.size()) awaddr <= addrs[aw_index];
+        else awvalid <= 1'b0;
+      end
+      if (w_index < addrs.size() && wready) begin
+        w_index++;
+        if (w_index < addrs.size()) wdata <= values[w_index];
+        else wvalid <= 1'b0;
+      end
+
+      // Collect a response
+      if (bvalid) resps.push_back(bresp);
+    end
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b0;
+  endtask
+
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
     aborted = 0;
     data = 'x;
