@@ -1838,6 +1838,19 @@ module tb_regs;
     check(u_dual_queue.overfills == 0, {what, ": no queue overfilled"});
   endtask
 
+  // Write RANGING once and check that only an accepted write pulses, with its ONU and channel
+  task automatic ranging_write(logic [31:0] value, logic [1:0] expected, string what);
+    int pulses = ranging_cycles.size();
+    write_expect(ADDR_RANGING, value, expected, what);
+    wait_cycles(RANGING_SETTLE + 1);
+    check(ranging_cycles.size() == pulses + int'(expected == OKAY), {
+          what, ": one pulse for an accepted write and none for a refused one"});
+    if (expected == OKAY && ranging_cycles.size() > pulses) begin
+      check(ranging_onus[$] == value[7:0] && ranging_channels[$] == value[8], {
+            what, ": ONU and channel of the pulse"});
+    end
+  endtask
+
   task automatic test_ranging();
     logic channels[$];
     int pulses_before;
@@ -1845,28 +1858,18 @@ module tb_regs;
     ranging_cycles.delete();
     ranging_onus.delete();
     ranging_channels.delete();
-    write_expect(ADDR_RANGING, 32'h0000_015A, OKAY, "RANGING ONU 0x5A channel 1");
-    wait_cycles(3);
-    check(ranging_cycles.size() == 1, "one ranging pulse");
-    check(ranging_onus.size() == 1 && ranging_onus[0] == 8'h5A && ranging_channels[0] == 1'b1,
-          "ranging ONU and channel");
-    write_expect(ADDR_RANGING, 32'h0000_0007, OKAY, "RANGING ONU 7 channel 0");
-    wait_cycles(3);
-    check(ranging_cycles.size() == 2 && ranging_onus[1] == 8'h07 && ranging_channels[1] == 1'b0,
-          "second ranging pulse");
+    ranging_write(32'h0000_015A, OKAY, "RANGING ONU 0x5A channel 1");
+    ranging_write(32'h0000_0007, OKAY, "RANGING ONU 7 channel 0");
 
-    // Refuse a write to a full queue and send no pulse
+    // Refuse a write to a full queue and accept again once a slot is free
     u_dual_queue.set_level(0, 16);
     wait_cycles(2);
-    write_expect(ADDR_RANGING, 32'h0000_0009, SLVERR, "RANGING to a full channel 0");
-    write_expect(ADDR_RANGING, 32'h0000_0109, OKAY, "RANGING to channel 1 beside a full channel 0");
-    wait_cycles(3);
-    check(ranging_cycles.size() == 3 && ranging_channels[2] == 1'b1,
-          "only the channel 1 write pulses");
+    ranging_write(32'h0000_0009, SLVERR, "RANGING to a full channel 0");
+    ranging_write(32'h0000_0109, OKAY, "RANGING to channel 1 beside a full channel 0");
     u_dual_queue.set_level(0, 15);
     wait_cycles(2);
-    write_expect(ADDR_RANGING, 32'h0000_000A, OKAY, "RANGING once a slot is free");
-    write_expect(ADDR_RANGING, 32'h0000_000B, SLVERR, "RANGING after the last slot");
+    ranging_write(32'h0000_000A, OKAY, "RANGING once a slot is free");
+    ranging_write(32'h0000_000B, SLVERR, "RANGING after the last slot");
     check(u_dual_queue.overfills == 0, "no queue overfilled by single writes");
 
     // Fill queues with back-to-back writes, the flag following as late as allowed
