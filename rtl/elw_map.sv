@@ -373,6 +373,12 @@ module elw_map
   `ELW_ASSERT(build_fits, clk_i, rst_ni,
               (build_accept && build_i.grant.rec_type == MAP_GRANT) |-> build_record)
   `ELW_ASSERT(eqd_fits, clk_i, rst_ni, (eqd_accept && eqd_i.rec_type == MAP_EQD) |-> eqd_record)
+
+  // Quiet windows alone use length_high, and none of them may reach a fallback map
+  `ELW_ASSERT_F(length_high_window_only, clk_i, rst_ni,
+                !(build_record && !build_i.grant.flags.ranging && build_i.grant.length_high != '0))
+  `ELW_ASSERT_F(window_not_fixed, clk_i, rst_ni,
+                !(build_record && build_i.grant.flags.ranging && build_i.grant.flags.fixed))
   `ELW_ASSERT(
       assign_free_buffer, clk_i, rst_ni,
       build_start_i |-> !(open_pending_q[build_buffer_q] || intake_active_q[build_buffer_q]))

@@ -340,13 +340,13 @@ module elw_map_replay
           onu: current_q.grant.onu,
           frame: start_frame,
           word: start_word,
-          length: current_q.grant.length,
+          length: window_len_t'(current_q.grant.length),
           rx_reset_offset: profile_active_i[current_profile_q].rx_reset_offset,
           agc_reset_offset: profile_active_i[current_profile_q].agc_reset_offset,
           cdr_lock_offset: profile_active_i[current_profile_q].cdr_lock_offset
       };
     end else if (current_consume && continuation) begin
-      burst_q.length <= burst_q.length + current_q.grant.length;
+      burst_q.length <= burst_q.length + window_len_t'(current_q.grant.length);
     end
   end
 
@@ -405,7 +405,7 @@ module elw_map_replay
           onu: current_q.grant.onu,
           frame: start_frame,
           word: start_word,
-          length: current_q.grant.length,
+          length: {current_q.grant.length_high, current_q.grant.length},
           rx_reset_offset: '0,
           agc_reset_offset: '0,
           cdr_lock_offset: '0

@@ -214,6 +214,21 @@ module tb_map;
   // Stimulus generation
   // ---------------------------------------------------------------------------
 
+  // Quiet window lengths, mostly up to six frames and some at the 16-bit edge
+  function automatic window_len_t window_length(bit short_only);
+    int pick = $urandom_range(9);
+    if (short_only || pick < 3) return window_len_t'(1 + $urandom_range(300));
+    case (pick)
+      3: return window_len_t'(65535);
+      4: return window_len_t'(65536);
+      5: return window_len_t'(WORDS_PER_FRAME);
+      6: return window_len_t'(77760);
+      7: return window_len_t'(2 * WORDS_PER_FRAME);
+      8: return window_len_t'(MAX_WINDOW_WORDS);
+      default: return window_len_t'($urandom_range(1, MAX_WINDOW_WORDS));
+    endcase
+  endfunction
+
   // Build a random map in ascending start word, sometimes running past the frame end
   function automatic void make_map(int f, int records);
     int cursor;
@@ -246,11 +261,20 @@ module tb_map;
         e.entry = entry_index_t'(entry_next);
         entry_next += 1 + $urandom_range(3);
         e.grant.flags.fronthaul = 1'b1;
-      end else if (kind == 4) begin
+      end else if (kind == 4 && cursor < WORDS_PER_FRAME) begin
+        window_len_t length;
         e.grant.flags.ranging = 1'b1;
         e.grant.flags.discovery = $urandom_range(1);
         e.grant.queue = '0;
         if (e.grant.flags.discovery) e.grant.onu = '0;
+        length = window_length(records > 100);
+        {e.grant.length_high, e.grant.length} = length;
+
+        // A window that runs past the last start word ends its map
+        if (cursor + int'(length) > 65535) begin
+          entries[f].push_back(e);
+          break;
+        end
       end else begin
         parts = 1 + $urandom_range(2);
       end
@@ -486,7 +510,9 @@ module tb_map;
     foreach (entries[f][k]) begin
       g = entries[f][k].grant;
       g.length = length_of(f, entries[f][k]);
-      if (fallback ? g.flags.fixed : (g.length != 0)) records.push_back(g);
+      if (fallback ? g.flags.fixed : !(entries[f][k].placeholder && g.length == 0)) begin
+        records.push_back(g);
+      end
     end
     h = '0;
     h.rec_type = MAP_HEADER;
@@ -501,7 +527,7 @@ module tb_map;
     x = '0;
     x.kind = kind;
     x.onu = g.onu;
-    x.length = g.length;
+    x.length = (kind == EXPECT_WINDOW) ? {g.length_high, g.length} : window_len_t'(g.length);
     x.frame = rframe_t'(frame_of(f));
     x.word = g.start_word;
     if (g.start_word >= WORDS_PER_FRAME) begin
@@ -552,7 +578,7 @@ module tb_map;
             burst = expect_at(f, g, EXPECT_BURST);
             burst_open = 1;
           end else begin
-            burst.length += g.length;
+            burst.length += window_len_t'(g.length);
           end
           want_granted.push_back('{queue: g.queue, bytes: COUNTER_W'(g.length) * 8});
         end
@@ -585,6 +611,8 @@ module tb_map;
     int normal_frames = 0;
     int fallback_frames = 0;
     int lost_frames = 0;
+    int long_normal = 0;
+    int long_fallback = 0;
 
     for (int f = 0; f < FRAMES; f++) begin
       map_records(f, 0, normal);
@@ -618,9 +646,9 @@ module tb_map;
         check(matched == 0, $sformatf("frame %0d: overrun frame sent records", f));
         outcome = COMMIT_LOST;
         want_event.push_back('{valid: 1'b1, event_type: EVT_BUILD_OVERRUN, id: 16'd1,
-                             frame: rframe_t'(frame_of(f))});
+                             frame: rframe_t'(frame_of(f)), data: '0});
         want_event.push_back('{valid: 1'b1, event_type: EVT_MAP_LOST, id: 16'd1,
-                             frame: rframe_t'(frame_of(f))});
+                             frame: rframe_t'(frame_of(f)), data: '0});
       end else if (matched == normal.size() && beats[bi-1].cycle <= deadline_cycle[f]) begin
         outcome = COMMIT_NORMAL;
       end else begin
@@ -642,7 +670,7 @@ module tb_map;
         check(late <= 1, $sformatf("frame %0d: more than the held beat after the tick", f));
         if (matched > 0) begin
           want_event.push_back('{valid: 1'b1, event_type: EVT_MAP_FALLBACK, id: 16'd1,
-                               frame: rframe_t'(frame_of(f))});
+                               frame: rframe_t'(frame_of(f)), data: '0});
         end
         if (matched == fallback.size() && beats[bi-1].cycle <= next_tick_cycle[f]) begin
           outcome = COMMIT_FALLBACK;
@@ -654,7 +682,7 @@ module tb_map;
             bi++;
           end
           want_event.push_back('{valid: 1'b1, event_type: EVT_MAP_LOST, id: 16'd1,
-                               frame: rframe_t'(frame_of(f))});
+                               frame: rframe_t'(frame_of(f)), data: '0});
         end
       end
 
@@ -665,6 +693,12 @@ module tb_map;
       endcase
       $display("frame %0d: mode %s, %0d records, outcome %s", f, mode[f].name(), entries[f].size(),
                outcome.name());
+      foreach (entries[f][k]) begin
+        if (entries[f][k].grant.flags.ranging && entries[f][k].grant.length_high != '0) begin
+          if (outcome == COMMIT_NORMAL) long_normal++;
+          if (outcome == COMMIT_FALLBACK) long_fallback++;
+        end
+      end
       want_commit.push_back('{outcome: outcome, frame: frame_of(f)});
       replay(f, outcome, want_expect, want_granted, want_refund, want_lost);
     end
@@ -725,6 +759,38 @@ module tb_map;
     end
     $display("outcomes: %0d normal, %0d fallback, %0d lost", normal_frames, fallback_frames,
              lost_frames);
+    check(long_normal > 0, "window longer than 65535 words in a normal map");
+    check(long_fallback > 0, "window longer than 65535 words in a frame that fell back");
+    check_windows();
+  endtask
+
+  // Read the accepted beats on their own: windows keep length_high, and no
+  // fallback map holds one
+  task automatic check_windows();
+    map_kind_e kind = MAP_NORMAL;
+    int long_sent = 0;
+    int long_expected = 0;
+    int fallback_windows = 0;
+    foreach (beats[k]) begin
+      map_header_t header;
+      map_grant_t  grant;
+      header = map_header_t'(beats[k].data);
+      grant  = map_grant_t'(beats[k].data);
+      if (header.rec_type == MAP_HEADER) kind = header.kind;
+      if (grant.rec_type == MAP_GRANT && grant.flags.ranging) begin
+        if (kind == MAP_FALLBACK) fallback_windows++;
+        if (grant.length_high != '0) long_sent++;
+      end
+    end
+    foreach (expects[k]) begin
+      if (expects[k].kind == EXPECT_WINDOW && expects[k].length > window_len_t'(65535)) begin
+        long_expected++;
+      end
+    end
+    $display("windows over 65535 words: %0d sent, %0d replayed", long_sent, long_expected);
+    check(fallback_windows == 0, $sformatf("%0d windows in fallback maps", fallback_windows));
+    check(long_sent > 0, "window over 65535 words sent");
+    check(long_expected > 0, "window over 65535 words replayed");
   endtask
 
   // Every placeholder of a frame is resolved once, and every frame is sealed in order
