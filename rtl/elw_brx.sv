@@ -136,12 +136,12 @@ position_t now;
   );
 
   // Armed slots
-  logic   select_valid;
+  logic select_valid;
   burst_t select_slot;
-  word_t  select_into;
-  logic   event_free;
-  logic   retire;
-  logic   retire_reports;
+  window_len_t select_into;
+  logic event_free;
+  logic retire;
+  logic retire_reports;
   burst_t retire_slot;
 
   elw_brx_slots u_slots (
@@ -193,5 +193,14 @@ position_t now;
   );
 
   `ELW_ASSERT_KNOWN(intake_known, clk_i, rst_ni, intake)
+
+  // Check that a stored window has a length that planning can give
+  logic window_length_valid;
+
+  assign window_length_valid = (expect_i.length != '0) &&
+      (expect_i.length <= WINDOW_LEN_W'(MAX_WINDOW_WORDS));
+
+  `ELW_ASSERT_F(window_length_in_range, clk_i, rst_ni,
+                !(store && expect_i.kind == EXPECT_WINDOW && !window_length_valid))
 
 endmodule

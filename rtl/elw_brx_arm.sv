@@ -33,7 +33,6 @@ module elw_brx_arm
   logic [7:0] second_rx_offset_q;
   logic [7:0] second_agc_offset_q;
   logic [7:0] second_cdr_offset_q;
-  len_t second_length_q;
   logic [OFFSET_W-1:0] second_earliest_q;
   logic third_valid_q;
   slot_t third_q;
@@ -62,6 +61,7 @@ module elw_brx_arm
     first_slot.burst.word = first_record_q.word;
     if (first_record_q.kind == EXPECT_WINDOW) begin
       first_slot.frozen = 1'b1;
+      first_slot.last = first_record_q.length - 1'b1;
       first_earliest = OFFSET_W'(first_record_q.word);
     end else begin
       first_slot.tracked = lookup_tracked_i;
@@ -88,8 +88,7 @@ module elw_brx_arm
     second_slot.cdr_decision =
         normalize(second_q.burst.frame, start - 1 - OFFSET_W'(second_cdr_offset_q));
     if (second_q.burst.window) begin
-      second_slot.open  = normalize(second_q.burst.frame, start);
-      second_slot.close = normalize(second_q.burst.frame, start + OFFSET_W'(second_length_q) - 1);
+      second_slot.open = normalize(second_q.burst.frame, start);
     end else begin
       second_slot.open  = normalize(second_q.burst.frame, start - OFFSET_W'(WINDOW_REACH));
       second_slot.close = normalize(second_q.burst.frame, start + OFFSET_W'(WINDOW_REACH));
@@ -123,7 +122,6 @@ module elw_brx_arm
       second_rx_offset_q <= first_record_q.rx_reset_offset;
       second_agc_offset_q <= first_record_q.agc_reset_offset;
       second_cdr_offset_q <= first_record_q.cdr_lock_offset;
-      second_length_q <= first_record_q.length;
       second_earliest_q <= first_earliest;
     end
     if (second_valid_q) begin

@@ -8,7 +8,6 @@ package elw_brx_pkg;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned OFFSET_W = 19;
   localparam logic signed [OFFSET_W-1:0] FRAME_WORDS = OFFSET_W'(WORDS_PER_FRAME);
-  localparam logic signed [OFFSET_W-1:0] TWO_FRAME_WORDS = OFFSET_W'(2 * WORDS_PER_FRAME);
   localparam int unsigned WINDOW_REACH = 2;
 
   // Records are armed this many words ahead of their first strobe. The lead
@@ -56,26 +55,30 @@ package elw_brx_pkg;
 
   // Strobe and window positions are kept for a zero residual and shifted by
   // the slot's residual when compared, so a slot follows its ONU's tracked
-  // residual until the word before its first strobe.
+  // residual until the word before its first strobe. A quiet window may run
+  // through six frames, so it keeps its last word as a count from its start
+  // instead of a close position.
   typedef struct packed {
-    burst_t    burst;
-    logic      tracked;
-    logic      frozen;
-    position_t rx_decision;
-    position_t agc_decision;
-    position_t cdr_decision;
-    position_t open;
-    position_t close;
-    logic      rx_pending;
-    logic      agc_pending;
-    logic      cdr_pending;
-    logic      opened;
-    logic      closed;
-    logic      matched;
-    logic      hit;
+    burst_t      burst;
+    logic        tracked;
+    logic        frozen;
+    position_t   rx_decision;
+    position_t   agc_decision;
+    position_t   cdr_decision;
+    position_t   open;
+    position_t   close;
+    window_len_t last;
+    logic        rx_pending;
+    logic        agc_pending;
+    logic        cdr_pending;
+    logic        opened;
+    logic        closed;
+    logic        matched;
+    logic        hit;
   } slot_t;
 
-  // Position arithmetic on the 16-bit frame field
+  // Position arithmetic on the 16-bit frame field. Offsets run from one frame
+  // back to the largest start word plus the window reach, inside the next frame.
   function automatic position_t normalize(rframe_t frame, logic signed [OFFSET_W-1:0] offset);
     position_t result;
     if (offset < 0) begin
@@ -84,12 +87,9 @@ package elw_brx_pkg;
     end else if (offset < FRAME_WORDS) begin
       result.frame = frame;
       result.word  = word_t'(offset);
-    end else if (offset < TWO_FRAME_WORDS) begin
+    end else begin
       result.frame = frame + 1'b1;
       result.word  = word_t'(offset - FRAME_WORDS);
-    end else begin
-      result.frame = frame + RFRAME_W'(2);
-      result.word  = word_t'(offset - TWO_FRAME_WORDS);
     end
     return result;
   endfunction

@@ -4,26 +4,26 @@ module elw_brx_result
   import elw_pkg::*;
   import elw_brx_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      core_up_i,
-    input  logic      pulse_i,
-    input  position_t pulse_position_i,
-    input  logic      select_valid_i,
-    input  burst_t    select_slot_i,
-    input  word_t     select_into_i,
-    input  logic      retire_i,
-    input  logic      retire_reports_i,
-    input  burst_t    retire_slot_i,
-    input  logic      late_i,
-    output logic      event_free_o,
-    output onu_t      match_onu_o,
-    output rframe_t   match_frame_o,
-    input  logic      match_allowed_i,
-    output update_t   update_o,
-    output logic      rx_event_valid_o,
-    input  logic      rx_event_ready_i,
-    output rx_event_t rx_event_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        core_up_i,
+    input  logic        pulse_i,
+    input  position_t   pulse_position_i,
+    input  logic        select_valid_i,
+    input  burst_t      select_slot_i,
+    input  window_len_t select_into_i,
+    input  logic        retire_i,
+    input  logic        retire_reports_i,
+    input  burst_t      retire_slot_i,
+    input  logic        late_i,
+    output logic        event_free_o,
+    output onu_t        match_onu_o,
+    output rframe_t     match_frame_o,
+    input  logic        match_allowed_i,
+    output update_t     update_o,
+    output logic        rx_event_valid_o,
+    input  logic        rx_event_ready_i,
+    output rx_event_t   rx_event_o
 );
 
   `include "elw_assert.svh"
@@ -38,12 +38,12 @@ module elw_brx_result
   } pulse_kind_e;
 
   typedef struct packed {
-    logic      deactivated;
-    onu_t      onu;
-    rframe_t   frame;
-    word_t     word;
-    residual_t residual;
-    word_t     into;
+    logic        deactivated;
+    onu_t        onu;
+    rframe_t     frame;
+    word_t       word;
+    residual_t   residual;
+    window_len_t into;
   } match_copy_t;
 
   logic matched_valid_q;
@@ -84,14 +84,14 @@ module elw_brx_result
     end
   end
 
-  // Saturate the measured residual to the field
+  // Saturate the measured residual to the field. A burst's pulse lies at most
+  // four words into its window, so the low bits of the count are enough.
   logic signed [5:0] measured;
   residual_t measured_saturated;
   rx_event_t pulse_event;
 
   always_comb begin
-    measured = 6'(signed'({1'b0, matched_slot_q.into})) - 6'(WINDOW_REACH) +
-        6'(matched_slot_q.residual);
+    measured = 6'(matched_slot_q.into) - 6'(WINDOW_REACH) + 6'(matched_slot_q.residual);
     if (measured > 6'sd7) measured_saturated = 4'sd7;
     else if (measured < -6'sd8) measured_saturated = -4'sd8;
     else measured_saturated = RESIDUAL_W'(measured);
@@ -103,7 +103,7 @@ module elw_brx_result
     case (matched_kind_q)
       PULSE_MATCH: begin
         pulse_event.kind = RX_MATCH;
-        pulse_event.word = matched_slot_q.word + word_t'(measured);
+        pulse_event.word = WINDOW_LEN_W'(word_t'(matched_slot_q.word + word_t'(measured)));
         pulse_event.residual = measured_saturated;
       end
       PULSE_RANGING: begin
@@ -115,7 +115,7 @@ module elw_brx_result
         pulse_event.deactivated = 1'b0;
         pulse_event.onu = '0;
         pulse_event.frame = matched_position_q.frame;
-        pulse_event.word = matched_position_q.word;
+        pulse_event.word = WINDOW_LEN_W'(matched_position_q.word);
       end
     endcase
   end
@@ -147,15 +147,20 @@ module elw_brx_result
   logic [31:0] late_count_q;
   logic [31:0] dropped_count_q;
 
+  // Keep the missing burst's word to 16 bits, as a match's is
+  word_t missing_word;
+
+  assign missing_word = retire_slot_i.word + word_t'(retire_slot_i.residual);
+
   always_comb begin
     retire_event = '0;
     retire_event.kind = retire_slot_i.window ? RX_SILENT_WINDOW : RX_MISSING;
     retire_event.deactivated = retire_slot_i.deactivated;
     retire_event.onu = retire_slot_i.onu;
     retire_event.frame = retire_slot_i.frame;
-    retire_event.word = retire_slot_i.word;
+    retire_event.word = WINDOW_LEN_W'(retire_slot_i.word);
     if (!retire_slot_i.window) begin
-      retire_event.word = retire_slot_i.word + word_t'(retire_slot_i.residual);
+      retire_event.word = WINDOW_LEN_W'(missing_word);
     end
   end
 

@@ -4,27 +4,27 @@ module elw_brx_slots
   import elw_pkg::*;
   import elw_brx_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 core_up_i,
-    input  position_t            now_i,
-    input  logic                 pulse_i,
-    input  position_t            pulse_position_i,
-    input  update_t              update_i,
-    input  notice_t              notice_i,
-    input  logic                 arm_write_i,
-    input  slot_t                arm_slot_i,
-    output logic      [SLOT_W:0] slots_used_o,
-    output logic                 select_valid_o,
-    output burst_t               select_slot_o,
-    output word_t                select_into_o,
-    input  logic                 event_free_i,
-    output logic                 retire_o,
-    output logic                 retire_reports_o,
-    output burst_t               retire_slot_o,
-    output logic                 phy_rx_reset_o,
-    output logic                 phy_agc_reset_o,
-    output logic                 phy_cdr_lock_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   core_up_i,
+    input  position_t              now_i,
+    input  logic                   pulse_i,
+    input  position_t              pulse_position_i,
+    input  update_t                update_i,
+    input  notice_t                notice_i,
+    input  logic                   arm_write_i,
+    input  slot_t                  arm_slot_i,
+    output logic        [SLOT_W:0] slots_used_o,
+    output logic                   select_valid_o,
+    output burst_t                 select_slot_o,
+    output window_len_t            select_into_o,
+    input  logic                   event_free_i,
+    output logic                   retire_o,
+    output logic                   retire_reports_o,
+    output burst_t                 retire_slot_o,
+    output logic                   phy_rx_reset_o,
+    output logic                   phy_agc_reset_o,
+    output logic                   phy_cdr_lock_o
 );
 
   `include "elw_assert.svh"
@@ -38,11 +38,36 @@ slot_t slot_q[SLOTS];
   logic [SLOTS-1:0] fire_agc;
   logic [SLOTS-1:0] fire_cdr;
   logic [SLOTS-1:0] at_open;
+  logic [SLOTS-1:0] window_end;
   logic [SLOTS-1:0] past_close;
   logic [SLOTS-1:0] candidate;
   position_t pulse_shifted[SLOTS];
 
   assign slots_used_o = slots_used_q;
+
+  // Count the words of the open quiet window. Windows of a channel never
+  // overlap, so one counter serves every slot, and it reads zero at the word
+  // where a window opens.
+  window_len_t window_elapsed_q;
+  window_len_t window_into;
+  logic window_opening;
+
+  always_comb begin
+    window_opening = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (at_open[i] && slot_q[i].burst.window) window_opening = 1'b1;
+    end
+  end
+
+  assign window_into = window_opening ? '0 : window_elapsed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_elapsed_q <= '0;
+    end else begin
+      window_elapsed_q <= window_opening ? WINDOW_LEN_W'(1) : window_elapsed_q + 1'b1;
+    end
+  end
 
   // Compare each slot with the word shifted back by its residual
   always_comb begin
@@ -57,7 +82,10 @@ slot_t slot_q[SLOTS];
       fire_cdr[i] = slot_valid_q[i] && slot_q[i].cdr_pending &&
           (slot_q[i].cdr_decision == now_shifted);
       at_open[i] = slot_valid_q[i] && (slot_q[i].open == pulse_shifted[i]);
-      past_close[i] = slot_valid_q[i] && !precedes(pulse_shifted[i], slot_q[i].close);
+      window_end[i] = (at_open[i] && slot_q[i].last == '0) ||
+          (slot_q[i].opened && window_elapsed_q >= slot_q[i].last);
+      past_close[i] = slot_valid_q[i] &&
+          (slot_q[i].burst.window ? window_end[i] : !precedes(pulse_shifted[i], slot_q[i].close));
       candidate[i] = slot_valid_q[i] && !slot_q[i].closed && !slot_q[i].matched &&
           (slot_q[i].opened || at_open[i]);
     end
@@ -81,7 +109,11 @@ slot_t slot_q[SLOTS];
 
   assign select_slot_o = slot_q[select_index].burst;
 
-  assign select_into_o = distance(slot_q[select_index].open, pulse_shifted[select_index]);
+  word_t select_distance;
+
+  assign select_distance = distance(slot_q[select_index].open, pulse_shifted[select_index]);
+  assign select_into_o = slot_q[select_index].burst.window ? window_into :
+      WINDOW_LEN_W'(select_distance);
 
   // Retire the head slot once its window is over. A residual that moves back
   // after arming can carry a strobe word into the past, so a closed window
@@ -151,6 +183,17 @@ slot_t slot_q[SLOTS];
     end
   end
 
+  // Check that one quiet window at most is open
+  logic [SLOTS-1:0] window_open;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      window_open[i] = slot_valid_q[i] && slot_q[i].burst.window && !slot_q[i].closed &&
+          (slot_q[i].opened || at_open[i]);
+    end
+  end
+
+  `ELW_ASSERT_F(one_window_open, clk_i, rst_ni, $onehot0(window_open))
   `ELW_ASSERT_F(slots_in_range, clk_i, rst_ni, slots_used_q <= (SLOT_W + 1)'(SLOTS))
   `ELW_ASSERT_F(free_slot_written, clk_i, rst_ni, !(arm_write_i && slot_valid_q[tail_q]))
 
