@@ -185,6 +185,15 @@ module tb_brx;
   int cover_overlap = 0;
   int cover_pairs = 0;
   int cover_spanning_kept = 0;
+  int cover_long_ranging = 0;
+  int cover_long_silent = 0;
+  int cover_long_windows = 0;
+  int cover_before_long = 0;
+  int cover_after_long = 0;
+  int cover_armed_behind_long = 0;
+  int cover_long_boundary = 0;
+  int peak_slots_long = 0;
+  int longest_ranging_word = 0;
 
   function automatic int random_range(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -192,6 +201,39 @@ module tb_brx;
 
   bit small_bursts = 0;
   bit overlap_mode = 0;
+
+  // Quiet windows of a frame or more, by the frame they open in: their length,
+  // the word they open at or after, and how many pulses they get (0 for silent)
+  int long_length[longint];
+  int long_offset[longint];
+  int long_pulses[longint];
+  longint silent_from[$];
+  longint silent_to[$];
+  int tight_after = 0;
+  bit tight_profile = 0;
+  longint last_burst_end = -1000000;
+
+  function automatic bit in_silent(longint at);
+    foreach (silent_from[k]) begin
+      if (at >= silent_from[k] - 12 && at <= silent_to[k] + 12) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Pulses inside a long window, at its ends, at frame edges inside it and at random
+  function automatic void add_long_pulses(longint start, int length, int count);
+    longint last = start + length - 1;
+    longint boundary = (start / WORDS + 1) * WORDS;
+    add_pulse(-1, start);
+    add_pulse(-1, last);
+    if (count > 2) add_pulse(-1, last - 1);
+    while (boundary <= last && count > 3) begin
+      add_pulse(-1, boundary);
+      if (boundary - 1 > start) add_pulse(-1, boundary - 1);
+      boundary += WORDS;
+    end
+    for (int k = 3; k < count; k++) add_pulse(-1, start + random_range(1, length - 2));
+  endfunction
 
   function automatic void new_profiles();
     for (int p = 0; p < NUM_PROFILES; p++) begin
@@ -204,7 +246,7 @@ module tb_brx;
       rx_offset[p]  = random_range(0, reach);
       agc_offset[p] = random_range(0, reach);
       cdr_offset[p] = random_range(0, reach);
-      if (overlap_mode) begin
+      if (overlap_mode || (tight_profile && p == 0)) begin
         guard[p] = 0;
         preamble[p] = 0;
         delimiter[p] = 1;
@@ -279,16 +321,39 @@ module tb_brx;
 
     spanning_onu = -1;
     while (records < MAX_GRANTS) begin
-      int profile = int'($urandom % NUM_PROFILES);
+      int profile = (tight_after > 0) ? 0 : int'($urandom % NUM_PROFILES);
       int pre = margin + guard[profile] + preamble[profile] + delimiter[profile];
       int gap = ($urandom % 100 < 35) ? 0 : random_range(0, density);
       item_c entry = new();
+      bit long_due = 0;
+      bit packed_burst = 0;
+      if (long_length.exists(frame) && cursor + margin < frame_end) begin
+        long_due = cursor + margin >= frame_start + long_offset[frame];
+      end
       if (overlap_mode) gap = (records % 2 == 0) ? density : 0;
       entry.index = item_count;
       entry.map_frame = frame;
       entry.deactivated = ($urandom % 100) < 5;
       entry.due = due;
-      if (force_window || (!overlap_mode && $urandom % 100 < (small_bursts ? 1 : 5))) begin
+      if (long_due) begin
+        // Long window right after the last burst, and bursts right after it
+        entry.kind = EXPECT_WINDOW;
+        entry.length = long_length[frame];
+        entry.onu = int'($urandom % NUM_ONUS);
+        entry.start = cursor + margin;
+        if (long_pulses[frame] == 0) begin
+          entry.start += 20;
+          silent_from.push_back(entry.start);
+          silent_to.push_back(entry.start + entry.length - 1);
+        end else begin
+          add_long_pulses(entry.start, entry.length, long_pulses[frame]);
+          tight_after = 4;
+          if (entry.start - last_burst_end < 40) cover_before_long++;
+        end
+        long_length.delete(frame);
+        cover_long_windows++;
+        cursor = entry.start + entry.length + margin + ((long_pulses[frame] == 0) ? 20 : 0);
+      end else if (force_window || (!overlap_mode && $urandom % 100 < (small_bursts ? 1 : 5))) begin
         // Quiet window with or without answers, one early in a late map
         force_window = 0;
         entry.kind   = EXPECT_WINDOW;
@@ -314,7 +379,13 @@ module tb_brx;
         int onu;
         int payload;
         int choice = int'($urandom % 100);
-        entry.kind = EXPECT_BURST;
+        entry.kind   = EXPECT_BURST;
+        packed_burst = tight_after > 0;
+        if (packed_burst) begin
+          gap = 0;
+          tight_after--;
+          if (tight_after == 3) cover_after_long++;
+        end
         entry.rx_offset = rx_offset[profile];
         entry.agc_offset = agc_offset[profile];
         entry.cdr_offset = cdr_offset[profile];
@@ -346,12 +417,13 @@ module tb_brx;
         end
         entry.onu = onu;
         last_burst[onu] = entry.start;
-        if (overlap_mode) payload = random_range(1, 2);
+        if (overlap_mode || packed_burst) payload = random_range(1, 2);
         else if (small_bursts) payload = random_range(1, 20);
         else if (choice < 10) payload = random_range(1, 3);
         else if (choice < 80) payload = random_range(4, 300);
         else payload = random_range(300, 3000);
         cursor = entry.start + payload + margin;
+        last_burst_end = cursor;
 
         // Drift of the ONU and the pulse the PHY will raise. A pair start
         // moves its ONU by one word and keeps its pulse exact.
@@ -389,7 +461,10 @@ module tb_brx;
     end
 
     // A few stray delimiters
-    for (int k = 0; k < 6; k++) add_pulse(-1, frame_start + random_range(0, int'(WORDS) - 1));
+    for (int k = 0; k < 6; k++) begin
+      longint stray = frame_start + random_range(0, int'(WORDS) - 1);
+      if (!in_silent(stray)) add_pulse(-1, stray);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -413,7 +488,8 @@ module tb_brx;
     end else begin
       expected.value.frame = rframe_t'(position / WORDS);
     end
-    expected.value.word = word_t'(word);
+    // Only a ranging result uses the upper bits of the word field
+    expected.value.word = (kind == RX_RANGING) ? WINDOW_LEN_W'(word) : WINDOW_LEN_W'(word_t'(word));
     expected.value.residual = RESIDUAL_W'(residual);
     expected.at = now_abs;
     expected.optional = now_abs >= core_down_from - 60 && now_abs <= core_down_until + 10;
@@ -466,6 +542,10 @@ module tb_brx;
       bit lock = 0;
       if (entry.kind == EXPECT_WINDOW) begin
         lock = 1;
+        if (entry.length >= int'(WORDS)) begin
+          long_from  = entry.start;
+          long_until = entry.start + entry.length - 1;
+        end
       end else begin
         int residual = residual_for(entry);
         longint arrival = entry.start + residual;
@@ -523,6 +603,13 @@ module tb_brx;
       item_c entry = active[chosen];
       entry.hit = 1;
       expect_event(RX_RANGING, entry, now_abs, int'(now_abs - entry.start), 0);
+      if (entry.length >= int'(WORDS)) begin
+        cover_long_ranging++;
+        if (now_abs % WORDS == 0 && now_abs > entry.start) cover_long_boundary++;
+        if (int'(now_abs - entry.start) > longest_ranging_word) begin
+          longest_ranging_word = int'(now_abs - entry.start);
+        end
+      end
     end else begin
       item_c entry = active[chosen];
       int measured = int'(now_abs - entry.start);
@@ -546,6 +633,7 @@ module tb_brx;
           expect_event(RX_MISSING, entry, now_abs, entry.word + entry.residual, 0);
         end else if (entry.kind == EXPECT_WINDOW && !entry.hit) begin
           expect_event(RX_SILENT_WINDOW, entry, now_abs, entry.word, 0);
+          if (entry.length >= int'(WORDS)) cover_long_silent++;
         end
         active.delete(k);
       end else begin
@@ -560,6 +648,8 @@ module tb_brx;
 
   bit running = 0;
   longint reset_frame = 0;
+  longint long_from = -1;
+  longint long_until = -2;
 
   function automatic void check_events_due();
     int k = 0;
@@ -590,7 +680,8 @@ module tb_brx;
       phy_delimiter <= 1'b0;
       if ($time > 10 * WORD_HALF) begin
         check(!phy_rx_reset && !phy_agc_reset && !phy_cdr_lock || rst_n, "strobes low in reset");
-        check(!rx_event_valid && !expect_ready || rst_n, "result valid and record ready low in reset");
+        check(!rx_event_valid && !expect_ready || rst_n,
+              "result valid and record ready low in reset");
       end
     end else begin
       bit strobe_expected;
@@ -652,6 +743,14 @@ module tb_brx;
       if (now_abs % 64 == 0) check_events_due();
       if (int'(dut.u_table.stored_q) > peak_stored) peak_stored = int'(dut.u_table.stored_q);
 
+      // Records armed while a long window is open
+      if (now_abs >= long_from && now_abs <= long_until) begin
+        if (dut.u_arm.arm_write_o) cover_armed_behind_long++;
+        if (int'(dut.u_slots.slots_used_q) > peak_slots_long) begin
+          peak_slots_long = int'(dut.u_slots.slots_used_q);
+        end
+      end
+
       // Drive the next word
       if (word_count == word_t'(WORDS - 1)) begin
         word_count <= '0;
@@ -671,7 +770,7 @@ module tb_brx;
         record.onu = onu_t'(next.onu);
         record.frame = rframe_t'(next.map_frame);
         record.word = word_t'(next.word);
-        record.length = len_t'(next.length);
+        record.length = window_len_t'(next.length);
         record.rx_reset_offset = 8'(next.rx_offset);
         record.agc_reset_offset = 8'(next.agc_offset);
         record.cdr_lock_offset = 8'(next.cdr_offset);
@@ -692,6 +791,41 @@ module tb_brx;
     while (now_abs < position) @(posedge clk);
   endtask
 
+  // Long windows of each session as frame, length, pulses (0 for silent) and
+  // the earliest word to open at. A map of 512 small bursts ends near word 15000.
+  localparam int LONG_PLANS = 4;
+  localparam int LONG_PLAN[2][LONG_PLANS][4] = '{
+      '{
+          '{1, 48600, 8, 20000},
+          '{3, 97200, 0, 5000},
+          '{6, 291600, 16, 20000},
+          '{13, 65536, 3, 10000}
+      },
+      '{'{1, 97200, 6, 2000}, '{4, 291600, 0, 4000}, '{11, 77760, 5, 2000}, '{0, 0, 0, 0}}
+  };
+
+  // Run a session with the long windows of one plan. The bursts packed after a
+  // window use profile 0, which has no guard or preamble, so that several of
+  // them arm while the window is still open.
+  task automatic run_long_session(int plan, longint first_frame, int frames, int lead,
+                                  int drift_margin, int spacing);
+    for (int k = 0; k < LONG_PLANS; k++) begin
+      longint frame = first_frame + LONG_PLAN[plan][k][0];
+      if (LONG_PLAN[plan][k][1] == 0) continue;
+      long_length[frame] = LONG_PLAN[plan][k][1];
+      long_pulses[frame] = LONG_PLAN[plan][k][2];
+      long_offset[frame] = random_range(LONG_PLAN[plan][k][3], LONG_PLAN[plan][k][3] + 8000);
+    end
+    tight_profile = 1;
+    run_session(first_frame, frames, lead, drift_margin, spacing, 1, -1, -1,
+                (frames - 1) * WORDS + 40000);
+    tight_profile = 0;
+    check(long_length.size() == 0, $sformatf("%0d long windows not placed", long_length.size()));
+    long_length.delete();
+    long_offset.delete();
+    long_pulses.delete();
+  endtask
+
   // Run one session from a fresh word domain
   task automatic run_session(longint first_frame, int frames, int lead, int drift_margin,
                              int spacing, int eqd_count, int late_frame, int core_down_frame,
@@ -705,6 +839,11 @@ module tb_brx;
     model_reset();
     deliveries.delete();
     pulse_at.delete();
+    silent_from.delete();
+    silent_to.delete();
+    tight_after = 0;
+    long_from   = -1;
+    long_until  = -2;
     expected_events.delete();
     for (int onu = 0; onu < NUM_ONUS; onu++) begin
       true_residual[onu] = random_range(-2, 2);
@@ -803,6 +942,18 @@ module tb_brx;
     run_session(longint'(32'h1234_5678), 6, 3, 3, 2000, 2, 3, 4, 5 * WORDS + 40000);
     end_test();
 
+    // Windows of one, two and six frames across the 16-bit frame wrap
+    begin_test("long_windows");
+    run_long_session(0, longint'(32'h0000_FFFB), 16, 4, 1, 300);
+    end_test();
+
+    // Long lead and small bursts, a silent six-frame window and a 20 km discovery spread
+    begin_test("long_windows_dense");
+    small_bursts = 1;
+    run_long_session(1, longint'(32'h0002_0000), 15, 8, 2, 8);
+    small_bursts = 0;
+    end_test();
+
     // Cases the random sessions must have reached
     begin_test("coverage");
     check(cover_saturated > 0, "saturated residual");
@@ -815,10 +966,23 @@ module tb_brx;
     check(cover_overlap > 0, "delimiter in two windows");
     check(cover_pairs > 0, "burst armed before its ONU's previous match");
     check(cover_spanning_kept > 0, "burst of an earlier map in the effective frame");
+    check(cover_long_windows == 7, $sformatf("%0d long windows placed", cover_long_windows));
+    check(cover_long_ranging >= 30, $sformatf("%0d pulses in long windows", cover_long_ranging));
+    check(cover_long_silent == 2, $sformatf("%0d silent long windows", cover_long_silent));
+    check(longest_ranging_word == 291599, $sformatf("longest ranging word %0d", longest_ranging_word
+          ));
+    check(cover_long_boundary > 0, "pulse at word 0 of a frame inside a long window");
+    check(cover_before_long > 0 && cover_after_long > 0, "bursts packed against a long window");
+    check(cover_armed_behind_long > 0, "record armed while a long window is open");
+    check(peak_slots_long >= 3, $sformatf("%0d slots used behind a long window", peak_slots_long));
     $display("saturated %0d, kept %0d, after EqD %0d, spanning %0d, deactivated %0d,",
              cover_saturated, cover_kept, cover_after_eqd, cover_spanning, cover_deactivated);
     $display("late windows %0d, peak table %0d, overlaps %0d, pairs %0d, spanning kept %0d",
              cover_late_window, peak_stored, cover_overlap, cover_pairs, cover_spanning_kept);
+    $display("long windows %0d, long ranging %0d, long silent %0d, longest word %0d,",
+             cover_long_windows, cover_long_ranging, cover_long_silent, longest_ranging_word);
+    $display("packed before %0d, after %0d, armed behind %0d, peak slots %0d", cover_before_long,
+             cover_after_long, cover_armed_behind_long, peak_slots_long);
     end_test();
 
     $display("%0d strobes, %0d results (%0d match, %0d missing, %0d unexpected, %0d ranging,",
