@@ -213,6 +213,7 @@ module tb_brx;
   bit tight_profile = 0;
   longint last_burst_end = -1000000;
 
+  // Keep stray delimiters a few words clear of every silent window
   function automatic bit in_silent(longint at);
     foreach (silent_from[k]) begin
       if (at >= silent_from[k] - 12 && at <= silent_to[k] + 12) return 1;
