@@ -37,11 +37,12 @@ module elw_plc
     input frame_t build_frame_i,
     input logic   timeline_restart_i,
 
-    // Quiet windows and blocked ONUs
-    input logic                   windows_valid_i,
-    input window_t                window_this_i,
-    input window_t                window_next_i,
-    input logic    [NUM_ONUS-1:0] blocked_onus_i,
+    // Quiet slices of T - 1, T and T + 1 and blocked ONUs
+    input logic                         slices_valid_i,
+    input frame_slices_t                slices_prev_i,
+    input frame_slices_t                slices_this_i,
+    input frame_slices_t                slices_next_i,
+    input logic          [NUM_ONUS-1:0] blocked_onus_i,
 
     // Allocator
     output logic            preload_valid_o,
@@ -66,10 +67,11 @@ module elw_plc
     output logic      fh_entry_valid_o,
     output fh_entry_t fh_entry_o,
 
-    // Host tables and events
-    input  table_req_t table_req_i,
-    output table_rsp_t table_rsp_o,
-    output event_t     event_o
+    // Host tables, events and counters
+    input  table_req_t        table_req_i,
+    output table_rsp_t        table_rsp_o,
+    output event_t            event_o,
+    output logic       [15:0] suspended_count_o
 );
 
   `include "elw_assert.svh"
@@ -114,9 +116,10 @@ module elw_plc
   logic [POS_W-1:0] ovh_max;
 
   // Plan of the build
-  logic windows_ready;
-  window_t window_this;
-  window_t window_next;
+  logic slices_ready;
+  frame_slices_t slices_prev;
+  frame_slices_t slices_this;
+  frame_slices_t slices_next;
 
   // Carried tail
   logic tail_valid;
@@ -143,6 +146,7 @@ module elw_plc
   // Reserved list
   logic reserve_done;
   logic [POS_W-1:0] limit;
+  logic [POS_W-1:0] head_end;
   logic [RL_INDEX_W-1:0] item_count;
   logic [GRANT_COUNT_W-1:0] reserved_records;
   logic reserved_overlap;
@@ -152,7 +156,8 @@ module elw_plc
   logic [POS_W-1:0] reserve_start;
   logic [POS_W-1:0] reserve_end;
   logic drop_valid;
-  queue_t drop_queue;
+  logic suspend_valid;
+  queue_t event_queue;
 
   // Sweep
   logic sweep_done;
@@ -223,6 +228,7 @@ module elw_plc
   logic [$clog2(REFUND_DEPTH+1)-1:0] refund_level;
   /* verilator lint_on UNUSEDSIGNAL */
   event_t event_q;
+  logic [15:0] suspended_count_q;
 
   assign abort = build_start_i || timeline_restart_i;
 
@@ -239,12 +245,14 @@ module elw_plc
       .build_start_i     (build_start_i),
       .build_frame_i     (build_frame_i),
       .timeline_restart_i(timeline_restart_i),
-      .windows_valid_i   (windows_valid_i),
-      .window_this_i     (window_this_i),
-      .window_next_i     (window_next_i),
-      .windows_ready_o   (windows_ready),
-      .window_this_o     (window_this),
-      .window_next_o     (window_next),
+      .slices_valid_i    (slices_valid_i),
+      .slices_prev_i     (slices_prev_i),
+      .slices_this_i     (slices_this_i),
+      .slices_next_i     (slices_next_i),
+      .slices_ready_o    (slices_ready),
+      .slices_prev_o     (slices_prev),
+      .slices_this_o     (slices_this),
+      .slices_next_o     (slices_next),
       .reserve_done_i    (reserve_done),
       .sweep_done_i      (sweep_done),
       .appends_done_i    (appends_done),
@@ -270,6 +278,8 @@ module elw_plc
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .commit_swap_i   (commit_swap_i),
+      .onu_active_i    (onu_active_i),
+      .profile_active_i(profile_active_i),
       .walk_build_i    (build_start_i),
       .ready_o         (table_ready),
       .shadow_busy_o   (shadow_busy),
@@ -331,9 +341,10 @@ module elw_plc
       .ovh_max_i      (ovh_max),
       .onu_active_i   (onu_active_i),
       .blocked_onus_i (blocked_onus_i),
-      .windows_ready_i(windows_ready),
-      .window_this_i  (window_this),
-      .window_next_i  (window_next),
+      .slices_ready_i (slices_ready),
+      .slices_prev_i  (slices_prev),
+      .slices_this_i  (slices_this),
+      .slices_next_i  (slices_next),
       .tail_length_i  (build_tail),
       .walk_valid_i   (walk_valid),
       .walk_build_i   (walk_build),
@@ -353,9 +364,11 @@ module elw_plc
       .budget_valid_o (budget_valid_o),
       .budget_o       (budget_o),
       .drop_valid_o   (drop_valid),
-      .drop_queue_o   (drop_queue),
+      .suspend_valid_o(suspend_valid),
+      .event_queue_o  (event_queue),
       .done_o         (reserve_done),
       .limit_o        (limit),
+      .head_end_o     (head_end),
       .item_count_o   (item_count),
       .record_count_o (reserved_records),
       .overlap_o      (reserved_overlap)
@@ -540,8 +553,8 @@ module elw_plc
       .margin_i      (margin),
       .pre_i         (pre),
       .limit_i       (limit),
-      .window_i      (window_this),
-      .tail_length_i (build_tail),
+      .slices_i      (slices_this),
+      .head_end_i    (head_end),
       .overlap_i     (reserved_overlap),
       .rl_read_o     (merge_read),
       .rl_read_addr_o(merge_read_addr),
@@ -595,8 +608,14 @@ module elw_plc
       if (drop_valid) begin
         event_q.valid <= 1'b1;
         event_q.event_type <= EVT_FIXED_DROPPED;
-        event_q.id <= EVENT_ID_W'(drop_queue);
+        event_q.id <= EVENT_ID_W'(event_queue);
         event_q.frame <= event_frame;
+      end else if (suspend_valid) begin
+        event_q.valid <= 1'b1;
+        event_q.event_type <= EVT_ITEM_SUSPENDED;
+        event_q.id <= EVENT_ID_W'(event_queue);
+        event_q.frame <= event_frame;
+        event_q.data <= EVENT_DATA_W'(CHANNEL);
       end else if (refund_push && refund_push_ready) begin
         event_q.valid <= 1'b1;
         event_q.event_type <= EVT_GRANT_REFUNDED;
@@ -608,9 +627,21 @@ module elw_plc
 
   assign event_o = event_q;
 
-  // Placement checks. Drops come from the reserved list and refunds after the sweep, so the two
-  // never meet in one cycle.
-  `ELW_ASSERT_F(events_apart, clk_i, rst_ni, !(drop_valid && refund_push))
+  // Count suspended occurrences, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      suspended_count_q <= '0;
+    end else if (suspend_valid && (suspended_count_q != '1)) begin
+      suspended_count_q <= suspended_count_q + 1'b1;
+    end
+  end
+
+  assign suspended_count_o = suspended_count_q;
+
+  // Placement checks. Drops and suspensions come from the reserved list and refunds after the
+  // sweep, so no two of them meet in one cycle.
+  `ELW_ASSERT_F(events_apart, clk_i, rst_ni, !((drop_valid || suspend_valid) && refund_push))
+  `ELW_ASSERT_F(drop_or_suspend, clk_i, rst_ni, !(drop_valid && suspend_valid))
   `ELW_ASSERT_F(build_after_clear, clk_i, rst_ni, table_ready || !placing)
   `ELW_ASSERT_F(list_ports_apart, clk_i, rst_ni, !(reserve_write && append_write))
   `ELW_ASSERT_F(list_reads_apart, clk_i, rst_ni, !(append_read && merge_read))

@@ -16,7 +16,7 @@ module elw_plc_check
 
     // Shadow tables
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the drift margin and the discovery window take part in these checks
+    // Only the drift margin, the ONU profiles and the profile heads take part in these checks
     input config_t        config_shadow_i,
     input onu_entry_t     onu_shadow_i    [    NUM_ONUS],
     input profile_entry_t profile_shadow_i[NUM_PROFILES],
@@ -86,11 +86,6 @@ module elw_plc_check
   logic [POS_W-1:0] margin_q;
   logic [POS_W-1:0] pre_q[NUM_PROFILES];
   logic [POS_W-1:0] rest_q[NUM_PROFILES];
-  logic [POS_W-1:0] window_start_q;
-  logic [POS_W-1:0] window_end_q;
-  logic [POS_W-1:0] window_start_next_q;
-  logic [POS_W-1:0] window_end_next_q;
-  logic window_check_q;
 
   // Read issue
   logic [ENTRY_COUNT_W-1:0] issue_addr_q;
@@ -140,7 +135,6 @@ module elw_plc_check
   logic order_fail_q;
   logic overlap_fail_q;
   logic tail_fail_q;
-  logic window_fail_q;
   logic tail_spoiled_q;
   logic [PHASE_W-1:0] tail_phase_q;
 
@@ -183,13 +177,6 @@ module elw_plc_check
           POS_W'(profile_shadow_i[p].preamble) + POS_W'(profile_shadow_i[p].delimiter);
       rest_q[p] <= FRAME_WORDS - pre_q[p];
     end
-    window_start_q <= POS_W'(config_shadow_i.discovery_offset);
-    window_end_q <= POS_W'(config_shadow_i.discovery_offset) +
-        POS_W'(config_shadow_i.discovery_length);
-    window_start_next_q <= POS_W'(config_shadow_i.discovery_offset) + FRAME_WORDS;
-    window_end_next_q <= POS_W'(config_shadow_i.discovery_offset) +
-        POS_W'(config_shadow_i.discovery_length) + FRAME_WORDS;
-    window_check_q <= (config_shadow_i.discovery_length != '0);
   end
 
   // Count cycles since the last build start
@@ -327,8 +314,6 @@ module elw_plc_check
             status_q <= COMMIT_PERIODIC_OVERLAP;
           end else if (tail_fail_q) begin
             status_q <= COMMIT_CARRIED_TAIL;
-          end else if (window_fail_q) begin
-            status_q <= COMMIT_WINDOW_CAPACITY;
           end else begin
             status_q <= COMMIT_OK;
           end
@@ -437,7 +422,6 @@ module elw_plc_check
       order_fail_q <= 1'b0;
       overlap_fail_q <= 1'b0;
       tail_fail_q <= 1'b0;
-      window_fail_q <= 1'b0;
       held_index_q <= '0;
       held_phase_q <= '0;
       held_log2_q <= '0;
@@ -451,7 +435,6 @@ module elw_plc_check
       order_fail_q <= 1'b0;
       overlap_fail_q <= 1'b0;
       tail_fail_q <= 1'b0;
-      window_fail_q <= 1'b0;
     end else begin
       if (state_q == CHECK_TAIL_WAIT) begin
         tail_fail_q <= 1'b0;
@@ -469,12 +452,6 @@ module elw_plc_check
               end
             end else begin
               seen_unused_q <= 1'b1;
-            end
-            if (window_check_q && (foot_entry_q.kind == PERIODIC_FIXED) &&
-                (((window_start_q < foot_end_q) && (foot_start_q < window_end_q)) ||
-                 ((window_start_q < foot_end_next_q) && (foot_start_next_q < window_end_q)) ||
-                 ((window_start_next_q < foot_end_q) && (foot_start_q < window_end_next_q)))) begin
-              window_fail_q <= 1'b1;
             end
           end
           ROLE_FIRST: begin

@@ -17,15 +17,15 @@ module elw_plc_merge
     input logic [RL_INDEX_W-1:0] item_count_i,
 
     // Costs and plan of the build
-    input logic    [POS_W-1:0] margin_i,
-    input logic    [POS_W-1:0] pre_i        [NUM_PROFILES],
-    input logic    [POS_W-1:0] limit_i,
+    input logic          [POS_W-1:0] margin_i,
+    input logic          [POS_W-1:0] pre_i     [NUM_PROFILES],
+    input logic          [POS_W-1:0] limit_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The window's ONU and kind do not matter to the invariants
-    input window_t             window_i,
+    // The window's ONU, kind and length do not matter to the invariants
+    input frame_slices_t             slices_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [POS_W-1:0] tail_length_i,
-    input logic                overlap_i,
+    input logic          [POS_W-1:0] head_end_i,
+    input logic                      overlap_i,
 
     // Reserved list reads
     output logic                           rl_read_o,
@@ -145,6 +145,7 @@ module elw_plc_merge
   logic [POS_W-1:0] out_foot_start;
   logic [POS_W-1:0] window_start;
   logic [POS_W-1:0] window_end;
+  logic [POS_W-1:0] tail_slice_end;
 
   // Walk the extended reserved list
   assign walk_issue = running_q && (walk_addr_q < item_count_i) &&
@@ -303,11 +304,11 @@ module elw_plc_merge
       };
   assign accepted = out_valid_q && build_ready_i;
 
-  // Add both candidate ends beside the start comparison, so only a select follows it
-  assign reserved_end = POS_W'(reserved_head.grant.start_word) +
-      POS_W'(reserved_head.grant.length) + (reserved_head.grant.flags.ranging ? '0 : margin_i);
-  assign dynamic_end = POS_W'(dynamic_head.start_word) + POS_W'(dynamic_head.length) +
-      (dynamic_head.flags.ranging ? '0 : margin_i);
+  // Add both candidate ends beside the start comparison, so only a select follows it. A window
+  // ends in T with its opening slice, and its later slices are reserved by the frames they cover.
+  assign reserved_end = reserved_head.grant.flags.ranging ? POS_W'(slices_i.open_end) :
+      POS_W'(reserved_head.grant.start_word) + POS_W'(reserved_head.grant.length) + margin_i;
+  assign dynamic_end = POS_W'(dynamic_head.start_word) + POS_W'(dynamic_head.length) + margin_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,13 +359,15 @@ module elw_plc_merge
   // Track the tail and the last footprint
   assign out_record = out_valid_q && !out_last_q;
   assign out_window = out_q.grant.flags.ranging;
-  assign out_empty_window = out_window && (out_q.grant.length == '0);
+  assign out_empty_window = out_window && (out_q.grant.length == '0) &&
+      (out_q.grant.length_high == '0);
   assign out_dynamic = !out_q.grant.flags.fixed && !out_q.grant.flags.fronthaul && !out_window;
   assign out_pre = (out_window || !out_q.grant.flags.first) ? '0 : pre_i[out_q.grant.profile];
   assign out_foot_start = (POS_W'(out_q.grant.start_word) > out_pre) ?
       POS_W'(out_q.grant.start_word) - out_pre : '0;
-  assign window_start = POS_W'(window_i.start);
-  assign window_end = POS_W'(window_i.start) + POS_W'(window_i.length);
+  assign window_start = POS_W'(slices_i.open.start);
+  assign window_end = POS_W'(slices_i.open_end);
+  assign tail_slice_end = POS_W'(slices_i.tail_end);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -375,7 +378,7 @@ module elw_plc_merge
       count_q <= '0;
     end else if (start_i) begin
       tail_end_q <= '0;
-      prev_end_q <= tail_length_i;
+      prev_end_q <= head_end_i;
       prev_start_q <= '0;
       have_prev_q <= 1'b0;
       count_q <= '0;
@@ -405,7 +408,11 @@ module elw_plc_merge
       !(out_record && !overlap_i && !out_empty_window && (out_q.grant.flags.first ? (out_foot_start < prev_end_q) : (POS_W'(out_q.grant.start_word) + margin_i != prev_end_q))))
   `ELW_ASSERT_F(
       map_quiet_window, clk_i, rst_ni,
-      !(out_record && !overlap_i && !out_window && window_i.valid && (window_i.length != '0) && (out_foot_start < window_end) && (out_end_q > window_start)))
+      !(out_record && !overlap_i && !out_window && slices_i.open.valid && (out_foot_start < window_end) && (out_end_q > window_start)))
+  `ELW_ASSERT_F(map_quiet_tail, clk_i, rst_ni,
+                !(out_record && !overlap_i && (out_foot_start < tail_slice_end)))
+  `ELW_ASSERT_F(map_window_in_frame, clk_i, rst_ni,
+                !(out_record && out_window && (out_end_q > POS_W'(WORDS_PER_FRAME))))
   `ELW_ASSERT_F(map_dynamic_limit, clk_i, rst_ni,
                 !(out_record && out_dynamic && (out_end_q > limit_i)))
   `ELW_ASSERT_F(map_record_bound, clk_i, rst_ni, count_q <= GRANT_COUNT_W'(MAX_GRANTS))

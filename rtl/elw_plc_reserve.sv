@@ -25,13 +25,14 @@ module elw_plc_reserve
     // Tables and plan of the build
     input onu_entry_t                onu_active_i   [NUM_ONUS],
     input logic       [NUM_ONUS-1:0] blocked_onus_i,
-    input logic                      windows_ready_i,
-    input window_t                   window_this_i,
+    input logic                      slices_ready_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the start of the next frame's window bounds this build
-    input window_t                   window_next_i,
+    // Only the slice ends of T - 1 and the slice starts of T + 1 take part
+    input frame_slices_t             slices_prev_i,
+    input frame_slices_t             slices_this_i,
+    input frame_slices_t             slices_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [   POS_W-1:0] tail_length_i,
+    input logic          [POS_W-1:0] tail_length_i,
 
     // Walk over the active bank
     input logic            walk_valid_i,
@@ -61,13 +62,15 @@ module elw_plc_reserve
     output logic            budget_valid_o,
     output channel_budget_t budget_o,
 
-    // Dropped fixed entries
+    // Dropped fixed entries and suspended entries
     output logic   drop_valid_o,
-    output queue_t drop_queue_o,
+    output logic   suspend_valid_o,
+    output queue_t event_queue_o,
 
     // Results
     output logic                     done_o,
     output logic [        POS_W-1:0] limit_o,
+    output logic [        POS_W-1:0] head_end_o,
     output logic [   RL_INDEX_W-1:0] item_count_o,
     output logic [GRANT_COUNT_W-1:0] record_count_o,
     output logic                     overlap_o
@@ -78,7 +81,8 @@ module elw_plc_reserve
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SCAN_W = ENTRY_W + 1;
-  localparam int unsigned INFLIGHT_W = 2;
+  localparam int unsigned INFLIGHT_W = 3;
+  localparam int unsigned SLICES = 6;
   localparam entry_index_t LAST_ENTRY = entry_index_t'(PERIODIC_ENTRIES - 1);
   localparam logic [POS_W-1:0] FRAME_WORDS = POS_W'(WORDS_PER_FRAME);
 
@@ -98,6 +102,18 @@ module elw_plc_reserve
     logic [POS_W-1:0] stop;
   } item_t;
 
+  // Entry on its way to the list. Fixed means it occurs and its ONU is active on the channel.
+  typedef struct packed {
+    entry_index_t index;
+    periodic_entry_t entry;
+    profile_t profile;
+    logic fixed;
+    logic blocked;
+    logic fronthaul;
+    logic [POS_W-1:0] start;
+    logic [POS_W-1:0] stop;
+  } foot_t;
+
   reserve_state_e state_q;
   logic [PHASE_W-1:0] this_phase_q;
   logic [PHASE_W-1:0] next_phase_q;
@@ -114,6 +130,7 @@ module elw_plc_reserve
   logic [POS_W-1:0] head_start_q;
   logic head_done_q;
   logic [POS_W-1:0] span_q;
+  logic [POS_W-1:0] next_slice_start;
   logic [POS_W-1:0] limit_q;
 
   // Scan of the frame
@@ -127,22 +144,31 @@ module elw_plc_reserve
   periodic_entry_t entry_q;
   onu_entry_t entry_onu_q;
   logic entry_blocked_q;
+  logic entry_occurs;
   logic foot_valid_q;
-  entry_index_t foot_index_q;
+  foot_t foot_q;
+  logic [POS_W-1:0] foot_low_q;
+  logic [POS_W-1:0] foot_high_q;
+  logic meet_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Period and phase are settled one stage earlier
-  periodic_entry_t foot_entry_q;
+  // Period and phase are settled two stages earlier
+  foot_t meet_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  onu_entry_t foot_onu_q;
-  logic foot_blocked_q;
-  logic foot_occurs_q;
-  logic [POS_W-1:0] foot_start_q;
-  logic [POS_W-1:0] foot_end_q;
+  logic meet_hit_q;
   logic scan_finished;
   logic keep_fixed;
   logic keep_fronthaul;
   logic drop_fixed;
-  map_entry_t foot_record;
+  logic suspend;
+  map_entry_t meet_record;
+
+  // Slices of T - 1, T and T + 1, shifted up by one frame so that no bound is negative
+  logic [POS_W-1:0] lead_q[NUM_PROFILES];
+  logic [POS_W-1:0] margin_frame_q;
+  frame_slices_t slices[3];
+  logic [POS_W-1:0] slice_low_q[SLICES];
+  logic [POS_W-1:0] slice_high_q[SLICES];
+  logic slice_hit;
 
   // Item and preload queues
   item_t item_push;
@@ -157,6 +183,8 @@ module elw_plc_reserve
   fixed_preload_t preload_push_data;
 
   // Writer
+  logic [POS_W-1:0] head_end;
+  logic [POS_W-1:0] head_end_q;
   logic tail_pending_q;
   logic window_pending_q;
   logic [POS_W-1:0] window_start;
@@ -216,7 +244,7 @@ module elw_plc_reserve
         RESERVE_IDLE: begin
         end
         RESERVE_WALK: begin
-          if (head_done_q && windows_ready_i) begin
+          if (head_done_q && slices_ready_i) begin
             state_q <= RESERVE_LIMIT;
           end
         end
@@ -267,6 +295,11 @@ module elw_plc_reserve
 
   assign slots_used = (GRANT_COUNT_W + 1)'(record_count_q) + (GRANT_COUNT_W + 1)'(gap_count);
 
+  // Take the first slice start of T + 1, a tail slice starting at word 0
+  assign next_slice_start = (slices_next_i.tail_end != '0) ? FRAME_WORDS :
+      slices_next_i.open.valid ? FRAME_WORDS + POS_W'(slices_next_i.open.start) :
+      FRAME_WORDS + POS_W'(MAX_SPAN);
+
   // Take walk beats in order from entry 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,9 +323,9 @@ module elw_plc_reserve
       if (head_start_valid_q && (head_start_q < span_q)) begin
         span_q <= head_start_q;
       end
-      if ((state_q == RESERVE_WALK) && head_done_q && windows_ready_i && window_next_i.valid &&
-          (FRAME_WORDS + POS_W'(window_next_i.start) < span_q)) begin
-        span_q <= FRAME_WORDS + POS_W'(window_next_i.start);
+      if ((state_q == RESERVE_WALK) && head_done_q && slices_ready_i &&
+          (next_slice_start < span_q)) begin
+        span_q <= next_slice_start;
       end
 
       if (start_i || abort_i) begin
@@ -329,20 +362,23 @@ module elw_plc_reserve
       read_valid_q <= 1'b0;
       entry_valid_q <= 1'b0;
       foot_valid_q <= 1'b0;
+      meet_valid_q <= 1'b0;
     end else if (start_i || abort_i) begin
       scan_addr_q <= '0;
       inflight_q <= '0;
       read_valid_q <= 1'b0;
       entry_valid_q <= 1'b0;
       foot_valid_q <= 1'b0;
+      meet_valid_q <= 1'b0;
     end else begin
       read_valid_q  <= scan_issue;
       entry_valid_q <= read_valid_q;
       foot_valid_q  <= entry_valid_q;
+      meet_valid_q  <= foot_valid_q;
       if (scan_issue) begin
         scan_addr_q <= scan_addr_q + 1'b1;
       end
-      inflight_q <= inflight_q + INFLIGHT_W'(scan_issue) - INFLIGHT_W'(foot_valid_q);
+      inflight_q <= inflight_q + INFLIGHT_W'(scan_issue) - INFLIGHT_W'(meet_valid_q);
     end
   end
 
@@ -355,50 +391,94 @@ module elw_plc_reserve
     entry_blocked_q <= blocked_onus_i[active_rdata_i.onu];
   end
 
-  // Work out the footprint, starts below zero counting as zero
+  // Register the shifted footprint costs of each profile
   always_ff @(posedge clk_i) begin
-    foot_index_q <= entry_index_q;
-    foot_entry_q <= entry_q;
-    foot_onu_q <= entry_onu_q;
-    foot_blocked_q <= entry_blocked_q;
-    foot_occurs_q <= occurs_in(entry_q.kind, entry_q.phase, entry_q.period_log2, this_phase_q);
-    foot_start_q <= (POS_W'(entry_q.offset) > pre_i[entry_onu_q.profile]) ?
-        POS_W'(entry_q.offset) - pre_i[entry_onu_q.profile] : '0;
-    foot_end_q <= POS_W'(entry_q.offset) + POS_W'(entry_q.length) + margin_i;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      lead_q[p] <= FRAME_WORDS - pre_i[p];
+    end
+    margin_frame_q <= margin_i + FRAME_WORDS;
   end
 
-  // Keep, leave out or drop the entry
-  assign window_start = POS_W'(window_this_i.start);
-  assign window_end = POS_W'(window_this_i.start) + POS_W'(window_this_i.length);
-  assign keep_fixed = foot_valid_q && foot_occurs_q && (foot_entry_q.kind == PERIODIC_FIXED) &&
-      foot_onu_q.active && foot_onu_q.channels[CHANNEL] && !foot_blocked_q;
-  assign drop_fixed = foot_valid_q && foot_occurs_q && (foot_entry_q.kind == PERIODIC_FIXED) &&
-      foot_onu_q.active && foot_onu_q.channels[CHANNEL] && foot_blocked_q;
-  assign keep_fronthaul = foot_valid_q && foot_occurs_q &&
-      (foot_entry_q.kind == PERIODIC_FRONTHAUL) &&
-      !(window_this_i.valid && (window_this_i.length != '0) && (window_start < foot_end_q) &&
-        (foot_start_q < window_end));
+  // Work out the footprint, starts below zero counting as zero
+  assign entry_occurs = occurs_in(entry_q.kind, entry_q.phase, entry_q.period_log2, this_phase_q);
+
+  always_ff @(posedge clk_i) begin
+    foot_q.index <= entry_index_q;
+    foot_q.entry <= entry_q;
+    foot_q.profile <= entry_onu_q.profile;
+    foot_q.fixed <= entry_occurs && (entry_q.kind == PERIODIC_FIXED) && entry_onu_q.active &&
+        entry_onu_q.channels[CHANNEL];
+    foot_q.blocked <= entry_blocked_q;
+    foot_q.fronthaul <= entry_occurs && (entry_q.kind == PERIODIC_FRONTHAUL);
+    foot_q.start <= (POS_W'(entry_q.offset) > pre_i[entry_onu_q.profile]) ?
+        POS_W'(entry_q.offset) - pre_i[entry_onu_q.profile] : '0;
+    foot_q.stop <= POS_W'(entry_q.offset) + POS_W'(entry_q.length) + margin_i;
+    foot_low_q <= POS_W'(entry_q.offset) + lead_q[entry_onu_q.profile];
+    foot_high_q <= POS_W'(entry_q.offset) + POS_W'(entry_q.length) + margin_frame_q;
+  end
+
+  // Place the six slices one frame up, an absent slice as the empty range at 0
+  assign slices = '{slices_prev_i, slices_this_i, slices_next_i};
+
+  always_ff @(posedge clk_i) begin
+    for (int f = 0; f < 3; f++) begin
+      slice_low_q[2*f]  <= '0;
+      slice_high_q[2*f] <= '0;
+      if (slices[f].tail_end != '0) begin
+        slice_low_q[2*f]  <= POS_W'(f * WORDS_PER_FRAME);
+        slice_high_q[2*f] <= POS_W'(f * WORDS_PER_FRAME) + POS_W'(slices[f].tail_end);
+      end
+      slice_low_q[2*f+1]  <= '0;
+      slice_high_q[2*f+1] <= '0;
+      if (slices[f].open.valid) begin
+        slice_low_q[2*f+1]  <= POS_W'(f * WORDS_PER_FRAME) + POS_W'(slices[f].open.start);
+        slice_high_q[2*f+1] <= POS_W'(f * WORDS_PER_FRAME) + POS_W'(slices[f].open_end);
+      end
+    end
+  end
+
+  // Compare the footprint with every slice in a stage of its own. A slice of T - 1 can only meet
+  // a footprint that starts below 0, and one of T + 1 only a footprint that ends above 48,600.
+  always_comb begin
+    slice_hit = 1'b0;
+    for (int k = 0; k < SLICES; k++) begin
+      slice_hit = slice_hit || ((slice_low_q[k] < foot_high_q) && (foot_low_q < slice_high_q[k]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    meet_q <= foot_q;
+    meet_hit_q <= slice_hit;
+  end
+
+  // Keep, drop or suspend the entry
+  assign keep_fixed = meet_valid_q && meet_q.fixed && !meet_q.blocked && !meet_hit_q;
+  assign drop_fixed = meet_valid_q && meet_q.fixed && meet_q.blocked;
+  assign keep_fronthaul = meet_valid_q && meet_q.fronthaul && !meet_hit_q;
+  assign suspend = meet_valid_q && meet_hit_q &&
+      ((meet_q.fixed && !meet_q.blocked) || meet_q.fronthaul);
 
   always_comb begin
-    foot_record = '0;
-    foot_record.placeholder = (foot_entry_q.kind == PERIODIC_FRONTHAUL);
-    foot_record.entry = (foot_entry_q.kind == PERIODIC_FRONTHAUL) ? foot_index_q : '0;
-    foot_record.grant.rec_type = MAP_GRANT;
-    foot_record.grant.queue = foot_entry_q.queue;
-    foot_record.grant.onu = foot_entry_q.onu;
-    foot_record.grant.start_word = foot_entry_q.offset;
-    foot_record.grant.length = foot_entry_q.length;
-    foot_record.grant.profile = foot_onu_q.profile;
-    foot_record.grant.flags.fixed = (foot_entry_q.kind == PERIODIC_FIXED);
-    foot_record.grant.flags.fronthaul = (foot_entry_q.kind == PERIODIC_FRONTHAUL);
-    foot_record.grant.flags.first = 1'b1;
+    meet_record = '0;
+    meet_record.placeholder = meet_q.fronthaul;
+    meet_record.entry = meet_q.fronthaul ? meet_q.index : '0;
+    meet_record.grant.rec_type = MAP_GRANT;
+    meet_record.grant.queue = meet_q.entry.queue;
+    meet_record.grant.onu = meet_q.entry.onu;
+    meet_record.grant.start_word = meet_q.entry.offset;
+    meet_record.grant.length = meet_q.entry.length;
+    meet_record.grant.profile = meet_q.profile;
+    meet_record.grant.flags.fixed = meet_q.fixed;
+    meet_record.grant.flags.fronthaul = meet_q.fronthaul;
+    meet_record.grant.flags.first = 1'b1;
   end
 
-  assign item_push = '{record: foot_record, start: foot_start_q, stop: foot_end_q};
+  assign item_push = '{record: meet_record, start: meet_q.start, stop: meet_q.stop};
   assign preload_push = keep_fixed;
-  assign preload_push_data = '{queue: foot_entry_q.queue, words: foot_entry_q.length};
+  assign preload_push_data = '{queue: meet_q.entry.queue, words: meet_q.entry.length};
   assign drop_valid_o = drop_fixed;
-  assign drop_queue_o = foot_entry_q.queue;
+  assign suspend_valid_o = suspend;
+  assign event_queue_o = meet_q.entry.queue;
 
   elw_fifo_sync #(
       .WIDTH($bits(item_t)),
@@ -432,18 +512,28 @@ module elw_plc_reserve
       .level_o   (preload_level)
   );
 
-  // Write the tail first, then the window before the first entry that does not start earlier
+  // Send the whole window length with the opening slice, which alone is reserved in T
+  assign window_start = POS_W'(slices_this_i.open.start);
+  assign window_end = POS_W'(slices_this_i.open_end);
+
   always_comb begin
     window_record = '0;
     window_record.grant.rec_type = MAP_GRANT;
-    window_record.grant.onu = window_this_i.onu;
-    window_record.grant.start_word = window_this_i.start;
-    window_record.grant.length = window_this_i.length;
-    window_record.grant.profile = onu_active_i[window_this_i.onu].profile;
+    window_record.grant.onu = slices_this_i.open.onu;
+    window_record.grant.start_word = slices_this_i.open.start;
+    window_record.grant.length = slices_this_i.open.length[LEN_W-1:0];
+    window_record.grant.length_high = slices_this_i.open.length[WINDOW_LEN_W-1:LEN_W];
+    window_record.grant.profile = onu_active_i[slices_this_i.open.onu].profile;
     window_record.grant.flags.ranging = 1'b1;
-    window_record.grant.flags.discovery = window_this_i.discovery;
+    window_record.grant.flags.discovery = slices_this_i.open.discovery;
     window_record.grant.flags.first = 1'b1;
   end
+
+  // Reserve the carried tail and the tail slice of T as one item from word 0
+  assign head_end = (POS_W'(slices_this_i.tail_end) > tail_length_i) ?
+      POS_W'(slices_this_i.tail_end) : tail_length_i;
+
+  // Write the head first, then the window before the first entry that does not start earlier
 
   assign write_tail = (state_q == RESERVE_SCAN) && tail_pending_q;
   assign write_window = (state_q == RESERVE_SCAN) && !tail_pending_q && window_pending_q &&
@@ -456,7 +546,7 @@ module elw_plc_reserve
   always_comb begin
     write_data = item_head;
     if (write_tail) begin
-      write_data = '{record: '0, start: '0, stop: tail_length_i};
+      write_data = '{record: '0, start: '0, stop: head_end_q};
     end else if (write_window) begin
       write_data = '{record: window_record, start: window_start, stop: window_end};
     end
@@ -464,14 +554,16 @@ module elw_plc_reserve
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      head_end_q <= '0;
       tail_pending_q <= 1'b0;
       window_pending_q <= 1'b0;
       write_count_q <= '0;
       record_count_q <= '0;
     end else begin
       if (state_q == RESERVE_LIMIT) begin
-        tail_pending_q   <= (tail_length_i != '0);
-        window_pending_q <= window_this_i.valid;
+        head_end_q <= head_end;
+        tail_pending_q <= (head_end != '0);
+        window_pending_q <= slices_this_i.open.valid;
       end
       if (write_tail) begin
         tail_pending_q <= 1'b0;
@@ -528,6 +620,7 @@ module elw_plc_reserve
   assign budget_o = budget_q;
   assign done_o = done_q;
   assign limit_o = limit_q;
+  assign head_end_o = head_end_q;
   assign item_count_o = write_count_q;
   assign record_count_o = record_count_q;
   assign overlap_o = gaps_overlap;

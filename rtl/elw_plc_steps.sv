@@ -21,13 +21,15 @@ module elw_plc_steps
     input frame_t build_frame_i,
     input logic   timeline_restart_i,
 
-    // Quiet windows of the build
-    input  logic    windows_valid_i,
-    input  window_t window_this_i,
-    input  window_t window_next_i,
-    output logic    windows_ready_o,
-    output window_t window_this_o,
-    output window_t window_next_o,
+    // Quiet slices of T - 1, T and T + 1
+    input  logic          slices_valid_i,
+    input  frame_slices_t slices_prev_i,
+    input  frame_slices_t slices_this_i,
+    input  frame_slices_t slices_next_i,
+    output logic          slices_ready_o,
+    output frame_slices_t slices_prev_o,
+    output frame_slices_t slices_this_o,
+    output frame_slices_t slices_next_o,
 
     // Step handshakes
     input logic reserve_done_i,
@@ -74,9 +76,10 @@ module elw_plc_steps
   logic [POS_W-1:0] ovh_max_low;
   logic [POS_W-1:0] ovh_max_high;
 
-  logic windows_ready_q;
-  window_t window_this_q;
-  window_t window_next_q;
+  logic slices_ready_q;
+  frame_slices_t slices_prev_q;
+  frame_slices_t slices_this_q;
+  frame_slices_t slices_next_q;
 
   logic tail_valid_q;
   frame_t tail_frame_q;
@@ -101,18 +104,20 @@ module elw_plc_steps
   assign ovh_max_high = (ovh_q[3] > ovh_q[2]) ? ovh_q[3] : ovh_q[2];
   assign ovh_max = (ovh_max_high > ovh_max_low) ? ovh_max_high : ovh_max_low;
 
-  // Latch the windows of the build
+  // Latch the slices of the build
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      windows_ready_q <= 1'b0;
-      window_this_q   <= '0;
-      window_next_q   <= '0;
+      slices_ready_q <= 1'b0;
+      slices_prev_q  <= '0;
+      slices_this_q  <= '0;
+      slices_next_q  <= '0;
     end else if (build_start_i || timeline_restart_i) begin
-      windows_ready_q <= 1'b0;
-    end else if (windows_valid_i) begin
-      windows_ready_q <= 1'b1;
-      window_this_q   <= window_this_i;
-      window_next_q   <= window_next_i;
+      slices_ready_q <= 1'b0;
+    end else if (slices_valid_i) begin
+      slices_ready_q <= 1'b1;
+      slices_prev_q  <= slices_prev_i;
+      slices_this_q  <= slices_this_i;
+      slices_next_q  <= slices_next_i;
     end
   end
 
@@ -198,9 +203,10 @@ module elw_plc_steps
   assign pre_o = pre_q;
   assign ovh_o = ovh_q;
   assign ovh_max_o = ovh_max_q;
-  assign windows_ready_o = windows_ready_q;
-  assign window_this_o = window_this_q;
-  assign window_next_o = window_next_q;
+  assign slices_ready_o = slices_ready_q;
+  assign slices_prev_o = slices_prev_q;
+  assign slices_this_o = slices_this_q;
+  assign slices_next_o = slices_next_q;
   assign sweep_start_o = sweep_start_q;
   assign append_start_o = append_start_q;
   assign place_start_o = place_start_q;

@@ -9,7 +9,15 @@ module elw_plc_table
     input logic rst_ni,
 
     // Swap and build requests
-    input  logic commit_swap_i,
+    input logic commit_swap_i,
+
+    // Active ONU and profile tables for the fronthaul heads
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the profile of each ONU and the head of each profile are read
+    input onu_entry_t     onu_active_i    [    NUM_ONUS],
+    input profile_entry_t profile_active_i[NUM_PROFILES],
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input  logic walk_build_i,
     output logic ready_o,
     output logic shadow_busy_o,
@@ -46,6 +54,7 @@ module elw_plc_table
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned NUM_WORDS = 2;
   localparam entry_index_t LAST_ENTRY = entry_index_t'(PERIODIC_ENTRIES - 1);
+  localparam int unsigned HEAD_W = 10;
 
   // Bank ports
   logic [NUM_BANKS-1:0][NUM_WORDS-1:0] bank_req;
@@ -89,6 +98,8 @@ module elw_plc_table
   logic fh_hold_valid_q;
   entry_index_t fh_hold_index_q;
   periodic_entry_t fh_hold_entry_q;
+  profile_t fh_hold_profile_q;
+  logic [HEAD_W-1:0] head_q[NUM_PROFILES];
   logic fh_flush_q;
   logic fh_valid_q;
   fh_entry_t fh_q;
@@ -306,12 +317,21 @@ module elw_plc_table
   assign table_rsp_o.ack = host_ack_q;
   assign table_rsp_o.rdata = (host_read_q && host_range_q) ? host_rdata : '0;
 
+  // Add guard, preamble and delimiter of each active profile
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      head_q[p] <= HEAD_W'(profile_active_i[p].guard) + HEAD_W'(profile_active_i[p].preamble) +
+          HEAD_W'(profile_active_i[p].delimiter);
+    end
+  end
+
   // Stream fronthaul entries after a swap, holding one back to mark the last
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fh_hold_valid_q <= 1'b0;
       fh_hold_index_q <= '0;
       fh_hold_entry_q <= '0;
+      fh_hold_profile_q <= '0;
       fh_flush_q <= 1'b0;
       fh_valid_q <= 1'b0;
       fh_q <= '0;
@@ -320,16 +340,27 @@ module elw_plc_table
       fh_flush_q <= beat_copy_q && (beat_index_q == LAST_ENTRY);
       if (beat_copy_q && (beat_entry.kind == PERIODIC_FRONTHAUL)) begin
         fh_valid_q <= fh_hold_valid_q;
-        fh_q <= '{last: 1'b0, index: fh_hold_index_q, entry: fh_hold_entry_q, head: '0};
+        fh_q <= '{
+            last: 1'b0,
+            index: fh_hold_index_q,
+            entry: fh_hold_entry_q,
+            head: head_q[fh_hold_profile_q]
+        };
         fh_hold_valid_q <= 1'b1;
         fh_hold_index_q <= beat_index_q;
         fh_hold_entry_q <= beat_entry;
+        fh_hold_profile_q <= onu_active_i[beat_entry.onu].profile;
       end
       if (fh_flush_q) begin
         fh_valid_q <= 1'b1;
         fh_hold_valid_q <= 1'b0;
         if (fh_hold_valid_q) begin
-          fh_q <= '{last: 1'b1, index: fh_hold_index_q, entry: fh_hold_entry_q, head: '0};
+          fh_q <= '{
+              last: 1'b1,
+              index: fh_hold_index_q,
+              entry: fh_hold_entry_q,
+              head: head_q[fh_hold_profile_q]
+          };
         end else begin
           fh_q <= '{last: 1'b1, index: '0, entry: '0, head: '0};
         end
