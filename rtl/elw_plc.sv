@@ -10,7 +10,7 @@ module elw_plc
 
     // Configuration and tables
     /* verilator lint_off UNUSEDSIGNAL */
-    // Placement reads the drift margin, the checks also the discovery window
+    // Placement and the checks read only the drift margin
     input config_t        config_i,
     input config_t        config_shadow_i,
     /* verilator lint_on UNUSEDSIGNAL */

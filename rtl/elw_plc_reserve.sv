@@ -23,16 +23,16 @@ module elw_plc_reserve
     input logic [POS_W-1:0] ovh_max_i,
 
     // Tables and plan of the build
-    input onu_entry_t                onu_active_i   [NUM_ONUS],
-    input logic       [NUM_ONUS-1:0] blocked_onus_i,
-    input logic                      slices_ready_i,
+    input onu_entry_t                   onu_active_i  [NUM_ONUS],
+    input logic          [NUM_ONUS-1:0] blocked_onus_i,
+    input logic                         slices_ready_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the slice ends of T - 1 and the slice starts of T + 1 take part
-    input frame_slices_t             slices_prev_i,
-    input frame_slices_t             slices_this_i,
-    input frame_slices_t             slices_next_i,
+    input frame_slices_t                slices_prev_i,
+    input frame_slices_t                slices_this_i,
+    input frame_slices_t                slices_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [POS_W-1:0] tail_length_i,
+    input logic          [   POS_W-1:0] tail_length_i,
 
     // Walk over the active bank
     input logic            walk_valid_i,
@@ -514,7 +514,7 @@ module elw_plc_reserve
 
   // Send the whole window length with the opening slice, which alone is reserved in T
   assign window_start = POS_W'(slices_this_i.open.start);
-  assign window_end = POS_W'(slices_this_i.open_end);
+  assign window_end   = POS_W'(slices_this_i.open_end);
 
   always_comb begin
     window_record = '0;

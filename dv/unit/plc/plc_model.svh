@@ -14,8 +14,9 @@ typedef struct {
 // Reserved item kinds in list order on equal starts
 typedef enum int {
   ITEM_TAIL   = 0,
-  ITEM_WINDOW = 1,
-  ITEM_ENTRY  = 2
+  ITEM_SLICE  = 1,
+  ITEM_WINDOW = 2,
+  ITEM_ENTRY  = 3
 } item_kind_e;
 
 typedef struct {
@@ -41,7 +42,7 @@ class plc_model;
 
   // Reserved list of the current build
   int unsigned frame;
-  window_t window_this;
+  frame_slices_t slices_this;
   reserved_item_t items[$];
   int limit;
   span_t gaps[$];
@@ -49,6 +50,7 @@ class plc_model;
   channel_budget_t budget;
   fixed_preload_t preloads[$];
   queue_t drops[$];
+  queue_t suspends[$];
 
   // Placement of the current build
   map_entry_t records[$];
@@ -99,6 +101,47 @@ class plc_model;
     return (a1 > a0) && (b1 > b0) && (a0 < b1) && (b0 < a1);
   endfunction
 
+  // The quiet slices of one frame as ranges, shifted by a whole number of frames
+  static function void slice_spans(frame_slices_t f, int shift, ref span_t spans[$]);
+    if (f.tail_end != 0) spans.push_back('{start: shift, stop: shift + int'(f.tail_end)});
+    if (f.open.valid) begin
+      spans.push_back('{start: shift + int'(f.open.start), stop: shift + int'(f.open_end)});
+    end
+  endfunction
+
+  // A footprint meets the slices of T, those of T - 1 when it starts below 0 and those of T + 1
+  // when it ends above 48,600. Count the suspensions that only a neighbour frame decides.
+  int suspended_by_prev = 0;
+  int suspended_by_next = 0;
+
+  function bit meets_slice(periodic_entry_t e, profile_t p, frame_slices_t prev,
+                           frame_slices_t this_frame, frame_slices_t next);
+    int s = int'(e.offset) - pre(p);
+    int f = foot_end(e);
+    span_t spans[$];
+    slice_spans(this_frame, 0, spans);
+    foreach (spans[k]) begin
+      if (overlaps(s, f, spans[k].start, spans[k].stop)) return 1;
+    end
+    spans.delete();
+    if (s < 0) slice_spans(prev, -int'(WORDS_PER_FRAME), spans);
+    foreach (spans[k]) begin
+      if (overlaps(s, f, spans[k].start, spans[k].stop)) begin
+        suspended_by_prev++;
+        return 1;
+      end
+    end
+    spans.delete();
+    if (f > WORDS_PER_FRAME) slice_spans(next, WORDS_PER_FRAME, spans);
+    foreach (spans[k]) begin
+      if (overlaps(s, f, spans[k].start, spans[k].stop)) begin
+        suspended_by_next++;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Gaps are the runs of [0, limit) that no footprint covers
   function void find_gaps();
     bit covered[];
@@ -125,15 +168,16 @@ class plc_model;
   endfunction
 
   // Reserved list, gaps, budget and preload of frame T
-  function void reserve(int unsigned t, window_t win_this, window_t win_next,
-                        bit [NUM_ONUS-1:0] blocked);
+  function void reserve(int unsigned t, frame_slices_t prev, frame_slices_t this_frame,
+                        frame_slices_t next, bit [NUM_ONUS-1:0] blocked);
     int h;
     int total;
     frame = t;
-    window_this = win_this;
+    slices_this = this_frame;
     items.delete();
     preloads.delete();
     drops.delete();
+    suspends.delete();
     reserved_records = 0;
 
     if (have_tail && (tail_frame + 1 == t) && (tail_end > WORDS_PER_FRAME)) begin
@@ -146,20 +190,33 @@ class plc_model;
       items.push_back(it);
     end
 
-    if (win_this.valid) begin
+    if (this_frame.tail_end != 0) begin
+      reserved_item_t it;
+      it.kind   = ITEM_SLICE;
+      it.index  = 0;
+      it.start  = 0;
+      it.stop   = this_frame.tail_end;
+      it.record = '0;
+      items.push_back(it);
+    end
+
+    // Only the opening slice is reserved in T, the record carries the whole length
+    if (this_frame.open.valid) begin
+      window_t w = this_frame.open;
       reserved_item_t it;
       it.kind = ITEM_WINDOW;
       it.index = 0;
-      it.start = win_this.start;
-      it.stop = int'(win_this.start) + int'(win_this.length);
+      it.start = w.start;
+      it.stop = this_frame.open_end;
       it.record = '0;
       it.record.grant.rec_type = MAP_GRANT;
-      it.record.grant.onu = win_this.onu;
-      it.record.grant.start_word = win_this.start;
-      it.record.grant.length = win_this.length;
-      it.record.grant.profile = onu[win_this.onu].profile;
+      it.record.grant.onu = w.onu;
+      it.record.grant.start_word = w.start;
+      it.record.grant.length = w.length[15:0];
+      it.record.grant.length_high = w.length[18:16];
+      it.record.grant.profile = onu[w.onu].profile;
       it.record.grant.flags.ranging = 1;
-      it.record.grant.flags.discovery = win_this.discovery;
+      it.record.grant.flags.discovery = w.discovery;
       it.record.grant.flags.first = 1;
       items.push_back(it);
       reserved_records++;
@@ -188,16 +245,17 @@ class plc_model;
           drops.push_back(e.queue);
           continue;
         end
+        if (meets_slice(e, p, prev, this_frame, next)) begin
+          suspends.push_back(e.queue);
+          continue;
+        end
         it.record.grant.flags.fixed = 1;
         preloads.push_back('{queue: e.queue, words: e.length});
       end else begin
-        if (win_this.valid && overlaps(
-                it.start,
-                it.stop,
-                int'(win_this.start),
-                int'(win_this.start) + int'(win_this.length)
-            ))
+        if (meets_slice(e, p, prev, this_frame, next)) begin
+          suspends.push_back(e.queue);
           continue;
+        end
         it.record.placeholder = 1;
         it.record.entry = entry_index_t'(i);
         it.record.grant.flags.fronthaul = 1;
@@ -209,7 +267,8 @@ class plc_model;
 
     // Build limit from the head of the next frame
     h = MAX_SPAN;
-    if (win_next.valid && int'(win_next.start) < h) h = win_next.start;
+    if (next.tail_end != 0) h = 0;
+    if (next.open.valid && int'(next.open.start) < h) h = next.open.start;
     for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
       if (occurs(periodic[i], t + 1)) begin
         // Leave the head start unfloored, it may lie before word 48,600
@@ -353,17 +412,19 @@ class plc_model;
 
     // Merge reserved records, appended records and cursor records by start word
     foreach (items[k]) begin
-      if (items[k].kind != ITEM_TAIL) placed.push_back(items[k].record);
+      if (items[k].kind == ITEM_WINDOW || items[k].kind == ITEM_ENTRY) begin
+        placed.push_back(items[k].record);
+      end
     end
     foreach (records[k]) placed.push_back(records[k]);
     placed.sort() with (int'(item.grant.start_word) * 2 + (item.grant.flags.first ? 0 : 1));
     records = placed;
 
-    // The largest footprint end is carried into the next frame
+    // The largest footprint end is carried into the next frame, a window ending with its slice
     max_end = 0;
     foreach (records[k]) begin
-      int e = int'(records[k].grant.start_word) + int'(records[k].grant.length) +
-          (records[k].grant.flags.ranging ? 0 : margin);
+      int e = int'(records[k].grant.start_word) + int'(records[k].grant.length) + margin;
+      if (records[k].grant.flags.ranging) e = slices_this.open_end;
       if (e > max_end) max_end = e;
     end
     have_tail  = 1;
@@ -400,21 +461,7 @@ class plc_model;
     return 0;
   endfunction
 
-  function bit window_clash(periodic_entry_t e, int ws, int wl);
-    int s = foot_start(e, onu[e.onu].profile);
-    int f = foot_end(e);
-    if (wl == 0 || e.kind != PERIODIC_FIXED) return 0;
-    return overlaps(
-        ws, ws + wl, s, f
-    ) || overlaps(
-        ws, ws + wl, s + WORDS_PER_FRAME, f + WORDS_PER_FRAME
-    ) || overlaps(
-        ws + WORDS_PER_FRAME, ws + wl + WORDS_PER_FRAME, s, f
-    );
-  endfunction
-
-  function commit_status_e check(periodic_entry_t shadow[PERIODIC_ENTRIES], bit discovery, int ws,
-                                 int wl, bit tail_live);
+  function commit_status_e check(periodic_entry_t shadow[PERIODIC_ENTRIES], bit tail_live);
     periodic_entry_t keep[PERIODIC_ENTRIES];
     bit seen_unused = 0;
     int last = -1;
@@ -450,12 +497,6 @@ class plc_model;
           periodic = keep;
           return COMMIT_CARRIED_TAIL;
         end
-      end
-    end
-    // Ranging windows use the same position, so check whether or not discovery is on
-    begin
-      for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
-        if (window_clash(shadow[i], ws, wl)) status = COMMIT_WINDOW_OVERLAP;
       end
     end
     periodic = keep;

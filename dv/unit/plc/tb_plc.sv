@@ -30,9 +30,10 @@ module tb_plc;
   logic build_start;
   frame_t build_frame;
   logic timeline_restart;
-  logic windows_valid;
-  window_t window_this;
-  window_t window_next;
+  logic slices_valid;
+  frame_slices_t slices_prev;
+  frame_slices_t slices_this;
+  frame_slices_t slices_next;
   logic [NUM_ONUS-1:0] blocked_onus;
   logic preload_valid;
   logic preload_ready;
@@ -54,6 +55,7 @@ module tb_plc;
   table_req_t table_req;
   table_rsp_t table_rsp;
   event_t event_bus;
+  logic [15:0] suspended_count;
 
   elw_plc #(
       .CHANNEL(CHANNEL)
@@ -78,9 +80,10 @@ module tb_plc;
       .build_start_i     (build_start),
       .build_frame_i     (build_frame),
       .timeline_restart_i(timeline_restart),
-      .windows_valid_i   (windows_valid),
-      .window_this_i     (window_this),
-      .window_next_i     (window_next),
+      .slices_valid_i    (slices_valid),
+      .slices_prev_i     (slices_prev),
+      .slices_this_i     (slices_this),
+      .slices_next_i     (slices_next),
       .blocked_onus_i    (blocked_onus),
       .preload_valid_o   (preload_valid),
       .preload_ready_i   (preload_ready),
@@ -101,7 +104,8 @@ module tb_plc;
       .fh_entry_o        (fh_entry),
       .table_req_i       (table_req),
       .table_rsp_o       (table_rsp),
-      .event_o           (event_bus)
+      .event_o           (event_bus),
+      .suspended_count_o (suspended_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -216,8 +220,89 @@ module tb_plc;
   int window_offset;
   int window_length;
   int window_rate;
+  int crossing_pct = 25;
+  int multi_frame_pct = 10;
+  int frame_end_pct = 10;
+  int table_head_pct = 15;
   bit [NUM_ONUS-1:0] blocked_plan[int unsigned];
+
+  // Quiet windows on the absolute timeline by opening frame, planned in frame order so that they
+  // never overlap
   window_t window_plan[int unsigned];
+  bit window_planned = 0;
+  int unsigned plan_first;
+  int unsigned plan_last;
+  longint window_busy_until;
+
+  function automatic void forget_windows();
+    window_plan.delete();
+    window_planned = 0;
+  endfunction
+
+  // Choose a multi-frame, a crossing, a frame-end or an in-frame length, opening at the window
+  // offset. A frame-end window stops at word 48,600 or up to 40 words short of it.
+  function automatic window_t random_window();
+    window_t w = '0;
+    int kind = rand_range(0, 99);
+    int length;
+    if (kind >= 100 - frame_end_pct) begin
+      length = WORDS_PER_FRAME - window_offset - (chance(50) ? 0 : rand_range(1, 40));
+    end else if (kind < multi_frame_pct) begin
+      length = rand_range(WORDS_PER_FRAME - window_offset + 1, MAX_WINDOW_WORDS);
+    end else if (kind < multi_frame_pct + crossing_pct) begin
+      length = rand_range(WORDS_PER_FRAME - window_offset + 1, 2 * WORDS_PER_FRAME - window_offset);
+    end else begin
+      length = rand_range(1, window_length);
+    end
+    w.valid = 1;
+    w.discovery = chance(50);
+    w.onu = w.discovery ? '0 : onu_t'($urandom);
+    w.start = word_t'(window_offset);
+    w.length = window_len_t'(length);
+    return w;
+  endfunction
+
+  // Plan every frame up to f, starting afresh a few frames back when f lies outside the plan
+  function automatic void plan_windows(int unsigned f);
+    if (!window_planned || f + 8 < plan_first || f > plan_last + 64) begin
+      window_plan.delete();
+      window_planned = 1;
+      plan_first = f - 8;
+      plan_last = f - 9;
+      window_busy_until = 0;
+    end
+    while (plan_last < f) begin
+      longint opens;
+      plan_last++;
+      opens = longint'(plan_last) * WORDS_PER_FRAME + window_offset;
+      window_plan[plan_last] = '0;
+      if (window_length != 0 && opens >= window_busy_until && chance(window_rate)) begin
+        window_plan[plan_last] = random_window();
+        window_busy_until = opens + longint'(window_plan[plan_last].length);
+      end
+    end
+  endfunction
+
+  // Cut the planned windows into the slices of frame g
+  function automatic frame_slices_t slices_of(int unsigned g);
+    frame_slices_t s = '0;
+    longint base = longint'(g) * WORDS_PER_FRAME;
+    plan_windows(g + 1);
+    for (int unsigned p = g - 6; p <= g; p++) begin
+      if (window_plan.exists(p) && window_plan[p].valid) begin
+        longint opens = longint'(p) * WORDS_PER_FRAME + window_plan[p].start;
+        longint ends = opens + longint'(window_plan[p].length);
+        longint stop = (ends - base > WORDS_PER_FRAME) ? WORDS_PER_FRAME : ends - base;
+        if (p == g) begin
+          s.open = window_plan[p];
+          s.open_end = word_t'(stop);
+        end else if (ends > base) begin
+          s.tail_end = word_t'(stop);
+        end
+      end
+    end
+    return s;
+  endfunction
 
   function automatic void random_profiles(bit wide);
     for (int p = 0; p < NUM_PROFILES; p++) begin
@@ -246,33 +331,20 @@ module tb_plc;
     model.margin = m;
   endfunction
 
+  // Set the window position and the longest in-frame window, and forget the planned windows
   function automatic void set_discovery(bit enable, int offset, int length);
     window_offset = offset;
     window_length = length;
     config_shadow.discovery_enable = enable;
     config_shadow.discovery_offset = word_t'(offset);
-    config_shadow.discovery_length = len_t'(length);
+    config_shadow.discovery_length = window_len_t'(length);
     config_active.discovery_enable = enable;
     config_active.discovery_offset = word_t'(offset);
-    config_active.discovery_length = len_t'(length);
+    config_active.discovery_length = window_len_t'(length);
+    forget_windows();
   endfunction
 
-  // Plan a window and blocked ONUs once per frame, as the ranging unit would
-  function automatic window_t plan_window(int unsigned f);
-    if (!window_plan.exists(f)) begin
-      window_t w = '0;
-      if (window_length != 0 && chance(window_rate)) begin
-        w.valid = 1;
-        w.discovery = chance(50);
-        w.onu = w.discovery ? '0 : onu_t'($urandom);
-        w.start = word_t'(window_offset);
-        w.length = len_t'(window_length);
-      end
-      window_plan[f] = w;
-    end
-    return window_plan[f];
-  endfunction
-
+  // Plan blocked ONUs once per frame, as the ranging unit would
   function automatic bit [NUM_ONUS-1:0] plan_blocked(int unsigned f, int per_mille);
     if (!blocked_plan.exists(f)) begin
       bit [NUM_ONUS-1:0] b = '0;
@@ -282,7 +354,8 @@ module tb_plc;
     return blocked_plan[f];
   endfunction
 
-  // Build a table that the commit checks accept: sorted, no clash, clear of the window
+  // Build a table that the commit checks accept, sorted and without clashes. Entries may lie under
+  // windows, where placement suspends them.
   function automatic void random_table(output periodic_entry_t t[PERIODIC_ENTRIES], input int count,
                                        input int max_length, input int max_log2,
                                        input int fronthaul_pct, input int head_pct);
@@ -300,7 +373,7 @@ module tb_plc;
       e.phase = 7'($urandom);
       e.length = len_t'(rand_range(1, max_length));
       if (place < head_pct) begin
-        e.offset = word_t'(rand_range(0, 3000));
+        e.offset = word_t'(rand_range(0, chance(50) ? 60 : 3000));
       end else if (place < 2 * head_pct) begin
         e.offset = word_t'(rand_range(WORDS_PER_FRAME - 3000, WORDS_PER_FRAME - 1));
       end else begin
@@ -309,21 +382,6 @@ module tb_plc;
       if (model.entries_clash(e, e, 1)) ok = 0;
       foreach (accepted[k]) begin
         if (ok && model.entries_clash(e, accepted[k], 0)) ok = 0;
-      end
-      if (ok && model.window_clash(e, window_offset, window_length)) ok = 0;
-
-      // Windows are deferred away from fronthaul occurrences that cross into their frame
-      if (ok && e.kind == PERIODIC_FRONTHAUL && window_length != 0 && plc_model::overlaps(
-              model.foot_start(
-                  e, model.onu[e.onu].profile
-              ),
-              model.foot_end(
-                  e
-              ),
-              window_offset + WORDS_PER_FRAME,
-              window_offset + window_length + WORDS_PER_FRAME
-          )) begin
-        ok = 0;
       end
       if (ok) accepted.push_back(e);
     end
@@ -408,8 +466,7 @@ module tb_plc;
                               input bit swap, output commit_status_e status);
     commit_status_e expected;
     write_shadow(t);
-    expected =
-        model.check(t, config_shadow.discovery_enable, window_offset, window_length, tail_live);
+    expected = model.check(t, tail_live);
     run_check(status);
     score(status == expected, $sformatf(
           "commit check status %0s, model %0s", status.name(), expected.name()));
@@ -432,17 +489,20 @@ module tb_plc;
     end
   endtask
 
-  // The cooperative path gets every fronthaul entry of the new table, or one empty last beat
+  // The cooperative path gets every fronthaul entry of the new table with the head of its ONU's
+  // profile, or one empty last beat
   task automatic check_fh_stream();
     fh_entry_t expected[$];
     int waited = 0;
     for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
       if (model.periodic[i].kind == PERIODIC_FRONTHAUL) begin
-        expected.push_back('{last: 1'b0, index: entry_index_t'(i), entry: model.periodic[i]});
+        profile_t p = model.onu[model.periodic[i].onu].profile;
+        expected.push_back('{last: 1'b0, index: entry_index_t'(i), entry: model.periodic[i],
+                           head: 10'(model.pre(p) - model.margin)});
       end
     end
     if (expected.size() == 0) begin
-      expected.push_back('{last: 1'b1, index: '0, entry: '0});
+      expected.push_back('{last: 1'b1, index: '0, entry: '0, head: '0});
     end else begin
       expected[$].last = 1;
     end
@@ -471,6 +531,10 @@ module tb_plc;
   int appended_records = 0;
   int boundary_builds = 0;
   int tail_builds = 0;
+  int tail_slice_builds = 0;
+  int long_window_builds = 0;
+  int next_tail_builds = 0;
+  int suspend_count = 0;
   int last_sweep_beats = 0;
   int last_start_cycle = 0;
 
@@ -544,22 +608,37 @@ module tb_plc;
     repeat (n) @(negedge clk);
   endtask
 
-  // Check the merged map the way the receiver would see it
+  // Check the merged map the way the receiver would see it. A window's footprint in T is its
+  // opening slice, and its record carries the whole length.
   function automatic void check_invariants(int unsigned t, map_entry_t recs[$], int tail_length,
-                                           window_t win, int limit);
-    int prev_end = tail_length;
+                                           frame_slices_t slices, int limit);
+    int prev_end = (int'(slices.tail_end) > tail_length) ? int'(slices.tail_end) : tail_length;
     int prev_start = -1;
+    int windows = 0;
     bit ok_order = 1;
     bit ok_overlap = 1;
     bit ok_window = 1;
     bit ok_limit = 1;
+    bit ok_record = 1;
+    span_t quiet[$];
+    plc_model::slice_spans(slices, 0, quiet);
     foreach (recs[k]) begin
       map_grant_t g = recs[k].grant;
       bit is_window = g.flags.ranging;
       int s = g.start_word;
       int fs = (is_window || !g.flags.first) ? s : s - model.pre(g.profile);
-      int fe = s + int'(g.length) + (is_window ? 0 : model.margin);
+      int fe = is_window ? int'(slices.open_end) : s + int'(g.length) + model.margin;
       if (fs < 0) fs = 0;
+      if (is_window) begin
+        windows++;
+        if (!slices.open.valid || g.start_word != slices.open.start ||
+            {g.length_high, g.length} != slices.open.length || g.queue != 0 ||
+            g.onu != slices.open.onu || g.flags.discovery != slices.open.discovery) begin
+          ok_record = 0;
+        end
+      end else if (g.length_high != 0) begin
+        ok_record = 0;
+      end
       if (s <= prev_start) ok_order = 0;
       if (g.flags.first ? (fs < prev_end) : (s + model.margin != prev_end)) begin
         if (ok_overlap) begin
@@ -568,10 +647,8 @@ module tb_plc;
         end
         ok_overlap = 0;
       end
-      if (!is_window && win.valid && plc_model::overlaps(
-              fs, fe, win.start, int'(win.start) + int'(win.length)
-          )) begin
-        ok_window = 0;
+      foreach (quiet[q]) begin
+        if (!is_window && plc_model::overlaps(fs, fe, quiet[q].start, quiet[q].stop)) ok_window = 0;
       end
       if (!g.flags.fixed && !g.flags.fronthaul && !is_window && fe > limit) ok_limit = 0;
       prev_end   = fe;
@@ -579,14 +656,17 @@ module tb_plc;
     end
     score(ok_order, $sformatf("frame %0d map in strictly ascending start word", t));
     score(ok_overlap, $sformatf("frame %0d footprints do not overlap", t));
-    score(ok_window, $sformatf("frame %0d quiet window kept empty", t));
+    score(ok_window, $sformatf("frame %0d quiet slices kept empty", t));
+    score(ok_record && windows == int'(slices.open.valid), $sformatf(
+          "frame %0d one window record for the opening slice, with the whole length", t));
     score(ok_limit, $sformatf("frame %0d dynamic bursts end by the limit", t));
     score(recs.size() <= MAX_GRANTS, $sformatf("frame %0d at most MAX_GRANTS records", t));
   endfunction
 
   task automatic run_build(input int unsigned t);
-    window_t win_this = plan_window(t);
-    window_t win_next = plan_window(t + 1);
+    frame_slices_t prev = slices_of(t - 1);
+    frame_slices_t this_frame = slices_of(t);
+    frame_slices_t next = slices_of(t + 1);
     bit [NUM_ONUS-1:0] blocked = plan_blocked(t, blocked_per_mille);
     bit forced = chance(forced_pct);
     sweep_rec_t s[$];
@@ -594,12 +674,15 @@ module tb_plc;
     int start_cycle;
     int tail_length;
     queue_t drop_events[$];
+    queue_t suspend_events[$];
     queue_t refund_events[$];
     queue_t refund_queues[$];
+    logic [15:0] count_before = suspended_count;
+    int expected_count;
 
     tail_length = (model.have_tail && model.tail_frame + 1 == t &&
                    model.tail_end > WORDS_PER_FRAME) ? model.tail_end - WORDS_PER_FRAME : 0;
-    model.reserve(t, win_this, win_next, blocked);
+    model.reserve(t, prev, this_frame, next, blocked);
     clear_seen();
 
     // Swap one cycle before the build starts, as at a frame tick
@@ -609,7 +692,7 @@ module tb_plc;
       swap_pending = 0;
     end
 
-    // Start the build and plan its windows a few cycles later
+    // Start the build and hand over its slices a few cycles later
     @(negedge clk);
     commit_swap = 0;
     build_start = 1;
@@ -622,11 +705,12 @@ module tb_plc;
     fork
       begin
         wait_cycles(rand_range(0, 12));
-        windows_valid = 1;
-        window_this   = win_this;
-        window_next   = win_next;
+        slices_valid = 1;
+        slices_prev  = prev;
+        slices_this  = this_frame;
+        slices_next  = next;
         @(negedge clk);
-        windows_valid = 0;
+        slices_valid = 0;
       end
     join_none
 
@@ -708,6 +792,9 @@ module tb_plc;
       score(seen_events[k].frame == rframe_t'(t), "event carries the low bits of the frame");
       if (seen_events[k].event_type == EVT_FIXED_DROPPED) begin
         drop_events.push_back(queue_t'(seen_events[k].id));
+      end else if (seen_events[k].event_type == EVT_ITEM_SUSPENDED) begin
+        suspend_events.push_back(queue_t'(seen_events[k].id));
+        score(seen_events[k].data == EVENT_DATA_W'(CHANNEL), "suspension event names the channel");
       end else if (seen_events[k].event_type == EVT_GRANT_REFUNDED) begin
         refund_events.push_back(queue_t'(seen_events[k].id));
       end else begin
@@ -720,8 +807,18 @@ module tb_plc;
       refund_queues.sort();
     end
     score(drop_events == model.drops, $sformatf("frame %0d fixed-dropped events", t));
+    score(suspend_events == model.suspends, $sformatf(
+          "frame %0d suspension events %0d, model %0d",
+          t,
+          suspend_events.size(),
+          model.suspends.size()
+          ));
+    expected_count = int'(count_before) + model.suspends.size();
+    if (expected_count > 65535) expected_count = 65535;
+    score(int'(suspended_count) == expected_count, $sformatf(
+          "frame %0d suspended count %0d, expected %0d", t, suspended_count, expected_count));
     score(refund_events == refund_queues, $sformatf("frame %0d refund events", t));
-    check_invariants(t, seen_records, tail_length, win_this, model.limit);
+    check_invariants(t, seen_records, tail_length, this_frame, model.limit);
     if (!forced && !use_override) begin
       score(model.refunds.size() == 0, $sformatf(
             "frame %0d sweep inside the budget is placed whole", t));
@@ -732,6 +829,10 @@ module tb_plc;
     if (model.refunds.size() != 0) refund_builds++;
     if (model.appended_count != 0) appended_records += model.appended_count;
     if (tail_length != 0) tail_builds++;
+    if (this_frame.tail_end != 0) tail_slice_builds++;
+    if (this_frame.open.valid && this_frame.open.length > WORDS_PER_FRAME) long_window_builds++;
+    if (next.tail_end != 0) next_tail_builds++;
+    suspend_count += model.suspends.size();
     if (model.tail_end > WORDS_PER_FRAME) boundary_builds++;
     foreach (s[k]) begin
       int pieces = 0;
@@ -798,7 +899,7 @@ module tb_plc;
           periodic_entry_t next_table[PERIODIC_ENTRIES];
           commit_status_e  status;
           random_table(next_table, rand_range(table_entries / 4, table_entries), max_length, chance(
-                       30) ? 7 : 2, 30, 15);
+                       30) ? 7 : 2, 30, table_head_pct);
           commit_table(next_table, 1, 1, status);
           swapped = (status == COMMIT_OK);
           if (b != 0) break;
@@ -925,32 +1026,13 @@ module tb_plc;
     commit_table(t, 0, 0, status);
     score(status == COMMIT_PERIODIC_ORDER, "order is reported before overlap");
 
-    // Discovery window over a fixed entry, only when discovery is enabled
+    // Windows are no part of the periodic check, entries under them are suspended when placed
     set_discovery(1, 1050, 100);
     commit_table(good, 0, 0, status);
-    score(status == COMMIT_WINDOW_OVERLAP, "commit check refuses a window over a fixed entry");
-    set_discovery(1, 48550, 600);
-    foreach (t[i]) t[i] = '0;
-    t[0] = '{
-        kind: PERIODIC_FIXED,
-        queue: 10'd4,
-        period_log2: 3'd0,
-        phase: 7'd0,
-        onu: 8'd1,
-        reserved: '0,
-        offset: 16'd200,
-        length: 16'd100
-    };
-    commit_table(t, 0, 0, status);
-    score(status == COMMIT_WINDOW_OVERLAP,
-          "window crossing the boundary meets an entry at the start");
-    t[0].kind = PERIODIC_FRONTHAUL;
-    commit_table(t, 0, 0, status);
-    score(status == COMMIT_OK, "a fronthaul entry under the window is allowed");
-    set_discovery(0, 1050, 100);
+    score(status == COMMIT_OK, "commit check passes a fixed entry under the discovery window");
+    set_discovery(1, 48550, 291600);
     commit_table(good, 0, 0, status);
-    score(status == COMMIT_WINDOW_OVERLAP, "window is checked while discovery is off");
-    set_discovery(0, 0, 0);
+    score(status == COMMIT_OK, "commit check passes entries under a six-frame window");
     set_discovery(0, 20000, 500);
   endtask
 
@@ -1031,7 +1113,7 @@ module tb_plc;
     $display("test: host read during a full-table check");
     random_table(t, 128, 150, 0, 20, 0);
     write_shadow(t);
-    expected = model.check(t, config_shadow.discovery_enable, window_offset, window_length, 0);
+    expected = model.check(t, 0);
     @(negedge clk);
     check_start = 1;
     @(negedge clk);
@@ -1050,20 +1132,23 @@ module tb_plc;
   endtask
 
   // A restart or a new build start in mid-build drops the build and the tail
+  task automatic hand_slices(int unsigned t);
+    slices_valid = 1;
+    slices_prev  = slices_of(t - 1);
+    slices_this  = slices_of(t);
+    slices_next  = slices_of(t + 1);
+    @(negedge clk);
+    slices_valid = 0;
+  endtask
+
   task automatic abort_builds();
-    window_t w;
     $display("test: timeline restart and build start in mid-build");
     @(negedge clk);
     build_start = 1;
     build_frame = 5000;
     @(negedge clk);
     build_start = 0;
-    w = plan_window(5000);
-    windows_valid = 1;
-    window_this = w;
-    window_next = plan_window(5001);
-    @(negedge clk);
-    windows_valid = 0;
+    hand_slices(5000);
     wait_cycles(rand_range(100, 400));
     restart_timeline();
     run_build(5001);
@@ -1076,12 +1161,8 @@ module tb_plc;
       build_start = 1;
       build_frame = 5003;
       @(negedge clk);
-      build_start   = 0;
-      windows_valid = 1;
-      window_this   = plan_window(5003);
-      window_next   = plan_window(5004);
-      @(negedge clk);
-      windows_valid = 0;
+      build_start = 0;
+      hand_slices(5003);
       wait_cycles(600);
       model.have_tail = 0;
       run_build(5004);
@@ -1123,23 +1204,7 @@ module tb_plc;
     commit_status_e status;
     int starts[7] = '{0, 148, 297, 524, 682, 9977, 10151};
     $display("test: gaps and appends on exact boundaries");
-    new_phase();
-    window_rate = 0;
-    blocked_per_mille = 0;
-    set_margin(1);
-    for (int p = 0; p < NUM_PROFILES; p++) begin
-      profile_active[p] = '0;
-      profile_active[p].guard = 8'd10;
-      profile_active[p].preamble = 8'd10;
-      profile_active[p].delimiter = 4'd2;
-      profile_shadow[p] = profile_active[p];
-      model.profile[p] = profile_active[p];
-    end
-    for (int o = 0; o < NUM_ONUS; o++) begin
-      onu_active[o] = '{active: 1'b1, channels: 2'b01, profile: profile_t'(o)};
-      onu_shadow[o] = onu_active[o];
-      model.onu[o]  = onu_active[o];
-    end
+    uniform_setup();
     foreach (t[i]) t[i] = '0;
     for (int i = 0; i < 7; i++) begin
       onu_t o = (i == 5) ? onu_t'(7) : onu_t'(200 + i);
@@ -1172,11 +1237,140 @@ module tb_plc;
           "gap of ovh words is skipped and ovh + 1 words take one word");
     score(model.records[9].grant.start_word == 829 && model.records[9].grant.flags.first,
           "record after an exactly filled gap opens a new burst in the next gap");
+    random_setup();
+  endtask
+
+  // Empty the table and give every profile pre 23 and ovh 24, with every ONU active on channel 0
+  task automatic uniform_setup();
+    new_phase();
+    window_rate = 0;
+    blocked_per_mille = 0;
+    set_margin(1);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      profile_active[p] = '0;
+      profile_active[p].guard = 8'd10;
+      profile_active[p].preamble = 8'd10;
+      profile_active[p].delimiter = 4'd2;
+      profile_shadow[p] = profile_active[p];
+      model.profile[p] = profile_active[p];
+    end
+    for (int o = 0; o < NUM_ONUS; o++) begin
+      onu_active[o] = '{active: 1'b1, channels: 2'b01, profile: profile_t'(o)};
+      onu_shadow[o] = onu_active[o];
+      model.onu[o]  = onu_active[o];
+    end
+  endtask
+
+  // Go back to random profiles, ONUs and windows
+  task automatic random_setup();
     window_rate = 30;
     blocked_per_mille = 10;
     new_phase();
     random_profiles(0);
     random_onus(90, 85);
+  endtask
+
+  // Replace the window plan from frame first on by the windows a test places itself
+  function automatic void clear_windows(int unsigned first, int unsigned last);
+    forget_windows();
+    window_planned = 1;
+    plan_first = first;
+    plan_last = last;
+    window_busy_until = longint'(last + 1) * WORDS_PER_FRAME;
+    for (int unsigned p = first; p <= last; p++) window_plan[p] = '0;
+  endfunction
+
+  function automatic void put_window(int unsigned p, int start, int length);
+    window_plan[p] = '{
+        valid: 1'b1,
+        discovery: 1'b0,
+        onu: 8'd9,
+        start: word_t'(start),
+        length: window_len_t'(length)
+    };
+  endfunction
+
+  function automatic periodic_entry_t entry_at(periodic_kind_e kind, int onu, int period_log2,
+                                               int offset, int length);
+    periodic_entry_t e = '0;
+    e.kind = kind;
+    e.queue = queue_t'(onu * QUEUES_PER_ONU);
+    e.period_log2 = 3'(period_log2);
+    e.onu = onu_t'(onu);
+    e.offset = word_t'(offset);
+    e.length = len_t'(length);
+    return e;
+  endfunction
+
+  // Suspension by the slices of T - 1, T and T + 1, a window longer than two frames, and the build
+  // limit from a tail slice of T + 1. Every profile has pre 23 here.
+  task automatic slice_cases();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e status;
+    int unsigned f = 8701;
+    int by_prev = model.suspended_by_prev;
+    int by_next = model.suspended_by_next;
+    logic [15:0] count_before;
+    $display("test: suspension across the frame boundary and windows longer than a frame");
+    uniform_setup();
+
+    // Fixed [-13, 111) and fixed [48477, 48701) in odd frames, fronthaul [19977, 20301) in every
+    // frame
+    foreach (t[i]) t[i] = '0;
+    t[0] = entry_at(PERIODIC_FIXED, 1, 1, 10, 100);
+    t[1] = entry_at(PERIODIC_FRONTHAUL, 2, 0, 20000, 300);
+    t[2] = entry_at(PERIODIC_FIXED, 3, 1, 48500, 200);
+    t[0].phase = 7'd1;
+    t[2].phase = 7'd1;
+    commit_table(t, 1, 1, status);
+    score(status == COMMIT_OK, "slice test table accepted");
+
+    // Slices at the end of T - 1, over the fronthaul entry in T and early in T + 1
+    clear_windows(f - 8, f + 30);
+    put_window(f - 1, 48590, 10);
+    put_window(f, 19990, 20);
+    put_window(f + 1, 50, 100);
+    count_before = suspended_count;
+    run_build(f);
+    check_fh_stream();
+    score(
+        model.suspends.size() == 3 && model.suspends[0] == 10'd4 && model.suspends[1] == 10'd8 &&
+              model.suspends[2] == 10'd12,
+        "entries under slices of T - 1, T and T + 1 suspended");
+    score(model.suspended_by_prev == by_prev + 1, "a footprint starting below 0 meets T - 1");
+    score(model.suspended_by_next == by_next + 1, "a footprint ending past 48,600 meets T + 1");
+    score(suspended_count == count_before + 16'd3, "suspended count advanced by three");
+    score(model.limit == WORDS_PER_FRAME + 50, "limit from the opening slice of T + 1");
+
+    // Moved just clear of the footprints, the slices suspend nothing
+    put_window(f + 3, 48570, 10);
+    put_window(f + 4, 19000, 20);
+    put_window(f + 5, 200, 100);
+    run_build(f + 4);
+    score(model.suspends.size() == 0, "slices just clear of the footprints suspend nothing");
+
+    // A 100,000-word window opens in T at word 30000, covers T + 1 and ends at word 32800 of T + 2
+    put_window(f + 10, 30000, 100000);
+    run_build(f + 10);
+    score(
+        seen_records.size() > 0 && seen_records[$].grant.flags.ranging &&
+              seen_records[$].grant.length == 16'd34464 && seen_records[$].grant.length_high == 3'd1,
+        "window record carries the 19-bit length");
+    score(model.limit == WORDS_PER_FRAME, "limit from the tail slice of T + 1");
+    score(seen_budget.capacity == 24'(19866 + 9699 - 2 * 24),
+          "budget of the gaps before the window");
+    score(model.suspends.size() == 1 && model.suspends[0] == 10'd12,
+          "entry under the opening slice suspended");
+
+    // T + 1 lies wholly under the window, and T + 2 under its last slice up to word 32800
+    run_build(f + 11);
+    score(model.suspends.size() == 1 && model.suspends[0] == 10'd8,
+          "occurrence under a whole-frame slice suspended");
+    score(seen_budget.capacity == 0 && seen_records.size() == 0, "quiet frame has no capacity");
+    run_build(f + 12);
+    score(model.suspends.size() == 2 && model.suspends[0] == 10'd4 && model.suspends[1] == 10'd8,
+          "entries under the last tail slice suspended");
+    random_setup();
   endtask
 
   // More sweep records than the map can take: the buffer keeps MAX_GRANTS, the rest are refunded
@@ -1246,6 +1440,9 @@ module tb_plc;
     sweep_valid_pct = 100;
     sweep_fill_pct = 100;
     window_rate = 100;
+    multi_frame_pct = 0;
+    crossing_pct = 0;
+    frame_end_pct = 0;
     forced_pct = 0;
     measure = 1;
     new_phase();
@@ -1272,6 +1469,9 @@ module tb_plc;
     measure = 0;
     want_max = 600;
     window_rate = 30;
+    multi_frame_pct = 10;
+    crossing_pct = 25;
+    frame_end_pct = 10;
     preload_ready_pct = 70;
     build_ready_pct = 70;
     refund_ready_pct = 70;
@@ -1297,9 +1497,10 @@ module tb_plc;
     build_start = 0;
     build_frame = '0;
     timeline_restart = 0;
-    windows_valid = 0;
-    window_this = '0;
-    window_next = '0;
+    slices_valid = 0;
+    slices_prev = '0;
+    slices_this = '0;
+    slices_next = '0;
     blocked_onus = '0;
     sweep_valid = 0;
     sweep = '0;
@@ -1344,11 +1545,27 @@ module tb_plc;
     set_margin(1);
     random_onus(90, 85);
 
+    $display("test: windows ending at the frame end and entries at the frame start");
+    window_rate = 60;
+    frame_end_pct = 50;
+    table_head_pct = 35;
+    set_discovery(0, rand_range(44000, 48500), rand_range(50, 1500));
+    random_builds(40, 1200, 60, 1500, 30);
+
+    $display("test: windows at the frame start and entries crossing into it");
+    frame_end_pct = 10;
+    set_discovery(0, rand_range(0, 40), rand_range(50, 3000));
+    random_builds(40, 1400, 60, 2500, 30);
+    window_rate = 30;
+    table_head_pct = 15;
+    new_phase();
+
     carried_tail_check();
     read_during_check();
     abort_builds();
     reset_mid_build();
     boundary_cases();
+    slice_cases();
     sweep_overflow();
     measure_cycles();
 
@@ -1356,10 +1573,19 @@ module tb_plc;
              build_count, refund_builds, split_records, appended_records);
     $display("coverage: %0d builds carried a tail in, %0d ran past the frame end", tail_builds,
              boundary_builds);
+    $display(
+        "coverage: %0d builds with a tail slice, %0d with a tail slice in T + 1, %0d opened a window longer than a frame",
+        tail_slice_builds, next_tail_builds, long_window_builds);
+    $display("coverage: %0d suspensions, %0d decided by T - 1 and %0d by T + 1", suspend_count,
+             model.suspended_by_prev, model.suspended_by_next);
     score(refund_builds > 0, "some builds refunded words");
     score(split_records > 0, "some allocations were split across gaps");
     score(appended_records > 0, "some dynamic records were appended to fixed grants");
     score(tail_builds > 0, "some builds started with a carried tail");
+    score(tail_slice_builds > 0 && next_tail_builds > 0 && long_window_builds > 0,
+          "some builds had tail slices and windows longer than a frame");
+    score(model.suspended_by_prev > 1 && model.suspended_by_next > 1,
+          "random builds suspended entries across the boundary both ways");
     $finish;
   end
 
