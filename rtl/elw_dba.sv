@@ -32,6 +32,9 @@ module elw_dba
     input  channel_budget_t                    budget_i       [NUM_CHANNELS],
     input  logic            [    NUM_ONUS-1:0] blocked_onus_i [NUM_CHANNELS],
 
+    // Quiet slices in frame T, per channel
+    input logic [NUM_CHANNELS-1:0] quiet_frame_i,
+
     // Report ingest
     output logic                         rpt_lock_o,
     output logic                         demand_request_o,
@@ -41,11 +44,12 @@ module elw_dba
     output inflight_add_t                inflight_add_o,
 
     // Token buckets
-    input  logic     sla_busy_i,
-    output logic     sla_request_o,
-    output sla_req_t sla_request_data_o,
-    input  logic     sla_response_i,
-    input  sla_rsp_t sla_response_data_i,
+    input  logic                   sla_busy_i,
+    output logic                   sla_request_o,
+    output sla_req_t               sla_request_data_o,
+    output logic     [BURST_W-1:0] sla_carry_o,
+    input  logic                   sla_response_i,
+    input  sla_rsp_t               sla_response_data_i,
 
     // Cooperative path
     output logic                 fh_query_o,
@@ -96,6 +100,8 @@ module elw_dba
   // Refill and assured pass
   logic assured_start;
   logic [INDEX_W-1:0] assured_first;
+  logic pass_carry_read;
+  logic [INDEX_W-1:0] pass_carry_queue;
   logic pass_fixed_read;
   logic [INDEX_W-1:0] pass_fixed_queue;
   logic pass_last_read;
@@ -146,9 +152,15 @@ module elw_dba
   logic [BURST_W-1:0] sweep_assured;
   onu_t sweep_onu;
   logic sweep_fronthaul;
+  len_t sweep_missing;
   logic [LEN_W:0] refund_words;
   logic sweep_sla_request;
   sla_req_t sweep_sla_request_data;
+
+  // Assured carry
+  logic carry_read;
+  logic [INDEX_W-1:0] carry_queue;
+  logic carry_valid;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -271,8 +283,11 @@ module elw_dba
       .overhead_i         (overhead),
       .onu_active_i       (onu_active_i),
       .blocked_onus_i     (blocked_onus_i),
+      .quiet_frame_i      (quiet_frame_i),
       .assured_start_i    (assured_start),
       .assured_first_i    (assured_first),
+      .carry_read_o       (pass_carry_read),
+      .carry_queue_o      (pass_carry_queue),
       .fixed_read_o       (pass_fixed_read),
       .fixed_queue_o      (pass_fixed_queue),
       .fixed_words_i      (fixed_words),
@@ -312,6 +327,7 @@ module elw_dba
       .sweep_dynamic_o    (sweep_dynamic),
       .sweep_assured_o    (sweep_assured),
       .sweep_onu_o        (sweep_onu),
+      .sweep_missing_o    (sweep_missing),
       .sweep_fronthaul_o  (sweep_fronthaul),
       .clear_i            (clear),
       .clear_queue_i      (clear_queue),
@@ -400,6 +416,30 @@ module elw_dba
       .done_o              (sweep_done)
   );
 
+  // ---------------------------------------------------------------------------
+  // Assured carry
+  // ---------------------------------------------------------------------------
+
+  // Read the carry five cycles ahead of each bucket request, and raise it in the final sweep
+  assign carry_read  = pass_carry_read || sweep_read;
+  assign carry_queue = sweep_read ? sweep_queue : pass_carry_queue;
+
+  elw_dba_carry #(
+      .NUM_QUEUES_P(NUM_QUEUES_P)
+  ) u_carry (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_i      (frame),
+      .read_i       (carry_read),
+      .read_raise_i (sweep_read),
+      .read_queue_i (carry_queue),
+      .raise_words_i(sweep_missing),
+      .extra_valid_o(carry_valid),
+      .extra_o      (sla_carry_o),
+      .clear_i      (clear_last),
+      .clear_queue_i(clear_queue)
+  );
+
   // Share the bucket port between refill and debit
   assign sla_request_o = pass_sla_request || sweep_sla_request;
   assign sla_request_data_o = sweep_sla_request ? sweep_sla_request_data : pass_sla_request_data;
@@ -408,6 +448,8 @@ module elw_dba
 
   // Neighbour contracts
   `ELW_ASSERT(bucket_port_shared, clk_i, rst_ni, !(pass_sla_request && sweep_sla_request))
+  `ELW_ASSERT(carry_with_request, clk_i, rst_ni, sla_request_o == carry_valid)
+  `ELW_ASSERT(carry_read_shared, clk_i, rst_ni, !(pass_carry_read && sweep_read))
   `ELW_ASSERT(bucket_queue_alternates, clk_i, rst_ni, (sla_request_o && $past(sla_request_o)
                                                       ) |-> (sla_request_data_o.queue != $past
                                                       (sla_request_data_o.queue)))

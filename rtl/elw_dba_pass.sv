@@ -12,17 +12,20 @@ module elw_dba_pass
     input logic rst_ni,
 
     // Build settings
-    input frame_t                      frame_i,
-    input logic       [ QUANTUM_W-1:0] quantum_i,
-    input logic       [           7:0] poll_interval_i,
-    input len_t                        poll_words_i,
-    input logic       [OVERHEAD_W-1:0] overhead_i     [NUM_PROFILES],
-    input onu_entry_t                  onu_active_i   [    NUM_ONUS],
-    input logic       [  NUM_ONUS-1:0] blocked_onus_i [NUM_CHANNELS],
+    input frame_t                        frame_i,
+    input logic       [   QUANTUM_W-1:0] quantum_i,
+    input logic       [             7:0] poll_interval_i,
+    input len_t                          poll_words_i,
+    input logic       [  OVERHEAD_W-1:0] overhead_i     [NUM_PROFILES],
+    input onu_entry_t                    onu_active_i   [    NUM_ONUS],
+    input logic       [    NUM_ONUS-1:0] blocked_onus_i [NUM_CHANNELS],
+    input logic       [NUM_CHANNELS-1:0] quiet_frame_i,
 
     // Refill and assured pass
     input  logic                    assured_start_i,
     input  logic     [ INDEX_W-1:0] assured_first_i,
+    output logic                    carry_read_o,
+    output logic     [ INDEX_W-1:0] carry_queue_o,
     output logic                    fixed_read_o,
     output logic     [ INDEX_W-1:0] fixed_queue_o,
     input  logic     [     LEN_W:0] fixed_words_i,
@@ -73,6 +76,7 @@ module elw_dba_pass
     output logic [NUM_CHANNELS-1:0][LEN_W-1:0] sweep_dynamic_o,
     output logic [     BURST_W-1:0]            sweep_assured_o,
     output onu_t                               sweep_onu_o,
+    output len_t                               sweep_missing_o,
     output logic                               sweep_fronthaul_o,
 
     // Reset clear of the deficits
@@ -90,6 +94,7 @@ module elw_dba_pass
   // Per-queue build state
   typedef struct packed {
     logic [NUM_CHANNELS-1:0][LEN_W-1:0] dynamic;
+    len_t missing;
     logic [DEMAND_W-1:0] demand;
     logic [BURST_W-1:0] credit;
     logic [BURST_W-1:0] assured;
@@ -105,11 +110,13 @@ module elw_dba_pass
   // Refill and assured pass front end
   // ---------------------------------------------------------------------------
 
-  // The refill response lands in stage SLA_LATENCY and the demand one stage
-  // earlier. Each table read is issued so that its data is registered before
-  // it is used.
-  localparam int unsigned RESPONSE_STAGE = SLA_LATENCY;
-  localparam int unsigned DEMAND_STAGE = SLA_LATENCY - 1;
+  // The bucket request waits for the carry read issued with the queue. The refill
+  // response lands SLA_LATENCY stages later and the demand one stage earlier.
+  // Each table read is issued so that its data is registered before it is used.
+  localparam int unsigned CARRY_LATENCY = 5;
+  localparam int unsigned REQUEST_STAGE = CARRY_LATENCY;
+  localparam int unsigned RESPONSE_STAGE = REQUEST_STAGE + SLA_LATENCY;
+  localparam int unsigned DEMAND_STAGE = RESPONSE_STAGE - 1;
   localparam int unsigned DEMAND_ISSUE_STAGE = DEMAND_STAGE - RPT_LATENCY;
   localparam int unsigned FIXED_READ_STAGE = DEMAND_STAGE - 2;
   localparam int unsigned LAST_READ_STAGE = DEMAND_STAGE - 3;
@@ -205,8 +212,10 @@ module elw_dba_pass
     end
   end
 
-  // Request the bucket at issue and the other reads in their own stages
-  assign sla_request_o = stage_valid[0];
+  // Read the carry at issue, and request the bucket and the other reads in their own stages
+  assign carry_read_o = stage_valid[0];
+  assign carry_queue_o = stage_queue[0];
+  assign sla_request_o = stage_valid[REQUEST_STAGE];
   assign last_read_o = stage_valid[LAST_READ_STAGE];
   assign last_queue_o = stage_queue[LAST_READ_STAGE];
   assign fixed_read_o = stage_valid[FIXED_READ_STAGE];
@@ -217,7 +226,7 @@ module elw_dba_pass
   always_comb begin
     sla_request_data_o = '0;
     sla_request_data_o.op = SLA_REFILL;
-    sla_request_data_o.queue = queue_t'(stage_queue[0]);
+    sla_request_data_o.queue = queue_t'(stage_queue[REQUEST_STAGE]);
   end
 
   // Register the table reads
@@ -283,8 +292,11 @@ module elw_dba_pass
     home = (NUM_CHANNELS > 1) && (a4_policy_q == POLICY_CH1 || a4_policy_q == POLICY_BOTH_CH1);
   end
 
+  // Carry the assured request of a served queue to the write-back, where it becomes the words missing
   always_comb begin
     refill_state = '0;
+    refill_state.missing = (a4_entry_valid_q && (a4_tier_q != TIER_FRONTHAUL) && (|allowed)) ?
+        a4_request_q : '0;
     refill_state.demand = a4_demand_q;
     refill_state.credit = a4_credit_q;
     refill_state.assured = a4_allowance_q;
@@ -473,12 +485,25 @@ module elw_dba_pass
   logic b2_granted_q;
 
   logic [INDEX_W-1:0] last_queue;
+  logic [NUM_CHANNELS-1:0] quiet_q;
+  logic quiet_home;
   logic [SUM_W-1:0] total;
   queue_state_t summed_state;
   queue_state_t remaining_state;
   logic round_tier;
 
   assign last_queue = delay_queue_q[DELAY-1];
+
+  // Hold the quiet channels of frame T for the pass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else if (assured_start_i) begin
+      quiet_q <= quiet_frame_i;
+    end
+  end
+
+  assign quiet_home = (NUM_CHANNELS > 1 && b1_state_q.home) ? quiet_q[NUM_CHANNELS-1] : quiet_q[0];
 
   // Add up the granted words
   always_comb begin
@@ -518,6 +543,8 @@ module elw_dba_pass
     if (!b1_round_q) begin
       remaining_state.assured = (b1_total_q < SUM_W'(b1_state_q.assured)) ?
           BURST_W'(b1_total_q) : b1_state_q.assured;
+      remaining_state.missing = (!quiet_home || (SUM_W'(b1_state_q.missing) <= b1_total_q)) ? '0 :
+          b1_state_q.missing - LEN_W'(b1_total_q);
     end
   end
 
@@ -612,6 +639,7 @@ module elw_dba_pass
   assign sweep_dynamic_o = state_read.dynamic;
   assign sweep_assured_o = state_read.assured;
   assign sweep_onu_o = state_read.onu;
+  assign sweep_missing_o = state_read.missing;
   assign sweep_fronthaul_o = state_read.tier == TIER_FRONTHAUL;
 
   assign busy_o = issue_q || (|stage_valid_q) ||

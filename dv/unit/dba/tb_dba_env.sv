@@ -46,6 +46,7 @@ module tb_dba_env
   logic [NUM_CHANNELS-1:0] budget_valid;
   channel_budget_t budget[NUM_CHANNELS];
   logic [NUM_ONUS-1:0] blocked_onus[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] quiet_frame;
   logic rpt_lock;
   logic demand_request;
   queue_t demand_queue;
@@ -55,6 +56,7 @@ module tb_dba_env
   logic sla_busy;
   logic sla_request;
   sla_req_t sla_request_data;
+  logic [BURST_W-1:0] sla_carry;
   logic sla_response;
   sla_rsp_t sla_response_data;
   logic fh_query;
@@ -89,6 +91,7 @@ module tb_dba_env
       .budget_valid_i      (budget_valid),
       .budget_i            (budget),
       .blocked_onus_i      (blocked_onus),
+      .quiet_frame_i       (quiet_frame),
       .rpt_lock_o          (rpt_lock),
       .demand_request_o    (demand_request),
       .demand_queue_o      (demand_queue),
@@ -98,6 +101,7 @@ module tb_dba_env
       .sla_busy_i          (sla_busy),
       .sla_request_o       (sla_request),
       .sla_request_data_o  (sla_request_data),
+      .sla_carry_o         (sla_carry),
       .sla_response_i      (sla_response),
       .sla_response_data_i (sla_response_data),
       .fh_query_o          (fh_query),
@@ -127,6 +131,10 @@ module tb_dba_env
   preload_t preloads[2][$];
   channel_budget_t budget_value[2];
   logic [NUM_ONUS-1:0] blocked_value[2];
+  bit quiet_value[2];
+  int got_refill_carry[NUM_QUEUES_P];
+  int got_debit_carry[NUM_QUEUES_P];
+  int carried_refills;
   frame_t frame_next;
 
   // Traffic knobs
@@ -337,8 +345,18 @@ module tb_dba_env
           mismatch($sformatf("refill of queue %0d out of order", q));
         end
         refill_index++;
+        got_refill_carry[q] = int'(sla_carry);
+        if (sla_carry != '0) begin
+          carried_refills++;
+        end
+        if (in_order && int'(sla_carry) != model.refill_extra[q]) begin
+          mismatch(
+              $sformatf(
+              "refill of queue %0d with carry %0d expected %0d", q, sla_carry, model.refill_extra[q]
+              ));
+        end
         if (entry[q].valid) begin
-          bucket_refill(bucket[q], entry[q]);
+          bucket_refill(bucket[q], entry[q], int'(sla_carry));
           rsp.entry = entry[q];
           rsp.credit = BURST_W'(bucket[q].credit >> 8);
           rsp.allowance = BURST_W'(bucket[q].allowance >> 8);
@@ -381,9 +399,16 @@ module tb_dba_env
         debit_index++;
         d.general = int'(sla_request_data.general_words);
         d.assured = int'(sla_request_data.assured_words);
-        d.fixed   = int'(sla_request_data.fixed_words);
-        d.refund  = int'(sla_request_data.refund_words);
-        bucket_debit(bucket[q], entry[q], d);
+        d.fixed = int'(sla_request_data.fixed_words);
+        d.refund = int'(sla_request_data.refund_words);
+        got_debit_carry[q] = int'(sla_carry);
+        if (int'(sla_carry) != model.debit_extra[q]) begin
+          mismatch(
+              $sformatf(
+              "debit of queue %0d with carry %0d expected %0d", q, sla_carry, model.debit_extra[q]
+              ));
+        end
+        bucket_debit(bucket[q], entry[q], d, int'(sla_carry));
         rsp.entry = entry[q];
         rsp.credit = BURST_W'(bucket[q].credit >> 8);
         rsp.allowance = BURST_W'(bucket[q].allowance >> 8);
@@ -627,6 +652,7 @@ module tb_dba_env
         end
       endcase
       blocked_value[c] = '0;
+      quiet_value[c]   = (kind != KIND_WORST) && (c < NUM_CHANNELS) && ($urandom_range(2) == 0);
       if (kind != KIND_WORST) begin
         for (int k = 0; k < 6; k++) begin
           blocked_value[c][$urandom_range(NUM_ONUS-1)] = 1'b1;
@@ -655,6 +681,7 @@ module tb_dba_env
     for (int c = 0; c < 2; c++) begin
       model.capacity[c] = int'(budget_value[c].capacity);
       model.slots[c] = int'(budget_value[c].slots);
+      model.quiet[c] = quiet_value[c];
       for (int o = 0; o < NUM_ONUS; o++) begin
         model.blocked[c][o] = blocked_value[c][o];
       end
@@ -689,6 +716,9 @@ module tb_dba_env
       sla_busy <= 1'b1;
     end
     @(posedge clk);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      quiet_frame[c] <= quiet_value[c];
+    end
     build_start <= 1'b1;
     build_frame <= frame_next;
     plc_request++;
@@ -836,6 +866,177 @@ module tb_dba_env
   endtask
 
   // ---------------------------------------------------------------------------
+  // Carry story, with the expected values worked out by hand from the specification
+  // ---------------------------------------------------------------------------
+
+  // Queue 0 is served in the last build of its carry, queue 1 in the first build after it.
+  // Queue 2 has home channel 0 while only channel 1 is quiet, so it gets no carry (dual only).
+  // Queue 3 is starved twice and its carry restarts. Queue 4 saturates its carry.
+  localparam int STORY_BUILDS = 14;
+  localparam int STORY_QUEUES = 5;
+  localparam int QUEUE_SERVED_LAST = 0;
+  localparam int QUEUE_SERVED_AFTER = 1;
+  localparam int QUEUE_OTHER_HOME = 2;
+  localparam int QUEUE_STARVED_TWICE = 3;
+  localparam int QUEUE_SATURATED = 4;
+  localparam int STORY_DEMAND = 5000;
+  localparam int STORY_CAPACITY = 56000;
+
+  int story_demand[STORY_QUEUES][STORY_BUILDS];
+  int story_carry [STORY_QUEUES][STORY_BUILDS];
+  int story_words [STORY_QUEUES][STORY_BUILDS];
+
+  // Fill the demand and the expected carries and grants of every build
+  function automatic void story_plan();
+    for (int b = 0; b < STORY_BUILDS; b++) begin
+      story_demand[QUEUE_SERVED_LAST][b] = (b == 4 || b > 8) ? 0 : STORY_DEMAND;
+      story_demand[QUEUE_SERVED_AFTER][b] = (b == 4 || b == 8 || b > 9) ? 0 : STORY_DEMAND;
+      story_demand[QUEUE_OTHER_HOME][b] = (b > 8) ? 0 : STORY_DEMAND;
+      story_demand[QUEUE_STARVED_TWICE][b] = (b <= 4) ? STORY_DEMAND :
+          (b == 9 || b == 13) ? 6000 : 0;
+      story_demand[QUEUE_SATURATED][b] = (b == 0 || b == 4) ? (1 << DEMAND_W) - 1 : 0;
+
+      story_carry[QUEUE_SERVED_LAST][b] = (b >= 1 && b <= 8) ? 1000 : 0;
+      story_carry[QUEUE_SERVED_AFTER][b] = (b >= 1 && b <= 8) ? 1000 : 0;
+      story_carry[QUEUE_OTHER_HOME][b] = 0;
+      story_carry[QUEUE_STARVED_TWICE][b] = (b >= 1 && b <= 4) ? 1000 :
+          (b >= 5 && b <= 12) ? 3500 : 0;
+      story_carry[QUEUE_SATURATED][b] = (b >= 1 && b <= 12) ? CARRY_MAX : 0;
+
+      for (int q = 0; q < STORY_QUEUES; q++) begin
+        story_words[q][b] = 0;
+      end
+    end
+    story_words[QUEUE_SERVED_LAST][8] = 2500;
+    story_words[QUEUE_OTHER_HOME][8] = 1500;
+    story_words[QUEUE_SERVED_AFTER][9] = 1500;
+    story_words[QUEUE_STARVED_TWICE][9] = 5000;
+    story_words[QUEUE_STARVED_TWICE][13] = 1500;
+  endfunction
+
+  function automatic service_entry_t story_entry(onu_t o, channel_policy_e policy);
+    service_entry_t e;
+    e = '0;
+    e.valid = 1'b1;
+    e.onu = o;
+    e.tier = TIER_NON_ASSURED;
+    e.policy = policy;
+    e.weight = 8'd1;
+    e.assured_rate = 24'(1000 * 256);
+    e.max_rate = 24'(3000 * 256);
+    e.burst_size = 16'd1500;
+    return e;
+  endfunction
+
+  // Two ONUs with every story queue, all other entries invalid
+  task automatic story_tables();
+    channel_policy_e home_policy;
+    home_policy = (NUM_CHANNELS == 1) ? POLICY_CH0 : POLICY_CH1;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      profile_table[p] = '0;
+      profile_table[p].guard = 8'd4;
+      profile_table[p].preamble = 8'd8;
+      profile_table[p].delimiter = 4'd2;
+    end
+    for (int k = 0; k < NUM_ONUS; k++) begin
+      onu_table[k] = '0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      onu_table[k].active   = 1'b1;
+      onu_table[k].channels = (NUM_CHANNELS == 1) ? 2'b01 : 2'b11;
+    end
+    for (int q = 0; q < NUM_QUEUES_P; q++) begin
+      entry[q] = '0;
+    end
+    entry[QUEUE_SERVED_LAST]  = story_entry(8'd0, home_policy);
+    entry[QUEUE_SERVED_AFTER] = story_entry(8'd0, POLICY_BOTH_CH1);
+    if (NUM_CHANNELS > 1) begin
+      entry[QUEUE_OTHER_HOME] = story_entry(8'd0, POLICY_BOTH_CH0);
+    end
+    entry[QUEUE_STARVED_TWICE] = story_entry(8'd0, home_policy);
+    entry[QUEUE_SATURATED] = story_entry(8'd1, POLICY_BOTH_CH1);
+    entry[QUEUE_SATURATED].assured_rate = 24'hFFFF00;
+    entry[QUEUE_SATURATED].max_rate = 24'hFFFF00;
+    entry[QUEUE_SATURATED].burst_size = 16'hFFFF;
+    for (int q = 0; q < NUM_QUEUES_P; q++) begin
+      bucket_reset(bucket[q], entry[q]);
+    end
+  endtask
+
+  // Set the demand, budget and quiet channels of one story build
+  task automatic story_build(int b);
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.drift_margin = 3'd1;
+    cfg.quantum = 16'd1;
+    cfg.round_limit = 4'd1;
+    for (int q = 0; q < NUM_QUEUES_P; q++) begin
+      demand[q] = (q < STORY_QUEUES) ? story_demand[q][b] : 0;
+      sealed[q] = 0;
+    end
+    for (int c = 0; c < 2; c++) begin
+      preloads[c].delete();
+      blocked_value[c] = '0;
+      budget_value[c].capacity = (b == 8 || b == 9 || b == 13) ? DEMAND_W'(STORY_CAPACITY) : '0;
+      budget_value[c].slots = 11'(MAX_GRANTS);
+      quiet_value[c] = (b == 0 || b == 4) && (c == NUM_CHANNELS - 1);
+    end
+  endtask
+
+  // Compare the carries sent with the buckets and the words granted with the hand-worked values
+  task automatic story_check(int b);
+    int errors;
+    errors = 0;
+    for (int q = 0; q < STORY_QUEUES; q++) begin
+      int words;
+      if (!entry[q].valid) begin
+        continue;
+      end
+      words = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        foreach (got_beats[c][k]) begin
+          if (!got_beats[c][k].last && int'(got_beats[c][k].queue) == q) begin
+            words += int'(got_beats[c][k].words);
+          end
+        end
+      end
+      if (got_refill_carry[q] != story_carry[q][b] || got_debit_carry[q] != story_carry[q][b] ||
+          words != story_words[q][b]) begin
+        errors++;
+        $display(
+            "%s: carry story build %0d queue %0d got carry %0d and %0d, %0d words, expected %0d, %0d words",
+            NAME, b, q, got_refill_carry[q], got_debit_carry[q], words, story_carry[q][b],
+            story_words[q][b]);
+      end
+    end
+    if (errors == 0) begin
+      passed++;
+      $display("%s: carry story build %0d passed", NAME, b);
+    end else begin
+      failed++;
+      $display("%s: carry story build %0d failed", NAME, b);
+    end
+  endtask
+
+  // Starve the queues in a quiet frame and follow their carries to the end
+  task automatic run_carry_story();
+    $display("%s: carry story from frame %0d", NAME, frame_next);
+    apply_reset();
+    repeat (NUM_QUEUES_P + 20) @(posedge clk);
+    story_plan();
+    story_tables();
+    ready_percent  = 100;
+    refund_percent = 0;
+    for (int b = 0; b < STORY_BUILDS; b++) begin
+      story_build(b);
+      start_build(1'b0);
+      finish_build("carry story");
+      story_check(b);
+      repeat (10) @(posedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -921,9 +1122,11 @@ module tb_dba_env
     cycle = 0;
     lock_rise_cycle = -1;
     worst_cycles = 0;
+    carried_refills = 0;
     rst_n = 1'b0;
     build_start = 1'b0;
     build_frame = '0;
+    quiet_frame = '0;
     timeline_restart = 1'b0;
     sla_busy = 1'b0;
     ready_percent = 80;
@@ -987,6 +1190,9 @@ module tb_dba_env
       end
       run_step(plan[k], k);
     end
+
+    $display("%s: %0d refills of the random builds carried a raised cap", NAME, carried_refills);
+    run_carry_story();
 
     $display("%s: longest worst-case build %0d cycles against %0d", NAME, worst_cycles,
              BUDGET_CYCLES);

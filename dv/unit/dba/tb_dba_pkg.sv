@@ -6,6 +6,9 @@ package tb_dba_pkg;
   localparam int WORDS_MAX = (1 << (LEN_W + 1)) - 1;
   localparam int DEFICIT_MAX = (1 << DEFICIT_W) - 1;
   localparam int DELTA_MAX = (1 << (LEN_W + 1)) - 1;
+  localparam int CARRY_MAX = (1 << 16) - 1;
+  localparam int CARRY_BUILDS = 8;
+  localparam int BUCKET_MAX = (1 << CREDIT_W) - 1;
 
   // Token bucket in words with an 8-bit fraction
   typedef struct {
@@ -46,20 +49,26 @@ package tb_dba_pkg;
     return (a > b) ? a : b;
   endfunction
 
-  // Refill a valid entry's bucket, each part capped at the burst size
-  function automatic void bucket_refill(ref word_bucket_t b, input service_entry_t e);
+  // Cap of the general credit and the allowance, raised by a lasting carry within the bucket width
+  function automatic int carry_cap(service_entry_t e, int carry);
+    return min2((int'(e.burst_size) + carry) * 256, BUCKET_MAX);
+  endfunction
+
+  // Refill a valid entry's bucket, each part capped at the burst size or the carry cap
+  function automatic void bucket_refill(ref word_bucket_t b, input service_entry_t e,
+                                        input int carry);
     int cap;
     cap = int'(e.burst_size) * 256;
-    b.credit = min2(b.credit + int'(e.max_rate) - int'(e.fixed_rate) * 256, cap);
+    b.credit = min2(b.credit + int'(e.max_rate) - int'(e.fixed_rate) * 256, carry_cap(e, carry));
     b.fixed_credit = min2(b.fixed_credit + int'(e.fixed_rate) * 256, cap);
-    b.allowance = min2(b.allowance + int'(e.assured_rate), cap);
+    b.allowance = min2(b.allowance + int'(e.assured_rate), carry_cap(e, carry));
   endfunction
 
   // Apply the one debit of the final sweep
   function automatic void bucket_debit(ref word_bucket_t b, input service_entry_t e,
-                                       input debit_t d);
+                                       input debit_t d, input int carry);
     int cap;
-    cap = int'(e.burst_size) * 256;
+    cap = carry_cap(e, carry);
     b.credit = min2(max2(b.credit - d.general * 256 + d.refund * 256, 0), cap);
     b.allowance = min2(max2(b.allowance - d.assured * 256 + d.refund * 256, 0), cap);
     b.fixed_credit = max2(b.fixed_credit - d.fixed * 256, 0);
@@ -82,6 +91,8 @@ package tb_dba_pkg;
     bit never[];
     int assured_start;
     int round_start[2];
+    int carry[];
+    frame_t carry_frame[];
 
     // Inputs of the build
     frame_t frame;
@@ -94,6 +105,7 @@ package tb_dba_pkg;
     bit blocked[2][NUM_ONUS];
     int capacity[2];
     int slots[2];
+    bit quiet[2];
 
     // State of the build
     bit opened[2][NUM_ONUS];
@@ -103,12 +115,15 @@ package tb_dba_pkg;
     int remaining_credit[];
     int assured_words[];
     bit fronthaul[];
+    int missing[];
 
     // Expected outputs
     int rounds_run[2];
     int refill_order[$];
     int query_order[$];
     debit_t debit[];
+    int refill_extra[];
+    int debit_extra[];
     inflight_t inflight[$];
     mirror_t mirror[$];
     sweep_grant_t beats[2][$];
@@ -127,6 +142,11 @@ package tb_dba_pkg;
       remaining_credit = new[queues];
       assured_words = new[queues];
       fronthaul = new[queues];
+      missing = new[queues];
+      carry = new[queues];
+      carry_frame = new[queues];
+      refill_extra = new[queues];
+      debit_extra = new[queues];
       debit = new[queues];
       for (int c = 0; c < 2; c++) begin
         dynamic[c] = new[queues];
@@ -144,13 +164,37 @@ package tb_dba_pkg;
       assured_start  = 0;
       round_start[0] = 0;
       round_start[1] = 0;
+      forget_carries();
     endfunction
 
-    // Forget every last grant frame on a new timeline
+    function void forget_carries();
+      foreach (carry[q]) begin
+        carry[q] = 0;
+        carry_frame[q] = '0;
+      end
+    endfunction
+
+    // Forget every last grant frame and carry on a new timeline
     function void restart();
       foreach (never[q]) begin
         never[q] = 1'b1;
       end
+      forget_carries();
+    endfunction
+
+    // A carry lasts for the eight builds after its last shortfall
+    function int lasting_carry(int q);
+      frame_t age;
+      age = frame - carry_frame[q];
+      return (age >= 1 && age <= CARRY_BUILDS) ? carry[q] : 0;
+    endfunction
+
+    // Home channel of a queue, channel 0 for every policy in the single build
+    function int home_of(int q);
+      if (num_channels == 1) begin
+        return 0;
+      end
+      return (entry[q].policy == POLICY_CH1 || entry[q].policy == POLICY_BOTH_CH1) ? 1 : 0;
     endfunction
 
     function int overhead_of(onu_t o);
@@ -267,6 +311,7 @@ package tb_dba_pkg;
         int allowance;
         int dynamic_demand;
         int request;
+        int assured_request;
         int granted;
         service_entry_t e;
         q = (assured_start + i) % num_queues;
@@ -274,14 +319,16 @@ package tb_dba_pkg;
         refill_order.push_back(q);
         credit = 0;
         allowance = 0;
+        refill_extra[q] = lasting_carry(q);
         if (e.valid) begin
-          bucket_refill(bucket[q], e);
+          bucket_refill(bucket[q], e, refill_extra[q]);
           credit = bucket[q].credit >> 8;
           allowance = bucket[q].allowance >> 8;
         end
         fronthaul[q] = e.valid && e.tier == TIER_FRONTHAUL;
         dynamic_demand = max2(demand[q] - fixed_words[q], 0);
         request = min2(dynamic_demand, allowance);
+        assured_request = request;
         if (cfg.report_interval != 0 &&
             (never[q] || (frame - frame_t'(last_frame[q])) >= frame_t'(cfg.report_interval))) begin
           request = max2(request, int'(cfg.report_grant_words));
@@ -294,6 +341,10 @@ package tb_dba_pkg;
         assured_words[q] = min2(granted, allowance);
         remaining_demand[q] = max2(dynamic_demand - granted, 0);
         remaining_credit[q] = credit - granted;
+        missing[q] = 0;
+        if (e.valid && e.tier != TIER_FRONTHAUL && eligible_any(q) && quiet[home_of(q)]) begin
+          missing[q] = max2(assured_request - granted, 0);
+        end
         if (request > 0 && eligible_any(q) && granted < request && shortfall_queue < 0) begin
           shortfall_queue = q;
         end
@@ -370,10 +421,15 @@ package tb_dba_pkg;
         end
         d.general = min2(total + fronthaul_words, WORDS_MAX);
         d.assured = assured_words[q];
-        d.fixed   = fixed_words[q];
-        d.refund  = refunds[q];
-        debit[q]  = d;
-        bucket_debit(bucket[q], entry[q], d);
+        d.fixed = fixed_words[q];
+        d.refund = refunds[q];
+        debit[q] = d;
+        debit_extra[q] = lasting_carry(q);
+        bucket_debit(bucket[q], entry[q], d, debit_extra[q]);
+        if (missing[q] > 0) begin
+          carry[q] = min2(debit_extra[q] + missing[q], CARRY_MAX);
+          carry_frame[q] = frame;
+        end
         if (fronthaul[q]) begin
           mirror.push_back('{queue: q, credit: bucket[q].credit >> 8});
         end
