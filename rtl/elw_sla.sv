@@ -2,9 +2,17 @@
 
 module elw_sla
   import elw_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CHANNELS = 1
+) (
     input logic clk_i,
     input logic rst_ni,
+
+    // Discovery settings for the window capacity check
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the discovery enable, period and length are checked here
+    input config_t config_shadow_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // ONU tables
     input onu_entry_t onu_active_i[NUM_ONUS],
@@ -29,10 +37,11 @@ module elw_sla
     input  logic   fixed_done_i,
 
     // Bucket operations from the allocator
-    input  logic     request_i,
-    input  sla_req_t request_data_i,
-    output logic     response_o,
-    output sla_rsp_t response_data_o,
+    input  logic                   request_i,
+    input  sla_req_t               request_data_i,
+    input  logic     [BURST_W-1:0] request_carry_i,
+    output logic                   response_o,
+    output sla_rsp_t               response_data_o,
 
     // Host table and events
     /* verilator lint_off UNUSEDSIGNAL */
@@ -48,6 +57,9 @@ module elw_sla
   localparam int unsigned SERVICE_W = $bits(service_entry_t);
   localparam int unsigned BUCKET_W = $bits(bucket_t);
   localparam int unsigned SUM_W = CREDIT_W + 3;
+  localparam int unsigned WINDOW_SUM_W = RATE_INT_W + 1 + QUEUE_W;
+  localparam int unsigned WINDOW_SPAN = 8;
+  localparam int unsigned WINDOW_WORDS = WINDOW_SPAN * WORDS_PER_FRAME;
 
   typedef enum logic [2:0] {
     MODE_CLEAR,
@@ -343,21 +355,28 @@ module elw_sla
   // Commit check
   // ---------------------------------------------------------------------------
 
-  logic                          check_done_q;
-  commit_status_e                check_status_q;
-  logic                          c2_entry_valid_q;
-  logic           [  CREDIT_W:0] c2_rate_sum_q;
-  logic           [  RATE_W-1:0] c2_max_rate_q;
-  logic                          c2_burst_fail_q;
-  logic                          c2_range_fail_q;
-  logic                          rate_failed_q;
-  logic                          burst_failed_q;
-  logic                          range_failed_q;
-  logic           [NUM_ONUS-1:0] onu_seen_q;
-  onu_t                          previous_onu_q;
-  logic                          previous_valid_q;
-  logic                          range_break;
-  len_t                          fixed_length_q;
+  logic                              check_done_q;
+  commit_status_e                    check_status_q;
+  logic                              c2_entry_valid_q;
+  logic           [      CREDIT_W:0] c2_rate_sum_q;
+  logic           [      RATE_W-1:0] c2_max_rate_q;
+  logic                              c2_burst_fail_q;
+  logic                              c2_range_fail_q;
+  logic                              rate_failed_q;
+  logic                              burst_failed_q;
+  logic                              range_failed_q;
+  logic           [    NUM_ONUS-1:0] onu_seen_q;
+  onu_t                              previous_onu_q;
+  logic                              previous_valid_q;
+  logic                              range_break;
+  len_t                              fixed_length_q;
+  logic                              c2_home_q;
+  logic           [    RATE_INT_W:0] c2_window_words_q;
+  logic           [WINDOW_SUM_W-1:0] window_sum_q      [NUM_CHANNELS];
+  logic signed    [  WINDOW_SUM_W:0] window_room_q;
+  logic                              window_check_q;
+  logic                              window_failed;
+  logic           [WINDOW_LEN_W+3:0] discovery_words;
 
   // Read the burst size of a fixed entry's queue ahead of the sweep
   assign fixed_take = (mode_q == MODE_CHECK) && fixed_valid_i;
@@ -378,7 +397,10 @@ module elw_sla
       rate_failed_q <= 1'b0;
       burst_failed_q <= 1'b0;
       range_failed_q <= 1'b0;
-      check_done_q <= 1'b1;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        window_sum_q[c] <= '0;
+      end
+      check_done_q   <= 1'b1;
       check_status_q <= COMMIT_OK;
     end else begin
       c1_valid_q <= (mode_q == MODE_CHECK) && !check_reads_done_q && !fixed_take;
@@ -392,6 +414,9 @@ module elw_sla
         rate_failed_q <= 1'b0;
         burst_failed_q <= 1'b0;
         range_failed_q <= 1'b0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          window_sum_q[c] <= '0;
+        end
       end
 
       // Track the ONU order of valid entries
@@ -417,6 +442,11 @@ module elw_sla
         if (c2_range_fail_q) begin
           range_failed_q <= 1'b1;
         end
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (c2_home_q == 1'(c)) begin
+            window_sum_q[c] <= window_sum_q[c] + WINDOW_SUM_W'(c2_window_words_q);
+          end
+        end
       end
 
       // Report the first failing check in commit order
@@ -426,7 +456,8 @@ module elw_sla
         check_done_q <= 1'b1;
         check_status_q <= rate_failed_q ? COMMIT_SERVICE_RATE :
             burst_failed_q ? COMMIT_SERVICE_BURST :
-            range_failed_q ? COMMIT_ONU_RANGE : COMMIT_OK;
+            range_failed_q ? COMMIT_ONU_RANGE :
+            window_failed ? COMMIT_WINDOW_CAPACITY : COMMIT_OK;
       end
     end
   end
@@ -440,6 +471,59 @@ module elw_sla
     c2_burst_fail_q <= ({shadow_entry.burst_size, RATE_FRAC_W'(0)} < shadow_entry.max_rate);
     c2_range_fail_q <= range_break;
     fixed_length_q <= fixed_length_i;
+    c2_home_q <= (NUM_CHANNELS > 1) &&
+        (shadow_entry.policy == POLICY_CH1 || shadow_entry.policy == POLICY_BOTH_CH1);
+    c2_window_words_q <= (RATE_INT_W + 1)'(shadow_entry.fixed_rate) +
+        (RATE_INT_W + 1)'(shadow_entry.assured_rate[RATE_W-1:RATE_FRAC_W]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window capacity
+  // ---------------------------------------------------------------------------
+
+  // Count the discovery windows that an 8-frame span can hold
+  always_comb begin
+    logic [WINDOW_LEN_W+3:0] length;
+    length = (WINDOW_LEN_W + 4)'(config_shadow_i.discovery_length);
+    if (config_shadow_i.discovery_period <= 8'd1) begin
+      discovery_words = (length << 3) + length;
+    end else if (config_shadow_i.discovery_period == 8'd2) begin
+      discovery_words = (length << 2) + length;
+    end else if (config_shadow_i.discovery_period == 8'd3) begin
+      discovery_words = length << 2;
+    end else if (config_shadow_i.discovery_period < 8'd8) begin
+      discovery_words = (length << 1) + length;
+    end else begin
+      discovery_words = length << 1;
+    end
+  end
+
+  // Leave the room for the assured words of eight frames, which may be negative
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_check_q <= 1'b0;
+      window_room_q  <= '0;
+    end else begin
+      window_check_q <= config_shadow_i.discovery_enable;
+      window_room_q <= $signed(
+          (WINDOW_SUM_W + 1)'(WINDOW_WORDS)
+      ) - $signed(
+          (WINDOW_SUM_W + 1)'(discovery_words)
+      );
+    end
+  end
+
+  always_comb begin
+    window_failed = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (window_check_q && ($signed(
+              {1'b0, window_sum_q[c], 3'b000}
+          ) > $signed(
+              (WINDOW_SUM_W + 4)'(window_room_q)
+          ))) begin
+        window_failed = 1'b1;
+      end
+    end
   end
 
   assign check_done_o   = check_done_q;
@@ -500,6 +584,10 @@ module elw_sla
 
   logic                          q1_valid_q;
   sla_req_t                      q1_request_q;
+  logic           [ BURST_W-1:0] q1_carry_q;
+  logic           [ BURST_W-1:0] q2_carry_q;
+  logic           [ BURST_W-1:0] q3_carry_q;
+  logic           [CREDIT_W-1:0] q4_carry_cap_q;
   logic                          q2_valid_q;
   sla_req_t                      q2_request_q;
   service_entry_t                q2_entry_q;
@@ -531,6 +619,7 @@ module elw_sla
   bucket_t                       bucket;
   bucket_t                       updated;
   logic           [CREDIT_W-1:0] cap;
+  logic           [  CREDIT_W:0] carry_cap;
   logic                          refill_skipped;
 
   logic                          response_q;
@@ -557,7 +646,9 @@ module elw_sla
   // Register the bucket and the entry read
   always_ff @(posedge clk_i) begin
     q1_request_q <= request_data_i;
+    q1_carry_q   <= request_carry_i;
     q2_request_q <= q1_request_q;
+    q2_carry_q   <= q1_carry_q;
     q2_entry_q   <= active_entry;
     q2_bucket_q  <= bucket_t'(bucket_rdata);
   end
@@ -590,6 +681,7 @@ module elw_sla
     q3_entry_q <= q2_entry_q;
     q3_bucket_q <= q2_bucket_q;
     q3_delta_q <= delta;
+    q3_carry_q <= q2_carry_q;
     q3_match_q[0] <= request_write && (q4_queue_q == q2_request_q.queue);
     for (int k = 1; k < FORWARDS; k++) begin
       q3_match_q[k] <= written_valid_q[k-1] && (written_queue_q[k-1] == q2_request_q.queue);
@@ -605,8 +697,13 @@ module elw_sla
     end
   end
 
+  // Raise the cap of the general credit and the allowance by the carry, within the bucket width
+  assign carry_cap = {1'b0, q3_entry_q.burst_size, RATE_FRAC_W'(0)} +
+      {1'b0, q3_carry_q, RATE_FRAC_W'(0)};
+
   // Add the change to the newest bucket
   always_ff @(posedge clk_i) begin
+    q4_carry_cap_q <= carry_cap[CREDIT_W] ? '1 : carry_cap[CREDIT_W-1:0];
     q4_queue_q <= q3_request_q.queue;
     q4_entry_q <= q3_entry_q;
     q4_sum_q.credit <= $signed(SUM_W'(bucket.credit)) + q3_delta_q.credit;
@@ -619,8 +716,8 @@ module elw_sla
   assign refill_skipped = (q4_op_q == SLA_REFILL) && !q4_entry_q.valid;
 
   always_comb begin
-    updated.credit = clamp(q4_sum_q.credit, cap);
-    updated.allowance = clamp(q4_sum_q.allowance, cap);
+    updated.credit = clamp(q4_sum_q.credit, q4_carry_cap_q);
+    updated.allowance = clamp(q4_sum_q.allowance, q4_carry_cap_q);
     updated.fixed_credit = (q4_op_q == SLA_DEBIT) ? floor_zero(q4_sum_q.fixed_credit) :
         clamp(q4_sum_q.fixed_credit, cap);
     if (q4_op_q == SLA_READ) begin

@@ -6,6 +6,7 @@ module tb_sla;
   localparam int unsigned CLEAR_CYCLES = NUM_QUEUES;
   localparam int unsigned COPY_CYCLES = 2 * NUM_QUEUES;
   localparam int unsigned SUM_LIMIT = 1 << CREDIT_W;
+  localparam int unsigned WINDOW_WORDS = 8 * WORDS_PER_FRAME;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -13,8 +14,8 @@ module tb_sla;
 
   logic                            clk;
   logic                            rst_n;
-  onu_entry_t                      onu_active    [NUM_ONUS];
-  onu_entry_t                      onu_shadow    [NUM_ONUS];
+  onu_entry_t                      onu_active          [NUM_ONUS];
+  onu_entry_t                      onu_shadow          [NUM_ONUS];
   logic                            check_start;
   logic                            check_done;
   commit_status_e                  check_status;
@@ -28,36 +29,71 @@ module tb_sla;
   logic                            fixed_done;
   logic                            request;
   sla_req_t                        request_data;
+  logic           [   BURST_W-1:0] request_carry;
+  config_t                         config_shadow;
   logic                            response;
   sla_rsp_t                        response_data;
   table_req_t                      table_req;
   table_rsp_t                      table_rsp;
   event_t                          event_bus;
+  logic                            single_check_done;
+  commit_status_e                  single_check_status;
 
-  elw_sla u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .onu_active_i   (onu_active),
-      .onu_shadow_i   (onu_shadow),
-      .check_start_i  (check_start),
-      .check_done_o   (check_done),
-      .check_status_o (check_status),
-      .commit_swap_i  (commit_swap),
-      .queue_active_o (queue_active),
-      .busy_o         (busy),
-      .fixed_valid_i  (fixed_valid),
-      .fixed_ready_o  (fixed_ready),
-      .fixed_queue_i  (fixed_queue),
-      .fixed_length_i (fixed_length),
-      .fixed_done_i   (fixed_done),
-      .request_i      (request),
-      .request_data_i (request_data),
-      .response_o     (response),
-      .response_data_o(response_data),
-      .table_req_i    (table_req),
-      .table_rsp_o    (table_rsp),
-      .event_o        (event_bus)
-  );
+  // Outputs of the single build, index 0, and of the dual build, index 1
+  logic                            build_check_done    [       2];
+  commit_status_e                  build_check_status  [       2];
+  logic           [NUM_QUEUES-1:0] build_queue_active  [       2];
+  logic                            build_busy          [       2];
+  logic                            build_fixed_ready   [       2];
+  logic                            build_response      [       2];
+  sla_rsp_t                        build_response_data [       2];
+  table_rsp_t                      build_table_rsp     [       2];
+  event_t                          build_event         [       2];
+
+  // Both builds see the same stimulus, and the single build counts every policy on channel 0
+  for (genvar b = 0; b < 2; b++) begin : g_build
+    elw_sla #(
+        .NUM_CHANNELS(b + 1)
+    ) u_dut (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .config_shadow_i(config_shadow),
+        .onu_active_i   (onu_active),
+        .onu_shadow_i   (onu_shadow),
+        .check_start_i  (check_start),
+        .check_done_o   (build_check_done[b]),
+        .check_status_o (build_check_status[b]),
+        .commit_swap_i  (commit_swap),
+        .queue_active_o (build_queue_active[b]),
+        .busy_o         (build_busy[b]),
+        .fixed_valid_i  (fixed_valid),
+        .fixed_ready_o  (build_fixed_ready[b]),
+        .fixed_queue_i  (fixed_queue),
+        .fixed_length_i (fixed_length),
+        .fixed_done_i   (fixed_done),
+        .request_i      (request),
+        .request_data_i (request_data),
+        .request_carry_i(request_carry),
+        .response_o     (build_response[b]),
+        .response_data_o(build_response_data[b]),
+        .table_req_i    (table_req),
+        .table_rsp_o    (build_table_rsp[b]),
+        .event_o        (build_event[b])
+    );
+  end
+
+  // Check the dual build in full
+  assign check_done = build_check_done[1];
+  assign check_status = build_check_status[1];
+  assign queue_active = build_queue_active[1];
+  assign busy = build_busy[1];
+  assign fixed_ready = build_fixed_ready[1];
+  assign response = build_response[1];
+  assign response_data = build_response_data[1];
+  assign table_rsp = build_table_rsp[1];
+  assign event_bus = build_event[1];
+  assign single_check_done = build_check_done[0];
+  assign single_check_status = build_check_status[0];
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -111,7 +147,42 @@ module tb_sla;
     return CREDIT_W'(words * 256);
   endfunction
 
-  function automatic commit_status_e model_check();
+  // Number of discovery windows that any 8-frame span can hold
+  function automatic int windows_in_span(int period);
+    if (period <= 1) return 9;
+    if (period == 2) return 5;
+    if (period == 3) return 4;
+    if (period < 8) return 3;
+    return 2;
+  endfunction
+
+  function automatic bit model_window_fail(int channels);
+    longint sum[2];
+    if (!config_shadow.discovery_enable) begin
+      return 1'b0;
+    end
+    sum[0] = 0;
+    sum[1] = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      service_entry_t entry;
+      int home;
+      entry = m_shadow[q];
+      home  = (channels > 1 && (entry.policy == POLICY_CH1 || entry.policy == POLICY_BOTH_CH1));
+      if (entry.valid) begin
+        sum[home] += longint'(entry.fixed_rate) + longint'(entry.assured_rate >> RATE_FRAC_W);
+      end
+    end
+    for (int c = 0; c < channels; c++) begin
+      if (8 * sum[c] + longint'(windows_in_span(
+              int'(config_shadow.discovery_period)
+          )) * longint'(config_shadow.discovery_length) > longint'(WINDOW_WORDS)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic commit_status_e model_check(int channels = 2);
     bit rate_fail;
     bit burst_fail;
     bit range_fail;
@@ -151,6 +222,7 @@ module tb_sla;
     if (rate_fail) return COMMIT_SERVICE_RATE;
     if (burst_fail) return COMMIT_SERVICE_BURST;
     if (range_fail) return COMMIT_ONU_RANGE;
+    if (model_window_fail(channels)) return COMMIT_WINDOW_CAPACITY;
     return COMMIT_OK;
   endfunction
 
@@ -175,14 +247,20 @@ module tb_sla;
     return CREDIT_W'(sum);
   endfunction
 
-  function automatic sla_rsp_t model_request(sla_req_t op);
+  // The carry raises the cap of the general credit and the allowance, within the bucket width
+  function automatic sla_rsp_t model_request(sla_req_t op, int carry);
     service_entry_t entry;
     bucket_t bucket;
     longint cap;
+    longint fixed_cap;
     sla_rsp_t result;
     entry = m_active[op.queue];
     bucket = m_bucket[op.queue];
-    cap = longint'(entry.burst_size) * 256;
+    fixed_cap = longint'(entry.burst_size) * 256;
+    cap = (longint'(entry.burst_size) + longint'(carry)) * 256;
+    if (cap > SUM_LIMIT - 1) begin
+      cap = SUM_LIMIT - 1;
+    end
     case (op.op)
       SLA_REFILL: begin
         if (!entry.valid) begin
@@ -193,7 +271,7 @@ module tb_sla;
             cap
         );
         bucket.fixed_credit =
-            clamp_sum(longint'(bucket.fixed_credit) + longint'(entry.fixed_rate) * 256, cap);
+            clamp_sum(longint'(bucket.fixed_credit) + longint'(entry.fixed_rate) * 256, fixed_cap);
         bucket.allowance =
             clamp_sum(longint'(bucket.allowance) + longint'(entry.assured_rate), cap);
       end
@@ -267,7 +345,7 @@ module tb_sla;
         if (busy) begin
           check(1'b0, "stimulus sent a request while busy");
         end
-        response_expected[0] = model_request(request_data);
+        response_expected[0] = model_request(request_data, int'(request_carry));
       end
       last_request_valid = request;
       last_request_queue = request_data.queue;
@@ -389,6 +467,13 @@ module tb_sla;
     check(fixed_done && !fixed_valid, "check done after the last fixed entry");
     check(status == expected, $sformatf(
           "check status %s, expected %s", status.name(), expected.name()));
+    check(single_check_done && single_check_status == model_check(1), $sformatf(
+          "single build check status %s, expected %s",
+          single_check_status.name(),
+          model_check(
+              1
+          ).name()
+          ));
     cycles(3);
     check(check_done && check_status == status, "check result held");
     if (swap && status == COMMIT_OK) begin
@@ -731,41 +816,73 @@ module tb_sla;
       end else begin
         request_data <= make_request(SLA_READ, q);
       end
+      case ($urandom_range(
+          19
+      ))
+        0: request_carry <= '1;
+        1, 2, 3, 4, 5: request_carry <= BURST_W'($urandom_range(3000));
+        default: request_carry <= '0;
+      endcase
       request <= ($urandom_range(9) != 0);
       @(posedge clk);
       if (!request) begin
         previous = '1;
       end
     end
+    request_carry <= '0;
     flush_requests();
   endtask
 
-  task automatic test_caps_floors();
+  // Write one valid entry of the given rates in words and commit it
+  task automatic commit_entry(queue_t q, tier_e tier, int fixed, int assured, int maximum,
+                              int burst);
     service_entry_t entry;
+    entry = m_shadow[q];
+    entry.valid = 1'b1;
+    entry.tier = tier;
+    entry.fixed_rate = RATE_INT_W'(fixed);
+    entry.assured_rate = RATE_W'(assured * 256);
+    entry.max_rate = RATE_W'(maximum * 256);
+    entry.burst_size = BURST_W'(burst);
+    host_write_entry(q, entry);
+    commit_ok();
+  endtask
+
+  // Refill one queue with a carry, interleaved with reads of the next queue, then read it
+  task automatic refill_and_read(queue_t q, int count, logic [BURST_W-1:0] carry,
+                                 output sla_rsp_t value);
+    request_carry <= carry;
+    for (int k = 0; k < count; k++) begin
+      send_request(make_request(SLA_REFILL, q));
+      send_request(make_request(SLA_READ, q + 1'b1));
+    end
+    request_carry <= '0;
+    flush_requests();
+    read_bucket(q, value);
+  endtask
+
+  function automatic void check_bucket(sla_rsp_t value, int credit, int allowance, int fixed,
+                                       string what);
+    check(value.credit == credit && value.allowance == allowance && value.fixed_credit == fixed,
+          $sformatf(
+          "%s: got %0d %0d %0d, expected %0d %0d %0d",
+          what,
+          value.credit,
+          value.allowance,
+          value.fixed_credit,
+          credit,
+          allowance,
+          fixed
+          ));
+  endfunction
+
+  task automatic test_caps_floors();
     sla_req_t item;
     sla_rsp_t value;
     $display("test caps_floors: caps at the burst size and floors at zero");
-    entry = m_shadow[600];
-    entry.valid = 1'b1;
-    entry.tier = TIER_FRONTHAUL;
-    entry.fixed_rate = 16'd10;
-    entry.assured_rate = RATE_W'(5 * 256);
-    entry.max_rate = RATE_W'(50 * 256);
-    entry.burst_size = 16'd50;
-    host_write_entry(600, entry);
-    commit_ok();
-    for (int k = 0; k < 12; k++) begin
-      send_request(make_request(SLA_REFILL, 10'd600));
-      send_request(make_request(SLA_REFILL, 10'd601));
-    end
-    flush_requests();
-    read_bucket(10'd600, value);
-    check(value.credit == 50 && value.allowance == 50 && value.fixed_credit == 50, $sformatf(
-          "refills capped at 50 words, got %0d %0d %0d",
-          value.credit,
-          value.allowance,
-          value.fixed_credit
-          ));
+    commit_entry(10'd600, TIER_FRONTHAUL, 10, 5, 50, 50);
+    refill_and_read(10'd600, 12, '0, value);
+    check_bucket(value, 50, 50, 50, "refills capped at 50 words");
 
     // Take more than the bucket holds, with a refund so the invariant allows it
     item = make_request(SLA_DEBIT, 10'd600);
@@ -796,6 +913,180 @@ module tb_sla;
     flush_requests();
     read_bucket(10'd600, value);
     check(value.credit == 0 && value.allowance == 30, "debit of the whole credit");
+  endtask
+
+  // Raise the cap of one queue by a carry, let it end, and saturate it at the bucket width
+  task automatic test_carry_cap();
+    sla_req_t item;
+    sla_rsp_t value;
+    $display("test carry_cap: credit and allowance capped at the burst size plus the carry");
+    commit_entry(10'd610, TIER_NON_ASSURED, 10, 20, 40, 50);
+
+    // Refill with a carry of 30 words until every part stops at its cap
+    refill_and_read(10'd610, 10, 16'd30, value);
+    check_bucket(value, 80, 80, 50, "refills with a carry of 30");
+
+    // Keep the raised cap through a refunding debit while the carry lasts
+    item = make_request(SLA_DEBIT, 10'd610);
+    item.general_words = 17'd10;
+    item.assured_words = 17'd10;
+    item.refund_words = 17'd5;
+    request_carry <= 16'd30;
+    send_request(item);
+    request_carry <= '0;
+    flush_requests();
+    read_bucket(10'd610, value);
+    check_bucket(value, 75, 75, 50, "debit with the carry");
+
+    // Refill once without a carry, which brings both back to the burst size
+    refill_and_read(10'd610, 1, '0, value);
+    check_bucket(value, 50, 50, 50, "refill after the carry ended");
+
+    // Saturate the cap at the bucket width with the largest burst and carry
+    commit_entry(10'd610, TIER_NON_ASSURED, 0, 65535, 65535, 65535);
+    refill_and_read(10'd610, 3, '1, value);
+    check_bucket(value, 65535, 65535, 65535, "refills with the largest carry");
+    check(m_bucket[610].allowance == 24'hFFFFFF, "model allowance saturates at the bucket width");
+  endtask
+
+  // Write the five window test entries of ONU 0, all other entries invalid
+  task automatic window_entries(int home0, int home1, int fraction);
+    service_entry_t entry;
+    channel_policy_e policy[4];
+    int words[4];
+    policy = '{POLICY_CH0, POLICY_BOTH_CH0, POLICY_CH1, POLICY_BOTH_CH1};
+    words  = '{home0 / 2, home0 - home0 / 2, home1 / 2, home1 - home1 / 2};
+    for (int k = 0; k < 4; k++) begin
+      entry = '0;
+      entry.valid = 1'b1;
+      entry.tier = TIER_NON_ASSURED;
+      entry.policy = policy[k];
+      if (k % 2 == 0) begin
+        entry.fixed_rate = RATE_INT_W'(words[k]);
+        entry.max_rate   = RATE_W'(words[k] * 256);
+      end else begin
+        entry.assured_rate = RATE_W'(words[k] * 256 + fraction);
+        entry.max_rate = RATE_W'(words[k] * 256 + fraction);
+      end
+      entry.burst_size = BURST_W'((int'(entry.max_rate) + 255) / 256);
+      if (m_shadow[k] != entry) begin
+        host_write_entry(k, entry);
+      end
+    end
+  endtask
+
+  // Commit and compare both builds with the status the specification gives
+  task automatic window_commit(commit_status_e dual, commit_status_e single, string what);
+    commit_status_e status;
+    commit(status, 1'b0);
+    check(status == dual, $sformatf("dual build: %s gives %s", what, status.name()));
+    check(single_check_status == single, $sformatf(
+          "single build: %s gives %s", what, single_check_status.name()));
+  endtask
+
+  task automatic window_discovery(bit enable, int period, int length);
+    config_shadow.discovery_enable = enable;
+    config_shadow.discovery_period = 8'(period);
+    config_shadow.discovery_length = window_len_t'(length);
+  endtask
+
+  typedef struct {
+    bit enable;
+    int period;
+    int length;
+    int home0;
+    int home1;
+    int fraction;
+    commit_status_e dual;
+    commit_status_e single;
+    string what;
+  } window_case_t;
+
+  window_case_t window_cases[$];
+
+  function automatic void window_case(bit enable, int period, int length, int home0, int home1,
+                                      int fraction, commit_status_e dual, commit_status_e single,
+                                      string what);
+    window_case_t item;
+    item = '{enable, period, length, home0, home1, fraction, dual, single, what};
+    window_cases.push_back(item);
+  endfunction
+
+  // List the cases with the status the specification gives for each build
+  function automatic void window_boundaries();
+    commit_status_e full;
+    full = COMMIT_WINDOW_CAPACITY;
+    window_cases.delete();
+
+    // Periods 1 and 0 hold 9 windows of 1 word, so 8 * 48598 + 9 passes and one word more fails
+    window_case(1, 1, 1, 48598, 0, 255, COMMIT_OK, COMMIT_OK, "period 1 at 388793 words");
+    window_case(1, 1, 1, 48599, 0, 0, full, full, "period 1 at 388801 words");
+    window_case(1, 0, 1, 48599, 0, 0, full, full, "period 0 at 388801 words");
+    window_case(0, 1, 1, 48599, 0, 0, COMMIT_OK, COMMIT_OK, "discovery disabled");
+
+    // Home channel 1 on its own, and both channels together in the single build
+    window_case(1, 1, 1, 0, 48599, 0, full, full, "channel 1 at 388801 words");
+    window_case(1, 1, 1, 30000, 30000, 0, COMMIT_OK, full, "30000 words on each channel");
+
+    // Periods 2, 3, 4 to 7 and 8 or more hold 5, 4, 3 and 2 windows of 1000 words
+    window_case(1, 2, 1000, 47975, 0, 0, COMMIT_OK, COMMIT_OK, "period 2 at 388800 words");
+    window_case(1, 2, 1000, 47976, 0, 0, full, full, "period 2 at 388808 words");
+    window_case(1, 3, 1000, 0, 48100, 0, COMMIT_OK, COMMIT_OK, "period 3 at 388800 words");
+    window_case(1, 3, 1000, 0, 48101, 0, full, full, "period 3 at 388808 words");
+    window_case(1, 4, 1000, 48225, 0, 0, COMMIT_OK, COMMIT_OK, "period 4 at 388800 words");
+    window_case(1, 7, 1000, 48226, 0, 0, full, full, "period 7 at 388808 words");
+    window_case(1, 8, 1000, 48350, 0, 0, COMMIT_OK, COMMIT_OK, "period 8 at 388800 words");
+    window_case(1, 255, 1000, 48351, 0, 0, full, full, "period 255 at 388808 words");
+
+    // The longest window refuses an empty table
+    window_case(1, 1, (1 << WINDOW_LEN_W) - 1, 0, 0, 0, full, full, "the longest window");
+  endfunction
+
+  task automatic test_window_capacity();
+    service_entry_t entry;
+    $display("test window_capacity: assured words of 8 frames beside the discovery windows");
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (m_shadow[q] != '0) begin
+        host_write_entry(q, '0);
+      end
+    end
+
+    // Run the boundary cases, each a word under or over the limit
+    window_boundaries();
+    foreach (window_cases[k]) begin
+      window_discovery(window_cases[k].enable, window_cases[k].period, window_cases[k].length);
+      window_entries(window_cases[k].home0, window_cases[k].home1, window_cases[k].fraction);
+      window_commit(window_cases[k].dual, window_cases[k].single, window_cases[k].what);
+    end
+
+    // Count nothing of an invalid entry
+    window_discovery(1'b1, 8, 1000);
+    entry = '0;
+    entry.fixed_rate = 16'd60000;
+    entry.max_rate = RATE_W'(60000 * 256);
+    entry.burst_size = 16'd60000;
+    host_write_entry(10, entry);
+    window_commit(COMMIT_OK, COMMIT_OK, "an invalid entry of 60000 words");
+
+    // Report the rate and range checks ahead of the window check
+    window_entries(48351, 0, 0);
+    entry.valid = 1'b1;
+    entry.max_rate = RATE_W'(59999 * 256);
+    host_write_entry(10, entry);
+    window_commit(COMMIT_SERVICE_RATE, COMMIT_SERVICE_RATE, "a rate failure beside the window");
+    entry.max_rate = RATE_W'(60000 * 256);
+    entry.onu = 8'd1;
+    host_write_entry(10, entry);
+    entry = '0;
+    entry.valid = 1'b1;
+    host_write_entry(11, entry);
+    window_commit(COMMIT_ONU_RANGE, COMMIT_ONU_RANGE, "a range failure beside the window");
+
+    // Leave the table empty and discovery disabled for the tests that follow
+    for (int q = 0; q < 12; q++) begin
+      host_write_entry(q, '0);
+    end
+    window_discovery(1'b0, 0, 0);
   endtask
 
   task automatic test_invalid_refill();
@@ -988,6 +1279,8 @@ module tb_sla;
     commit_swap = 1'b0;
     request = 1'b0;
     request_data = '0;
+    request_carry = '0;
+    config_shadow = '0;
     table_req = '0;
     model_reset();
     cycles(3);
@@ -1000,7 +1293,9 @@ module tb_sla;
     test_bucket_init();
     test_random_buckets(5000);
     test_caps_floors();
+    test_carry_cap();
     test_invalid_refill();
+    test_window_capacity();
     load_table();
     commit_ok();
     test_random_buckets(5000);
