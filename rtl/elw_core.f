@@ -17,12 +17,14 @@ rtl/elw_dba_pass.sv
 rtl/elw_dba_scan.sv
 rtl/elw_dba_sweep.sv
 rtl/elw_dba.sv
+rtl/elw_cts_pkg.sv
 rtl/elw_cts_first.sv
 rtl/elw_cts_ingest.sv
 rtl/elw_cts_multiply.sv
 rtl/elw_cts_divide.sv
 rtl/elw_cts_convert.sv
 rtl/elw_cts_windows.sv
+rtl/elw_cts_blocks.sv
 rtl/elw_cts_regions.sv
 rtl/elw_cts_credit.sv
 rtl/elw_cts_occurrence.sv

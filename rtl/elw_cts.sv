@@ -2,6 +2,7 @@
 
 module elw_cts
   import elw_pkg::*;
+  import elw_cts_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 1
 ) (
@@ -9,7 +10,7 @@ module elw_cts
     input logic rst_ni,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only FRONTHAUL_MARGIN is read here
+    // Only FRONTHAUL_MARGIN and DRIFT_MARGIN are read here
     input config_t config_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -37,7 +38,7 @@ module elw_cts
     input logic      [NUM_CHANNELS-1:0] fh_entry_valid_i,
     input fh_entry_t                    fh_entry_i      [NUM_CHANNELS],
 
-    // Planned quiet windows
+    // Quiet slices of one planned frame per beat
     input logic         [NUM_CHANNELS-1:0] window_plan_valid_i,
     input window_plan_t                    window_plan_i      [NUM_CHANNELS],
 
@@ -129,11 +130,15 @@ module elw_cts
   frame_t base_last[NUM_CHANNELS];
   logic base_moved;
 
-  // Windows
-  frame_t window_frame;
-  logic [BOOKING_HORIZON-1:0] window_valid[NUM_CHANNELS];
-  word_t window_start[NUM_CHANNELS][BOOKING_HORIZON];
-  logic [WORD_W:0] window_end[NUM_CHANNELS][BOOKING_HORIZON];
+  // Quiet slices and blocked lanes
+  frame_t pass_frame;
+  frame_slices_t pass_slices[NUM_CHANNELS][3];
+  frame_t plan_frame[NUM_CHANNELS];
+  logic blocks_read;
+  logic [SLOT_W-1:0] blocks_slot;
+  logic desc_free;
+  logic blocks_urgent;
+  logic [BOOKING_HORIZON-1:0] blocked[NUM_CHANNELS][FH_REGIONS_PER_QUEUE];
 
   // Tables
   logic stream_done;
@@ -154,7 +159,7 @@ module elw_cts
   logic [SLOT_W-1:0] slot_reset_index;
   logic desc_read;
   logic [SLOT_W-1:0] desc_slot;
-  periodic_entry_t desc[NUM_CHANNELS][FH_REGIONS_PER_QUEUE];
+  region_desc_t desc[NUM_CHANNELS][FH_REGIONS_PER_QUEUE];
   entry_index_t lookup_entry[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] lookup_valid;
   logic [SLOT_W-1:0] lookup_slot[NUM_CHANNELS];
@@ -278,6 +283,7 @@ module elw_cts
       .drained_i         (drained),
       .hold_o            (hold),
       .exclusive_o       (exclusive),
+      .blocks_urgent_i   (blocks_urgent),
       .commit_swap_i     (commit_swap_i),
       .stream_done_i     (stream_done),
       .commit_active_o   (commit_active),
@@ -321,8 +327,8 @@ module elw_cts
       .outstanding_zero_i(outstanding_zero),
       .slot_reset_o      (slot_reset),
       .slot_reset_index_o(slot_reset_index),
-      .desc_read_i       (desc_read),
-      .desc_slot_i       (desc_slot),
+      .desc_read_i       (desc_read || blocks_read),
+      .desc_slot_i       (blocks_read ? blocks_slot : desc_slot),
       .desc_o            (desc),
       .lookup_entry_i    (lookup_entry),
       .lookup_valid_o    (lookup_valid),
@@ -342,10 +348,37 @@ module elw_cts
       .rx_frame_i         (rx_frame_i),
       .window_plan_valid_i(window_plan_valid_i),
       .window_plan_i      (window_plan_i),
-      .frame_i            (window_frame),
-      .window_valid_o     (window_valid),
-      .window_start_o     (window_start),
-      .window_end_o       (window_end)
+      .frame_i            (pass_frame),
+      .slices_o           (pass_slices)
+  );
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      plan_frame[c] = window_plan_i[c].frame;
+    end
+  end
+
+  elw_cts_blocks #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_blocks (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .timeline_restart_i(timeline_restart_i),
+      .rx_frame_i        (rx_frame_i),
+      .drift_margin_i    (config_i.drift_margin),
+      .commit_active_i   (commit_active),
+      .regions_present_i (slot_known != '0),
+      .plan_valid_i      (window_plan_valid_i),
+      .plan_frame_i      (plan_frame),
+      .pass_frame_o      (pass_frame),
+      .slices_i          (pass_slices),
+      .desc_free_i       (desc_free),
+      .desc_read_o       (blocks_read),
+      .desc_slot_o       (blocks_slot),
+      .desc_i            (desc),
+      .read_slot_i       (desc_slot),
+      .blocked_o         (blocked),
+      .urgent_o          (blocks_urgent)
   );
 
   // ---------------------------------------------------------------------------
@@ -376,10 +409,7 @@ module elw_cts
       .base_frame_i      (base_frame),
       .base_last_i       (base_last),
       .base_moved_i      (base_moved),
-      .window_frame_o    (window_frame),
-      .window_valid_i    (window_valid),
-      .window_start_i    (window_start),
-      .window_end_i      (window_end),
+      .blocked_i         (blocked),
       .slot_valid_i      (slot_valid),
       .slot_queue_i      (slot_queue),
       .slot_known_i      (slot_known),
@@ -387,6 +417,7 @@ module elw_cts
       .retire_mask_i     (retire_mask),
       .desc_read_o       (desc_read),
       .desc_slot_o       (desc_slot),
+      .desc_free_o       (desc_free),
       .desc_i            (desc),
       .rate_slot_o       (rate_slot),
       .rate_mirror_i     (rate_mirror),
@@ -498,6 +529,7 @@ module elw_cts
   assign m_verdict_tlast_o = 1'b1;
 
   `ELW_ASSERT(verdict_has_room, clk_i, rst_ni, verdict_valid |-> verdict_room)
+  `ELW_ASSERT_F(one_desc_reader, clk_i, rst_ni, !(desc_read && blocks_read))
   `ELW_ASSERT_F(in_flight_bound, clk_i, rst_ni, in_flight_q <= LEVEL_W'(VERDICT_DEPTH))
   `ELW_ASSERT_F(buffer_within_flight, clk_i, rst_ni, verdict_level <= in_flight_q)
   `ELW_ASSERT_STREAM(verdict_held, clk_i, rst_ni, m_verdict_tvalid_o, m_verdict_tready_i,

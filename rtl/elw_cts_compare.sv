@@ -2,6 +2,7 @@
 
 module elw_cts_compare
   import elw_pkg::*;
+  import elw_cts_pkg::*;
 #(
     parameter  int unsigned NUM_CHANNELS = 1,
     localparam int unsigned SLOT_W       = $clog2(FH_QUEUES),
@@ -37,14 +38,11 @@ module elw_cts_compare
 
     // Row RAM read data and the region tables of the slot read
     input logic [ROW_W-1:0] row_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
-    input periodic_entry_t desc_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
+    input region_desc_t desc_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
     input logic [FH_REGIONS_PER_QUEUE-1:0] region_valid_i[NUM_CHANNELS][FH_QUEUES],
 
-    // Quiet windows of the frames after compare_frame_o
-    output frame_t                       compare_frame_o,
-    input  logic   [BOOKING_HORIZON-1:0] window_valid_i [NUM_CHANNELS],
-    input  word_t                        window_start_i [NUM_CHANNELS][BOOKING_HORIZON],
-    input  logic   [           WORD_W:0] window_end_i   [NUM_CHANNELS][BOOKING_HORIZON],
+    // Blocked lanes of the slot read
+    input logic [BOOKING_HORIZON-1:0] blocked_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
     // Credit of the slot in compare
     output logic [ SLOT_W-1:0] compare_slot_o,
@@ -196,8 +194,7 @@ module elw_cts_compare
     end
   end
 
-  assign compare_frame_o = compare_frame_q;
-  assign compare_slot_o  = compare_slot_q;
+  assign compare_slot_o = compare_slot_q;
 
   // Turn the frame distances taken at issue into limits and eligible lanes.
   // The subtractions sit in the issue cycle, so this stage only clamps and
@@ -231,9 +228,7 @@ module elw_cts_compare
         .limit_open_i    (limit_open),
         .deadline_limit_i(compare_deadline_limit_q),
         .limit_index_i   (limit_index),
-        .window_valid_i  (window_valid_i[c]),
-        .window_start_i  (window_start_i[c]),
-        .window_end_i    (window_end_i[c]),
+        .blocked_i       (blocked_i[c]),
         .words_i         (compare_words_q),
         .open_o          (open[c]),
         .shut_o          (shut[c]),

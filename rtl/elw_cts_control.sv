@@ -30,6 +30,9 @@ module elw_cts_control
     output logic hold_o,
     output logic exclusive_o,
 
+    // Blocking passes over lanes that a booking can see
+    input logic blocks_urgent_i,
+
     // Commit
     input  logic commit_swap_i,
     input  logic stream_done_i,
@@ -67,7 +70,8 @@ module elw_cts_control
     CONTROL_RESTART = 4'd6,
     CONTROL_MATCH   = 4'd7,
     CONTROL_RETIRE  = 4'd8,
-    CONTROL_INSTALL = 4'd9
+    CONTROL_INSTALL = 4'd9,
+    CONTROL_BLOCKS  = 4'd10
   } control_state_e;
 
   typedef enum logic [1:0] {
@@ -140,7 +144,7 @@ module elw_cts_control
   end
 
   assign base_held = restart_finish ? '0 : base_known_q;
-  assign exclusive_needed = restart_pending_q || commit_hold_q || (gap != '0);
+  assign exclusive_needed = restart_pending_q || commit_hold_q || (gap != '0) || blocks_urgent_i;
   assign last_channel = 32'(channel_q) == NUM_CHANNELS - 1;
 
   // ---------------------------------------------------------------------------
@@ -209,8 +213,17 @@ module elw_cts_control
         end else if (commit_hold_q && stream_done_i) begin
           state_d = CONTROL_MATCH;
           match_start_o = 1'b1;
+        end else if (blocks_urgent_i) begin
+          state_d = CONTROL_BLOCKS;
         end else if (!commit_hold_q) begin
           state_d = CONTROL_IDLE;
+        end
+      end
+
+      // Keep requests out until the lanes they can see are up to date
+      CONTROL_BLOCKS: begin
+        if (!blocks_urgent_i) begin
+          state_d = CONTROL_PICK;
         end
       end
 
@@ -395,7 +408,8 @@ module elw_cts_control
   assign base_moved_o = base_moved_q;
   assign hold_o = !((state_q == CONTROL_IDLE) || (state_q == CONTROL_SEAL)) || exclusive_needed;
   assign exclusive_o = !((state_q == CONTROL_IDLE) || (state_q == CONTROL_SEAL) ||
-                         (state_q == CONTROL_DRAIN) || (state_q == CONTROL_PICK));
+                         (state_q == CONTROL_DRAIN) || (state_q == CONTROL_PICK) ||
+                         (state_q == CONTROL_BLOCKS));
   assign commit_active_o = (state_q == CONTROL_MATCH) || (state_q == CONTROL_RETIRE) ||
       (state_q == CONTROL_INSTALL);
 
@@ -409,7 +423,7 @@ module elw_cts_control
                 (seal_valid_i[c] && seal_known_q[c]) |->
                 !(seal_frame_i[c] - seal_frame_q[c] - 1'b1 >= 32'h8000_0000))
   end
-  `ELW_ASSERT_F(state_legal, clk_i, rst_ni, state_q <= CONTROL_INSTALL)
+  `ELW_ASSERT_F(state_legal, clk_i, rst_ni, state_q <= CONTROL_BLOCKS)
   `ELW_ASSERT_F(exclusive_holds, clk_i, rst_ni, !exclusive_o || hold_o)
 
 endmodule

@@ -2,6 +2,7 @@
 
 module elw_cts_occurrence
   import elw_pkg::*;
+  import elw_cts_pkg::*;
 #(
     localparam int unsigned WORDS_W = LEN_W + 1,
     localparam int unsigned LIMIT_W = 19,
@@ -11,12 +12,12 @@ module elw_cts_occurrence
     input logic rst_ni,
 
     // Booked words of every region slot of the queue, one lane per frame
-    input logic            [               ROW_W-1:0] row_i         [FH_REGIONS_PER_QUEUE],
+    input logic         [               ROW_W-1:0] row_i         [FH_REGIONS_PER_QUEUE],
     /* verilator lint_off UNUSEDSIGNAL */
-    // Kind, queue, ONU and reserved bits play no part in the compare
-    input periodic_entry_t                            desc_i        [FH_REGIONS_PER_QUEUE],
+    // ONU and head play no part in the compare
+    input region_desc_t                            desc_i        [FH_REGIONS_PER_QUEUE],
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic            [FH_REGIONS_PER_QUEUE-1:0] region_valid_i,
+    input logic         [FH_REGIONS_PER_QUEUE-1:0] region_valid_i,
 
     // Frames frame_i + k + 1, for k from 0 to 15
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,13 +28,11 @@ module elw_cts_occurrence
     input logic   [BOOKING_HORIZON-1:0]              limit_none_i,
     input logic   [BOOKING_HORIZON-1:0]              limit_open_i,
     input logic   [                3:0][LIMIT_W-1:0] deadline_limit_i,
-    input logic   [                1:0]              limit_index_i   [BOOKING_HORIZON],
-    input logic   [BOOKING_HORIZON-1:0]              window_valid_i,
-    input word_t                                     window_start_i  [BOOKING_HORIZON],
-    input logic   [           WORD_W:0]              window_end_i    [BOOKING_HORIZON],
+    input logic   [                1:0]              limit_index_i   [     BOOKING_HORIZON],
+    input logic   [BOOKING_HORIZON-1:0]              blocked_i       [FH_REGIONS_PER_QUEUE],
     input logic   [        WORDS_W-1:0]              words_i,
 
-    // Fits and is free of the window, fits but is blocked, ends in time
+    // Fits and is free of every slice, fits but is blocked, ends in time
     output logic [BOOKING_HORIZON-1:0] open_o  [FH_REGIONS_PER_QUEUE],
     output logic [BOOKING_HORIZON-1:0] shut_o  [FH_REGIONS_PER_QUEUE],
     output logic [BOOKING_HORIZON-1:0] timely_o[FH_REGIONS_PER_QUEUE]
@@ -47,13 +46,11 @@ module elw_cts_occurrence
   // Booked words that still leave room, and that still end by each of the
   // request's four limits. Comparing the booked words with these keeps the
   // adders on the descriptor read, off the row read.
-  logic signed [LEFT_W-1:0] room_left[FH_REGIONS_PER_QUEUE];
-  logic signed [LEFT_W-1:0] reach_left[FH_REGIONS_PER_QUEUE][4];
-  logic [LEN_W:0] region_end[FH_REGIONS_PER_QUEUE];
+  logic signed [LEFT_W-1:0] room_left [FH_REGIONS_PER_QUEUE];
+  logic signed [LEFT_W-1:0] reach_left[FH_REGIONS_PER_QUEUE] [4];
 
   for (genvar r = 0; r < FH_REGIONS_PER_QUEUE; r++) begin : g_left
-    assign room_left[r]  = $signed(LEFT_W'(desc_i[r].length)) - $signed(LEFT_W'(words_i));
-    assign region_end[r] = (LEN_W + 1)'(desc_i[r].offset) + (LEN_W + 1)'(desc_i[r].length);
+    assign room_left[r] = $signed(LEFT_W'(desc_i[r].length)) - $signed(LEFT_W'(words_i));
     for (genvar j = 0; j < 4; j++) begin : g_limit
       assign reach_left[r][j] = LEFT_W'($signed(
           deadline_limit_i[j]
@@ -86,8 +83,7 @@ module elw_cts_occurrence
       assign room = booked <= room_left[r];
       assign in_time = limit_open_i[k] ||
           (!limit_none_i[k] && (booked <= reach_left[r][limit_index_i[k]]));
-      assign blocked = window_valid_i[k] && ((LEN_W + 1)'(desc_i[r].offset) < window_end_i[k]) &&
-          ((LEN_W + 1)'(window_start_i[k]) < region_end[r]);
+      assign blocked = blocked_i[r][lane];
       assign present = region_valid_i[r] && occurs && eligible_i[k];
 
       assign open_o[r][k] = present && room && in_time && !blocked;

@@ -2,6 +2,7 @@
 
 module elw_cts_regions
   import elw_pkg::*;
+  import elw_cts_pkg::*;
 #(
     parameter  int unsigned NUM_CHANNELS = 1,
     localparam int unsigned SLOT_W       = $clog2(FH_QUEUES),
@@ -34,10 +35,10 @@ module elw_cts_regions
     output logic                              slot_reset_o,
     output logic   [              SLOT_W-1:0] slot_reset_index_o,
 
-    // Region descriptors for the booking store
-    input  logic                         desc_read_i,
-    input  logic            [SLOT_W-1:0] desc_slot_i,
-    output periodic_entry_t              desc_o     [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
+    // Region descriptors for the booking store and the blocking passes
+    input  logic                      desc_read_i,
+    input  logic         [SLOT_W-1:0] desc_slot_i,
+    output region_desc_t              desc_o     [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
     // Periodic entry index to region
     input  entry_index_t                    lookup_entry_i [NUM_CHANNELS],
@@ -53,7 +54,7 @@ module elw_cts_regions
 
   localparam int unsigned SLOTS = FH_QUEUES;
   localparam int unsigned REGIONS = FH_REGIONS_PER_QUEUE;
-  localparam int unsigned BUFFER_W = ENTRY_W + $bits(periodic_entry_t);
+  localparam int unsigned BUFFER_W = ENTRY_W + $bits(periodic_entry_t) + HEAD_W;
   localparam int unsigned POSITION_W = $clog2(PERIODIC_ENTRIES);
   localparam int unsigned COUNT_W = $clog2(PERIODIC_ENTRIES + 1);
   localparam int unsigned CHANNEL_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
@@ -65,8 +66,9 @@ module elw_cts_regions
   } pass_e;
 
   typedef struct packed {
-    entry_index_t    index;
-    periodic_entry_t entry;
+    entry_index_t      index;
+    periodic_entry_t   entry;
+    logic [HEAD_W-1:0] head;
   } buffered_t;
 
   // Table state
@@ -134,11 +136,30 @@ module elw_cts_regions
   // Match decision
   logic match_found;
   logic [REGION_W-1:0] match_region;
+  logic keep_write;
 
   // Descriptor RAM ports
   logic desc_read;
   logic [SLOT_W-1:0] desc_read_slot;
-  periodic_entry_t desc_rdata[NUM_CHANNELS][REGIONS];
+  region_desc_t desc_rdata[NUM_CHANNELS][REGIONS];
+  logic [SLOT_W-1:0] desc_write_slot;
+  region_desc_t desc_wdata;
+
+  // Keep the placement fields of an entry and its head
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The index, kind, queue and reserved bits are not part of a descriptor
+  function automatic region_desc_t region_of(input buffered_t buffered);
+    region_desc_t region;
+
+    region.onu = buffered.entry.onu;
+    region.period_log2 = buffered.entry.period_log2;
+    region.phase = buffered.entry.phase;
+    region.head = buffered.head;
+    region.offset = buffered.entry.offset;
+    region.length = buffered.entry.length;
+    return region;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Report slots that still hold a region on any channel
   always_comb begin
@@ -192,7 +213,7 @@ module elw_cts_regions
         .rdata_o(buffer_rdata[c]),
         .write_i(write),
         .waddr_i(count_q[c][POSITION_W-1:0]),
-        .wdata_i({fh_entry_i[c].index, fh_entry_i[c].entry})
+        .wdata_i({fh_entry_i[c].index, fh_entry_i[c].entry, fh_entry_i[c].head})
     );
 
     `ELW_ASSERT(no_stream_while_held, clk_i, rst_ni, fh_entry_valid_i[c] |-> !done_q[c])
@@ -335,8 +356,8 @@ module elw_cts_regions
   // Compare the placement fields, with the phase taken modulo the period
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
-    // Kind and queue are equal by construction and the reserved bits carry nothing
-    periodic_entry_t old;
+    // A kept region takes the new head, so the old one is not compared
+    region_desc_t old;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [PHASE_W-1:0] mask;
 
@@ -474,10 +495,15 @@ module elw_cts_regions
   assign desc_read = (pass_q == PASS_MATCH) ? resolve_valid_q : desc_read_i;
   assign desc_read_slot = (pass_q == PASS_MATCH) ? resolve_slot : desc_slot_i;
 
+  // Write a new region, or the head of a kept one, which a profile commit may change
+  assign keep_write = check_valid_q && match_found;
+  assign desc_write_slot = keep_write ? check_slot_q : install_slot;
+  assign desc_wdata = keep_write ? region_of(check_entry_q) : region_of(resolve_entry_q);
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_desc
     for (genvar r = 0; r < REGIONS; r++) begin : g_region
       elw_ram_1r1w #(
-          .WIDTH($bits(periodic_entry_t)),
+          .WIDTH($bits(region_desc_t)),
           .DEPTH(SLOTS)
       ) u_desc (
           .clk_i(clk_i),
@@ -485,10 +511,12 @@ module elw_cts_regions
           .read_i(desc_read),
           .raddr_i(desc_read_slot),
           .rdata_o(desc_rdata[c][r]),
-          .write_i(install_write && (resolve_channel_q == CHANNEL_W'(c)) &&
-                   (install_region == REGION_W'(r))),
-          .waddr_i(install_slot),
-          .wdata_i(resolve_entry_q.entry)
+          .write_i((install_write && (resolve_channel_q == CHANNEL_W'(c)) &&
+                    (install_region == REGION_W'(r))) ||
+                   (keep_write && (check_channel_q == CHANNEL_W'(c)) &&
+                    (match_region == REGION_W'(r)))),
+          .waddr_i(desc_write_slot),
+          .wdata_i(desc_wdata)
       );
     end
   end
@@ -522,5 +550,6 @@ module elw_cts_regions
   `ELW_ASSERT(pass_when_idle, clk_i, rst_ni,
               (match_start_i || install_start_i) |-> (pass_q == PASS_IDLE))
   `ELW_ASSERT_F(retire_after_match, clk_i, rst_ni, !(retire_apply_i && (pass_q != PASS_IDLE)))
+  `ELW_ASSERT_F(one_desc_write, clk_i, rst_ni, !(keep_write && install_write))
 
 endmodule

@@ -2,6 +2,7 @@
 
 module elw_cts_store
   import elw_pkg::*;
+  import elw_cts_pkg::*;
 #(
     parameter  int unsigned NUM_CHANNELS = 1,
     localparam int unsigned SLOT_W       = $clog2(FH_QUEUES),
@@ -39,11 +40,8 @@ module elw_cts_store
     input frame_t                    base_last_i [NUM_CHANNELS],
     input logic                      base_moved_i,
 
-    // Quiet windows of the frames after window_frame_o
-    output frame_t                       window_frame_o,
-    input  logic   [BOOKING_HORIZON-1:0] window_valid_i[NUM_CHANNELS],
-    input  word_t                        window_start_i[NUM_CHANNELS][BOOKING_HORIZON],
-    input  logic   [           WORD_W:0] window_end_i  [NUM_CHANNELS][BOOKING_HORIZON],
+    // Blocked lanes of the slot addressed with the descriptors
+    input logic [BOOKING_HORIZON-1:0] blocked_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
     // Match and region tables
     input logic [FH_QUEUES-1:0] slot_valid_i,
@@ -53,7 +51,8 @@ module elw_cts_store
     input logic [FH_REGIONS_PER_QUEUE-1:0] retire_mask_i[NUM_CHANNELS][FH_QUEUES],
     output logic desc_read_o,
     output logic [SLOT_W-1:0] desc_slot_o,
-    input periodic_entry_t desc_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
+    output logic desc_free_o,
+    input region_desc_t desc_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
     // Credit
     output logic [ SLOT_W-1:0] rate_slot_o,
@@ -389,6 +388,11 @@ module elw_cts_store
   assign desc_read_o = issue && (issue_kind == OP_REQUEST);
   assign desc_slot_o = issue_request.slot;
 
+  // Leave the descriptor port to the blocking passes in cycles where no
+  // request can issue. The condition uses registers only, so the port choice
+  // does not wait for the issue decision either.
+  assign desc_free_o = issued_q || exclusive_i || !(waiting_valid_q || retry_valid_q);
+
   // Measure the frame distances from the receiver frame at issue
   always_comb begin
     deadline_ahead = issue_request.frame - rx_frame_i;
@@ -440,10 +444,7 @@ module elw_cts_store
       .row_i                (row_raw),
       .desc_i               (desc_i),
       .region_valid_i       (region_valid_i),
-      .compare_frame_o      (window_frame_o),
-      .window_valid_i       (window_valid_i),
-      .window_start_i       (window_start_i),
-      .window_end_i         (window_end_i),
+      .blocked_i            (blocked_i),
       .compare_slot_o       (rate_slot_o),
       .rate_mirror_i        (rate_mirror_i),
       .rate_outstanding_i   (rate_outstanding_i),
@@ -708,6 +709,7 @@ module elw_cts_store
   // Reads stay two cycles apart, and a row is never read while a miss walk uses it
   `ELW_ASSERT_F(reads_apart, clk_i, rst_ni, !(issued_q && compare_valid_q && decide_valid_q))
   `ELW_ASSERT(no_issue_during_walk, clk_i, rst_ni, miss_busy |-> !issue)
+  `ELW_ASSERT(request_not_when_free, clk_i, rst_ni, desc_free_o |-> !desc_read_o)
   `ELW_ASSERT(
       dead_only_exclusive, clk_i, rst_ni,
       (decide_valid_q && (decide_kind_q == OP_SWEEP) && (decide_dead_q != '0)) |-> exclusive_i)

@@ -1,4 +1,4 @@
-// Planned quiet windows
+// Planned quiet slices
 
 module elw_cts_windows
   import elw_pkg::*;
@@ -11,36 +11,42 @@ module elw_cts_windows
     input logic   timeline_restart_i,
     input frame_t rx_frame_i,
 
-    // Plans from the equalization units
+    // Plans from the equalization units, the whole slices of one frame per beat
     input logic         [NUM_CHANNELS-1:0] window_plan_valid_i,
-    input window_plan_t                    window_plan_i      [NUM_CHANNELS],
-
-    // Windows of the frames after frame_i, bit k for frame_i + k + 1
     /* verilator lint_off UNUSEDSIGNAL */
-    // Plans are indexed and stamped by the low nine frame bits only
-    input  frame_t                       frame_i,
+    // Only the bounds of the slices matter here, and the frame is stamped by
+    // its low nine bits
+    input window_plan_t                    window_plan_i      [NUM_CHANNELS],
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic   [BOOKING_HORIZON-1:0] window_valid_o[NUM_CHANNELS],
-    output word_t                        window_start_o[NUM_CHANNELS][BOOKING_HORIZON],
-    output logic   [           WORD_W:0] window_end_o  [NUM_CHANNELS][BOOKING_HORIZON]
+
+    // Slices of frame_i - 1, frame_i and frame_i + 1, in that order
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_t        frame_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output frame_slices_t slices_o[NUM_CHANNELS][3]
 );
 
   `include "elw_assert.svh"
 
-  // Plans reach at most 24 frames ahead, so 32 entries indexed by the low
-  // frame bits hold every plan that a booking can see.
+  // Plans reach at most 29 frames ahead, so 32 entries indexed by the low
+  // frame bits hold every plan from the receiver frame on.
   localparam int unsigned ENTRIES = 32;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned STAMP_W = 4;
+  localparam int unsigned FRAME_TAG_W = INDEX_W + STAMP_W;
 
   logic [ENTRIES-1:0] valid_q[NUM_CHANNELS];
   logic [STAMP_W-1:0] stamp_q[NUM_CHANNELS][ENTRIES];
-  word_t start_q[NUM_CHANNELS][ENTRIES];
-  logic [WORD_W:0] end_q[NUM_CHANNELS][ENTRIES];
+  word_t tail_end_q[NUM_CHANNELS][ENTRIES];
+  logic [ENTRIES-1:0] open_valid_q[NUM_CHANNELS];
+  word_t open_start_q[NUM_CHANNELS][ENTRIES];
+  word_t open_end_q[NUM_CHANNELS][ENTRIES];
   frame_t rx_frame_q;
   logic frame_moved;
+  logic [INDEX_W-1:0] passed_index;
 
-  assign frame_moved = rx_frame_i != rx_frame_q;
+  assign frame_moved  = rx_frame_i != rx_frame_q;
+  assign passed_index = INDEX_W'(rx_frame_i - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,7 +62,7 @@ module elw_cts_windows
 
     assign write_index = window_plan_i[c].frame[INDEX_W-1:0];
 
-    // Store a plan and forget the entry of the frame that has begun
+    // Store a plan and forget the frame that has ended
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[c] <= '0;
@@ -64,7 +70,7 @@ module elw_cts_windows
         valid_q[c] <= '0;
       end else begin
         if (frame_moved) begin
-          valid_q[c][rx_frame_i[INDEX_W-1:0]] <= 1'b0;
+          valid_q[c][passed_index] <= 1'b0;
         end
         if (window_plan_valid_i[c]) begin
           valid_q[c][write_index] <= 1'b1;
@@ -74,27 +80,42 @@ module elw_cts_windows
 
     always_ff @(posedge clk_i) begin
       if (window_plan_valid_i[c]) begin
-        stamp_q[c][write_index] <= window_plan_i[c].frame[INDEX_W+STAMP_W-1:INDEX_W];
-        start_q[c][write_index] <= window_plan_i[c].slices.open.start;
-        end_q[c][write_index]   <= {1'b0, window_plan_i[c].slices.open_end};
+        stamp_q[c][write_index] <= window_plan_i[c].frame[FRAME_TAG_W-1:INDEX_W];
+        tail_end_q[c][write_index] <= window_plan_i[c].slices.tail_end;
+        open_valid_q[c][write_index] <= window_plan_i[c].slices.open.valid;
+        open_start_q[c][write_index] <= window_plan_i[c].slices.open.start;
+        open_end_q[c][write_index] <= window_plan_i[c].slices.open_end;
       end
     end
 
-    // Look up the sixteen frames ahead
-    for (genvar k = 0; k < BOOKING_HORIZON; k++) begin : g_ahead
-      logic [INDEX_W+STAMP_W-1:0] frame;
+    // Look up the frame of the pass and its neighbours
+    for (genvar n = 0; n < 3; n++) begin : g_neighbour
+      logic [FRAME_TAG_W-1:0] frame;
       logic [INDEX_W-1:0] index;
+      logic known;
 
-      assign frame = frame_i[INDEX_W+STAMP_W-1:0] + (INDEX_W + STAMP_W)'(k + 1);
+      assign frame = frame_i[FRAME_TAG_W-1:0] + FRAME_TAG_W'(n) - FRAME_TAG_W'(1);
       assign index = frame[INDEX_W-1:0];
-      assign window_valid_o[c][k] = valid_q[c][index] &&
-          (stamp_q[c][index] == frame[INDEX_W+STAMP_W-1:INDEX_W]);
-      assign window_start_o[c][k] = start_q[c][index];
-      assign window_end_o[c][k] = end_q[c][index];
+      assign known = valid_q[c][index] && (stamp_q[c][index] == frame[FRAME_TAG_W-1:INDEX_W]);
+
+      always_comb begin
+        slices_o[c][n] = '0;
+        if (known) begin
+          slices_o[c][n].tail_end   = tail_end_q[c][index];
+          slices_o[c][n].open.valid = open_valid_q[c][index];
+          slices_o[c][n].open.start = open_start_q[c][index];
+          slices_o[c][n].open_end   = open_end_q[c][index];
+        end
+      end
     end
 
     `ELW_ASSERT(plan_ahead, clk_i, rst_ni,
-                window_plan_valid_i[c] |-> (window_plan_i[c].frame - rx_frame_i) < 32'(ENTRIES))
+                window_plan_valid_i[c] |-> (window_plan_i[c].frame - rx_frame_i) < 32'(ENTRIES - 1))
+    `ELW_ASSERT(open_after_tail, clk_i, rst_ni,
+                (window_plan_valid_i[c] && window_plan_i[c].slices.open.valid) |->
+                ((window_plan_i[c].slices.open.start >= window_plan_i[c].slices.tail_end) &&
+                 (window_plan_i[c].slices.open_end > window_plan_i[c].slices.open.start) &&
+                 (32'(window_plan_i[c].slices.open_end) <= WORDS_PER_FRAME)))
   end
 
 endmodule
