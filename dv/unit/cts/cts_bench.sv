@@ -130,6 +130,8 @@ module cts_bench
   } sent_t;
 
   cts_model model;
+  frame_slices_t planned[2][longint];
+  longint windows_end[2];
   cts_model::region_t table_regions[2][$];
   periodic_entry_t tables[2][$];
   int fh_queues[$];
@@ -357,11 +359,49 @@ module cts_bench
     frame_now = frame;
   endtask
 
-  task automatic plan_window(int c, longint frame, int start, int length);
-    @(negedge clk);
-    window_plan_valid[c] = 1'b1;
-    window_plan[c] = '{frame: frame_t'(frame), start: word_t'(start), length: len_t'(length)};
-    model.plan(c, frame, start, length);
+  // Guard, preamble and delimiter words of an ONU's profile
+  function automatic int head_of(int onu);
+    return 20 + ((onu * 13) % 200);
+  endfunction
+
+  // Open a quiet window and send the whole slices of every frame it covers,
+  // one frame per beat. A window that would overlap an earlier one is left out.
+  function automatic bit window_fits(int c, longint frame, int start);
+    return (frame * cts_model::FRAME_WORDS + start) >= windows_end[c];
+  endfunction
+
+  task automatic open_window(int c, longint frame, int start, int length, int onu = 0);
+    longint low = frame * cts_model::FRAME_WORDS + start;
+    longint high = low + length;
+
+    if (!window_fits(c, frame, start)) begin
+      $display("[%0d ch]   window at frame %0d word %0d skipped, it overlaps an earlier one",
+               NUM_CHANNELS, frame, start);
+      return;
+    end
+    windows_end[c] = high;
+    for (longint g = frame; g * cts_model::FRAME_WORDS < high; g++) begin
+      frame_slices_t s;
+      longint base = g * cts_model::FRAME_WORDS;
+      longint stop = (high - base < cts_model::FRAME_WORDS) ? high - base : cts_model::FRAME_WORDS;
+
+      s = planned[c].exists(g) ? planned[c][g] : '0;
+      if (g == frame) begin
+        s.open.valid = 1'b1;
+        s.open.discovery = (onu == 0);
+        s.open.onu = onu_t'(onu);
+        s.open.start = word_t'(start);
+        s.open.length = window_len_t'(length);
+        s.open_end = word_t'(stop);
+      end else begin
+        s.tail_end = word_t'(stop);
+      end
+      planned[c][g] = s;
+      @(negedge clk);
+      window_plan_valid[c] = 1'b1;
+      window_plan[c] = '{frame: frame_t'(g), slices: s};
+      model.plan(c, g, s);
+    end
     @(negedge clk);
     window_plan_valid[c] = 1'b0;
   endtask
@@ -397,7 +437,8 @@ module cts_bench
       tables[c] = fresh[c];
       foreach (fresh[c][i]) begin
         if (fresh[c][i].kind == PERIODIC_FRONTHAUL) begin
-          regions[c].push_back('{channel: c, index: i, entry: fresh[c][i]});
+          regions[c].push_back('{channel: c, index: i, entry: fresh[c][i],
+                               head: head_of(int'(fresh[c][i].onu))});
           streams[c].push_back(i);
         end
       end
@@ -422,12 +463,13 @@ module cts_bench
           fh_entry[c] = '{
               last: (beat == streams[c].size() - 1),
               index: entry_index_t'(streams[c][beat]),
-              entry: fresh[c][streams[c][beat]]
+              entry: fresh[c][streams[c][beat]],
+              head: 10'(head_of(int'(fresh[c][streams[c][beat]].onu)))
           };
           any = 1;
         end else if ((beat == 0) && (streams[c].size() == 0)) begin
           fh_entry_valid[c] = 1'b1;
-          fh_entry[c] = '{last: 1'b1, index: '0, entry: '0};
+          fh_entry[c] = '{last: 1'b1, index: '0, entry: '0, head: '0};
           any = 1;
         end
       end

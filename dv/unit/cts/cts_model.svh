@@ -6,6 +6,7 @@ class cts_model;
     int              channel;
     int              index;
     periodic_entry_t entry;
+    int              head;
   } region_t;
 
   typedef struct {
@@ -27,6 +28,7 @@ class cts_model;
 
   int channels;
   longint margin;
+  longint drift;
 
   // Time and frame schedule
   snapshot_t snapshot;
@@ -43,9 +45,8 @@ class cts_model;
   // Booked words per region and frame
   int booked[string];
 
-  // Planned quiet windows per channel, keyed by frame
-  int window_start[2][longint];
-  int window_length[2][longint];
+  // Planned quiet slices per channel, keyed by frame
+  frame_slices_t slices[2][longint];
 
   // Credit per queue
   bit allocated[int];
@@ -61,6 +62,7 @@ class cts_model;
   function new(int channels);
     this.channels = channels;
     margin = 0;
+    drift = 1;
     snapshot = '0;
     restart_block = 0;
     rx_frame = 0;
@@ -176,9 +178,30 @@ class cts_model;
     rx_frame = frame;
   endfunction
 
-  function automatic void plan(int c, longint frame, int start, int length);
-    window_start[c][frame]  = start;
-    window_length[c][frame] = length;
+  function automatic void plan(int c, longint frame, frame_slices_t frame_slices);
+    slices[c][frame] = frame_slices;
+  endfunction
+
+  // Does the range [low, high), relative to word 0 of the frame, meet a slice of it
+  function automatic bit meets(int c, longint frame, longint low, longint high);
+    frame_slices_t s;
+    if (!slices[c].exists(frame)) return 0;
+    s = slices[c][frame];
+    if ((s.tail_end != 0) && (low < longint'(s.tail_end)) && (high > 0)) return 1;
+    if (s.open.valid && (low < longint'(s.open_end)) && (longint'(s.open.start) < high)) return 1;
+    return 0;
+  endfunction
+
+  // An occurrence is blocked when its footprint meets a slice of any frame it touches
+  function automatic bit blocked(region_t r, longint frame);
+    longint low = longint'(r.entry.offset) - longint'(r.head) - drift;
+    longint high = longint'(r.entry.offset) + longint'(r.entry.length) + drift;
+    int c = r.channel;
+    if (meets(c, frame, low, high)) return 1;
+    if ((low < 0) && meets(c, frame - 1, low + FRAME_WORDS, high + FRAME_WORDS)) return 1;
+    if ((high > FRAME_WORDS) && meets(c, frame + 1, low - FRAME_WORDS, high - FRAME_WORDS))
+      return 1;
+    return 0;
   endfunction
 
   // New active tables: keep identical regions, drop the others with their bookings
@@ -272,8 +295,7 @@ class cts_model;
       foreach (regions[c][i]) drop_unsealed(regions[c][i]);
       seal_known[c] = 0;
       base_known[c] = 0;
-      window_start[c].delete();
-      window_length[c].delete();
+      slices[c].delete();
     end
     booked.delete();
     restart_block = 1;
@@ -362,17 +384,15 @@ class cts_model;
           int b;
           bit in_time;
           bit room;
-          bit blocked;
+          bit shut;
           if ((f <= seal[c]) || (f > base[c] + 15) || !occurs(candidate.entry, f)) continue;
           b = words_of(candidate, f);
           in_time = f * FRAME_WORDS + candidate.entry.offset + b + words <= deadline;
           room = b + words <= candidate.entry.length;
-          blocked = window_start[c].exists(f) &&
-              (candidate.entry.offset < window_start[c][f] + window_length[c][f]) &&
-              (window_start[c][f] < candidate.entry.offset + candidate.entry.length);
+          shut = blocked(candidate, f);
           if (in_time) timely = 1;
-          if (in_time && room && blocked) blocked_fit = 1;
-          if (in_time && room && !blocked) begin
+          if (in_time && room && shut) blocked_fit = 1;
+          if (in_time && room && !shut) begin
             if (!found || (f > chosen_frame) ||
                 ((f == chosen_frame) && (candidate.entry.offset > best_offset))) begin
               found = 1;

@@ -5,6 +5,7 @@ periodic_entry_t plan_b[2][$];
 
 task automatic build_plans();
   plan_a[0] = {
+    entry(PERIODIC_FRONTHAUL, 24, 12, 20, 500, 0, 0),
     entry(PERIODIC_FIXED, 300, 3, 500, 400, 0, 0),
     entry(PERIODIC_FRONTHAUL, 10, 1, 2000, 1200, 0, 0),
     entry(PERIODIC_FRONTHAUL, 11, 2, 6000, 800, 1, 1),
@@ -14,7 +15,8 @@ task automatic build_plans();
     entry(PERIODIC_FRONTHAUL, 13, 5, 30000, 1000, 0, 0),
     entry(PERIODIC_FRONTHAUL, 20, 9, 40000, 1000, 0, 0),
     entry(PERIODIC_FRONTHAUL, 21, 10, 45000, 1500, 0, 0),
-    entry(PERIODIC_FRONTHAUL, 22, 11, 46800, 1500, 1, 1)
+    entry(PERIODIC_FRONTHAUL, 22, 11, 46800, 1500, 1, 1),
+    entry(PERIODIC_FRONTHAUL, 23, 13, 48300, 900, 0, 0)
   };
   plan_a[1] = {
     entry(PERIODIC_FRONTHAUL, 10, 1, 2000, 1000, 0, 0),
@@ -24,6 +26,7 @@ task automatic build_plans();
 
   // Queue 15 arrives first, queue 11 leaves channel 0, one region of queue 10 shrinks
   plan_b[0] = {
+    entry(PERIODIC_FRONTHAUL, 24, 12, 20, 500, 0, 0),
     entry(PERIODIC_FIXED, 300, 3, 500, 400, 0, 0),
     entry(PERIODIC_FRONTHAUL, 15, 8, 1000, 500, 0, 0),
     entry(PERIODIC_FRONTHAUL, 10, 1, 2000, 1200, 0, 0),
@@ -33,10 +36,11 @@ task automatic build_plans();
     entry(PERIODIC_FRONTHAUL, 13, 5, 30000, 1000, 0, 0),
     entry(PERIODIC_FRONTHAUL, 20, 9, 40000, 1000, 0, 0),
     entry(PERIODIC_FRONTHAUL, 21, 10, 45000, 1500, 0, 0),
-    entry(PERIODIC_FRONTHAUL, 22, 11, 46800, 1500, 1, 0)
+    entry(PERIODIC_FRONTHAUL, 22, 11, 46800, 1500, 1, 0),
+    entry(PERIODIC_FRONTHAUL, 23, 13, 48300, 900, 0, 0)
   };
   plan_b[1] = plan_a[1];
-  fh_queues = {10, 11, 12, 13, 14, 15, 20, 21, 22};
+  fh_queues = {10, 11, 12, 13, 14, 15, 20, 21, 22, 23, 24};
 endtask
 
 function automatic cts_model::region_t region_of(int c, int queue);
@@ -169,7 +173,8 @@ task automatic test_reasons();
   send(far(13, 8008));
   settle();
   check(last_verdict.reason == REASON_NO_ROOM, "no room");
-  for (int f = 1; f <= 16; f++) plan_window(0, frame_now + f, 29800, 400);
+  for (int f = 1; f <= 16; f++) open_window(0, frame_now + f, 29800, 400, 7);
+  wait_open();
   send(far(13, 800));
   settle();
   check(last_verdict.reason == REASON_BLOCKED, "blocked by the quiet window");
@@ -198,7 +203,7 @@ task automatic test_earliest();
 endtask
 
 task automatic random_request(int shape_weight, bit back_to_back);
-  int queues[$] = {10, 11, 12, 14, 15, 20, 21, 22, 999};
+  int queues[$] = {10, 11, 12, 14, 15, 20, 21, 22, 23, 24, 999};
   cts_model::request_t r;
   longint delay_ns;
   longint bytes;
@@ -389,6 +394,100 @@ task automatic test_burst_at_seal();
   wait_open();
 endtask
 
+// Expect one verdict for a request sent on its own
+task automatic expect_verdict(cts_model::request_t r, bit admit, verdict_reason_e reason,
+                              longint frame, string what);
+  send(r);
+  settle();
+  check(
+      (last_verdict.admit == admit) && (last_verdict.reason == reason) &&
+        (!admit || (int'(last_verdict.frame) == int'(16'(frame)))),
+      $sformatf(
+      "%s: got admit %0d reason %0d frame %0d",
+      what,
+      last_verdict.admit,
+      last_verdict.reason,
+      last_verdict.frame
+      ));
+endtask
+
+// Footprints against slices of their own frame and of both neighbours
+task automatic test_slices();
+  longint first;
+  $display("[%0d ch] test slices: footprints against multi-frame and neighbouring slices",
+           NUM_CHANNELS);
+  next_frame();
+  first = model.seal[0] + 1;
+  check(first + 11 == frame_now + 16, "twelve frames between the seal and the horizon");
+
+  // Slices of the frames in reach, in rising order
+  open_window(0, first, 100, 100);
+  open_window(0, first + 1, 48000, 500, 3);
+  open_window(0, first + 4, 47000, 50600);
+  open_window(0, first + 8, 0, 500, 4);
+  open_window(0, first + 9, 48590, 200, 5);
+  open_window(0, first + 10, 47000, 1400, 6);
+  wait_open();
+  $display("[%0d ch]   windows open in frames %0d to %0d", NUM_CHANNELS, first, first + 10);
+
+  // Only the first frame fits, and its occurrence sits under a slice
+  expect_verdict(by_word(24, 8, first, 1000), 0, REASON_BLOCKED, 0, "only a blocked occurrence");
+
+  // The footprint starts in the previous frame and meets the slice at its end
+  expect_verdict(by_word(24, 8, first + 2, 1000), 1, REASON_ADMITTED, first + 1,
+                 "previous frame's slice");
+
+  // A window runs through a whole frame into the next
+  expect_verdict(by_word(13, 8, first + 5, 32000), 1, REASON_ADMITTED, first + 4,
+                 "whole-frame tail slice");
+
+  // The footprint crosses into a frame whose slice starts at word 0
+  expect_verdict(by_word(23, 8, first + 8, 100), 1, REASON_ADMITTED, first + 6,
+                 "next frame's slice at word 0");
+  expect_verdict(by_word(24, 8, first + 10, 1000), 1, REASON_ADMITTED, first + 9, "tail slice");
+  expect_verdict(by_word(23, 8, first + 10, 100), 1, REASON_ADMITTED, first + 8,
+                 "own slice at the frame end");
+
+  // The previous frame's slice ends just before the footprint starts
+  expect_verdict(by_word(24, 8, first + 11, 1000), 1, REASON_ADMITTED, first + 11,
+                 "previous frame's slice ends before the footprint");
+
+  // Widen every footprint, which redoes every pass
+  @(negedge clk);
+  config_active.drift_margin = 3'd7;
+  model.drift = 7;
+  cycles(4);
+  wait_open();
+  expect_verdict(by_word(24, 8, first + 11, 1000), 1, REASON_ADMITTED, first + 11,
+                 "wider margin still clear of the previous frame");
+  @(negedge clk);
+  config_active.drift_margin = 3'd2;
+  model.drift = 2;
+  cycles(4);
+  wait_open();
+
+  // Move the lanes on and check every occurrence against the model
+  for (int i = 0; i < 3; i++) begin
+    int queues[$] = {13, 23, 24};
+    next_frame();
+    for (int j = 0; j < 12; j++) begin
+      longint frame = frame_now + longint'($urandom_range(4, 17));
+      send(by_word(
+           queues[$urandom_range(
+               0, 2
+           )],
+           longint'($urandom_range(
+               8, 4000
+           )),
+           frame,
+           longint'($urandom_range(
+               0, 48599))
+           ), 0, 1, 0, j > 0);
+    end
+    settle();
+  end
+endtask
+
 task automatic test_backpressure();
   $display("[%0d ch] test back-pressure: the verdict port stalls", NUM_CHANNELS);
   stalled_beats = 0;
@@ -419,7 +518,14 @@ task automatic test_random();
     next_frame();
     if ($urandom_range(0, 1) == 1) begin
       int c = $urandom_range(0, NUM_CHANNELS - 1);
-      plan_window(c, frame_now + LEAD + 16, $urandom_range(0, 48000), $urandom_range(1, 6000));
+      int length = ($urandom_range(
+          0, 3
+      ) == 0) ? $urandom_range(
+          6000, 120000
+      ) : $urandom_range(
+          1, 6000
+      );
+      open_window(c, frame_now + LEAD + 16, $urandom_range(0, 48599), length);
     end
     for (int i = 0; i < 10; i++) random_request(3, i > 0);
     settle();
@@ -446,6 +552,10 @@ task automatic test_restart();
   @(negedge clk);
   timeline_restart = 1'b0;
   model.restart();
+  for (int c = 0; c < 2; c++) begin
+    planned[c].delete();
+    windows_end[c] = 0;
+  end
   settle();
   check(last_verdict.reason == REASON_TIME_INVALID, "restart while the request converts");
   wait_open();
@@ -475,6 +585,11 @@ task automatic test_reset_traffic();
   inserted_at.delete();
   offered_at.delete();
   model = new(NUM_CHANNELS);
+  model.drift = longint'(config_active.drift_margin);
+  for (int c = 0; c < 2; c++) begin
+    planned[c].delete();
+    windows_end[c] = 0;
+  end
   table_regions[0].delete();
   table_regions[1].delete();
   tables[0].delete();
@@ -510,7 +625,9 @@ initial begin
   end
   #1;
   wait (start_i);
+  config_active.drift_margin = 3'd2;
   model = new(NUM_CHANNELS);
+  model.drift = 2;
   build_plans();
   test_reset();
   test_setup();
@@ -524,6 +641,7 @@ initial begin
   test_lost();
   test_gap();
   test_burst_at_seal();
+  test_slices();
   test_backpressure();
   test_random();
   test_restart();

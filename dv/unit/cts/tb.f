@@ -4,12 +4,14 @@ rtl/elw_pkg.sv
 rtl/elw_ram_1rw.sv
 rtl/elw_ram_1r1w.sv
 rtl/elw_fifo_sync.sv
+rtl/elw_cts_pkg.sv
 rtl/elw_cts_first.sv
 rtl/elw_cts_ingest.sv
 rtl/elw_cts_multiply.sv
 rtl/elw_cts_divide.sv
 rtl/elw_cts_convert.sv
 rtl/elw_cts_windows.sv
+rtl/elw_cts_blocks.sv
 rtl/elw_cts_regions.sv
 rtl/elw_cts_credit.sv
 rtl/elw_cts_occurrence.sv
