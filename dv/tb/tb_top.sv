@@ -566,6 +566,7 @@ module tb_top
   `include "test_fixed_credit.svh"
   `include "test_cycles.svh"
   `include "test_service_burst.svh"
+  `include "test_ranging.svh"
 
   task automatic end_test();
     ending = 1;
@@ -640,6 +641,10 @@ module tb_top
       "fixed_credit": test_fixed_credit();
       "cycles": test_cycles();
       "service_burst": test_service_burst();
+      "ranging_requeue": test_ranging_requeue();
+      "ranging_queue": test_ranging_queue();
+      "window_assured": test_window_assured();
+      "window_sequence": test_window_sequence();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     check(checks_passed > 0, "test made at least one check");
