@@ -17,6 +17,7 @@ package elw_model_pkg;
 
   typedef enum int {
     ITEM_TAIL,
+    ITEM_SLICE,
     ITEM_WINDOW,
     ITEM_FIXED,
     ITEM_FRONTHAUL,
@@ -74,7 +75,42 @@ package elw_model_pkg;
   typedef struct {
     event_type_e kind;
     int unsigned id;
+    int unsigned data;
   } elw_model_event_t;
+
+  // Planned quiet window on the absolute word timeline of its channel
+  typedef struct {
+    bit discovery;
+    int onu;
+    int unsigned frame;
+    int start;
+    int length;
+    longint first_word;
+    longint end_word;
+  } elw_model_window_t;
+
+  // Directed ranging request, marked with the frame it is planned into
+  typedef struct {
+    int onu;
+    bit planned;
+    int unsigned frame;
+  } elw_model_request_t;
+
+  // Assured words lost to slices, lasting for the builds first to last
+  typedef struct {
+    bit valid;
+    int unsigned words;
+    int unsigned first;
+    int unsigned last;
+  } elw_model_carry_t;
+
+  // Quiet window expected at the receiver
+  typedef struct {
+    int onu;
+    longint first_word;
+    longint end_word;
+    bit pulsed;
+  } elw_model_quiet_t;
 
   // Words booked in one fronthaul occurrence
   typedef struct {
@@ -182,11 +218,21 @@ package elw_model_pkg;
     int unsigned tail_frame[2];
     int tail_end[2];
 
-    // Quiet window planning
-    window_t window_plan[longint unsigned];
-    int unsigned ranging_requests[$];
-    bit discovery_anchor;
-    int unsigned discovery_next;
+    // Quiet window planning per channel
+    elw_model_window_t windows[2][$];
+    elw_model_request_t ranging_queue[2][$];
+    bit discovery_anchor[2];
+    int unsigned discovery_next[2];
+    int unsigned deferrals[2];
+    bit last_window_valid[2];
+    longint last_window_end[2];
+    int unsigned deferred_count[2];
+    int unsigned forced_count[2];
+    int unsigned suspended_count[2];
+
+    // Assured words lost to slices, carried past the cap
+    elw_model_carry_t carry[NUM_QUEUES];
+    int cap_extra[NUM_QUEUES];
 
     // Equalization
     elw_model_update_t updates_waiting[$];
@@ -205,6 +251,7 @@ package elw_model_pkg;
     int unsigned mute_frame[2][NUM_ONUS];
     elw_model_arrival_t arrivals[longint unsigned][$];
     longint unsigned arrival_keys[$];
+    elw_model_quiet_t quiet[2][$];
 
     // Built maps
     elw_model_map maps[longint unsigned];
@@ -278,11 +325,16 @@ package elw_model_pkg;
       return (frame & mask) == (int'(entry.phase) & mask);
     endfunction
 
-    function void note_event(event_type_e kind, int unsigned id);
+    function void note_event(event_type_e kind, int unsigned id, int unsigned data = 0);
       elw_model_event_t item;
       item.kind = kind;
       item.id   = id;
+      item.data = data;
       events.push_back(item);
+    endfunction
+
+    static function int unsigned saturate16(int unsigned value);
+      return (value > 16'hFFFF) ? 16'hFFFF : value;
     endfunction
 
     function int margin();
@@ -382,6 +434,8 @@ package elw_model_pkg;
         fh_outstanding[q] = 0;
         fh_sealed[q] = 0;
         deadline_misses[q] = 0;
+        carry[q] = '{0, 0, 0, 0};
+        cap_extra[q] = 0;
       end
       for (int i = 0; i < 6; i++) report_counters[i] = 0;
       assured_start  = 0;
@@ -403,8 +457,11 @@ package elw_model_pkg;
         budget_slots[c] = 0;
         build_limit[c] = 0;
         budget_gaps[c].delete();
+        ranging_queue[c].delete();
+        deferred_count[c] = 0;
+        forced_count[c] = 0;
+        suspended_count[c] = 0;
       end
-      ranging_requests.delete();
       events.delete();
 
       // Forget the snapshot until the word domain sends the next one
@@ -440,11 +497,16 @@ package elw_model_pkg;
           update_frame[c][o] = 0;
         end
       end
-      window_plan.delete();
 
-      // A new timeline restarts the discovery cadence as an enable does.
-      discovery_anchor = 1;
-      discovery_next   = 0;
+      // A new timeline forgets every planned window and restarts the discovery cadence.
+      for (int c = 0; c < 2; c++) begin
+        windows[c].delete();
+        discovery_anchor[c] = 1;
+        discovery_next[c] = 0;
+        deferrals[c] = 0;
+        last_window_valid[c] = 0;
+        last_window_end[c] = 0;
+      end
       updates_waiting.delete();
       updates_queued.delete();
       maps.delete();
@@ -470,6 +532,8 @@ package elw_model_pkg;
       end
       arrivals.delete();
       arrival_keys.delete();
+      quiet[0].delete();
+      quiet[1].delete();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -540,13 +604,12 @@ package elw_model_pkg;
           host_config.discovery_period = data[15:8];
           host_config.max_deferral = data[18:16];
         end
-        16'h0038: begin
-          host_config.discovery_offset = data[15:0];
-          host_config.discovery_length = data[31:16];
-        end
-        16'h003C: begin
-          // A request for channel 1 in the single build has no ranging unit to go to and is dropped.
-          if (int'(data[8]) < num_channels) ranging_requests.push_back(int'(data[8:0]));
+        16'h0038: host_config.discovery_offset = data[15:0];
+        16'h003C: queue_ranging(int'(data[8]), int'(data[7:0]));
+        16'h0064: host_config.discovery_length = data[18:0];
+        16'h0068: begin
+          host_config.ranging_offset = data[15:0];
+          host_config.ranging_length = data[31:16];
         end
         default:  ;
       endcase
@@ -585,7 +648,11 @@ package elw_model_pkg;
       active_config.max_deferral = host_config.max_deferral;
       active_config.discovery_offset = host_config.discovery_offset;
       active_config.discovery_length = host_config.discovery_length;
-      if (!discovery_was_enabled && active_config.discovery_enable) discovery_anchor = 1;
+      active_config.ranging_offset = host_config.ranging_offset;
+      active_config.ranging_length = host_config.ranging_length;
+      if (!discovery_was_enabled && active_config.discovery_enable) begin
+        discovery_anchor = '{1, 1};
+      end
 
       commit_requested = 0;
       note_event(EVT_COMMIT_DONE, 0);
@@ -600,6 +667,8 @@ package elw_model_pkg;
       next.max_deferral = active_config.max_deferral;
       next.discovery_offset = active_config.discovery_offset;
       next.discovery_length = active_config.discovery_length;
+      next.ranging_offset = active_config.ranging_offset;
+      next.ranging_length = active_config.ranging_length;
       active_config = next;
     endfunction
 
@@ -613,6 +682,7 @@ package elw_model_pkg;
 
       rx_frame_q   = rx_frame;
       tick_frame_q = rx_frame;
+      close_quiet(longint'(rx_frame) * FRAME_WORDS);
       if (commit_requested) apply_commit();
       latch_registers();
       promote_updates(rx_frame);
@@ -627,8 +697,7 @@ package elw_model_pkg;
       first = !enabled_q || restart_pending;
       if (first) begin
         frame = rx_frame + int'(active_config.map_lead);
-        window_plan.delete();
-        discovery_anchor = 1;
+        discovery_anchor = '{1, 1};
       end else begin
         frame = next_frame_q;
       end
@@ -650,6 +719,15 @@ package elw_model_pkg;
       // Count every open booking as a deadline miss
       foreach (bookings[key]) keys.push_back(key);
       foreach (keys[i]) drop_booking(keys[i], EVT_DEADLINE_MISS);
+
+      // Return every planned request to the queue
+      for (int c = 0; c < 2; c++) begin
+        foreach (ranging_queue[c][i]) begin
+          if (!ranging_queue[c][i].planned) continue;
+          ranging_queue[c][i].planned = 0;
+          note_event(EVT_RANGING_REQUEUED, ranging_queue[c][i].onu);
+        end
+      end
 
       clear_timeline();
       clear_receiver();
@@ -677,9 +755,11 @@ package elw_model_pkg;
       // Planning
       for (int c = 0; c < int'(num_channels); c++) begin
         built[c] = new(c, frame);
-        plan_window(c, frame + 16);
+        prune_windows(c, frame);
+        plan_window(c, frame + BOOKING_HORIZON);
         take_updates(c, frame, built[c]);
       end
+      take_carry(frame);
 
       form_demand(rx_frame);
 
@@ -734,53 +814,172 @@ package elw_model_pkg;
     // Quiet windows
     // -------------------------------------------------------------------------
 
-    // Every channel gets the discovery window, and a ranging window goes to its request's channel.
-    // Offset and length are taken when the window is planned.
-    function void plan_window(int channel, int unsigned frame);
-      window_t window;
-      bit discovery;
-      int period;
+    function void queue_ranging(int channel, int onu);
+      elw_model_request_t request;
+      if (channel >= int'(num_channels)) return;
+      request.onu = onu;
+      request.planned = 0;
+      request.frame = 0;
+      ranging_queue[channel].push_back(request);
+    endfunction
 
-      window = '0;
-      discovery = 0;
+    // Expect SLVERR for a RANGING write that names a missing channel or a full queue
+    function bit ranging_refused(bit [31:0] data);
+      int channel;
+      channel = int'(data[8]);
+      if (channel >= int'(num_channels)) return 1;
+      return ranging_queue[channel].size() >= int'(RANGING_QUEUE_DEPTH);
+    endfunction
 
-      // Advance the discovery cadence once per planned frame, after the last channel
-      if (active_config.discovery_enable) begin
-        // A period of 0 is taken as 1, so discovery then falls in every frame.
-        period = max2(int'(active_config.discovery_period), 1);
-        if (discovery_anchor || frame == discovery_next) discovery = 1;
-        if (channel == int'(num_channels) - 1 && discovery) begin
-          discovery_anchor = 0;
-          discovery_next   = frame + period;
+    function int unsigned ranging_waiting(int channel);
+      return ranging_queue[channel].size();
+    endfunction
+
+    // Return whether a fronthaul occurrence of the channel meets the absolute range [first, stop)
+    function bit fronthaul_meets(int channel, longint first, longint stop);
+      periodic_entry_t entry;
+      longint base;
+      longint head;
+      longint tail;
+      int unsigned low;
+      int unsigned high;
+      low  = max2(int'(first / FRAME_WORDS) - 1, 0);
+      high = int'((stop - 1) / FRAME_WORDS) + 1;
+      for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+        entry = periodic_active[channel][e];
+        if (entry.kind != PERIODIC_FRONTHAUL) continue;
+        for (int unsigned g = low; g <= high; g++) begin
+          if (!occurs(entry, g)) continue;
+          base = longint'(g) * FRAME_WORDS + longint'(entry.offset);
+          head = base - longint'(onu_pre(int'(entry.onu)));
+          tail = base + longint'(entry.length) + longint'(margin());
+          if (head < stop && first < tail) return 1;
         end
       end
+      return 0;
+    endfunction
 
-      if (discovery) begin
-        window.valid = 1;
-        window.discovery = 1;
-        window.onu = '0;
+    // Plan at most one window opening in frame P of one channel. Offset and length are those
+    // active at planning.
+    function void plan_window(int channel, int unsigned frame);
+      elw_model_window_t window;
+      int request;
+      int period;
+
+      // Choose the candidate
+      request = -1;
+      window.discovery = active_config.discovery_enable &&
+          (discovery_anchor[channel] || frame_diff32(frame, discovery_next[channel]) >= 0);
+      if (window.discovery) begin
+        window.onu = 0;
+        window.start = int'(active_config.discovery_offset);
+        window.length = int'(active_config.discovery_length);
       end else begin
-        for (int i = 0; i < ranging_requests.size(); i++) begin
-          if (int'(ranging_requests[i] >> 8) == channel) begin
-            window.valid = 1;
-            window.onu   = ranging_requests[i][7:0];
-            ranging_requests.delete(i);
+        foreach (ranging_queue[channel][i]) begin
+          if (!ranging_queue[channel][i].planned) begin
+            request = i;
             break;
           end
         end
+        if (request < 0) return;
+        window.onu = ranging_queue[channel][request].onu;
+        window.start = int'(active_config.ranging_offset);
+        window.length = int'(active_config.ranging_length);
+      end
+      if (window.length == 0) return;
+      window.frame = frame;
+      window.first_word = longint'(frame) * FRAME_WORDS + longint'(window.start);
+      window.end_word = window.first_word + longint'(window.length);
+
+      // Wait for the end of the last planned window
+      if (last_window_valid[channel] && window.first_word < last_window_end[channel]) return;
+
+      // Defer one frame, or force at the maximum deferral
+      if (fronthaul_meets(channel, window.first_word, window.end_word)) begin
+        if (deferrals[channel] < int'(active_config.max_deferral)) begin
+          deferrals[channel]++;
+          deferred_count[channel] = saturate16(deferred_count[channel] + 1);
+          note_event(EVT_WINDOW_DEFERRED, channel);
+          return;
+        end
+        forced_count[channel] = saturate16(forced_count[channel] + 1);
+        note_event(EVT_WINDOW_FORCED, channel);
       end
 
-      if (window.valid) begin
-        window.start = active_config.discovery_offset;
-        window.length = active_config.discovery_length;
-        window_plan[map_key(channel, frame)] = window;
+      // Plan the window
+      deferrals[channel] = 0;
+      last_window_valid[channel] = 1;
+      last_window_end[channel] = window.end_word;
+      windows[channel].push_back(window);
+      if (window.discovery) begin
+        // A period of 0 is taken as 1, so discovery then falls in every frame.
+        period = max2(int'(active_config.discovery_period), 1);
+        discovery_anchor[channel] = 0;
+        discovery_next[channel] = frame + period;
+      end else begin
+        ranging_queue[channel][request].planned = 1;
+        ranging_queue[channel][request].frame = frame;
+      end
+    endfunction
+
+    // Forget windows that ended before frame T - 2
+    function void prune_windows(int channel, int unsigned frame);
+      longint horizon;
+      horizon = (longint'(frame) - 2) * FRAME_WORDS;
+      while (windows[channel].size() > 0 && windows[channel][0].end_word < horizon) begin
+        void'(windows[channel].pop_front());
       end
     endfunction
 
     function void planned_window(int channel, int unsigned frame, output window_t window);
-      longint unsigned key;
-      key = map_key(channel, frame);
-      window = window_plan.exists(key) ? window_plan[key] : '0;
+      window = '0;
+      foreach (windows[channel][i]) begin
+        if (windows[channel][i].frame != frame) continue;
+        window.valid = 1;
+        window.discovery = windows[channel][i].discovery;
+        window.onu = onu_t'(windows[channel][i].onu);
+        window.start = word_t'(windows[channel][i].start);
+        window.length = window_len_t'(windows[channel][i].length);
+      end
+    endfunction
+
+    // Give the quiet slices of one frame: the tail of a window opened earlier and the slice of
+    // the window that opens in the frame
+    function void frame_slices(int channel, int unsigned frame, output frame_slices_t slices);
+      longint first;
+      longint stop;
+      slices = '0;
+      first = longint'(frame) * FRAME_WORDS;
+      stop = first + FRAME_WORDS;
+      foreach (windows[channel][i]) begin
+        if (windows[channel][i].first_word < first && windows[channel][i].end_word > first) begin
+          slices.tail_end = word_t'(min2(int'(windows[channel][i].end_word - first), FRAME_WORDS));
+        end
+        if (windows[channel][i].frame == frame) begin
+          slices.open.valid = 1;
+          slices.open.discovery = windows[channel][i].discovery;
+          slices.open.onu = onu_t'(windows[channel][i].onu);
+          slices.open.start = word_t'(windows[channel][i].start);
+          slices.open.length = window_len_t'(windows[channel][i].length);
+          slices.open_end =
+              word_t'(min2(int'(windows[channel][i].end_word - first), FRAME_WORDS));
+        end
+      end
+    endfunction
+
+    function bit has_slice(int channel, int unsigned frame);
+      frame_slices_t slices;
+      frame_slices(channel, frame, slices);
+      return slices.tail_end != 0 || slices.open.valid;
+    endfunction
+
+    // Return whether the absolute range [first, stop) meets a planned window of the channel,
+    // which is the same as meeting a slice of every frame the range touches
+    function bit meets_slice(int channel, longint first, longint stop);
+      foreach (windows[channel][i]) begin
+        if (windows[channel][i].first_word < stop && first < windows[channel][i].end_word) return 1;
+      end
+      return 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -948,46 +1147,53 @@ package elw_model_pkg;
     // Reserved list and budget
     // -------------------------------------------------------------------------
 
+    // Reserved range [0, stop) that sends no record
+    static function elw_model_item_t head_item(elw_model_item_e kind, int stop);
+      return '{
+          kind: kind,
+          start: 0,
+          stop: stop,
+          queue: 0,
+          onu: 0,
+          offset: 0,
+          length: 0,
+          discovery: 0,
+          entry: -1
+      };
+    endfunction
+
     function void reserve(int channel, int unsigned frame, output elw_model_item_t items[$]);
-      window_t window;
-      window_t next_window;
+      frame_slices_t slices;
+      frame_slices_t next_slices;
       periodic_entry_t entry;
       elw_model_item_t item;
+      longint base;
       int head;
       int reserved_records;
       int gap_total;
       int pre;
 
       items.delete();
+      base = longint'(frame) * FRAME_WORDS;
 
       // Carried tail of the previous build, whatever became of its map
       if (tail_valid[channel] && tail_frame[channel] == frame - 1 && tail_end[channel] > FRAME_WORDS) begin
-        item = '{
-            kind: ITEM_TAIL,
-            start: 0,
-            stop: tail_end[channel] - FRAME_WORDS,
-            queue: 0,
-            onu: 0,
-            offset: 0,
-            length: 0,
-            discovery: 0,
-            entry: -1
-        };
-        items.push_back(item);
+        items.push_back(head_item(ITEM_TAIL, tail_end[channel] - FRAME_WORDS));
       end
 
-      // Quiet window of the frame
-      planned_window(channel, frame, window);
-      if (window.valid) begin
+      // Quiet slices of the frame. The slice of a window opening here becomes its record.
+      frame_slices(channel, frame, slices);
+      if (slices.tail_end != 0) items.push_back(head_item(ITEM_SLICE, int'(slices.tail_end)));
+      if (slices.open.valid) begin
         item = '{
             kind: ITEM_WINDOW,
-            start: int'(window.start),
-            stop: int'(window.start) + int'(window.length),
+            start: int'(slices.open.start),
+            stop: int'(slices.open_end),
             queue: 0,
-            onu: int'(window.onu),
-            offset: int'(window.start),
-            length: int'(window.length),
-            discovery: window.discovery,
+            onu: int'(slices.open.onu),
+            offset: int'(slices.open.start),
+            length: int'(slices.open.length),
+            discovery: slices.open.discovery,
             entry: -1
         };
         items.push_back(item);
@@ -1009,30 +1215,33 @@ package elw_model_pkg;
             discovery: 0,
             entry: e
         };
+        // Fronthaul entries stay for inactive or blocked ONUs, since only fixed entries are named.
         if (entry.kind == PERIODIC_FIXED) begin
           if (!onu_on_channel(int'(entry.onu), channel)) continue;
           if (blocked[channel][entry.onu]) begin
             note_event(EVT_FIXED_DROPPED, entry.queue);
             continue;
           end
-          fixed_words[entry.queue] += entry.length;
         end else begin
-          // Fronthaul entries stay for inactive or blocked ONUs, since only fixed entries are named.
           item.kind = ITEM_FRONTHAUL;
-          // Overlap with the quiet window is judged on the entry's footprint.
-          if (window.valid && item.start < int'(window.start) + int'(window.length) &&
-              int'(window.start) < item.stop) begin
-            continue;
-          end
         end
+
+        // Suspend an occurrence whose footprint meets a slice of any frame it touches
+        if (meets_slice(channel, base + item.start, base + item.stop)) begin
+          suspended_count[channel] = saturate16(suspended_count[channel] + 1);
+          note_event(EVT_ITEM_SUSPENDED, entry.queue, channel);
+          continue;
+        end
+        if (entry.kind == PERIODIC_FIXED) fixed_words[entry.queue] += entry.length;
         items.push_back(item);
       end
       sort_items(items);
 
       // Build limit from the head items of the next frame
       head = MAX_SPAN;
-      planned_window(channel, frame + 1, next_window);
-      if (next_window.valid) head = min2(head, int'(next_window.start));
+      frame_slices(channel, frame + 1, next_slices);
+      if (next_slices.tail_end != 0) head = 0;
+      if (next_slices.open.valid) head = min2(head, int'(next_slices.open.start));
       for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
         entry = periodic_active[channel][e];
         if (entry.kind == PERIODIC_UNUSED || !occurs(entry, frame + 1)) continue;
@@ -1047,7 +1256,7 @@ package elw_model_pkg;
         gap_total += budget_gaps[channel][i].stop - budget_gaps[channel][i].start;
       end
       reserved_records = 0;
-      foreach (items[i]) if (items[i].kind != ITEM_TAIL) reserved_records++;
+      foreach (items[i]) if (items[i].kind != ITEM_TAIL && items[i].kind != ITEM_SLICE) reserved_records++;
       capacity[channel] = max2(gap_total - budget_gaps[channel].size() * overhead_max(), 0);
       slots[channel] = max2(MAX_GRANTS - reserved_records - budget_gaps[channel].size(), 0);
       budget_capacity[channel] = capacity[channel];
@@ -1169,6 +1378,33 @@ package elw_model_pkg;
       return max2(int'(demand_words[queue]) - int'(fixed_words[queue]), 0);
     endfunction
 
+    // Fix the carry that raises the caps of this build
+    function void take_carry(int unsigned frame);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        cap_extra[q] = carry_lasts(q, frame) ? int'(carry[q].words) : 0;
+      end
+    endfunction
+
+    function bit carry_lasts(int queue, int unsigned frame);
+      return carry[queue].valid && frame_diff32(frame, carry[queue].first) >= 0 &&
+          frame_diff32(frame, carry[queue].last) <= 0;
+    endfunction
+
+    // Raise the carry by the assured words a slice cost, for the builds of T + 1 to T + 8
+    function void raise_carry(int queue, int unsigned frame, int words);
+      int unsigned base;
+      base = carry_lasts(queue, frame) ? carry[queue].words : 0;
+      carry[queue] = '{1, saturate16(base + words), frame + 1, frame + 8};
+    endfunction
+
+    function int unsigned queue_carry(int unsigned queue);
+      return carry[queue].valid ? carry[queue].words : 0;
+    endfunction
+
+    function int carry_cap(int queue);
+      return (int'(service_active[queue].burst_size) + cap_extra[queue]) << CAP_SHIFT;
+    endfunction
+
     function void assured_pass(int unsigned frame);
       service_entry_t entry;
       int queue;
@@ -1192,10 +1428,11 @@ package elw_model_pkg;
         // Refill the bucket
         cap = int'(entry.burst_size) << CAP_SHIFT;
         credit[queue] = clamp(
-            credit[queue] + int'(entry.max_rate) - (int'(entry.fixed_rate) << CAP_SHIFT), cap);
+            credit[queue] + int'(entry.max_rate) - (int'(entry.fixed_rate) << CAP_SHIFT),
+            carry_cap(queue));
         fixed_credit[queue] =
             clamp(fixed_credit[queue] + (int'(entry.fixed_rate) << CAP_SHIFT), cap);
-        allowance[queue] = clamp(allowance[queue] + int'(entry.assured_rate), cap);
+        allowance[queue] = clamp(allowance[queue] + int'(entry.assured_rate), carry_cap(queue));
         credit_after_refill[queue] = credit[queue] >> CAP_SHIFT;
         whole_allowance = allowance[queue] >> CAP_SHIFT;
 
@@ -1216,6 +1453,10 @@ package elw_model_pkg;
           if (words < request && !pointer_moved && eligible_any(queue)) begin
             pointer_moved = 1;
             next_pointer  = queue;
+          end
+          if (words < request && eligible_any(queue) &&
+              has_slice(home_channel(entry.policy), frame)) begin
+            raise_carry(queue, frame, request - words);
           end
         end
       end
@@ -1280,10 +1521,10 @@ package elw_model_pkg;
         cap = int'(service_active[q].burst_size) << CAP_SHIFT;
 
         // Debit the bucket once, flooring and capping the net change
-        credit[q] =
-            clamp(credit[q] - ((dynamic + sealed) << CAP_SHIFT) + (refund << CAP_SHIFT), cap);
+        credit[q] = clamp(credit[q] - ((dynamic + sealed) << CAP_SHIFT) + (refund << CAP_SHIFT),
+                          carry_cap(q));
         fixed_credit[q] = clamp(fixed_credit[q] - (int'(fixed_words[q]) << CAP_SHIFT), cap);
-        allowance[q] = clamp(allowance[q] + (refund << CAP_SHIFT), cap);
+        allowance[q] = clamp(allowance[q] + (refund << CAP_SHIFT), carry_cap(q));
 
         // Move the words in flight
         added = dynamic + int'(fixed_words[q]) + sealed;
@@ -1376,7 +1617,7 @@ package elw_model_pkg;
 
       // Reserved records
       foreach (items[i]) begin
-        if (items[i].kind == ITEM_TAIL) continue;
+        if (items[i].kind == ITEM_TAIL || items[i].kind == ITEM_SLICE) continue;
         record.kind = items[i].kind;
         record.entry = items[i].entry;
         record.grant =
@@ -1388,6 +1629,7 @@ package elw_model_pkg;
           record.grant.queue = '0;
           record.grant.flags.ranging = 1;
           record.grant.flags.discovery = items[i].discovery;
+          record.grant.length_high = 3'(items[i].length >> LEN_W);
         end
         placed.push_back(record);
       end
@@ -1564,7 +1806,7 @@ package elw_model_pkg;
         item.word = (start >= FRAME_WORDS) ? start - FRAME_WORDS : start;
         item.onu = grants[i].onu;
         item.window = grants[i].flags.ranging;
-        item.length = grants[i].length;
+        item.length = int'({grants[i].length_high, grants[i].length});
         item.deactivated = !grants[i].flags.ranging && !onu_active[grants[i].onu].active;
         profile = profile_active[onu_profile(int'(grants[i].onu))];
         // Windows drive no strobes, so they carry zero offsets.
@@ -1605,6 +1847,7 @@ package elw_model_pkg;
       built.outcome = int'(outcome);
       sent_grants(built, 0, grants);
       sent_grants(built, outcome == 1, kept);
+      settle_requests(int'(ch), frame, outcome == 0);
 
       if (outcome == 2) begin
         // Queue the updates again ahead of every other, keeping their map order
@@ -1664,6 +1907,10 @@ package elw_model_pkg;
           arrivals[key][last].length += kept[i].length;
           continue;
         end
+        if (kept[i].flags.ranging) begin
+          open_quiet(int'(ch), frame, kept[i]);
+          continue;
+        end
         start = kept[i].start_word;
         arrival.channel = int'(ch);
         arrival.map_frame = frame;
@@ -1680,9 +1927,57 @@ package elw_model_pkg;
       end
     endfunction
 
+    // A normal commit of P removes the requests planned into it, anything else returns them.
+    function void settle_requests(int channel, int unsigned frame, bit normal);
+      elw_model_request_t kept[$];
+      foreach (ranging_queue[channel][i]) begin
+        if (ranging_queue[channel][i].planned && ranging_queue[channel][i].frame == frame) begin
+          if (normal) continue;
+          ranging_queue[channel][i].planned = 0;
+          note_event(EVT_RANGING_REQUEUED, ranging_queue[channel][i].onu);
+        end
+        kept.push_back(ranging_queue[channel][i]);
+      end
+      ranging_queue[channel] = kept;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Receiver matching and drift filter
     // -------------------------------------------------------------------------
+
+    function void open_quiet(int channel, int unsigned frame, map_grant_t grant);
+      elw_model_quiet_t window;
+      window.onu = int'(grant.onu);
+      window.first_word = longint'(frame) * FRAME_WORDS + longint'(grant.start_word);
+      window.end_word = window.first_word + longint'({grant.length_high, grant.length});
+      window.pulsed = 0;
+      quiet[channel].push_back(window);
+    endfunction
+
+    // Report silence for every window that ended before the given absolute word
+    function void close_quiet(longint now);
+      elw_model_quiet_t open[$];
+      for (int c = 0; c < 2; c++) begin
+        open = {};
+        foreach (quiet[c][i]) begin
+          if (quiet[c][i].end_word > now) open.push_back(quiet[c][i]);
+          else if (!quiet[c][i].pulsed) note_event(EVT_RANGING_SILENT, quiet[c][i].onu, c << 19);
+        end
+        quiet[c] = open;
+      end
+    endfunction
+
+    // Measure a pulse inside a quiet window from the window start
+    function bit quiet_pulse(int channel, longint pulse);
+      foreach (quiet[channel][i]) begin
+        if (pulse < quiet[channel][i].first_word || pulse >= quiet[channel][i].end_word) continue;
+        quiet[channel][i].pulsed = 1;
+        note_event(EVT_RANGING_RESULT, quiet[channel][i].onu,
+                   (channel << 19) | int'(pulse - quiet[channel][i].first_word));
+        return 1;
+      end
+      return 0;
+    endfunction
 
     function int residual_at(int unsigned ch, int unsigned onu, int unsigned map_frame);
       if (zero_valid[ch][onu] && frame_diff32(
@@ -1748,6 +2043,7 @@ package elw_model_pkg;
           return;
         end
       end
+      void'(quiet_pulse(int'(ch), pulse));
     endfunction
 
     // The F + 2 rule counts from the map frame of the burst that completes the count.
@@ -1875,15 +2171,12 @@ package elw_model_pkg;
       seal_frame[channel] = frame;
     endfunction
 
+    // Judge the footprint against the slices of every frame it touches, as placement does
     function bit occurrence_blocked(int channel, int unsigned frame, periodic_entry_t entry);
-      window_t window;
-      int start;
-      int stop;
-      planned_window(channel, frame, window);
-      if (!window.valid) return 0;
-      start = int'(entry.offset) - onu_pre(int'(entry.onu));
-      stop  = int'(entry.offset) + int'(entry.length) + margin();
-      return start < int'(window.start) + int'(window.length) && int'(window.start) < stop;
+      longint base;
+      base = longint'(frame) * FRAME_WORDS + longint'(entry.offset);
+      return meets_slice(channel, base - longint'(onu_pre(int'(entry.onu))),
+                         base + longint'(entry.length) + longint'(margin()));
     endfunction
 
     // Convert a deadline to an absolute receiver word with the latest snapshot
@@ -2098,6 +2391,63 @@ package elw_model_pkg;
 
     function int unsigned queue_deadline_misses(int unsigned queue);
       return deadline_misses[queue];
+    endfunction
+
+    function int unsigned event_count(event_type_e kind, int id = -1);
+      int unsigned count;
+      count = 0;
+      foreach (events[i]) if (events[i].kind == kind && (id < 0 || events[i].id == id)) count++;
+      return count;
+    endfunction
+
+    function bit has_event_data(event_type_e kind, int unsigned id, int unsigned data);
+      foreach (events[i]) begin
+        if (events[i].kind == kind && events[i].id == id && events[i].data == data) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Value of a window counter register, channel 0 in [15:0] and channel 1 in [31:16]
+    function bit [31:0] counter_register(bit [15:0] address);
+      int unsigned counts[2];
+      case (address)
+        16'h0090: counts = deferred_count;
+        16'h0094: counts = forced_count;
+        16'h0098: counts = suspended_count;
+        default:  counts = '{0, 0};
+      endcase
+      return {16'(counts[1]), 16'(counts[0])};
+    endfunction
+
+    // Check WINDOW_CAPACITY on the shadow banks and the shadowed discovery registers
+    function bit window_capacity_ok();
+      service_entry_t entry;
+      longint assured[2];
+      int period;
+      int spans;
+      if (!host_config.discovery_enable) return 1;
+      period = max2(int'(host_config.discovery_period), 1);
+      case (period)
+        1: spans = 9;
+        2: spans = 5;
+        3: spans = 4;
+        4, 5, 6, 7: spans = 3;
+        default: spans = 2;
+      endcase
+      assured = '{0, 0};
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        entry = service_shadow[q];
+        if (!entry.valid) continue;
+        assured[home_channel(entry.policy)] +=
+            longint'(entry.fixed_rate) + longint'(entry.assured_rate >> RATE_FRAC_W);
+      end
+      for (int c = 0; c < int'(num_channels); c++) begin
+        if (8 * assured[c] + longint'(spans) * longint'(host_config.discovery_length) >
+            8 * longint'(FRAME_WORDS)) begin
+          return 0;
+        end
+      end
+      return 1;
     endfunction
   endclass
 

@@ -45,6 +45,9 @@ package elw_tb_pkg;
   localparam bit [15:0] REG_EVENT_LO = 16'h0058;
   localparam bit [15:0] REG_EVENT_HI = 16'h005C;
   localparam bit [15:0] REG_EVENT_STATUS = 16'h0060;
+  localparam bit [15:0] REG_DISCOVERY_LENGTH = 16'h0064;
+  localparam bit [15:0] REG_RANGING_WINDOW = 16'h0068;
+  localparam bit [15:0] REG_EVENT_DATA = 16'h006C;
   localparam bit [15:0] REG_TOD_SECONDS_LO = 16'h0070;
   localparam bit [15:0] REG_TOD_SECONDS_HI = 16'h0074;
   localparam bit [15:0] REG_TOD_NANOSECONDS = 16'h0078;
@@ -53,6 +56,9 @@ package elw_tb_pkg;
   localparam bit [15:0] REG_PPS_SECONDS_HI = 16'h0084;
   localparam bit [15:0] REG_PPS_NANOSECONDS = 16'h0088;
   localparam bit [15:0] REG_PPS_COUNT = 16'h008C;
+  localparam bit [15:0] REG_WINDOW_DEFERRED = 16'h0090;
+  localparam bit [15:0] REG_WINDOW_FORCED = 16'h0094;
+  localparam bit [15:0] REG_ITEMS_SUSPENDED = 16'h0098;
 
   // Table windows
   localparam bit [15:0] TABLE_PROFILE = 16'h1000;

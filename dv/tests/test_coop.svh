@@ -116,7 +116,8 @@ task automatic coop_setup_moderate(output int unsigned queues[$]);
 
   // Discovery windows every fourth frame, clear of the regions
   reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd4, 7'd0, 1'b1});
-  reg_write(REG_DISCOVERY_WINDOW, {16'd3000, 16'd41_000});
+  reg_write(REG_DISCOVERY_WINDOW, 32'd41_000);
+  reg_write(REG_DISCOVERY_LENGTH, 32'd3000);
 endtask
 
 // Moderate load with random requests, every verdict compared with the model
@@ -290,7 +291,8 @@ task automatic test_coop_window();
   // the footprint head
   head = env.tables.overhead_shadow(3) - env.tables.drift_margin_written;
   reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd1, 7'd0, 1'b1});
-  reg_write(REG_DISCOVERY_WINDOW, {16'(head + 90), 16'(12_000 - head - 100)});
+  reg_write(REG_DISCOVERY_WINDOW, 32'(12_000 - head - 100));
+  reg_write(REG_DISCOVERY_LENGTH, 32'(head + 90));
   start_building();
   coop_load_time();
 

@@ -131,7 +131,8 @@ task automatic test_coop_load();
     entry_count[home]++;
   end
   reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd8, 7'd0, 1'b1});
-  reg_write(REG_DISCOVERY_WINDOW, {16'd2400, 16'd3000});
+  reg_write(REG_DISCOVERY_WINDOW, 32'd3000);
+  reg_write(REG_DISCOVERY_LENGTH, 32'd2400);
 
   start_building();
   for (int c = 0; c < NUM_CHANNELS; c++) begin

@@ -59,7 +59,8 @@ task automatic test_drift();
 
   // Discovery windows every other frame in the middle of the frame
   reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd2, 7'd0, 1'b1});
-  reg_write(REG_DISCOVERY_WINDOW, {16'd1000, 16'd20_000});
+  reg_write(REG_DISCOVERY_WINDOW, 32'd20_000);
+  reg_write(REG_DISCOVERY_LENGTH, 32'd1000);
 
   start_building();
   wait_ticks(env.tables.map_lead + 18);

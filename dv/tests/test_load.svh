@@ -44,7 +44,8 @@ task automatic test_load();
 
   // Discovery windows every fourth frame, clear of the fixed entries
   reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd4, 7'd0, 1'b1});
-  reg_write(REG_DISCOVERY_WINDOW, {16'd1500, 16'd46_000});
+  reg_write(REG_DISCOVERY_WINDOW, 32'd46_000);
+  reg_write(REG_DISCOVERY_LENGTH, 32'd1500);
 
   start_building();
   for (int c = 0; c < NUM_CHANNELS; c++) begin

@@ -56,6 +56,12 @@ task automatic test_registers();
   u_host.read_expect(REG_REPORT_POLL, 32'h0, 32'hFFFF_00FF);
   u_host.read_expect(REG_DISCOVERY, 32'h0, 32'h0007_FF01);
   u_host.read_expect(REG_DISCOVERY_WINDOW, 32'h0);
+  u_host.read_expect(REG_DISCOVERY_LENGTH, 32'h0);
+  u_host.read_expect(REG_RANGING_WINDOW, 32'h0);
+  u_host.read_expect(REG_EVENT_DATA, 32'h0);
+  u_host.read_expect(REG_WINDOW_DEFERRED, 32'h0);
+  u_host.read_expect(REG_WINDOW_FORCED, 32'h0);
+  u_host.read_expect(REG_ITEMS_SUSPENDED, 32'h0);
   wait_word(20_000);
   reg_read(REG_FRAME, data);
   check(data == current_frame, $sformatf(
@@ -74,6 +80,12 @@ task automatic test_registers();
   check_range(REG_FILTER_COUNT, 32'hF, 32'd4, 32'd15, refused);
   refused = {};
   check_range(REG_QUANTUM, 32'hFFFF, 32'd64, 32'd300, refused);
+  refused = '{32'd48_600, 32'h0000_FFFF};
+  check_range(REG_DISCOVERY_WINDOW, 32'hFFFF, 32'd0, 32'd48_599, refused);
+  refused = '{32'd291_601, 32'h0007_FFFF};
+  check_range(REG_DISCOVERY_LENGTH, 32'h7_FFFF, 32'd0, 32'd291_600, refused);
+  refused = '{{16'd100, 16'd48_600}};
+  check_range(REG_RANGING_WINDOW, 32'hFFFF_FFFF, 32'd0, {16'hFFFF, 16'd48_599}, refused);
   u_host.write_expect(REG_QUANTUM, 32'd5, RESP_SLVERR, 4'h3);
   u_host.read_expect(REG_QUANTUM, 32'd64, 32'hFFFF);
 
@@ -85,15 +97,20 @@ task automatic test_registers();
   u_host.write_expect(REG_COMMIT_STATUS, 32'h5, RESP_SLVERR);
   u_host.read_expect(REG_COMMIT_STATUS, COMMIT_OK, 32'hF);
   u_host.write_expect(REG_NEXT_FRAME, 32'h5, RESP_SLVERR);
+  u_host.write_expect(REG_EVENT_DATA, 32'h5, RESP_SLVERR);
+  u_host.write_expect(REG_WINDOW_DEFERRED, 32'h5, RESP_SLVERR);
+  u_host.write_expect(REG_WINDOW_FORCED, 32'h5, RESP_SLVERR);
+  u_host.write_expect(REG_ITEMS_SUSPENDED, 32'h5, RESP_SLVERR);
+  u_host.read_expect(REG_ITEMS_SUSPENDED, 32'h0);
   u_host.write_expect(16'(TABLE_QUEUE_STATE + 16'h10), 32'h5, RESP_SLVERR);
 
   // Unmapped addresses decode to an error
-  u_host.read_expect(16'h0064, 32'h0, 32'h0, RESP_DECERR);
-  u_host.read_expect(16'h0090, 32'h0, 32'h0, RESP_DECERR);
+  u_host.read_expect(16'h009C, 32'h0, 32'h0, RESP_DECERR);
+  u_host.read_expect(16'h00FC, 32'h0, 32'h0, RESP_DECERR);
   u_host.read_expect(16'h0FFC, 32'h0, 32'h0, RESP_DECERR);
   u_host.read_expect(16'h1020, 32'h0, 32'h0, RESP_DECERR);
   u_host.read_expect(16'h1120, 32'h0, 32'h0, RESP_DECERR);
-  u_host.write_expect(16'h0068, 32'h1, RESP_DECERR);
+  u_host.write_expect(16'h009C, 32'h1, RESP_DECERR);
   u_host.write_expect(16'h1020, 32'h1, RESP_DECERR);
   if (NUM_CHANNELS == 1) begin
     u_host.read_expect(16'(TABLE_PERIODIC + CHANNEL_STRIDE), 32'h0, 32'h0, RESP_DECERR);

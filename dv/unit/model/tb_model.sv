@@ -13,6 +13,9 @@ module tb_model;
   localparam bit [15:0] REPORT_POLL = 16'h0030;
   localparam bit [15:0] DISCOVERY = 16'h0034;
   localparam bit [15:0] DISCOVERY_WINDOW = 16'h0038;
+  localparam bit [15:0] RANGING = 16'h003C;
+  localparam bit [15:0] DISCOVERY_LENGTH = 16'h0064;
+  localparam bit [15:0] RANGING_WINDOW = 16'h0068;
   localparam bit [15:0] EQD_TABLE = 16'h3800;
 
   int passed;
@@ -259,7 +262,8 @@ module tb_model;
     write_periodic(model, 0, 1, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 1000);
     write_periodic(model, 0, 2, PERIODIC_FIXED, 12, 1, 1, 1, 48500, 200);
     model.host_write(DISCOVERY, 32'h0000_0101);
-    model.host_write(DISCOVERY_WINDOW, {16'd500, 16'd20000});
+    model.host_write(DISCOVERY_WINDOW, 20000);
+    model.host_write(DISCOVERY_LENGTH, 500);
     start(model);
     for (int r = 101; r <= 116; r++) model.frame_tick(r);
     check("built frame", model.last_built_frame(), 118);
@@ -944,7 +948,8 @@ module tb_model;
     write_onu(model, 1, 1, 0);
     write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 1000);
     model.host_write(DISCOVERY, 32'h0000_0101);
-    model.host_write(DISCOVERY_WINDOW, {16'd500, 16'd20000});
+    model.host_write(DISCOVERY_WINDOW, 20000);
+    model.host_write(DISCOVERY_LENGTH, 500);
     start(model);
     for (int r = 101; r <= 117; r++) model.frame_tick(r);
     model.get_expected(0, 118, arrivals);
@@ -969,7 +974,8 @@ module tb_model;
     $display("case discovery restart: the cadence restarts, and a period of 0 means 1");
     model = setup(1);
     model.host_write(DISCOVERY, 32'h0000_0401);
-    model.host_write(DISCOVERY_WINDOW, {16'd100, 16'd20000});
+    model.host_write(DISCOVERY_WINDOW, 20000);
+    model.host_write(DISCOVERY_LENGTH, 100);
     start(model);
     model.frame_tick(101);
     model.planned_window(0, 118, window);
@@ -988,7 +994,8 @@ module tb_model;
 
     model = setup(1);
     model.host_write(DISCOVERY, 32'h0000_0001);
-    model.host_write(DISCOVERY_WINDOW, {16'd100, 16'd20000});
+    model.host_write(DISCOVERY_WINDOW, 20000);
+    model.host_write(DISCOVERY_LENGTH, 100);
     start(model);
     model.frame_tick(101);
     model.frame_tick(102);
@@ -999,7 +1006,8 @@ module tb_model;
     end
   endtask
 
-  // Toggling enable between ticks keeps building 103, while a disabled tick restarts at R + L
+  // Toggling enable between ticks keeps building 103, while a disabled tick restarts at R + L and
+  // restarts the discovery cadence
   task automatic case_enable_toggle();
     elw_model model;
     window_t  window;
@@ -1007,7 +1015,8 @@ module tb_model;
     $display("case enable toggle: only a disabled tick restarts the count");
     model = setup(1);
     model.host_write(DISCOVERY, 32'h0000_0401);
-    model.host_write(DISCOVERY_WINDOW, {16'd100, 16'd20000});
+    model.host_write(DISCOVERY_WINDOW, 20000);
+    model.host_write(DISCOVERY_LENGTH, 100);
     start(model);
     model.host_write(CONTROL, 0);
     model.host_write(CONTROL, 1);
@@ -1024,7 +1033,7 @@ module tb_model;
     model.frame_tick(103);
     check("built after a disabled tick", model.last_built_frame(), 105);
     model.planned_window(0, 118, window);
-    check("window of 118 dropped", window.valid, 0);
+    check("window of 118 kept, since only a restart forgets plans", window.valid, 1);
     model.planned_window(0, 121, window);
     check("121 is a discovery frame", window.valid && window.discovery, 1);
   endtask
@@ -1081,7 +1090,8 @@ module tb_model;
     write_service(model, 200, 30, TIER_FRONTHAUL, POLICY_CH0, 1, 0, 1000, 0, 200 << 8);
     write_service(model, 202, 30, TIER_FRONTHAUL, POLICY_CH0, 1, 0, 1000, 0, 200 << 8);
     model.host_write(DISCOVERY, 32'h0000_4001);
-    model.host_write(DISCOVERY_WINDOW, {16'd50, 16'd19990});
+    model.host_write(DISCOVERY_WINDOW, 19990);
+    model.host_write(DISCOVERY_LENGTH, 50);
     start(model);
     model.frame_tick(101);
     return model;
