@@ -32,6 +32,7 @@ class elw_tb_onus;
   longint unsigned backlog[NUM_QUEUES];
   int unsigned rate[NUM_QUEUES];
   bit saturated[NUM_QUEUES];
+  longint unsigned answers[TB_CHANNELS][$];
 
   function new();
     foreach (delay_base[o]) begin
@@ -54,6 +55,27 @@ class elw_tb_onus;
       saturated[q] = 0;
     end
     frame_offset = 0;
+  endfunction
+
+  // Let an unranged ONU answer inside a quiet window with its delimiter at an absolute word
+  function void answer(int unsigned channel, longint unsigned word);
+    int position;
+    position = answers[channel].size();
+    while (position > 0 && answers[channel][position-1] > word) position--;
+    answers[channel].insert(position, word);
+  endfunction
+
+  // Return whether an answer's delimiter falls in this word
+  function bit answer_due(int unsigned channel, longint unsigned now);
+    bit pulse;
+    pulse = 0;
+    while (answers[channel].size() > 0 && answers[channel][0] <= now) begin
+      if (answers[channel][0] == now) pulse = 1;
+      else check(0, $sformatf("channel %0d answer at word %0d came after its time", channel,
+                              answers[channel][0]));
+      void'(answers[channel].pop_front());
+    end
+    return pulse;
   endfunction
 
   function longint delay_micro(int unsigned onu, longint unsigned frame);
@@ -105,6 +127,7 @@ class elw_tb_onus;
   // Keep the fiber continuous when the frame numbers restart
   function void word_restart(longint unsigned last_frame);
     frame_offset += last_frame + 1;
+    foreach (answers[c]) answers[c] = {};
     for (int c = 0; c < TB_CHANNELS; c++) begin
       foreach (eqd_history[c][o]) begin
         eqd_initial[c][o] = eqd_at(c, o, '1);

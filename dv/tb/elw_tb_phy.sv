@@ -45,6 +45,7 @@ module elw_tb_phy
 
       // Raise the delimiter of a burst arriving in this word
       if (frame_seen && env.receivers[CHANNEL].delimiter_due(now)) delimiter_o = 1;
+      if (frame_seen && env.onus.answer_due(CHANNEL, now)) delimiter_o = 1;
       if (pulse_after_release != 0 && words_since_release == pulse_after_release) begin
         delimiter_o = 1;
         pulse_after_release = 0;

@@ -566,6 +566,7 @@ module tb_top
   `include "test_fixed_credit.svh"
   `include "test_cycles.svh"
   `include "test_service_burst.svh"
+  `include "test_windows.svh"
 
   task automatic end_test();
     ending = 1;
@@ -640,6 +641,9 @@ module tb_top
       "fixed_credit": test_fixed_credit();
       "cycles": test_cycles();
       "service_burst": test_service_burst();
+      "window_forced": test_window_forced();
+      "discovery_spread": test_discovery_spread();
+      "window_boundary": test_window_boundary();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     check(checks_passed > 0, "test made at least one check");

@@ -1,0 +1,399 @@
+// Multi-frame quiet window tests
+
+typedef struct {
+  int unsigned channel;
+  int unsigned onu;
+  bit discovery;
+  longint unsigned frame;
+  longint unsigned first;
+  longint unsigned stop;
+} window_span_t;
+
+typedef struct {
+  bit [7:0] kind;
+  bit [15:0] id;
+  bit [19:0] data;
+} window_event_t;
+
+window_span_t window_spans[$];
+bit window_maps_seen[longint unsigned];
+bit window_spans_checked[longint unsigned];
+window_event_t window_events[$];
+int unsigned window_answer_offsets[$];
+int unsigned window_arrivals_checked;
+int unsigned window_answers_sent;
+int unsigned window_queues[$] = '{100};
+event_type_e window_event_kinds[] = '{
+    EVT_WINDOW_DEFERRED,
+    EVT_WINDOW_FORCED,
+    EVT_ITEM_SUSPENDED,
+    EVT_RANGING_RESULT,
+    EVT_RANGING_SILENT,
+    EVT_RANGING_REQUEUED
+};
+bit [15:0] window_counters[] = '{REG_WINDOW_DEFERRED, REG_WINDOW_FORCED, REG_ITEMS_SUSPENDED};
+
+// Pop every event with its data
+task automatic window_drain_events();
+  bit [31:0] event_word;
+  bit [31:0] data;
+  window_event_t item;
+  for (int i = 0; i < 200; i++) begin
+    reg_read(REG_EVENT_LO, event_word);
+    if (!event_word[31]) break;
+    reg_read(REG_EVENT_DATA, data);
+    item.kind = event_word[23:16];
+    item.id = event_word[15:0];
+    item.data = data[19:0];
+    window_events.push_back(item);
+  end
+endtask
+
+function automatic int unsigned window_event_count(event_type_e kind, int id = -1);
+  int unsigned count;
+  count = 0;
+  foreach (window_events[i]) begin
+    if (window_events[i].kind == kind && (id < 0 || window_events[i].id == id)) count++;
+  end
+  return count;
+endfunction
+
+function automatic bit window_event_seen(event_type_e kind, int unsigned id, int unsigned data);
+  foreach (window_events[i]) begin
+    if (window_events[i].kind == kind && window_events[i].id == id && window_events[i].data == data)
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Collect the windows of newly settled normal maps and schedule the answers inside them
+function automatic void window_collect();
+  map_grant_t grant;
+  window_span_t span;
+  longint unsigned key;
+  for (int c = 0; c < num_channels; c++) begin
+    foreach (env.sinks[c].frames[f]) begin
+      key = (longint'(c) << 40) | f;
+      if (window_maps_seen.exists(key)) continue;
+      if (!env.sinks[c].frames[f].finalized) continue;
+      window_maps_seen[key] = 1;
+      if (env.sinks[c].frames[f].outcome != COMMIT_NORMAL) continue;
+      foreach (env.sinks[c].frames[f].normal[i]) begin
+        if (env.sinks[c].frames[f].normal[i][63:60] != MAP_GRANT) continue;
+        grant = map_grant_t'(env.sinks[c].frames[f].normal[i]);
+        if (!grant.flags.ranging) continue;
+        span.channel = c;
+        span.onu = grant.onu;
+        span.discovery = grant.flags.discovery;
+        span.frame = f;
+        span.first = absolute_word(f, grant.start_word);
+        span.stop = span.first + {grant.length_high, grant.length};
+        window_spans.push_back(span);
+        info($sformatf(
+             "windows: channel %0d %s window of onu %0d opens at word %0d of frame %0d, %0d words",
+             c,
+             span.discovery ? "discovery" : "ranging",
+             span.onu,
+             grant.start_word,
+             f,
+             span.stop - span.first
+             ));
+        foreach (window_answer_offsets[k]) begin
+          if (window_answer_offsets[k] >= span.stop - span.first) continue;
+          env.onus.answer(c, span.first + window_answer_offsets[k]);
+          window_answers_sent++;
+        end
+      end
+    end
+  end
+endfunction
+
+// Check every burst footprint and actual arrival against every window seen
+function automatic void window_check_spans(span_t spans[$], int unsigned channel,
+                                           string what);
+  longint unsigned key;
+  foreach (spans[i]) begin
+    if (spans[i].window) continue;
+    key = (longint'(channel) << 62) | (longint'(what == "actual") << 61) | spans[i].start;
+    if (window_spans_checked.exists(key)) continue;
+    window_spans_checked[key] = 1;
+    foreach (window_spans[w]) begin
+      if (window_spans[w].channel != channel) continue;
+      check(!(spans[i].start < window_spans[w].stop && window_spans[w].first < spans[i].finish),
+            $sformatf(
+            "channel %0d %s burst of onu %0d [%0d, %0d) lies in the window [%0d, %0d)",
+            channel,
+            what,
+            spans[i].onu,
+            spans[i].start,
+            spans[i].finish,
+            window_spans[w].first,
+            window_spans[w].stop
+            ));
+    end
+    if (what == "actual") window_arrivals_checked++;
+  end
+endfunction
+
+// Run some frames, collecting windows, checking arrivals and draining events
+task automatic window_run(int unsigned frames);
+  for (int f = 0; f < frames; f++) begin
+    wait_ticks(1);
+    window_collect();
+    for (int c = 0; c < num_channels; c++) begin
+      window_check_spans(env.receivers[c].ideal_spans, c, "footprint");
+      window_check_spans(env.receivers[c].actual_spans, c, "actual");
+    end
+    window_drain_events();
+  end
+endtask
+
+// First frame at or after a given one in which the model plans a window on a channel
+function automatic longint unsigned window_planned_frame(int unsigned channel,
+                                                         longint unsigned from);
+  window_t window;
+  for (longint unsigned f = from; f < from + 64; f++) begin
+    model.planned_window(channel, f, window);
+    if (window.valid) return f;
+  end
+  return 0;
+endfunction
+
+// Send requests whose deadlines leave only the occurrence of one frame in time, once the
+// frame before it is sealed
+task automatic window_requests_for(int unsigned queue, longint unsigned frame, int unsigned offset,
+                                   int unsigned count);
+  longint word_now;
+  longint target;
+  longint deadline_ns;
+  while (model.last_built_frame() + 1 < frame) wait_ticks(1);
+  u_du.wait_safe();
+  word_now = longint'(absolute_word(current_frame, word_count));
+  target = longint'(absolute_word(frame, offset)) + 200;
+  deadline_ns = (target - word_now) * 125_000 / longint'(FRAME_WORDS);
+  info($sformatf("windows: %0d requests of queue %0d due by word %0d of frame %0d", count, queue,
+                 offset + 200, frame));
+  for (int i = 0; i < count; i++) coop_post(queue, 20 + 10 * i, deadline_ns);
+  u_du.wait_all_verdicts();
+endtask
+
+// Population beside the windows: six ONUs with assured and best-effort queues, one fixed grant
+// and the fronthaul queue 100 of ONU 19
+task automatic window_population();
+  setup_profiles();
+  reg_write(REG_REPORT_POLL, {16'd16, 8'd0, 8'd2});
+  reg_write(REG_FRONTHAUL_MARGIN, 32'(env.tables.drift_margin_written + 1));
+  for (int o = 0; o < 6; o++) begin
+    add_onu(o, o % 4, channels_of(o), $urandom_range(40_000, 500), $urandom_range(999_999, 0), 0);
+    add_queue(2 * o, o, TIER_NON_ASSURED, policy_of(channels_of(o), 2 * o), 16, (o == 0) ? 200 : 0,
+              1200, 300, 900, 3000);
+    add_queue(2 * o + 1, o, TIER_BEST_EFFORT, policy_of(channels_of(o), 2 * o + 1), 4, 0, 1200, 0,
+              600, 3000);
+  end
+  add_onu(19, 3, channels_of(19), $urandom_range(40_000, 500), $urandom_range(999_999, 0), 0);
+  coop_add_queue(100, 19, 4000, 32_000);
+  window_spans = {};
+  window_maps_seen.delete();
+  window_spans_checked.delete();
+  window_events = {};
+  window_answer_offsets = {};
+  window_arrivals_checked = 0;
+  window_answers_sent = 0;
+endtask
+
+// Compare the window events and counters of the design with the model
+task automatic window_expect_model();
+  bit [31:0] data;
+  wait_word(30_000);
+  window_drain_events();
+  reg_read(REG_EVENT_STATUS, data);
+  check(data[31:16] == 0, $sformatf("%0d events dropped", data[31:16]));
+  foreach (window_events[i]) begin
+    if (window_events[i].kind == EVT_RANGING_RESULT) begin
+      check(model.has_event_data(EVT_RANGING_RESULT, window_events[i].id, window_events[i].data),
+            $sformatf(
+            "ranging result of onu %0d with data 0x%05h is one the model gave",
+            window_events[i].id,
+            window_events[i].data
+            ));
+    end
+  end
+  foreach (model.events[i]) begin
+    if (model.events[i].kind == EVT_RANGING_RESULT) begin
+      check(window_event_seen(EVT_RANGING_RESULT, model.events[i].id, model.events[i].data),
+            $sformatf(
+            "ranging result of onu %0d with data 0x%05h read through EVENT_DATA",
+            model.events[i].id,
+            model.events[i].data
+            ));
+    end
+    if (model.events[i].kind == EVT_ITEM_SUSPENDED) begin
+      check(window_event_seen(EVT_ITEM_SUSPENDED, model.events[i].id, model.events[i].data),
+            $sformatf(
+            "suspension of queue %0d on channel %0d raised", model.events[i].id, model.events[i].data
+            ));
+    end
+  end
+  foreach (window_event_kinds[k]) begin
+    check(window_event_count(window_event_kinds[k]) == model.event_count(window_event_kinds[k]),
+          $sformatf(
+          "%0d events of type 0x%02h, model %0d",
+          window_event_count(window_event_kinds[k]),
+          window_event_kinds[k],
+          model.event_count(window_event_kinds[k])
+          ));
+  end
+  foreach (window_counters[k]) begin
+    reg_read(window_counters[k], data);
+    check(data == model.counter_register(window_counters[k]), $sformatf(
+          "register 0x%04h reads 0x%08h, model 0x%08h",
+          window_counters[k],
+          data,
+          model.counter_register(window_counters[k])
+          ));
+  end
+  check(window_arrivals_checked > 0, $sformatf(
+        "%0d actual arrivals checked against %0d windows",
+        window_arrivals_checked,
+        window_spans.size()
+        ));
+endtask
+
+// A ranging window meets the fronthaul region of every frame, is deferred three times and then
+// forced, and bookings under it are refused as blocked
+task automatic test_window_forced();
+  longint unsigned forced_frame;
+  bit [31:0] request;
+  int unsigned blocked_before;
+
+  window_population();
+  add_periodic(0, 0, PERIODIC_FRONTHAUL, 100, 19, 20_000, 1000);
+  add_periodic(0, 1, PERIODIC_FIXED, 0, 0, 35_000, 200);
+  reg_write(REG_DISCOVERY, {13'd0, 3'd3, 8'd0, 7'd0, 1'b0});
+  reg_write(REG_RANGING_WINDOW, {16'd4000, 16'd19_000});
+  start_building();
+  coop_load_time();
+
+  info("windows: ranging request for onu 5, and one for a missing channel");
+  window_answer_offsets = {600};
+  request = {23'd0, 1'b0, 8'd5};
+  u_host.write_expect(REG_RANGING, request, model.ranging_refused(request) ? RESP_SLVERR : RESP_OKAY);
+  request = {23'd0, 1'b1, 8'd5};
+  u_host.write_expect(REG_RANGING, request, model.ranging_refused(request) ? RESP_SLVERR : RESP_OKAY);
+  window_run(6);
+  check(model.forced_count[0] == 1 && model.deferred_count[0] == 3, $sformatf(
+        "model deferred %0d and forced %0d windows", model.deferred_count[0],
+        model.forced_count[0]));
+
+  forced_frame = window_planned_frame(0, model.last_built_frame() + 1);
+  check(forced_frame != 0, "model planned the forced window");
+  info($sformatf("windows: forced window opens in frame %0d", forced_frame));
+
+  info("windows: random bookings across the horizon");
+  coop_random_requests(window_queues, 12, 20, 200);
+
+  blocked_before = env.coop.rejected[REASON_BLOCKED];
+  window_requests_for(100, forced_frame, 20_000, 4);
+  check(env.coop.rejected[REASON_BLOCKED] > blocked_before, $sformatf(
+        "%0d requests for the occurrence under the forced window refused as blocked",
+        env.coop.rejected[REASON_BLOCKED] - blocked_before));
+
+  while (model.last_built_frame() < forced_frame + 2) window_run(1);
+  window_run(env.tables.map_lead + 2);
+  check(window_answers_sent > 0, "onu 5 answered inside the forced window");
+  check(model.has_event_data(EVT_RANGING_RESULT, 5, 600), "model measured onu 5 at word 600");
+
+  coop_drain();
+  window_expect_model();
+  expect_strobes();
+  coop_expect_targets(1);
+endtask
+
+// Discovery with two new ONUs 77,760 words apart on the fiber, both answering in one window
+task automatic test_discovery_spread();
+  longint unsigned first_frame;
+  window_population();
+  add_periodic(0, 0, PERIODIC_FRONTHAUL, 100, 19, 4000, 800);
+  add_periodic(0, 1, PERIODIC_FIXED, 0, 0, 35_000, 200);
+  reg_write(REG_DISCOVERY, {13'd0, 3'd2, 8'd8, 7'd0, 1'b1});
+  reg_write(REG_DISCOVERY_WINDOW, 32'd10_000);
+  reg_write(REG_DISCOVERY_LENGTH, 32'd80_000);
+  start_building();
+  coop_load_time();
+  window_answer_offsets = {1500, 1500 + 77_760};
+
+  window_run(4);
+  first_frame = window_planned_frame(0, model.last_built_frame() + 1);
+  check(first_frame != 0, "model planned a discovery window");
+  info($sformatf("windows: first discovery window opens in frame %0d", first_frame));
+
+  info("windows: random bookings across the horizon");
+  for (int f = 0; f < 4; f++) begin
+    coop_random_requests(window_queues, 8, 20, 200);
+    window_run(1);
+  end
+
+  while (model.last_built_frame() < first_frame + 3) window_run(1);
+  window_run(env.tables.map_lead + 3);
+  check(window_answers_sent >= 2, $sformatf("%0d answers sent", window_answers_sent));
+  check(model.has_event_data(EVT_RANGING_RESULT, 0, 1500), "model measured the near ONU");
+  check(model.has_event_data(EVT_RANGING_RESULT, 0, 1500 + 77_760), "model measured the far ONU");
+  check(window_event_seen(EVT_RANGING_RESULT, 0, 1500), "near ONU measured at word 1,500");
+  check(window_event_seen(EVT_RANGING_RESULT, 0, 1500 + 77_760), "far ONU measured at word 79,260");
+
+  coop_drain();
+  window_expect_model();
+  expect_strobes();
+  coop_expect_targets(1);
+endtask
+
+// A fronthaul region in odd frames crosses into the next frame, where a forced discovery window
+// opens at word 200 every third frame
+task automatic test_window_boundary();
+  longint unsigned even_frame;
+  int unsigned blocked_before;
+  window_population();
+  add_periodic(0, 0, PERIODIC_FIXED, 0, 0, 35_000, 200);
+  add_periodic(0, 1, PERIODIC_FRONTHAUL, 100, 19, 48_100, 1200, 1, 1);
+  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd3, 7'd0, 1'b1});
+  reg_write(REG_DISCOVERY_WINDOW, 32'd200);
+  reg_write(REG_DISCOVERY_LENGTH, 32'd2000);
+  start_building();
+  coop_load_time();
+  window_answer_offsets = {};
+
+  window_run(4);
+  even_frame = 0;
+  for (longint unsigned f = model.last_built_frame() + 1; f < model.last_built_frame() + 20; f++) begin
+    window_t window;
+    model.planned_window(0, f, window);
+    if (window.valid && f % 2 == 0) begin
+      even_frame = f;
+      break;
+    end
+  end
+  check(even_frame != 0, "model planned a window after a crossing occurrence");
+  info($sformatf("windows: window after the crossing occurrence opens in frame %0d", even_frame));
+
+  info("windows: random bookings across the horizon");
+  for (int f = 0; f < 3; f++) begin
+    coop_random_requests(window_queues, 8, 20, 300);
+    window_run(1);
+  end
+
+  blocked_before = env.coop.rejected[REASON_BLOCKED];
+  window_requests_for(100, even_frame - 1, 48_100, 3);
+  check(env.coop.rejected[REASON_BLOCKED] > blocked_before, $sformatf(
+        "%0d requests for the crossing occurrence refused as blocked",
+        env.coop.rejected[REASON_BLOCKED] - blocked_before));
+
+  while (model.last_built_frame() < even_frame + 4) window_run(1);
+  window_run(env.tables.map_lead + 2);
+  check(model.suspended_count[0] > 0, $sformatf(
+        "model suspended %0d occurrences", model.suspended_count[0]));
+
+  coop_drain();
+  window_expect_model();
+  expect_strobes();
+  coop_expect_targets(1);
+endtask
