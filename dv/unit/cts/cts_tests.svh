@@ -414,6 +414,7 @@ endtask
 // Footprints against slices of their own frame and of both neighbours
 task automatic test_slices();
   longint first;
+  longint clear;
   $display("[%0d ch] test slices: footprints against multi-frame and neighbouring slices",
            NUM_CHANNELS);
   next_frame();
@@ -466,10 +467,16 @@ task automatic test_slices();
   cycles(4);
   wait_open();
 
+  // Plan beyond the horizon, so the slices enter the lanes through the staging bits
+  clear = frame_now + 17;
+  for (int f = 18; f <= 20; f++) open_window(0, frame_now + f, 29800, 400, 8);
+
   // Move the lanes on and check every occurrence against the model
-  for (int i = 0; i < 3; i++) begin
+  for (int i = 0; i < 4; i++) begin
     int queues[$] = {13, 23, 24};
     next_frame();
+    expect_verdict(by_word(13, 8, frame_now + 16, 31100), 1, REASON_ADMITTED, clear,
+                   "slices entered at the horizon");
     for (int j = 0; j < 12; j++) begin
       longint frame = frame_now + longint'($urandom_range(4, 17));
       send(by_word(
