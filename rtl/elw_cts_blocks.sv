@@ -62,9 +62,10 @@ module elw_cts_blocks
     logic signed [SPAN_W-1:0] after_start;
   } bounds_t;
 
-  // Blocked bits by channel, slot, region and lane, and the frame after the lanes
-  logic [LANES-1:0] lanes_q[NUM_CHANNELS][SLOTS][REGIONS];
-  logic [REGIONS-1:0] staging_q[NUM_CHANNELS][SLOTS];
+  // Blocked bits by channel, slot, region and lane, and for the frame after the lanes
+  logic [SLOTS-1:0][REGIONS-1:0][LANES-1:0] lanes[NUM_CHANNELS];
+  logic [SLOTS-1:0][REGIONS-1:0] staging[NUM_CHANNELS];
+  logic copy;
 
   // Frames that need a pass, bit k for the receiver frame plus k + 1
   logic [AHEAD-1:0] dirty_q;
@@ -277,25 +278,36 @@ module elw_cts_blocks
   assign write_lane = compare_valid_q && pass_visible;
   assign write_staging = compare_valid_q && (pass_ahead == 32'(AHEAD));
 
-  // Copy the staging bits into the lane of the new last frame as the receiver
-  // frame moves on. A pass write in the same cycle is newer and goes last.
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (frame_moved && frame_stepped) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          for (int r = 0; r < REGIONS; r++) begin
-            lanes_q[c][s][r][rx_frame_i[LANE_W-1:0]] <= staging_q[c][s][r];
+  assign copy = frame_moved && frame_stepped;
+
+  // Keep each slot's bits in registers of their own, so that no tool takes
+  // the bits for a RAM with a write port per slot. As the receiver frame
+  // moves on, the staging bits go into the lane of the new last frame. A pass
+  // write in the same cycle is newer and goes last.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      logic [REGIONS-1:0][LANES-1:0] lanes_q;
+      logic [REGIONS-1:0] staging_q;
+      logic hit;
+
+      assign hit = compare_slot_q == SLOT_W'(s);
+
+      always_ff @(posedge clk_i) begin
+        for (int r = 0; r < REGIONS; r++) begin
+          if (copy) begin
+            lanes_q[r][rx_frame_i[LANE_W-1:0]] <= staging_q[r];
+          end
+          if (write_lane && hit) begin
+            lanes_q[r][pass_frame_q[LANE_W-1:0]] <= verdict[c][r];
           end
         end
-      end
-      for (int r = 0; r < REGIONS; r++) begin
-        if (write_lane) begin
-          lanes_q[c][compare_slot_q][r][pass_frame_q[LANE_W-1:0]] <= verdict[c][r];
-        end
-        if (write_staging) begin
-          staging_q[c][compare_slot_q][r] <= verdict[c][r];
+        if (write_staging && hit) begin
+          staging_q <= verdict[c];
         end
       end
+
+      assign lanes[c][s]   = lanes_q;
+      assign staging[c][s] = staging_q;
     end
   end
 
@@ -308,9 +320,9 @@ module elw_cts_blocks
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int r = 0; r < REGIONS; r++) begin
-        blocked_o[c][r] <= lanes_q[c][read_slot_i][r];
-        if (frame_moved && frame_stepped) begin
-          blocked_o[c][r][rx_frame_i[LANE_W-1:0]] <= staging_q[c][read_slot_i][r];
+        blocked_o[c][r] <= lanes[c][read_slot_i][r];
+        if (copy) begin
+          blocked_o[c][r][rx_frame_i[LANE_W-1:0]] <= staging[c][read_slot_i][r];
         end
       end
     end
