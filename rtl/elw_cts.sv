@@ -376,7 +376,8 @@ module elw_cts
       .desc_read_o       (blocks_read),
       .desc_slot_o       (blocks_slot),
       .desc_i            (desc),
-      .read_slot_i       (desc_slot),
+      .request_read_i    (desc_read),
+      .request_slot_i    (desc_slot),
       .blocked_o         (blocked),
       .urgent_o          (blocks_urgent)
   );

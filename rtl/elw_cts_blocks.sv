@@ -30,9 +30,11 @@ module elw_cts_blocks
     output logic         [SLOT_W-1:0] desc_slot_o,
     input  region_desc_t              desc_i     [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
-    // Blocked lanes of the slot addressed in the previous cycle
-    input  logic [         SLOT_W-1:0] read_slot_i,
-    output logic [BOOKING_HORIZON-1:0] blocked_o  [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
+    // Blocked bits of the slot a request reads, bit k for the receiver
+    // frame of its issue cycle plus k + 1
+    input  logic                       request_read_i,
+    input  logic [         SLOT_W-1:0] request_slot_i,
+    output logic [BOOKING_HORIZON-1:0] blocked_o     [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
     // A lane that a booking can see waits for its pass
     output logic urgent_o
@@ -43,10 +45,11 @@ module elw_cts_blocks
   localparam int unsigned SLOTS = FH_QUEUES;
   localparam int unsigned REGIONS = FH_REGIONS_PER_QUEUE;
   localparam int unsigned LANES = BOOKING_HORIZON;
-  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned AHEAD = LANES + 1;
   localparam int unsigned AHEAD_W = $clog2(AHEAD);
   localparam int unsigned SPAN_W = 18;
+  localparam int unsigned COLUMNS = AHEAD;
+  localparam int unsigned COLUMN_W = $clog2(COLUMNS);
 
   localparam logic signed [SPAN_W-1:0] FRAME_SPAN = SPAN_W'(WORDS_PER_FRAME);
   localparam logic signed [SPAN_W-1:0] BELOW_ALL = {1'b1, {(SPAN_W - 1) {1'b0}}};
@@ -62,10 +65,21 @@ module elw_cts_blocks
     logic signed [SPAN_W-1:0] after_start;
   } bounds_t;
 
-  // Blocked bits by channel, slot, region and lane, and for the frame after the lanes
-  logic [SLOTS-1:0][REGIONS-1:0][LANES-1:0] lanes[NUM_CHANNELS];
-  logic [SLOTS-1:0][REGIONS-1:0] staging[NUM_CHANNELS];
-  logic copy;
+  // Blocked bits, one RAM per channel and region slot with a row per queue
+  // slot. Frame f keeps column (f - B) mod 17, where B is the receiver frame
+  // of the last jump, so the 17 frames from the receiver frame plus 1 on
+  // never share a column and no bit moves as the receiver frame moves on.
+  logic [COLUMNS-1:0] row_rdata[NUM_CHANNELS][REGIONS];
+  logic [COLUMNS-1:0] row_q[NUM_CHANNELS][REGIONS];
+  logic [COLUMNS-1:0] row_wdata[NUM_CHANNELS][REGIONS];
+  logic row_read;
+  logic [SLOT_W-1:0] row_slot;
+  logic row_write;
+  logic [COLUMN_W-1:0] column_q;
+  logic [COLUMN_W-1:0] column_d;
+  logic [COLUMN_W-1:0] rotate_q;
+  logic [COLUMN_W-1:0] pass_column_q;
+  logic [COLUMN_W:0] pass_sum;
 
   // Frames that need a pass, bit k for the receiver frame plus k + 1
   logic [AHEAD-1:0] dirty_q;
@@ -96,8 +110,6 @@ module elw_cts_blocks
   logic signed [SPAN_W-1:0] start_q[NUM_CHANNELS][REGIONS];
   logic signed [SPAN_W-1:0] end_q[NUM_CHANNELS][REGIONS];
   logic [REGIONS-1:0] verdict[NUM_CHANNELS];
-  logic write_lane;
-  logic write_staging;
   logic urgent_q;
 
   assign frame_moved = rx_frame_i != rx_frame_q;
@@ -123,6 +135,22 @@ module elw_cts_blocks
 
   assign pass_start = !pass_active_q && !footprint_valid_q && !compare_valid_q && pass_found &&
       !frame_moved && !redo_all;
+
+  assign pass_sum = (COLUMN_W + 1)'(column_q) + (COLUMN_W + 1)'(pass_pick) + 1'b1;
+
+  // Follow the column of the receiver frame, starting again at 0 after a jump
+  always_comb begin
+    column_d = column_q;
+    if (frame_moved) begin
+      if (!frame_stepped) begin
+        column_d = '0;
+      end else if (column_q == COLUMN_W'(COLUMNS - 1)) begin
+        column_d = '0;
+      end else begin
+        column_d = column_q + 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     frame_t ahead;
@@ -175,10 +203,12 @@ module elw_cts_blocks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_frame_q <= '0;
+      column_q <= '0;
       margin_q <= '0;
       dirty_q <= '0;
       pass_active_q <= 1'b0;
       pass_frame_q <= '0;
+      pass_column_q <= '0;
       pass_next_q <= '0;
       bounds_ready_q <= 1'b0;
       footprint_valid_q <= 1'b0;
@@ -186,6 +216,7 @@ module elw_cts_blocks
       urgent_q <= 1'b0;
     end else begin
       rx_frame_q <= rx_frame_i;
+      column_q <= column_d;
       margin_q <= drift_margin_i;
       dirty_q <= dirty_d;
       footprint_valid_q <= desc_read_o;
@@ -195,6 +226,8 @@ module elw_cts_blocks
       if (pass_start) begin
         pass_active_q <= 1'b1;
         pass_frame_q <= rx_frame_i + frame_t'(pass_pick) + 1'b1;
+        pass_column_q <= (pass_sum >= (COLUMN_W + 1)'(COLUMNS)) ?
+            COLUMN_W'(pass_sum - (COLUMN_W + 1)'(COLUMNS)) : COLUMN_W'(pass_sum);
         pass_next_q <= '0;
         bounds_ready_q <= 1'b0;
       end else if (redo_all) begin
@@ -250,6 +283,7 @@ module elw_cts_blocks
   always_ff @(posedge clk_i) begin
     if (footprint_valid_q) begin
       compare_slot_q <= footprint_slot_q;
+      row_q <= row_rdata;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         for (int r = 0; r < REGIONS; r++) begin
           start_q[c][r] <= SPAN_W'(desc_i[c][r].offset) - SPAN_W'(desc_i[c][r].head) -
@@ -274,40 +308,42 @@ module elw_cts_blocks
     end
   end
 
-  // Write into the lanes while the frame is in the horizon, else into the staging bits
-  assign write_lane = compare_valid_q && pass_visible;
-  assign write_staging = compare_valid_q && (pass_ahead == 32'(AHEAD));
+  // ---------------------------------------------------------------------------
+  // Blocked bit RAMs
+  // ---------------------------------------------------------------------------
 
-  assign copy = frame_moved && frame_stepped;
+  // Write the pass's column back into the row read with the descriptors. A
+  // pass that the receiver frame has left behind writes nothing.
+  assign row_write = compare_valid_q && (pass_ahead >= 32'd1) && (pass_ahead <= 32'(AHEAD));
 
-  // Keep each slot's bits in registers of their own, so that no tool takes
-  // the bits for a RAM with a write port per slot. As the receiver frame
-  // moves on, the staging bits go into the lane of the new last frame. A pass
-  // write in the same cycle is newer and goes last.
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
-    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      logic [REGIONS-1:0][LANES-1:0] lanes_q;
-      logic [REGIONS-1:0] staging_q;
-      logic hit;
-
-      assign hit = compare_slot_q == SLOT_W'(s);
-
-      always_ff @(posedge clk_i) begin
-        for (int r = 0; r < REGIONS; r++) begin
-          if (copy) begin
-            lanes_q[r][rx_frame_i[LANE_W-1:0]] <= staging_q[r];
-          end
-          if (write_lane && hit) begin
-            lanes_q[r][pass_frame_q[LANE_W-1:0]] <= verdict[c][r];
-          end
-        end
-        if (write_staging && hit) begin
-          staging_q <= verdict[c];
-        end
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        row_wdata[c][r] = row_q[c][r];
+        row_wdata[c][r][pass_column_q] = verdict[c][r];
       end
+    end
+  end
 
-      assign lanes[c][s]   = lanes_q;
-      assign staging[c][s] = staging_q;
+  // Read with the descriptors, for a request or for a pass
+  assign row_read = request_read_i || desc_read_o;
+  assign row_slot = desc_read_o ? desc_slot_o : request_slot_i;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    for (genvar r = 0; r < REGIONS; r++) begin : g_region
+      elw_ram_1r1w #(
+          .WIDTH(COLUMNS),
+          .DEPTH(SLOTS)
+      ) u_row (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .read_i (row_read),
+          .raddr_i(row_slot),
+          .rdata_o(row_rdata[c][r]),
+          .write_i(row_write),
+          .waddr_i(compare_slot_q),
+          .wdata_i(row_wdata[c][r])
+      );
     end
   end
 
@@ -315,15 +351,28 @@ module elw_cts_blocks
   // Read for the compare stage
   // ---------------------------------------------------------------------------
 
-  // Take the staging bits in the cycle of their copy, so a request issued as
-  // the frame moves sees the new last frame.
-  always_ff @(posedge clk_i) begin
+  // Note the column of the receiver frame in every cycle, so that the compare
+  // stage turns the row read at issue by the frame seen at issue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= '0;
+    end else begin
+      rotate_q <= column_d;
+    end
+  end
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the sixteen frames of the horizon are taken from the turned row
+    logic [2*COLUMNS-1:0] doubled;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [COLUMN_W:0] shift;
+
+    shift = (COLUMN_W + 1)'(rotate_q) + 1'b1;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int r = 0; r < REGIONS; r++) begin
-        blocked_o[c][r] <= lanes[c][read_slot_i][r];
-        if (copy) begin
-          blocked_o[c][r][rx_frame_i[LANE_W-1:0]] <= staging[c][read_slot_i][r];
-        end
+        doubled = {row_rdata[c][r], row_rdata[c][r]} >> shift;
+        blocked_o[c][r] = doubled[LANES-1:0];
       end
     end
   end

@@ -41,7 +41,7 @@ module elw_cts_compare
     input region_desc_t desc_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
     input logic [FH_REGIONS_PER_QUEUE-1:0] region_valid_i[NUM_CHANNELS][FH_QUEUES],
 
-    // Blocked lanes of the slot read
+    // Occurrences of the slot read that sit under a slice, bit k for frame rx_frame_i + k + 1
     input logic [BOOKING_HORIZON-1:0] blocked_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
     // Credit of the slot in compare

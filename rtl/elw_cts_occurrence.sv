@@ -83,7 +83,7 @@ module elw_cts_occurrence
       assign room = booked <= room_left[r];
       assign in_time = limit_open_i[k] ||
           (!limit_none_i[k] && (booked <= reach_left[r][limit_index_i[k]]));
-      assign blocked = blocked_i[r][lane];
+      assign blocked = blocked_i[r][k];
       assign present = region_valid_i[r] && occurs && eligible_i[k];
 
       assign open_o[r][k] = present && room && in_time && !blocked;

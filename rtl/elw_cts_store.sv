@@ -40,7 +40,7 @@ module elw_cts_store
     input frame_t                    base_last_i [NUM_CHANNELS],
     input logic                      base_moved_i,
 
-    // Blocked lanes of the slot addressed with the descriptors
+    // Occurrences under a slice, bit k for the receiver frame at issue plus k + 1
     input logic [BOOKING_HORIZON-1:0] blocked_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
     // Match and region tables
