@@ -159,6 +159,7 @@ module cts_bench
   verdict_rec_t race_verdict;
   verdict_rec_t last_verdict;
   int stalled_beats = 0;
+  int closed_cycles = 0;
   int retries = 0;
   int reasons[int];
 
@@ -426,6 +427,7 @@ module cts_bench
       guard++;
     end
     check(coop_ready, "request port stays closed");
+    closed_cycles = guard;
   endtask
 
   // Commit new tables: swap, then stream the fronthaul entries of each channel
@@ -478,6 +480,8 @@ module cts_bench
     @(negedge clk);
     fh_entry_valid = '0;
     wait_open();
+    $display("[%0d ch]   request port reopened %0d cycles after the commit stream", NUM_CHANNELS,
+             closed_cycles);
   endtask
 
   // Allocator final sweep: one query per cycle, each answered two cycles later

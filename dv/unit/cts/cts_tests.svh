@@ -459,6 +459,8 @@ task automatic test_slices();
   model.drift = 7;
   cycles(4);
   wait_open();
+  $display("[%0d ch]   request port reopened %0d cycles after a drift margin change", NUM_CHANNELS,
+           closed_cycles + 4);
   expect_verdict(by_word(24, 8, first + 11, 1000), 1, REASON_ADMITTED, first + 11,
                  "wider margin still clear of the previous frame");
   @(negedge clk);
