@@ -65,15 +65,17 @@ module elw_cts_blocks
     logic signed [SPAN_W-1:0] after_start;
   } bounds_t;
 
-  // Blocked bits, one RAM per channel and region slot with a row per queue
-  // slot. Frame f keeps column (f - B) mod 17, where B is the receiver frame
-  // of the last jump, so the 17 frames from the receiver frame plus 1 on
-  // never share a column and no bit moves as the receiver frame moves on.
-  logic [COLUMNS-1:0] row_rdata[NUM_CHANNELS][REGIONS];
-  logic [COLUMNS-1:0] row_q[NUM_CHANNELS][REGIONS];
-  logic [COLUMNS-1:0] row_wdata[NUM_CHANNELS][REGIONS];
+  // Blocked bits, one RAM per channel with a row per queue slot and a column
+  // group per region slot. Frame f keeps column (f - B) mod 17, where B is
+  // the receiver frame of the last jump, so the 17 frames from the receiver
+  // frame plus 1 on never share a column and no bit moves as the receiver
+  // frame moves on.
+  logic [REGIONS-1:0][COLUMNS-1:0] row_rdata[NUM_CHANNELS];
+  logic [REGIONS-1:0][COLUMNS-1:0] row_q[NUM_CHANNELS];
+  logic [REGIONS-1:0][COLUMNS-1:0] row_wdata[NUM_CHANNELS];
   logic row_read;
   logic [SLOT_W-1:0] row_slot;
+  logic pass_live_q;
   logic row_write;
   logic [COLUMN_W-1:0] column_q;
   logic [COLUMN_W-1:0] column_d;
@@ -313,8 +315,18 @@ module elw_cts_blocks
   // ---------------------------------------------------------------------------
 
   // Write the pass's column back into the row read with the descriptors. A
-  // pass that the receiver frame has left behind writes nothing.
-  assign row_write = compare_valid_q && (pass_ahead >= 32'd1) && (pass_ahead <= 32'(AHEAD));
+  // pass that the receiver frame has left behind writes nothing. The check is
+  // a cycle late to keep the frame subtraction off the RAM write enables, and
+  // a late write lands in the column of the new last frame, whose pass follows.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_live_q <= 1'b0;
+    end else begin
+      pass_live_q <= (pass_ahead >= 32'd1) && (pass_ahead <= 32'(AHEAD));
+    end
+  end
+
+  assign row_write = compare_valid_q && pass_live_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -330,21 +342,19 @@ module elw_cts_blocks
   assign row_slot = desc_read_o ? desc_slot_o : request_slot_i;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
-    for (genvar r = 0; r < REGIONS; r++) begin : g_region
-      elw_ram_1r1w #(
-          .WIDTH(COLUMNS),
-          .DEPTH(SLOTS)
-      ) u_row (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .read_i (row_read),
-          .raddr_i(row_slot),
-          .rdata_o(row_rdata[c][r]),
-          .write_i(row_write),
-          .waddr_i(compare_slot_q),
-          .wdata_i(row_wdata[c][r])
-      );
-    end
+    elw_ram_1r1w #(
+        .WIDTH(REGIONS * COLUMNS),
+        .DEPTH(SLOTS)
+    ) u_row (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .read_i (row_read),
+        .raddr_i(row_slot),
+        .rdata_o(row_rdata[c]),
+        .write_i(row_write),
+        .waddr_i(compare_slot_q),
+        .wdata_i(row_wdata[c])
+    );
   end
 
   // ---------------------------------------------------------------------------
