@@ -130,7 +130,7 @@ module elw_cts
   frame_t base_last[NUM_CHANNELS];
   logic base_moved;
 
-  // Quiet slices and blocked lanes
+  // Quiet slices and blocked bits
   frame_t pass_frame;
   frame_slices_t pass_slices[NUM_CHANNELS][3];
   frame_t plan_frame[NUM_CHANNELS];

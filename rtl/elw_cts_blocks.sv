@@ -36,7 +36,7 @@ module elw_cts_blocks
     input  logic [         SLOT_W-1:0] request_slot_i,
     output logic [BOOKING_HORIZON-1:0] blocked_o     [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
-    // A lane that a booking can see waits for its pass
+    // A frame that a booking can see waits for its pass
     output logic urgent_o
 );
 
@@ -123,7 +123,7 @@ module elw_cts_blocks
   // Frames to pass over
   // ---------------------------------------------------------------------------
 
-  // Pick the nearest frame first, so that the lanes a booking sees are done first
+  // Pick the nearest frame first, so that the frames a booking sees are done first
   always_comb begin
     pass_found = 1'b0;
     pass_pick  = '0;

@@ -30,7 +30,7 @@ module elw_cts_control
     output logic hold_o,
     output logic exclusive_o,
 
-    // Blocking passes over lanes that a booking can see
+    // Blocking passes over frames that a booking can see
     input logic blocks_urgent_i,
 
     // Commit
@@ -220,7 +220,7 @@ module elw_cts_control
         end
       end
 
-      // Keep requests out until the lanes they can see are up to date
+      // Keep requests out until the frames they can see are up to date
       CONTROL_BLOCKS: begin
         if (!blocks_urgent_i) begin
           state_d = CONTROL_PICK;

@@ -469,7 +469,7 @@ task automatic test_slices();
   cycles(4);
   wait_open();
 
-  // Plan beyond the horizon, so the slices enter the lanes through the staging bits
+  // Plan beyond the horizon, so the slices reach it only as the receiver frame moves on
   clear = frame_now + 17;
   for (int f = 18; f <= 20; f++) open_window(0, frame_now + f, 29800, 400, 8);
 
