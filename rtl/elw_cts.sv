@@ -130,7 +130,7 @@ module elw_cts
   frame_t base_last[NUM_CHANNELS];
   logic base_moved;
 
-  // Quiet slices and blocked lanes
+  // Quiet slices and blocked bits
   frame_t pass_frame;
   frame_slices_t pass_slices[NUM_CHANNELS][3];
   frame_t plan_frame[NUM_CHANNELS];
@@ -376,7 +376,8 @@ module elw_cts
       .desc_read_o       (blocks_read),
       .desc_slot_o       (blocks_slot),
       .desc_i            (desc),
-      .read_slot_i       (desc_slot),
+      .request_read_i    (desc_read),
+      .request_slot_i    (desc_slot),
       .blocked_o         (blocked),
       .urgent_o          (blocks_urgent)
   );

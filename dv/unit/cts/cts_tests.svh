@@ -414,6 +414,7 @@ endtask
 // Footprints against slices of their own frame and of both neighbours
 task automatic test_slices();
   longint first;
+  longint clear;
   $display("[%0d ch] test slices: footprints against multi-frame and neighbouring slices",
            NUM_CHANNELS);
   next_frame();
@@ -458,6 +459,8 @@ task automatic test_slices();
   model.drift = 7;
   cycles(4);
   wait_open();
+  $display("[%0d ch]   request port reopened %0d cycles after a drift margin change", NUM_CHANNELS,
+           closed_cycles + 4);
   expect_verdict(by_word(24, 8, first + 11, 1000), 1, REASON_ADMITTED, first + 11,
                  "wider margin still clear of the previous frame");
   @(negedge clk);
@@ -466,10 +469,16 @@ task automatic test_slices();
   cycles(4);
   wait_open();
 
+  // Plan beyond the horizon, so the slices reach it only as the receiver frame moves on
+  clear = frame_now + 17;
+  for (int f = 18; f <= 20; f++) open_window(0, frame_now + f, 29800, 400, 8);
+
   // Move the lanes on and check every occurrence against the model
-  for (int i = 0; i < 3; i++) begin
+  for (int i = 0; i < 4; i++) begin
     int queues[$] = {13, 23, 24};
     next_frame();
+    expect_verdict(by_word(13, 8, frame_now + 16, 31100), 1, REASON_ADMITTED, clear,
+                   "slices entered at the horizon");
     for (int j = 0; j < 12; j++) begin
       longint frame = frame_now + longint'($urandom_range(4, 17));
       send(by_word(
