@@ -9,6 +9,7 @@ rtl/elw_regs_config.sv
 rtl/elw_regs.sv
 rtl/elw_tod.sv
 rtl/elw_rpt.sv
+rtl/elw_sla_check.sv
 rtl/elw_sla.sv
 rtl/elw_dba_accum.sv
 rtl/elw_dba_carry.sv

@@ -292,7 +292,7 @@ module elw_dba_pass
     home = (NUM_CHANNELS > 1) && (a4_policy_q == POLICY_CH1 || a4_policy_q == POLICY_BOTH_CH1);
   end
 
-  // Carry the assured request of a served queue to the write-back, where it becomes the words missing
+  // Carry the assured request of a served queue to the write-back
   always_comb begin
     refill_state = '0;
     refill_state.missing = (a4_entry_valid_q && (a4_tier_q != TIER_FRONTHAUL) && (|allowed)) ?

@@ -9,10 +9,7 @@ module elw_sla
     input logic rst_ni,
 
     // Discovery settings for the window capacity check
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the discovery enable, period and length are checked here
     input config_t config_shadow_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // ONU tables
     input onu_entry_t onu_active_i[NUM_ONUS],
@@ -57,9 +54,6 @@ module elw_sla
   localparam int unsigned SERVICE_W = $bits(service_entry_t);
   localparam int unsigned BUCKET_W = $bits(bucket_t);
   localparam int unsigned SUM_W = CREDIT_W + 3;
-  localparam int unsigned WINDOW_SUM_W = RATE_INT_W + 1 + QUEUE_W;
-  localparam int unsigned WINDOW_SPAN = 8;
-  localparam int unsigned WINDOW_WORDS = WINDOW_SPAN * WORDS_PER_FRAME;
 
   typedef enum logic [2:0] {
     MODE_CLEAR,
@@ -105,20 +99,18 @@ module elw_sla
   logic      check_pending_q;
   logic      check_reads_done_q;
   logic      check_drained;
+  logic      check_read;
+  logic      check_idle;
   logic      host_start;
   logic      host_write_q;
   logic      table_busy_q;
   logic      ack_q;
-  logic      c1_valid_q;
-  logic      c2_valid_q;
   logic      apply_valid_q;
   logic      fixed_take;
-  logic      fixed_check_q;
   logic      bucket_idle;
 
   assign sweep_last = (sweep_addr_q == queue_t'(NUM_QUEUES - 1));
-  assign check_drained = check_reads_done_q && !c1_valid_q && !c2_valid_q && fixed_done_i &&
-      !fixed_check_q;
+  assign check_drained = check_reads_done_q && check_idle && fixed_done_i;
 
   // Serve a host access only when no commit work waits
   assign host_start = (mode_q == MODE_IDLE) && !swap_pending_q && !check_pending_q &&
@@ -348,186 +340,35 @@ module elw_sla
     end
   end
 
-  assign table_rsp_o.ack   = ack_q;
+  assign table_rsp_o.ack = ack_q;
   assign table_rsp_o.rdata = rdata_q;
 
   // ---------------------------------------------------------------------------
   // Commit check
   // ---------------------------------------------------------------------------
 
-  logic                              check_done_q;
-  commit_status_e                    check_status_q;
-  logic                              c2_entry_valid_q;
-  logic           [      CREDIT_W:0] c2_rate_sum_q;
-  logic           [      RATE_W-1:0] c2_max_rate_q;
-  logic                              c2_burst_fail_q;
-  logic                              c2_range_fail_q;
-  logic                              rate_failed_q;
-  logic                              burst_failed_q;
-  logic                              range_failed_q;
-  logic           [    NUM_ONUS-1:0] onu_seen_q;
-  onu_t                              previous_onu_q;
-  logic                              previous_valid_q;
-  logic                              range_break;
-  len_t                              fixed_length_q;
-  logic                              c2_home_q;
-  logic           [    RATE_INT_W:0] c2_window_words_q;
-  logic           [WINDOW_SUM_W-1:0] window_sum_q      [NUM_CHANNELS];
-  logic signed    [  WINDOW_SUM_W:0] window_room_q;
-  logic                              window_check_q;
-  logic                              window_failed;
-  logic           [WINDOW_LEN_W+3:0] discovery_words;
-
   // Read the burst size of a fixed entry's queue ahead of the sweep
   assign fixed_take = (mode_q == MODE_CHECK) && fixed_valid_i;
   assign fixed_ready_o = fixed_take;
+  assign check_read = (mode_q == MODE_CHECK) && !check_reads_done_q && !fixed_take;
 
-  // An ONU already seen that follows a different ONU breaks its range
-  assign range_break = shadow_entry.valid && previous_valid_q &&
-      (shadow_entry.onu != previous_onu_q) && onu_seen_q[shadow_entry.onu];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c1_valid_q <= 1'b0;
-      c2_valid_q <= 1'b0;
-      fixed_check_q <= 1'b0;
-      onu_seen_q <= '0;
-      previous_onu_q <= '0;
-      previous_valid_q <= 1'b0;
-      rate_failed_q <= 1'b0;
-      burst_failed_q <= 1'b0;
-      range_failed_q <= 1'b0;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        window_sum_q[c] <= '0;
-      end
-      check_done_q   <= 1'b1;
-      check_status_q <= COMMIT_OK;
-    end else begin
-      c1_valid_q <= (mode_q == MODE_CHECK) && !check_reads_done_q && !fixed_take;
-      fixed_check_q <= fixed_take;
-      c2_valid_q <= c1_valid_q;
-
-      // Start a check from a clean ONU map
-      if ((mode_q == MODE_IDLE) && check_pending_q && !swap_pending_q) begin
-        onu_seen_q <= '0;
-        previous_valid_q <= 1'b0;
-        rate_failed_q <= 1'b0;
-        burst_failed_q <= 1'b0;
-        range_failed_q <= 1'b0;
-        for (int c = 0; c < NUM_CHANNELS; c++) begin
-          window_sum_q[c] <= '0;
-        end
-      end
-
-      // Track the ONU order of valid entries
-      if (c1_valid_q && shadow_entry.valid) begin
-        onu_seen_q[shadow_entry.onu] <= 1'b1;
-        previous_onu_q <= shadow_entry.onu;
-        previous_valid_q <= 1'b1;
-      end
-
-      // Fail a valid entry whose burst is shorter than a fixed entry of its queue
-      if (fixed_check_q && shadow_entry.valid && (fixed_length_q > shadow_entry.burst_size)) begin
-        burst_failed_q <= 1'b1;
-      end
-
-      // Collect failures of every entry
-      if (c2_valid_q && c2_entry_valid_q) begin
-        if (c2_rate_sum_q > (CREDIT_W + 1)'(c2_max_rate_q)) begin
-          rate_failed_q <= 1'b1;
-        end
-        if (c2_burst_fail_q) begin
-          burst_failed_q <= 1'b1;
-        end
-        if (c2_range_fail_q) begin
-          range_failed_q <= 1'b1;
-        end
-        for (int c = 0; c < NUM_CHANNELS; c++) begin
-          if (c2_home_q == 1'(c)) begin
-            window_sum_q[c] <= window_sum_q[c] + WINDOW_SUM_W'(c2_window_words_q);
-          end
-        end
-      end
-
-      // Report the first failing check in commit order
-      if (check_start_i) begin
-        check_done_q <= 1'b0;
-      end else if ((mode_q == MODE_CHECK) && check_drained) begin
-        check_done_q <= 1'b1;
-        check_status_q <= rate_failed_q ? COMMIT_SERVICE_RATE :
-            burst_failed_q ? COMMIT_SERVICE_BURST :
-            range_failed_q ? COMMIT_ONU_RANGE :
-            window_failed ? COMMIT_WINDOW_CAPACITY : COMMIT_OK;
-      end
-    end
-  end
-
-  // Add the fixed and assured rates
-  always_ff @(posedge clk_i) begin
-    c2_entry_valid_q <= shadow_entry.valid;
-    c2_rate_sum_q <= {1'b0, shadow_entry.fixed_rate, RATE_FRAC_W'(0)} +
-        (CREDIT_W + 1)'(shadow_entry.assured_rate);
-    c2_max_rate_q <= shadow_entry.max_rate;
-    c2_burst_fail_q <= ({shadow_entry.burst_size, RATE_FRAC_W'(0)} < shadow_entry.max_rate);
-    c2_range_fail_q <= range_break;
-    fixed_length_q <= fixed_length_i;
-    c2_home_q <= (NUM_CHANNELS > 1) &&
-        (shadow_entry.policy == POLICY_CH1 || shadow_entry.policy == POLICY_BOTH_CH1);
-    c2_window_words_q <= (RATE_INT_W + 1)'(shadow_entry.fixed_rate) +
-        (RATE_INT_W + 1)'(shadow_entry.assured_rate[RATE_W-1:RATE_FRAC_W]);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Window capacity
-  // ---------------------------------------------------------------------------
-
-  // Count the discovery windows that an 8-frame span can hold
-  always_comb begin
-    logic [WINDOW_LEN_W+3:0] length;
-    length = (WINDOW_LEN_W + 4)'(config_shadow_i.discovery_length);
-    if (config_shadow_i.discovery_period <= 8'd1) begin
-      discovery_words = (length << 3) + length;
-    end else if (config_shadow_i.discovery_period == 8'd2) begin
-      discovery_words = (length << 2) + length;
-    end else if (config_shadow_i.discovery_period == 8'd3) begin
-      discovery_words = length << 2;
-    end else if (config_shadow_i.discovery_period < 8'd8) begin
-      discovery_words = (length << 1) + length;
-    end else begin
-      discovery_words = length << 1;
-    end
-  end
-
-  // Leave the room for the assured words of eight frames, which may be negative
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_check_q <= 1'b0;
-      window_room_q  <= '0;
-    end else begin
-      window_check_q <= config_shadow_i.discovery_enable;
-      window_room_q <= $signed(
-          (WINDOW_SUM_W + 1)'(WINDOW_WORDS)
-      ) - $signed(
-          (WINDOW_SUM_W + 1)'(discovery_words)
-      );
-    end
-  end
-
-  always_comb begin
-    window_failed = 1'b0;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (window_check_q && ($signed(
-              {1'b0, window_sum_q[c], 3'b000}
-          ) > $signed(
-              (WINDOW_SUM_W + 4)'(window_room_q)
-          ))) begin
-        window_failed = 1'b1;
-      end
-    end
-  end
-
-  assign check_done_o   = check_done_q;
-  assign check_status_o = check_status_q;
+  elw_sla_check #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .config_shadow_i(config_shadow_i),
+      .start_i        (check_start_i),
+      .clean_i        ((mode_q == MODE_IDLE) && check_pending_q && !swap_pending_q),
+      .entry_read_i   (check_read),
+      .fixed_read_i   (fixed_take),
+      .finish_i       ((mode_q == MODE_CHECK) && check_drained),
+      .entry_i        (shadow_entry),
+      .fixed_length_i (fixed_length_i),
+      .done_o         (check_done_o),
+      .status_o       (check_status_o),
+      .idle_o         (check_idle)
+  );
 
   // ---------------------------------------------------------------------------
   // Copy sweep results
@@ -827,7 +668,7 @@ module elw_sla
   `ELW_ASSERT(swap_not_checking, clk_i, rst_ni, commit_swap_i |-> (mode_q != MODE_CHECK))
   `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)
   `ELW_ASSERT_F(table_ack_has_request, clk_i, rst_ni, !ack_q || table_busy_q)
-  `ELW_ASSERT_F(check_done_idle, clk_i, rst_ni, !(check_done_q && (mode_q == MODE_CHECK)))
+  `ELW_ASSERT_F(check_done_idle, clk_i, rst_ni, !(check_done_o && (mode_q == MODE_CHECK)))
   `ELW_ASSERT_KNOWN(outputs_known, clk_i, rst_ni, {
                     check_done_o, busy_o, response_o, table_rsp_o.ack})
 

@@ -1004,9 +1004,9 @@ module tb_dba_env
           words != story_words[q][b]) begin
         errors++;
         $display(
-            "%s: carry story build %0d queue %0d got carry %0d and %0d, %0d words, expected %0d, %0d words",
-            NAME, b, q, got_refill_carry[q], got_debit_carry[q], words, story_carry[q][b],
-            story_words[q][b]);
+            "%s: story build %0d queue %0d got carry %0d and %0d, %0d words, %s %0d, %0d words",
+            NAME, b, q, got_refill_carry[q], got_debit_carry[q], words, "expected",
+            story_carry[q][b], story_words[q][b]);
       end
     end
     if (errors == 0) begin
