@@ -39,52 +39,50 @@ module elw_sla_check
   localparam int unsigned WINDOW_WORDS = WINDOW_SPAN * WORDS_PER_FRAME;
   localparam int unsigned DISCOVERY_W = WINDOW_LEN_W + 4;
 
-  logic                              c1_valid_q;
-  logic                              c2_valid_q;
-  logic                              fixed_check_q;
-  logic                              check_done_q;
-  commit_status_e                    check_status_q;
-  logic                              c2_entry_valid_q;
-  logic           [      CREDIT_W:0] c2_rate_sum_q;
-  logic           [      RATE_W-1:0] c2_max_rate_q;
-  logic                              c2_burst_fail_q;
-  logic                              c2_range_fail_q;
-  logic                              rate_failed_q;
-  logic                              burst_failed_q;
-  logic                              range_failed_q;
-  logic           [    NUM_ONUS-1:0] onu_seen_q;
-  onu_t                              previous_onu_q;
-  logic                              previous_valid_q;
-  logic                              range_break;
-  len_t                              fixed_length_q;
-  logic                              c2_home_q;
-  logic           [    RATE_INT_W:0] c2_window_words_q;
-  logic           [WINDOW_SUM_W-1:0] window_sum_q      [NUM_CHANNELS];
-  logic           [ DISCOVERY_W-1:0] discovery_words_q;
-  logic signed    [  WINDOW_SUM_W:0] window_room_q;
-  logic                              window_check_q;
-  logic                              window_failed;
-  logic           [ DISCOVERY_W-1:0] discovery_words;
+  // Results gathered over the sweep
+  typedef struct packed {
+    logic [NUM_ONUS-1:0] onu_seen;
+    logic previous_valid;
+    logic rate_failed;
+    logic burst_failed;
+    logic range_failed;
+    logic [NUM_CHANNELS-1:0][WINDOW_SUM_W-1:0] window_sum;
+  } tally_t;
+
+  tally_t                           tally_q;
+  logic                             c1_valid_q;
+  logic                             c2_valid_q;
+  logic                             fixed_check_q;
+  logic                             check_done_q;
+  commit_status_e                   check_status_q;
+  logic                             c2_entry_valid_q;
+  logic           [     CREDIT_W:0] c2_rate_sum_q;
+  logic           [     RATE_W-1:0] c2_max_rate_q;
+  logic                             c2_burst_fail_q;
+  logic                             c2_range_fail_q;
+  onu_t                             previous_onu_q;
+  logic                             range_break;
+  len_t                             fixed_length_q;
+  logic                             c2_home_q;
+  logic           [   RATE_INT_W:0] c2_window_words_q;
+  logic           [DISCOVERY_W-1:0] discovery_words_q;
+  logic signed    [ WINDOW_SUM_W:0] window_room_q;
+  logic                             window_check_q;
+  logic                             window_failed;
+  logic           [DISCOVERY_W-1:0] discovery_words;
 
   // An ONU already seen that follows a different ONU breaks its range
-  assign range_break = entry_i.valid && previous_valid_q && (entry_i.onu != previous_onu_q) &&
-      onu_seen_q[entry_i.onu];
+  assign range_break = entry_i.valid && tally_q.previous_valid && (entry_i.onu != previous_onu_q) &&
+      tally_q.onu_seen[entry_i.onu];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c1_valid_q <= 1'b0;
       c2_valid_q <= 1'b0;
       fixed_check_q <= 1'b0;
-      onu_seen_q <= '0;
+      tally_q <= '0;
       previous_onu_q <= '0;
-      previous_valid_q <= 1'b0;
-      rate_failed_q <= 1'b0;
-      burst_failed_q <= 1'b0;
-      range_failed_q <= 1'b0;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        window_sum_q[c] <= '0;
-      end
-      check_done_q   <= 1'b1;
+      check_done_q <= 1'b1;
       check_status_q <= COMMIT_OK;
     end else begin
       c1_valid_q <= entry_read_i;
@@ -93,42 +91,35 @@ module elw_sla_check
 
       // Start a check from a clean ONU map and empty sums
       if (clean_i) begin
-        onu_seen_q <= '0;
-        previous_valid_q <= 1'b0;
-        rate_failed_q <= 1'b0;
-        burst_failed_q <= 1'b0;
-        range_failed_q <= 1'b0;
-        for (int c = 0; c < NUM_CHANNELS; c++) begin
-          window_sum_q[c] <= '0;
-        end
+        tally_q <= '0;
       end
 
       // Track the ONU order of valid entries
       if (c1_valid_q && entry_i.valid) begin
-        onu_seen_q[entry_i.onu] <= 1'b1;
+        tally_q.onu_seen[entry_i.onu] <= 1'b1;
         previous_onu_q <= entry_i.onu;
-        previous_valid_q <= 1'b1;
+        tally_q.previous_valid <= 1'b1;
       end
 
       // Fail a valid entry whose burst is shorter than a fixed entry of its queue
       if (fixed_check_q && entry_i.valid && (fixed_length_q > entry_i.burst_size)) begin
-        burst_failed_q <= 1'b1;
+        tally_q.burst_failed <= 1'b1;
       end
 
       // Collect failures and home channel sums of every entry
       if (c2_valid_q && c2_entry_valid_q) begin
         if (c2_rate_sum_q > (CREDIT_W + 1)'(c2_max_rate_q)) begin
-          rate_failed_q <= 1'b1;
+          tally_q.rate_failed <= 1'b1;
         end
         if (c2_burst_fail_q) begin
-          burst_failed_q <= 1'b1;
+          tally_q.burst_failed <= 1'b1;
         end
         if (c2_range_fail_q) begin
-          range_failed_q <= 1'b1;
+          tally_q.range_failed <= 1'b1;
         end
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (c2_home_q == 1'(c)) begin
-            window_sum_q[c] <= window_sum_q[c] + WINDOW_SUM_W'(c2_window_words_q);
+            tally_q.window_sum[c] <= tally_q.window_sum[c] + WINDOW_SUM_W'(c2_window_words_q);
           end
         end
       end
@@ -138,9 +129,9 @@ module elw_sla_check
         check_done_q <= 1'b0;
       end else if (finish_i) begin
         check_done_q <= 1'b1;
-        check_status_q <= rate_failed_q ? COMMIT_SERVICE_RATE :
-            burst_failed_q ? COMMIT_SERVICE_BURST :
-            range_failed_q ? COMMIT_ONU_RANGE :
+        check_status_q <= tally_q.rate_failed ? COMMIT_SERVICE_RATE :
+            tally_q.burst_failed ? COMMIT_SERVICE_BURST :
+            tally_q.range_failed ? COMMIT_ONU_RANGE :
             window_failed ? COMMIT_WINDOW_CAPACITY : COMMIT_OK;
       end
     end
@@ -203,7 +194,7 @@ module elw_sla_check
     window_failed = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (window_check_q && ($signed(
-              {1'b0, window_sum_q[c], 3'b000}
+              {1'b0, tally_q.window_sum[c], 3'b000}
           ) > $signed(
               (WINDOW_SUM_W + 4)'(window_room_q)
           ))) begin
