@@ -238,6 +238,26 @@ module tb_model;
     return model;
   endfunction
 
+  // Set up one channel with discovery windows at a given offset and length
+  function automatic elw_model discovery_setup(bit [31:0] discovery, int offset, int length);
+    elw_model model;
+    model = setup(1);
+    model.host_write(DISCOVERY, discovery);
+    model.host_write(DISCOVERY_WINDOW, 32'(offset));
+    model.host_write(DISCOVERY_LENGTH, 32'(length));
+    return model;
+  endfunction
+
+  // ONU 1 holds fixed queue 10 at word 30000 for 1000 words in every frame
+  function automatic void write_fixed_onu(elw_model model);
+    write_onu(model, 1, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 1000);
+  endfunction
+
+  function automatic void tick_range(elw_model model, int unsigned first, int unsigned last);
+    for (int unsigned r = first; r <= last; r++) model.frame_tick(r);
+  endfunction
+
   // Commit the tables, enable, and build frame 102 at receiver frame 100
   function automatic void start(elw_model model);
     model.commit_accepted();
@@ -256,16 +276,13 @@ module tb_model;
     bit [63:0] expected[$];
 
     $display("case budget: tail, window and head item of the next frame");
-    model = setup(1);
+    model = discovery_setup(32'h0000_0101, 20000, 500);
     write_onu(model, 1, 1, 0);
     write_periodic(model, 0, 0, PERIODIC_FIXED, 11, 1, 1, 1, 100, 50);
     write_periodic(model, 0, 1, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 1000);
     write_periodic(model, 0, 2, PERIODIC_FIXED, 12, 1, 1, 1, 48500, 200);
-    model.host_write(DISCOVERY, 32'h0000_0101);
-    model.host_write(DISCOVERY_WINDOW, 20000);
-    model.host_write(DISCOVERY_LENGTH, 500);
     start(model);
-    for (int r = 101; r <= 116; r++) model.frame_tick(r);
+    tick_range(model, 101, 116);
     check("built frame", model.last_built_frame(), 118);
 
     // Gaps [101,20000), [20500,29979) and [31001,48679) hold 47056 words
@@ -944,14 +961,10 @@ module tb_model;
     elw_expected_t arrivals[$];
 
     $display("case fallback window: a fallback carries no quiet window");
-    model = setup(1);
-    write_onu(model, 1, 1, 0);
-    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 1000);
-    model.host_write(DISCOVERY, 32'h0000_0101);
-    model.host_write(DISCOVERY_WINDOW, 20000);
-    model.host_write(DISCOVERY_LENGTH, 500);
+    model = discovery_setup(32'h0000_0101, 20000, 500);
+    write_fixed_onu(model);
     start(model);
-    for (int r = 101; r <= 117; r++) model.frame_tick(r);
+    tick_range(model, 101, 117);
     model.get_expected(0, 118, arrivals);
     check("normal replay", arrivals.size(), 2);
     check("normal replay has the window", arrivals[0].window, 1);
@@ -972,10 +985,7 @@ module tb_model;
     window_t  window;
 
     $display("case discovery restart: the cadence restarts, and a period of 0 means 1");
-    model = setup(1);
-    model.host_write(DISCOVERY, 32'h0000_0401);
-    model.host_write(DISCOVERY_WINDOW, 20000);
-    model.host_write(DISCOVERY_LENGTH, 100);
+    model = discovery_setup(32'h0000_0401, 20000, 100);
     start(model);
     model.frame_tick(101);
     model.planned_window(0, 118, window);
@@ -984,7 +994,7 @@ module tb_model;
     check("119 has no window", window.valid, 0);
 
     model.word_restart();
-    for (int r = 0; r <= 4; r++) model.frame_tick(r);
+    tick_range(model, 0, 4);
     model.planned_window(0, 18, window);
     check("18 is a discovery frame", window.valid && window.discovery, 1);
     model.planned_window(0, 19, window);
@@ -992,10 +1002,7 @@ module tb_model;
     model.planned_window(0, 22, window);
     check("22 is a discovery frame", window.valid && window.discovery, 1);
 
-    model = setup(1);
-    model.host_write(DISCOVERY, 32'h0000_0001);
-    model.host_write(DISCOVERY_WINDOW, 20000);
-    model.host_write(DISCOVERY_LENGTH, 100);
+    model = discovery_setup(32'h0000_0001, 20000, 100);
     start(model);
     model.frame_tick(101);
     model.frame_tick(102);
@@ -1013,10 +1020,7 @@ module tb_model;
     window_t  window;
 
     $display("case enable toggle: only a disabled tick restarts the count");
-    model = setup(1);
-    model.host_write(DISCOVERY, 32'h0000_0401);
-    model.host_write(DISCOVERY_WINDOW, 20000);
-    model.host_write(DISCOVERY_LENGTH, 100);
+    model = discovery_setup(32'h0000_0401, 20000, 100);
     start(model);
     model.host_write(CONTROL, 0);
     model.host_write(CONTROL, 1);
@@ -1082,16 +1086,13 @@ module tb_model;
   // in frame 118 under the discovery window [19990,20040), and both refill 200 words a frame.
   function automatic elw_model coop_setup();
     elw_model model;
-    model = setup(1);
+    model = discovery_setup(32'h0000_4001, 19990, 50);
     write_onu(model, 30, 1, 0);
     write_periodic(model, 0, 0, PERIODIC_FRONTHAUL, 200, 0, 0, 30, 10000, 100);
     write_periodic(model, 0, 1, PERIODIC_FRONTHAUL, 202, 7, 118, 30, 20000, 100);
     write_periodic(model, 0, 2, PERIODIC_FRONTHAUL, 200, 0, 0, 30, 30000, 100);
     write_service(model, 200, 30, TIER_FRONTHAUL, POLICY_CH0, 1, 0, 1000, 0, 200 << 8);
     write_service(model, 202, 30, TIER_FRONTHAUL, POLICY_CH0, 1, 0, 1000, 0, 200 << 8);
-    model.host_write(DISCOVERY, 32'h0000_4001);
-    model.host_write(DISCOVERY_WINDOW, 19990);
-    model.host_write(DISCOVERY_LENGTH, 50);
     start(model);
     model.frame_tick(101);
     return model;
@@ -1286,6 +1287,240 @@ module tb_model;
     check_verdict("time invalid after the restart", got, verdict(4, 200, REASON_TIME_INVALID));
   endtask
 
+  // A discovery window of 80,000 words at 40,000 of 118 quiets all of 119 and [0, 22800) of 120
+  task automatic case_slices();
+    elw_model model;
+    frame_slices_t slices;
+    bit [63:0] records[$];
+    bit [63:0] expected[$];
+
+    $display("case slices: a window over three frames and the fixed entry under it");
+    model = discovery_setup(32'h0000_0801, 40000, 80000);
+    write_fixed_onu(model);
+    start(model);
+    tick_range(model, 101, 116);
+
+    model.frame_slices(0, 118, slices);
+    check("open slice of 118", slices.open.valid && slices.open.start == 40000, 1);
+    check("open slice end of 118", slices.open_end, 48600);
+    check("no tail in 118", slices.tail_end, 0);
+    model.frame_slices(0, 119, slices);
+    check("tail of 119", slices.tail_end, 48600);
+    check("nothing opens in 119", slices.open.valid, 0);
+    model.frame_slices(0, 120, slices);
+    check("tail of 120", slices.tail_end, 22800);
+    check("limit of 118 stops at the frame end", model.build_limit[0], 48600);
+
+    // Send the window's length 80,000 as 1 in length_high and 14,464 in length
+    model.get_map(0, 118, records);
+    expected = '{
+        header(MAP_NORMAL, 2, 118),
+        grant(10, 1, 30000, 1000, 0, FIXED_FIRST),
+        grant(0, 0, 40000, 14464, 0, WINDOW_FIRST) | 64'd1
+    };
+    check_records("map of 118 with a long window", records, expected);
+
+    model.frame_tick(117);
+    check("fixed entry of 119 suspended", model.suspended_count[0], 1);
+    check("suspension event names the channel", model.has_event_data(EVT_ITEM_SUSPENDED, 10, 0), 1);
+    check("suspended fixed words not preloaded", model.fixed_words[10], 0);
+    model.get_map(0, 119, records);
+    check_records("map of 119 is empty", records, '{header(MAP_NORMAL, 0, 119)});
+    model.frame_tick(118);
+    check("fixed entry of 120 kept", model.suspended_count[0], 1);
+    check("ITEMS_SUSPENDED", model.counter_register(16'h0098), 1);
+  endtask
+
+  // Fronthaul queue 200 of ONU 1 crosses from word 48,100 of every odd frame into a forced
+  // discovery window at word 200 of every even frame, built up to frame 104
+  function automatic elw_model crossing_setup();
+    elw_model model;
+    model = discovery_setup(32'h0000_0201, 200, 2000);
+    write_onu(model, 1, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FRONTHAUL, 200, 1, 1, 1, 48100, 1200);
+    write_service(model, 200, 1, TIER_FRONTHAUL, POLICY_CH0, 1, 0, 4000, 0, 2000 << 8);
+    start(model);
+    tick_range(model, 101, 102);
+    return model;
+  endfunction
+
+  // A footprint is judged against the next frame when it ends past 48,600 and against the frame
+  // before when it starts below 0
+  task automatic case_boundary();
+    elw_model model;
+    window_t  window;
+    bit [63:0] got;
+
+    $display("case boundary: suspension across the frame boundary both ways");
+    model = crossing_setup();
+    check("both windows forced at a maximum deferral of 0", model.forced_count[0], 2);
+    check("forced events", model.event_count(EVT_WINDOW_FORCED, 0), 2);
+    check("nothing deferred", model.deferred_count[0], 0);
+
+    // Skip the blocked occurrence of 117 for a request due by word 0 of 118
+    check("117 blocked", model.occurrence_blocked(0, 117, model.periodic_active[0][0]), 1);
+    check("115 free", model.occurrence_blocked(0, 115, model.periodic_active[0][0]), 0);
+    check("119 blocked", model.occurrence_blocked(0, 119, model.periodic_active[0][0]), 1);
+    model.time_snapshot(1, 0, 102, 0, 1000, 0, 0);
+    got = request(model, 1, 200, 80, 2_000_000);
+    check_verdict("latest free occurrence", got, verdict(1, 200, REASON_ADMITTED, 0, 115, 48100));
+    model.planned_window(0, 120, window);
+    check("120 opens at word 200", window.valid && window.start == 200, 1);
+    tick_range(model, 103, 115);
+    check("crossing occurrence of 117 suspended", model.suspended_count[0], 1);
+    check("suspension of queue 200", model.has_event_data(EVT_ITEM_SUSPENDED, 200, 0), 1);
+
+    model = discovery_setup(32'h0000_0101, 48000, 600);
+    write_onu(model, 1, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 10, 300);
+    start(model);
+    tick_range(model, 101, 116);
+    check("entry of 118 kept, with no window in 117", model.suspended_count[0], 0);
+    check("limit of 118 from the head of 119", model.build_limit[0], 48600 - 11);
+    model.frame_tick(117);
+    check("entry of 119 meets the slice of 118", model.suspended_count[0], 1);
+    check("nothing forced", model.forced_count[0], 0);
+  endtask
+
+  // A ranging window meeting the region of every frame is deferred twice and forced, and the
+  // next request waits for the end of the first window
+  task automatic case_deferral();
+    elw_model model;
+    window_t  window;
+    bit [63:0] records[$];
+
+    $display("case deferral: two deferrals, a forced window, waiting and a full queue");
+    model = setup(1);
+    write_onu(model, 1, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FRONTHAUL, 200, 0, 0, 1, 20000, 1000);
+    write_service(model, 200, 1, TIER_FRONTHAUL, POLICY_CH0, 1, 0, 4000, 0, 2000 << 8);
+    model.host_write(DISCOVERY, 32'h0002_0000);
+    model.host_write(RANGING_WINDOW, {16'd65535, 16'd19000});
+    check("channel 1 refused in the single build", model.ranging_refused(32'h0000_0107), 1);
+    model.host_write(RANGING, 32'h0000_0007);
+    model.host_write(RANGING, 32'h0000_0008);
+    start(model);
+    model.frame_tick(101);
+    check("two deferrals", model.deferred_count[0], 2);
+    check("deferral events", model.event_count(EVT_WINDOW_DEFERRED, 0), 2);
+    model.frame_tick(102);
+    check("forced at the third try", model.forced_count[0], 1);
+    model.planned_window(0, 120, window);
+    check("window of onu 7 in 120", window.valid && !window.discovery && window.onu == 7, 1);
+    check("WINDOW_DEFERRED", model.counter_register(16'h0090), 2);
+    check("WINDOW_FORCED", model.counter_register(16'h0094), 1);
+    model.frame_tick(103);
+    model.planned_window(0, 121, window);
+    check("onu 8 waits for the end of the window", window.valid, 0);
+    check("waiting is not a deferral", model.deferred_count[0], 2);
+    model.frame_tick(104);
+    check("onu 8 deferred once", model.deferred_count[0], 3);
+
+    for (int i = 0; i < 14; i++) model.host_write(RANGING, 32'h0000_0009);
+    check("queue of 16", model.ranging_waiting(0), 16);
+    check("a full queue refuses", model.ranging_refused(32'h0000_0009), 1);
+
+    tick_range(model, 105, 118);
+    model.get_map(0, 120, records);
+    check("map of 120 holds only the window", records.size(), 2);
+    check("window record", records[1], grant(0, 7, 19000, 65535, 0, 5'b00101));
+    model.map_outcome(0, 120, 0);
+    check("normal commit removes the request", model.ranging_waiting(0), 15);
+    check("no requeue", model.event_count(EVT_RANGING_REQUEUED), 0);
+  endtask
+
+  // A fallback and a restart both return a planned request with an event
+  task automatic case_requeue();
+    elw_model model;
+    window_t  window;
+
+    $display("case requeue: fallback and restart return the request");
+    model = setup(1);
+    model.host_write(RANGING_WINDOW, {16'd500, 16'd1000});
+    model.host_write(RANGING, 32'h0000_0009);
+    start(model);
+    tick_range(model, 101, 116);
+    model.map_outcome(0, 118, 1);
+    check("fallback requeues onu 9", model.has_event(EVT_RANGING_REQUEUED, 9), 1);
+    check("request kept", model.ranging_waiting(0), 1);
+    model.frame_tick(117);
+    model.planned_window(0, 135, window);
+    check("planned again into 135", window.valid && window.onu == 9, 1);
+    model.word_restart();
+    check("restart requeues it again", model.event_count(EVT_RANGING_REQUEUED, 9), 2);
+    model.planned_window(0, 135, window);
+    check("restart forgets the plan", window.valid, 0);
+    check("request still queued", model.ranging_waiting(0), 1);
+  endtask
+
+  // Pulses at 1,500 of 118 and 100 of 119 measure 500 and 47,700, and a window without a
+  // pulse reports silence once it ends
+  task automatic case_ranging_result();
+    elw_model model;
+    elw_expected_t arrivals[$];
+
+    $display("case ranging result: measurements across the boundary and silence");
+    model = discovery_setup(32'h0000_0801, 1000, 70000);
+    start(model);
+    tick_range(model, 101, 116);
+    model.get_expected(0, 118, arrivals);
+    check("expected window length", arrivals[0].length, 70000);
+    model.map_outcome(0, 118, 0);
+    model.frame_tick(117);
+    model.delimiter(0, 118, 1500);
+    model.delimiter(0, 119, 100);
+    check("result at 500", model.has_event_data(EVT_RANGING_RESULT, 0, 500), 1);
+    check("result at 47700", model.has_event_data(EVT_RANGING_RESULT, 0, 47700), 1);
+    tick_range(model, 118, 124);
+    check("no silence for a measured window", model.event_count(EVT_RANGING_SILENT), 0);
+    model.map_outcome(0, 126, 0);
+    tick_range(model, 125, 128);
+    check("silent window", model.has_event_data(EVT_RANGING_SILENT, 0, 0), 1);
+  endtask
+
+  // A window over all of 118 leaves queue 5 short of its 2,000 assured words, which raise the
+  // caps of 119 to 126
+  task automatic case_carry();
+    elw_model model;
+
+    $display("case carry: assured words lost to a slice");
+    model = discovery_setup(32'h0000_4001, 0, 55000);
+    write_onu(model, 2, 1, 0);
+    write_service(model, 5, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 2000, 2000 << 8, 2000 << 8);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.upstream_record(0, report(5, 99, 32'h4000_0000));
+    model.host_write(CONTROL, 1);
+    tick_range(model, 100, 116);
+    check("nothing granted in 118", model.granted_dynamic(5), 0);
+    check("carry of 2000", model.queue_carry(5), 2000);
+    model.frame_tick(117);
+    check("credit of 119 above the cap", model.credit_words(5), 4000);
+    check("granted 4000 in 119", model.granted_dynamic(5), 4000);
+    tick_range(model, 118, 124);
+    check("cap of 126 still raised", model.carry_cap(5), 4000 << 8);
+    model.frame_tick(125);
+    check("cap of 127 back at burst_size", model.carry_cap(5), 2000 << 8);
+  endtask
+
+  // WINDOW_CAPACITY at a period of 8 allows 23,600 assured words beside two 100,000-word windows
+  task automatic case_window_capacity();
+    elw_model model;
+
+    $display("case window capacity: the commit check on the shadow banks");
+    model = setup(1);
+    write_service(model, 1, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 30000, (23600 << 8) + 128,
+                  30000 << 8);
+    model.host_write(DISCOVERY_LENGTH, 100000);
+    check("discovery disabled", model.window_capacity_ok(), 1);
+    model.host_write(DISCOVERY, 32'h0000_0801);
+    check("exact fit", model.window_capacity_ok(), 1);
+    write_service(model, 2, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 1, 30000, 0, 30000 << 8);
+    check("one word over", model.window_capacity_ok(), 0);
+    model.host_write(DISCOVERY, 32'h0000_0001);
+    check("period 0 counts nine windows", model.window_capacity_ok(), 0);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1317,6 +1552,13 @@ module tb_model;
     case_coop_booking();
     case_coop_trim();
     case_coop_lost();
+    case_slices();
+    case_boundary();
+    case_deferral();
+    case_requeue();
+    case_ranging_result();
+    case_carry();
+    case_window_capacity();
     $finish;
   end
 
