@@ -166,7 +166,7 @@ task automatic window_requests_for(int unsigned queue, longint unsigned frame, i
   longint word_now;
   longint target;
   longint deadline_ns;
-  while (model.last_built_frame() + 1 < frame) wait_ticks(1);
+  while (model.last_built_frame() + 1 < frame) window_run(1);
   u_du.wait_safe();
   word_now = longint'(absolute_word(current_frame, word_count));
   target = longint'(absolute_word(frame, offset)) + 200;
@@ -205,6 +205,10 @@ endtask
 task automatic window_expect_model();
   bit [31:0] data;
   wait_word(30_000);
+
+  // Close the model's windows that ended before now, since the design reports silence at the
+  // window end and the model only at the next tick
+  model.close_quiet(longint'(absolute_word(current_frame, word_count)) - 100);
   window_drain_events();
   reg_read(REG_EVENT_STATUS, data);
   check(data[31:16] == 0, $sformatf("%0d events dropped", data[31:16]));
