@@ -148,6 +148,11 @@ task automatic window_run(int unsigned frames);
   end
 endtask
 
+// Run until the model has built a frame, at most 40 frames
+task automatic window_run_until(longint unsigned frame);
+  for (int f = 0; f < 40 && model.last_built_frame() < frame; f++) window_run(1);
+endtask
+
 // First frame at or after a given one in which the model plans a window on a channel
 function automatic longint unsigned window_planned_frame(int unsigned channel,
                                                          longint unsigned from);
@@ -166,7 +171,16 @@ task automatic window_requests_for(int unsigned queue, longint unsigned frame, i
   longint word_now;
   longint target;
   longint deadline_ns;
-  while (model.last_built_frame() + 1 < frame) window_run(1);
+  int unsigned waited;
+
+  // Wait for the seal of the frame before, at most 40 frames
+  waited = 0;
+  while (model.last_built_frame() + 1 < frame && waited < 40) begin
+    window_run(1);
+    waited++;
+  end
+  check(model.last_built_frame() + 1 == frame, $sformatf(
+        "frame %0d is the first open for booking, %0d is", frame, model.last_built_frame() + 1));
   u_du.wait_safe();
   word_now = longint'(absolute_word(current_frame, word_count));
   target = longint'(absolute_word(frame, offset)) + 200;
@@ -297,12 +311,12 @@ task automatic test_window_forced();
   coop_random_requests(window_queues, 12, 20, 200);
 
   blocked_before = env.coop.rejected[REASON_BLOCKED];
-  window_requests_for(100, forced_frame, 20_000, 4);
+  if (forced_frame != 0) window_requests_for(100, forced_frame, 20_000, 4);
   check(env.coop.rejected[REASON_BLOCKED] > blocked_before, $sformatf(
         "%0d requests for the occurrence under the forced window refused as blocked",
         env.coop.rejected[REASON_BLOCKED] - blocked_before));
 
-  while (model.last_built_frame() < forced_frame + 2) window_run(1);
+  window_run_until(forced_frame + 2);
   window_run(env.tables.map_lead + 2);
   check(window_answers_sent > 0, "onu 5 answered inside the forced window");
   check(model.has_event_data(EVT_RANGING_RESULT, 5, 600), "model measured onu 5 at word 600");
@@ -337,7 +351,7 @@ task automatic test_discovery_spread();
     window_run(1);
   end
 
-  while (model.last_built_frame() < first_frame + 3) window_run(1);
+  window_run_until(first_frame + 3);
   window_run(env.tables.map_lead + 3);
   check(window_answers_sent >= 2, $sformatf("%0d answers sent", window_answers_sent));
   check(model.has_event_data(EVT_RANGING_RESULT, 0, 1500), "model measured the near ONU");
@@ -386,12 +400,12 @@ task automatic test_window_boundary();
   end
 
   blocked_before = env.coop.rejected[REASON_BLOCKED];
-  window_requests_for(100, even_frame - 1, 48_100, 3);
+  if (even_frame != 0) window_requests_for(100, even_frame - 1, 48_100, 3);
   check(env.coop.rejected[REASON_BLOCKED] > blocked_before, $sformatf(
         "%0d requests for the crossing occurrence refused as blocked",
         env.coop.rejected[REASON_BLOCKED] - blocked_before));
 
-  while (model.last_built_frame() < even_frame + 4) window_run(1);
+  window_run_until(even_frame + 4);
   window_run(env.tables.map_lead + 2);
   check(model.suspended_count[0] > 0, $sformatf(
         "model suspended %0d occurrences", model.suspended_count[0]));
