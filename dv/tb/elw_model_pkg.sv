@@ -918,7 +918,7 @@ package elw_model_pkg;
         discovery_next[channel] = frame + period;
       end else begin
         ranging_queue[channel][request].planned = 1;
-        ranging_queue[channel][request].frame = frame;
+        ranging_queue[channel][request].frame   = frame;
       end
     endfunction
 
@@ -949,8 +949,8 @@ package elw_model_pkg;
       longint first;
       longint stop;
       slices = '0;
-      first = longint'(frame) * FRAME_WORDS;
-      stop = first + FRAME_WORDS;
+      first  = longint'(frame) * FRAME_WORDS;
+      stop   = first + FRAME_WORDS;
       foreach (windows[channel][i]) begin
         if (windows[channel][i].first_word < first && windows[channel][i].end_word > first) begin
           slices.tail_end = word_t'(min2(int'(windows[channel][i].end_word - first), FRAME_WORDS));
@@ -961,8 +961,7 @@ package elw_model_pkg;
           slices.open.onu = onu_t'(windows[channel][i].onu);
           slices.open.start = word_t'(windows[channel][i].start);
           slices.open.length = window_len_t'(windows[channel][i].length);
-          slices.open_end =
-              word_t'(min2(int'(windows[channel][i].end_word - first), FRAME_WORDS));
+          slices.open_end = word_t'(min2(int'(windows[channel][i].end_word - first), FRAME_WORDS));
         end
       end
     endfunction
@@ -1149,7 +1148,8 @@ package elw_model_pkg;
 
     // Reserved range [0, stop) that sends no record
     static function elw_model_item_t head_item(elw_model_item_e kind, int stop);
-      return '{
+      return
+      '{
           kind: kind,
           start: 0,
           stop: stop,
@@ -1159,7 +1159,8 @@ package elw_model_pkg;
           length: 0,
           discovery: 0,
           entry: -1
-      };
+      }
+      ;
     endfunction
 
     function void reserve(int channel, int unsigned frame, output elw_model_item_t items[$]);
@@ -1256,7 +1257,8 @@ package elw_model_pkg;
         gap_total += budget_gaps[channel][i].stop - budget_gaps[channel][i].start;
       end
       reserved_records = 0;
-      foreach (items[i]) if (items[i].kind != ITEM_TAIL && items[i].kind != ITEM_SLICE) reserved_records++;
+      foreach (items[i])
+      if (items[i].kind != ITEM_TAIL && items[i].kind != ITEM_SLICE) reserved_records++;
       capacity[channel] = max2(gap_total - budget_gaps[channel].size() * overhead_max(), 0);
       slots[channel] = max2(MAX_GRANTS - reserved_records - budget_gaps[channel].size(), 0);
       budget_capacity[channel] = capacity[channel];
@@ -1429,7 +1431,9 @@ package elw_model_pkg;
         cap = int'(entry.burst_size) << CAP_SHIFT;
         credit[queue] = clamp(
             credit[queue] + int'(entry.max_rate) - (int'(entry.fixed_rate) << CAP_SHIFT),
-            carry_cap(queue));
+            carry_cap(
+                queue)
+        );
         fixed_credit[queue] =
             clamp(fixed_credit[queue] + (int'(entry.fixed_rate) << CAP_SHIFT), cap);
         allowance[queue] = clamp(allowance[queue] + int'(entry.assured_rate), carry_cap(queue));
@@ -1454,8 +1458,11 @@ package elw_model_pkg;
             pointer_moved = 1;
             next_pointer  = queue;
           end
-          if (words < request && eligible_any(queue) &&
-              has_slice(home_channel(entry.policy), frame)) begin
+          if (words < request && eligible_any(
+                  queue
+              ) && has_slice(
+                  home_channel(entry.policy), frame
+              )) begin
             raise_carry(queue, frame, request - words);
           end
         end
@@ -2175,8 +2182,13 @@ package elw_model_pkg;
     function bit occurrence_blocked(int channel, int unsigned frame, periodic_entry_t entry);
       longint base;
       base = longint'(frame) * FRAME_WORDS + longint'(entry.offset);
-      return meets_slice(channel, base - longint'(onu_pre(int'(entry.onu))),
-                         base + longint'(entry.length) + longint'(margin()));
+      return meets_slice(
+          channel,
+          base - longint'(onu_pre(
+              int'(entry.onu)
+          )),
+          base + longint'(entry.length) + longint'(margin())
+      );
     endfunction
 
     // Convert a deadline to an absolute receiver word with the latest snapshot
@@ -2313,10 +2325,10 @@ package elw_model_pkg;
       bookings[key].words += words;
       fh_outstanding[queue] += words;
 
-      verdict.admit = 1;
-      verdict.reason = REASON_ADMITTED;
+      verdict.admit   = 1;
+      verdict.reason  = REASON_ADMITTED;
       verdict.channel = best_channel[0];
-      verdict.frame = rframe_t'(best_frame);
+      verdict.frame   = rframe_t'(best_frame);
       return verdict;
     endfunction
 
@@ -2438,8 +2450,9 @@ package elw_model_pkg;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         entry = service_shadow[q];
         if (!entry.valid) continue;
-        assured[home_channel(entry.policy)] +=
-            longint'(entry.fixed_rate) + longint'(entry.assured_rate >> RATE_FRAC_W);
+        assured[home_channel(
+            entry.policy
+        )] += longint'(entry.fixed_rate) + longint'(entry.assured_rate >> RATE_FRAC_W);
       end
       for (int c = 0; c < int'(num_channels); c++) begin
         if (8 * assured[c] + longint'(spans) * longint'(host_config.discovery_length) >

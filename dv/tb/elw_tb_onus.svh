@@ -71,8 +71,9 @@ class elw_tb_onus;
     pulse = 0;
     while (answers[channel].size() > 0 && answers[channel][0] <= now) begin
       if (answers[channel][0] == now) pulse = 1;
-      else check(0, $sformatf("channel %0d answer at word %0d came after its time", channel,
-                              answers[channel][0]));
+      else
+        check(0, $sformatf(
+              "channel %0d answer at word %0d came after its time", channel, answers[channel][0]));
       void'(answers[channel].pop_front());
     end
     return pulse;

@@ -10,7 +10,7 @@ typedef struct {
 } window_span_t;
 
 typedef struct {
-  bit [7:0] kind;
+  bit [7:0]  kind;
   bit [15:0] id;
   bit [19:0] data;
 } window_event_t;
@@ -43,7 +43,7 @@ task automatic window_drain_events();
     if (!event_word[31]) break;
     reg_read(REG_EVENT_DATA, data);
     item.kind = event_word[23:16];
-    item.id = event_word[15:0];
+    item.id   = event_word[15:0];
     item.data = data[19:0];
     window_events.push_back(item);
   end
@@ -109,8 +109,7 @@ function automatic void window_collect();
 endfunction
 
 // Check every burst footprint and actual arrival against every window seen
-function automatic void window_check_spans(span_t spans[$], int unsigned channel,
-                                           string what);
+function automatic void window_check_spans(span_t spans[$], int unsigned channel, string what);
   longint unsigned key;
   foreach (spans[i]) begin
     if (spans[i].window) continue;
@@ -185,8 +184,13 @@ task automatic window_requests_for(int unsigned queue, longint unsigned frame, i
   word_now = longint'(absolute_word(current_frame, word_count));
   target = longint'(absolute_word(frame, offset)) + 200;
   deadline_ns = (target - word_now) * 125_000 / longint'(FRAME_WORDS);
-  info($sformatf("windows: %0d requests of queue %0d due by word %0d of frame %0d", count, queue,
-                 offset + 200, frame));
+  info($sformatf(
+       "windows: %0d requests of queue %0d due by word %0d of frame %0d",
+       count,
+       queue,
+       offset + 200,
+       frame
+       ));
   for (int i = 0; i < count; i++) coop_post(queue, 20 + 10 * i, deadline_ns);
   u_du.wait_all_verdicts();
 endtask
@@ -246,19 +250,24 @@ task automatic window_expect_model();
             ));
     end
     if (model.events[i].kind == EVT_ITEM_SUSPENDED) begin
-      check(window_event_seen(EVT_ITEM_SUSPENDED, model.events[i].id, model.events[i].data),
-            $sformatf(
-            "suspension of queue %0d on channel %0d raised", model.events[i].id, model.events[i].data
-            ));
+      check(
+          window_event_seen(EVT_ITEM_SUSPENDED, model.events[i].id, model.events[i].data),
+          $sformatf(
+          "suspension of queue %0d on channel %0d raised", model.events[i].id, model.events[i].data
+          ));
     end
   end
   foreach (window_event_kinds[k]) begin
     check(window_event_count(window_event_kinds[k]) == model.event_count(window_event_kinds[k]),
           $sformatf(
           "%0d events of type 0x%02h, model %0d",
-          window_event_count(window_event_kinds[k]),
+          window_event_count(
+              window_event_kinds[k]
+          ),
           window_event_kinds[k],
-          model.event_count(window_event_kinds[k])
+          model.event_count(
+              window_event_kinds[k]
+          )
           ));
   end
   foreach (window_counters[k]) begin
@@ -267,7 +276,9 @@ task automatic window_expect_model();
           "register 0x%04h reads 0x%08h, model 0x%08h",
           window_counters[k],
           data,
-          model.counter_register(window_counters[k])
+          model.counter_register(
+              window_counters[k]
+          )
           ));
   end
   check(window_arrivals_checked > 0, $sformatf(
@@ -295,13 +306,15 @@ task automatic test_window_forced();
   info("windows: ranging request for onu 5, and one for a missing channel");
   window_answer_offsets = {600};
   request = {23'd0, 1'b0, 8'd5};
-  u_host.write_expect(REG_RANGING, request, model.ranging_refused(request) ? RESP_SLVERR : RESP_OKAY);
+  u_host.write_expect(REG_RANGING, request, model.ranging_refused(request
+                      ) ? RESP_SLVERR : RESP_OKAY);
   request = {23'd0, 1'b1, 8'd5};
-  u_host.write_expect(REG_RANGING, request, model.ranging_refused(request) ? RESP_SLVERR : RESP_OKAY);
+  u_host.write_expect(REG_RANGING, request, model.ranging_refused(request
+                      ) ? RESP_SLVERR : RESP_OKAY);
   window_run(6);
   check(model.forced_count[0] == 1 && model.deferred_count[0] == 3, $sformatf(
-        "model deferred %0d and forced %0d windows", model.deferred_count[0],
-        model.forced_count[0]));
+        "model deferred %0d and forced %0d windows", model.deferred_count[0], model.forced_count[0]
+        ));
 
   forced_frame = window_planned_frame(0, model.last_built_frame() + 1);
   check(forced_frame != 0, "model planned the forced window");
@@ -314,7 +327,8 @@ task automatic test_window_forced();
   if (forced_frame != 0) window_requests_for(100, forced_frame, 20_000, 4);
   check(env.coop.rejected[REASON_BLOCKED] > blocked_before, $sformatf(
         "%0d requests for the occurrence under the forced window refused as blocked",
-        env.coop.rejected[REASON_BLOCKED] - blocked_before));
+        env.coop.rejected[REASON_BLOCKED] - blocked_before
+        ));
 
   window_run_until(forced_frame + 2);
   window_run(env.tables.map_lead + 2);
@@ -382,7 +396,9 @@ task automatic test_window_boundary();
 
   window_run(4);
   even_frame = 0;
-  for (longint unsigned f = model.last_built_frame() + 1; f < model.last_built_frame() + 20; f++) begin
+  for (
+      longint unsigned f = model.last_built_frame() + 1; f < model.last_built_frame() + 20; f++
+  ) begin
     window_t window;
     model.planned_window(0, f, window);
     if (window.valid && f % 2 == 0) begin
@@ -403,7 +419,8 @@ task automatic test_window_boundary();
   if (even_frame != 0) window_requests_for(100, even_frame - 1, 48_100, 3);
   check(env.coop.rejected[REASON_BLOCKED] > blocked_before, $sformatf(
         "%0d requests for the crossing occurrence refused as blocked",
-        env.coop.rejected[REASON_BLOCKED] - blocked_before));
+        env.coop.rejected[REASON_BLOCKED] - blocked_before
+        ));
 
   window_run_until(even_frame + 4);
   window_run(env.tables.map_lead + 2);

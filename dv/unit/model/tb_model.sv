@@ -1348,7 +1348,7 @@ module tb_model;
   // before when it starts below 0
   task automatic case_boundary();
     elw_model model;
-    window_t  window;
+    window_t window;
     bit [63:0] got;
 
     $display("case boundary: suspension across the frame boundary both ways");
@@ -1386,7 +1386,7 @@ module tb_model;
   // next request waits for the end of the first window
   task automatic case_deferral();
     elw_model model;
-    window_t  window;
+    window_t window;
     bit [63:0] records[$];
 
     $display("case deferral: two deferrals, a forced window, waiting and a full queue");
