@@ -19,7 +19,7 @@ cycles of the 71,875 in a frame.
 =====  =====================  ============================================  ==================
 Step   Unit                   Work                                          Core cycles
 =====  =====================  ============================================  ==================
-1      ``elw_rng``            windows of T and T + 1, EqD updates of T      a few
+1      ``elw_rng``            slices of T - 1 to T + 1, EqD updates of T    a few
 2      ``elw_plc``            reserved list, gaps, budget, fixed preload    about 300
 3      ``elw_dba``            refill and assured pass                       1,024
 4      ``elw_dba``            non-assured and best-effort rounds            up to 8,192
@@ -80,7 +80,10 @@ Module                     Work
 ``elw_rng_filter``         residual filter per ONU
 ``elw_rng_updates``        filter and host update queues, oldest first
 ``elw_rng_queue``          one update queue in RAM
-``elw_rng_window``         quiet window planning
+``elw_rng_window``         quiet window planning, slice table, window counters
+``elw_rng_fronthaul``      fronthaul entries of the channel and the deferral check
+``elw_rng_requests``       directed ranging queue with planned marks
+``elw_rng_events``         event queue of the equalization unit
 =========================  ==============================================================
 
 Between units, every transfer that may wait uses a valid and ready pair.
@@ -103,7 +106,7 @@ A write of ``COMMIT`` makes the register block send one start pulse to every
 table checker and wait until each reports done. The service checker in
 ``elw_sla`` sweeps the 1,024 shadow service entries in queue order. The
 periodic checker of each channel in ``elw_plc`` walks its 128 shadow entries
-once for the order and window checks, then compares every pair of used
+once for the order check, then compares every pair of used
 entries for overlaps, then checks the carried tail.
 
 The first half of ``SERVICE_BURST`` needs both tables. During its walk, each
@@ -120,6 +123,27 @@ In the placement unit test a full periodic table takes 16,680 core cycles to
 check, most of them in the pair comparisons (``make unit-plc``). The service
 checker needs 1,024 cycles plus one per fixed entry, so it does not lengthen
 a commit.
+
+Quiet slices in placement
+-------------------------
+
+Each build latches the quiet slices of T - 1, T and T + 1 when
+``slices_valid_i`` is high. The reserved-list builder writes the carried tail
+and the tail slice of T as one item from word 0, ending at the larger of the
+two, and the opening slice of T as the window item, the only slice that
+becomes a record. The window record carries the whole 19-bit length, but its
+footprint in T ends at ``open_end`` for the gaps, the merge and the carried
+tail. A window that runs past word 48,599 therefore leaves no carried tail,
+and its later slices reach the following builds as their tail slices.
+
+The scan decides suspension in a stage of its own. It compares each footprint
+with the six slices, all shifted up by one frame so that no bound is
+negative, so a slice of T - 1 or T + 1 can only meet a footprint that crosses
+the frame boundary. Footprint and slice bounds are registers, and the twelve
+18-bit compares end in one register. A fixed entry whose ONU is blocked is
+dropped before this compare, so it raises ``EVT_FIXED_DROPPED`` and never
+``EVT_ITEM_SUSPENDED``. The reserved list stays within 273 cycles of the
+build start (``make unit-plc``).
 
 Memories
 --------
@@ -148,7 +172,8 @@ sweep buffer, two copies           512         1R1W       plc
 EqD table                          256         1R1W       rng
 residual filters                   256         1R1W       rng
 update queues, two                 256         1R1W       rng
-window plans                       32          1R1W       rng
+window slices                      32          1R1W       rng
+fronthaul entries, two banks       256         1R1W       rng
 map buffers, two                   1,024       1RW        map
 expected-arrival table, ten banks  512         1R1W       brx
 queue counters                     1,024       1R1W       evt
@@ -181,6 +206,42 @@ Two bucket requests for one queue must be at least two cycles apart, which
 the allocator meets because every pass visits each queue once. A commit swap
 waits until the bucket requests in flight have written, because the copy
 sweep then takes the bucket write port.
+
+Quiet window planning
+---------------------
+
+``elw_rng_window`` keeps the quiet slices of each planned frame in a 32-entry
+table, indexed by the low frame bits and tagged with the whole frame number,
+so a stale entry reads as empty. At a build start the planner reads the
+slices of T - 1, T and T + 1 in three cycles and hands them to placement five
+cycles after the start. The plan of T + 16 then runs beside the build. It
+waits 512 cycles first, and longer while a fronthaul stream is still open,
+because a commit swapped at this tick streams its entries in that time and
+the plan must use them.
+
+``elw_rng_fronthaul`` keeps the channel's fronthaul entries in two banks of a
+256-entry RAM. A stream writes the bank that the walk does not use, and the
+banks swap at its last beat. The deferral check reads one entry at a time and
+registers it before use. It forms the entry's footprint relative to word 0
+of frame P - 2 and moves it one frame per cycle over frames P - 2 to P + 6, so
+a footprint that crosses a frame boundary is compared in the frame it
+reaches. Each step compares 21-bit positions once, and the walk stops at the
+first occurrence that meets the window. A planned window's slices are written
+and broadcast one frame per cycle from P to the frame in which it ends. A
+plan takes ``520 + 14 n + f`` core cycles for ``n`` stored entries and ``f``
+written frames, at most 2,319 (``make unit-rng``).
+
+``elw_rng_requests`` keeps the 16 directed ranging requests in flops in write
+order, each with its planned mark and frame. A committed frame is matched
+against the marks one cycle after the commit, and in the next cycle a normal
+map removes its request while a fallback or lost map returns it.
+``elw_rng_events`` merges receiver results, requeue reports, planner events
+and EqD update events into one 16-entry FIFO. Receiver results cannot wait
+and go first.
+
+The register block holds a second ``RANGING`` write to a channel for four
+cycles after the request pulse of the first, so the queue's full flag always
+counts the earlier request when the next write is decided.
 
 Cooperative path
 ----------------
@@ -297,7 +358,19 @@ by then is dropped and counted as late.
 
 Each slot compares its strobe and window positions with the word counter
 shifted back by the slot's residual, so the slot follows its ONU's tracked
-residual until its first strobe fires. A delimiter pulse goes to the oldest
+residual until its first strobe fires.
+
+A quiet window can stay open through six frames, beyond the one-frame reach
+of the position arithmetic, so a window slot keeps its last word as a count
+from its start instead of a close position. One 19-bit counter in
+``elw_brx_slots`` counts the words since the open window's first word. Windows
+of one channel never overlap, so this counter serves every slot. A pulse in a
+window reports the count as its ranging word, and the window closes in the
+word where the count reaches its last word. Slots retire in order, so the
+bursts after a long window wait behind it while each still fires its strobes
+and takes its pulse. Only bursts whose arming word falls before the window's
+end are armed while it is open, and the eight slots hold them (at most four
+in use in ``make unit-brx``). A delimiter pulse goes to the oldest
 open window that holds it. Results leave through an eight-entry queue towards
 the clock-domain crossing.
 
@@ -362,7 +435,8 @@ match               map frame          start word plus residual        measured,
                                                                        saturated
 missing             map frame          start word plus residual used   0
 unexpected          pulse frame        pulse word                      0
-ranging             map frame          pulse word less window start    0
+ranging             map frame          pulse word less window start,   0
+                                       19 bits
 silent window       map frame          window start                    0
 ==================  =================  ==============================  =========
 

@@ -627,7 +627,8 @@ The reserved items of ``T`` on channel ``c`` are:
   footprint is compared with the slices of ``T``, with those of ``T - 1``
   (shifted down by 48,600) when it starts below 0, and with those of ``T + 1``
   (shifted up by 48,600) when it ends above 48,600. A suspended fixed entry is
-  not preloaded, so its fixed credit is kept.
+  not preloaded, so its fixed credit is kept. A fixed entry left out for an
+  inactive or blocked ONU is not compared with the slices.
 
 The build limit is ``48600 + min(h, MAX_SPAN)``, where ``h`` is the smallest
 footprint start among the quiet slices of ``T + 1`` and the periodic entries of

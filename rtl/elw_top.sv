@@ -140,6 +140,12 @@ module elw_top
   logic ranging_request;
   onu_t ranging_onu;
   logic ranging_channel;
+  logic [NUM_CHANNELS-1:0] ranging_full;
+  logic [15:0] window_deferred[NUM_CHANNELS];
+  logic [15:0] window_forced[NUM_CHANNELS];
+  logic [15:0] items_suspended[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] quiet_frame;
+  logic [BURST_W-1:0] sla_carry;
 
   table_req_t table_req;
   table_rsp_t table_rsp[TABLE_PORTS];
@@ -208,6 +214,10 @@ module elw_top
       .ranging_request_o (ranging_request),
       .ranging_onu_o     (ranging_onu),
       .ranging_channel_o (ranging_channel),
+      .ranging_full_i    (ranging_full),
+      .window_deferred_i (window_deferred),
+      .window_forced_i   (window_forced),
+      .items_suspended_i (items_suspended),
       .table_req_o       (table_req),
       .table_rsp_i       (table_rsp),
       .event_o           (event_bus[EVENT_REGS])
@@ -293,11 +303,14 @@ module elw_top
   sla_rsp_t sla_rsp;
   logic sla_busy;
 
-  elw_sla u_sla (
+  elw_sla #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_sla (
       .clk_i          (clk_core_i),
       .rst_ni         (rst_core_n),
       .onu_active_i   (onu_active),
       .onu_shadow_i   (onu_shadow),
+      .config_shadow_i(config_shadow),
       .check_start_i  (check_start),
       .check_done_o   (check_done[CHECK_SLA]),
       .check_status_o (check_status[CHECK_SLA]),
@@ -311,6 +324,7 @@ module elw_top
       .fixed_done_i   (fixed_done),
       .request_i      (sla_request),
       .request_data_i (sla_req),
+      .request_carry_i(sla_carry),
       .response_o     (sla_response),
       .response_data_o(sla_rsp),
       .table_req_i    (table_req),
@@ -354,6 +368,8 @@ module elw_top
       .budget_valid_i      (budget_valid),
       .budget_i            (budget),
       .blocked_onus_i      (blocked_onus),
+      .quiet_frame_i       (quiet_frame),
+      .sla_carry_o         (sla_carry),
       .rpt_lock_o          (rpt_lock),
       .demand_request_o    (demand_request),
       .demand_queue_o      (demand_queue),
@@ -456,9 +472,10 @@ module elw_top
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
 
-    logic windows_valid;
-    window_t window_this;
-    window_t window_next;
+    logic slices_valid;
+    frame_slices_t slices_prev;
+    frame_slices_t slices_this;
+    frame_slices_t slices_next;
     logic build_valid;
     logic build_ready;
     map_entry_t build_entry;
@@ -503,9 +520,11 @@ module elw_top
         .build_start_i     (build_start),
         .build_frame_i     (build_frame),
         .timeline_restart_i(timeline_restart),
-        .windows_valid_i   (windows_valid),
-        .window_this_i     (window_this),
-        .window_next_i     (window_next),
+        .slices_valid_i    (slices_valid),
+        .slices_prev_i     (slices_prev),
+        .slices_this_i     (slices_this),
+        .slices_next_i     (slices_next),
+        .suspended_count_o (items_suspended[ch]),
         .blocked_onus_i    (blocked_onus[ch]),
         .preload_valid_o   (preload_valid[ch]),
         .preload_ready_i   (preload_ready[ch]),
@@ -544,9 +563,16 @@ module elw_top
         .build_frame_i      (build_frame),
         .ranging_request_i  (ranging_request && (ranging_channel == 1'(ch))),
         .ranging_onu_i      (ranging_onu),
-        .windows_valid_o    (windows_valid),
-        .window_this_o      (window_this),
-        .window_next_o      (window_next),
+        .slices_valid_o     (slices_valid),
+        .slices_prev_o      (slices_prev),
+        .slices_this_o      (slices_this),
+        .slices_next_o      (slices_next),
+        .quiet_this_o       (quiet_frame[ch]),
+        .fh_entry_valid_i   (fh_entry_valid[ch]),
+        .fh_entry_i         (fh_entry[ch]),
+        .ranging_full_o     (ranging_full[ch]),
+        .deferred_count_o   (window_deferred[ch]),
+        .forced_count_o     (window_forced[ch]),
         .blocked_onus_o     (blocked_onus[ch]),
         .window_plan_valid_o(window_plan_valid[ch]),
         .window_plan_o      (window_plan[ch]),

@@ -199,7 +199,7 @@ class elw_tb_env;
   function void add_window(int unsigned channel, longint unsigned frame, map_grant_t grant);
     span_t span;
     span.start  = absolute_word(frame, grant.start_word);
-    span.finish = span.start + grant.length;
+    span.finish = span.start + {grant.length_high, grant.length};
     span.onu    = grant.onu;
     span.frame  = frame;
     span.window = 1;
