@@ -360,8 +360,6 @@ Offset   Name                  Type   Reset       Fields
 0x0094   ``WINDOW_FORCED``     RO     0           windows forced, same layout
 0x0098   ``ITEMS_SUSPENDED``   RO     0           periodic occurrences suspended under a
                                                   quiet slice, same layout
-0x009C   ``COMMIT_FRAME``      RO     0           effective frame ``E`` of the last accepted
-                                                  commit
 =======  ====================  =====  ==========  ================================================
 
 Table accesses are answered by the unit that owns the table. If it does not
@@ -456,32 +454,17 @@ ONU statistics (read only)
 Commit
 ------
 
-Writing 1 to ``COMMIT`` starts the table checks on the shadow banks. The
-checks take ``E``, the effective frame, as ``NEXT_FRAME + 17`` when they
-start. ``COMMIT_STATUS`` reads ``COMMIT_PENDING`` while the checks run and
-then the outcome. When every check passes, the commit is accepted at the next
-frame tick if that tick builds ``E - 17``; a tick that passes while the checks
-run starts them again with the new ``E``. ``E`` is then the first frame that
-is neither planned nor open for booking, and the accepted ``E`` reads in
-``COMMIT_FRAME``.
-
-An accepted commit takes effect at frame ``E`` for every shadowed table and
-shadowed register at once. The shadow and active banks swap at the tick that
-builds ``E``, before that build reads any table, and ``EVT_COMMIT_DONE`` is
-raised with the receiver frame of that tick. Every build before ``E`` uses
-the old banks, except that the build of ``E - 1`` takes the periodic entries
-of ``E`` that end its build limit from the new periodic, ONU and profile
-tables. The cooperative path does not book any frame at or after ``E`` until
-the swap, and after the swap it books them against the new tables. When a
-tick finds building disabled, or the timeline restarts, an accepted commit
-that has not taken effect swaps at that tick.
-
-``STATUS.commit_pending`` stays set from the request until the swap, and the
-hardware then copies the new active bank into the new shadow bank. Host
-writes to a shadowed table or register and ``COMMIT`` writes return
-``SLVERR`` from the request until the swap, and host accesses to a shadow
-bank wait during the copy. When a check fails, nothing changes, ``COMMIT_STATUS`` gives the
-first failing check in the order below and ``EVT_COMMIT_REFUSED`` is raised.
+Writing 1 to ``COMMIT`` starts the table checks on the shadow banks.
+``COMMIT_STATUS`` reads ``COMMIT_PENDING`` while the checks run and then the
+outcome. ``STATUS.commit_pending`` stays set from the request until the swap. A
+request while one is pending returns ``SLVERR``. When every check passes, the
+shadow and active banks swap at the next frame tick, before the build of that
+tick reads any table, and ``EVT_COMMIT_DONE`` is raised with the frame of that
+tick. After the swap the hardware copies the new active bank into the new
+shadow bank. Host accesses to a shadow bank wait during that copy. When a
+check fails, nothing changes, ``COMMIT_STATUS`` gives the first failing check
+in the order below and ``EVT_COMMIT_REFUSED`` is raised. Host writes to a
+shadowed table while a commit is pending return ``SLVERR``.
 
 ====================  =============================================================
 Status                Check on the shadow banks
@@ -490,10 +473,8 @@ Status                Check on the shadow banks
 ``PERIODIC_OVERLAP``  No two entries that can occur in the same frame overlap, and
                       no entry's footprint that runs past word 48,599 overlaps an
                       entry of the following frame, footprints taken with overhead.
-``CARRIED_TAIL``      No entry of the shadow table that occurs in ``E`` has a footprint
-                      that starts inside the footprint of an entry of the active table
-                      that occurs in ``E - 1`` and runs past word 48,599, each footprint
-                      taken with the profiles of its own table.
+``CARRIED_TAIL``      No entry of the frame built at the swap tick starts inside the
+                      footprint carried into it from the frame before.
 ``SERVICE_RATE``      For every valid service entry, ``fixed_rate + assured_rate``
                       is at most ``max_rate``.
 ``SERVICE_BURST``     For every valid service entry, ``burst_size`` covers the
@@ -580,8 +561,8 @@ word domain is up, every tick starts the build of one frame ``T``. The first
 build after a tick that found the block disabled, or after a timeline restart,
 builds ``T = R + L``, and every later build builds the frame after the previous
 one. Clearing and setting ``CONTROL.enable`` between two ticks does not restart
-the count. A commit that takes effect at a tick swaps the tables one cycle
-after the tick, and the build starts one cycle after that.
+the count. A pending commit swaps the
+tables one cycle after the tick, and the build starts one cycle after that.
 
 The build of frame ``T`` runs these steps, on every channel at once:
 
