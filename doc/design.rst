@@ -164,6 +164,7 @@ deficits                           1,024       1R1W       dba
 last grant frames                  1,024       1R1W       dba
 fixed words of the build           1,024       1R1W       dba
 refund accumulator                 1,024       1R1W       dba
+assured carries                    1,024       1R1W       dba
 periodic table, two banks          128         1RW        plc
 reserved list                      130         1R1W       plc
 gap list                           131         1R1W       plc
@@ -195,6 +196,7 @@ Storage                Unit    Read to write    Writes forwarded
 token buckets          sla     4 cycles         3
 queue state            rpt     3 cycles         3
 fixed words, refunds   dba     3 cycles         3
+assured carries        dba     4 cycles         3
 queue counters         evt     4 cycles         4
 =====================  ======  ===============  ================
 
@@ -245,6 +247,30 @@ counts the earlier request when the next write is decided.
 
 Cooperative path
 ----------------
+
+Blocking under quiet slices is decided ahead of the requests.
+``elw_cts_windows`` keeps the whole slices of every planned frame, 32 entries
+per channel indexed by the low frame bits. ``elw_cts_blocks`` turns them into
+one blocked bit per channel, region slot, queue slot and frame, held in one
+``elw_ram_1r1w`` per channel of 64 rows by 68 bits. Frame f uses column
+``(f - B) mod 17``, where B is the receiver frame at the last jump of the frame
+count, so the 16 frames a booking can see and the frame after them never
+share a column and no bit moves when the receiver frame moves on. A pass works
+out one frame for every queue slot. It reads the descriptors of one slot in
+each cycle in which no request can issue, forms each region's footprint
+``[offset - head - m, offset + length + m)``, compares it with bounds taken
+once from the slices of the frame and its two neighbours, and writes the
+frame's column back. A plan marks its frame and both neighbours, and each
+frame tick marks the frame that has just come within 17 frames. A commit, a
+change of ``DRIFT_MARGIN``, a timeline restart and a jump of the receiver
+frame mark all 17 frames. While a marked frame lies inside the booking
+horizon, the sequencer closes the request port, lets the requests in flight
+finish and waits for the passes. A pass takes about 65 cycles, so after a
+commit the port stays closed about 1,100 cycles longer (``make unit-cts``).
+Plans normally lie beyond the horizon, and their passes run beside the
+requests. The compare stage reads the blocked bits of the request's slot
+with its descriptors and turns the row by the receiver frame of the issue
+cycle, so the request pipeline keeps its stages and latencies.
 
 ``elw_cts`` admits a request in a fixed pipeline and books it with one read
 and one write of its booking store. The stages and their core cycles are
@@ -387,8 +413,10 @@ Module                Job
 Allocator pipeline
 ------------------
 
-The refill front end requests the bucket refill as it issues a queue and
-places its other reads so that each answer is registered before it is used.
+The refill front end reads a queue's assured carry as it issues the queue and
+requests the bucket refill five stages later, with the carry in force on
+``sla_carry_o``. It places its other reads so that each answer is registered
+before it is used.
 The last grant frame is read ``SLA_LATENCY - 4`` stages after the issue, the
 fixed words ``SLA_LATENCY - 3`` stages after it and the demand
 ``SLA_LATENCY - 1 - RPT_LATENCY`` stages after it, so the demand arrives one
@@ -400,6 +428,21 @@ that queue addresses the state, deficit, fixed-word and refund RAMs. The rounds
 register both reads and then compute the demand and credit limit and the new
 deficit side by side. The final sweep registers the state, fixed-word and
 refund reads before they fan out to the placement FIFOs and the debit adders.
+
+The assured carry of each queue lives in ``elw_dba_carry``, a two-port RAM of
+1,024 entries that holds the carried words and the frame of the last
+shortfall. A carry is in force when the build frame lies one to eight frames
+after its stored frame. The pass records in the queue state the words missing
+from a queue's assured request when frame T is quiet on the queue's home
+channel, and the final sweep raises the carry by those words in the same
+read-modify-write that reads the cap for its debit, so the debit of frame T
+still sees the carry from before. A reset or a timeline restart clears every
+carry. In ``elw_sla`` the cap of the general credit and of the allowance is
+the burst size plus the carry, formed one stage ahead of the clamp and held
+within the bucket width. The service checker in ``elw_sla_check`` adds each
+valid entry's fixed rate and integer assured rate to the sum of its home
+channel during its sweep and compares the sums when the sweep ends, so
+``WINDOW_CAPACITY`` adds no cycle to a commit.
 
 The capacity and slot recurrences of the grant unit are one subtract and a
 select per cycle. Capacity is held in 18 bits, the width of the largest gap

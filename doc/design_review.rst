@@ -4,7 +4,10 @@ Design review findings
 The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. Each finding below was worked through a
 concrete case, and the plan was changed. A second reading of the plan, with
-the same rules, gave the findings S1 to S6. The last column names the test or
+the same rules, gave the findings S1 to S6. The redesign of quiet windows
+that S4 and S5 called for was read once more by a reviewer with only the
+requirements and the plan, who worked cases through it and found W1 to W5.
+The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
 
@@ -139,18 +142,22 @@ yet says so.
      - Two new ONUs 20 km apart answer one discovery grant 77,760 words
        apart, beyond a window of at most one frame.
      - high
-     - Not fixed. Windows that span several frames are not built, and the
-       case is a known issue.
-     - not yet written, the fix is not built
+     - Windows are up to 291,600 words (six frames) long, kept as quiet
+       slices of every frame they cover, and the receiver keeps a window open
+       across frame boundaries.
+     - unit-rng (windows of one, two, six and seven frames); unit-brx
+       (windows across frames); top ``discovery_spread``
    * - S5
      - A commit adds a fronthaul region under a quiet window that was planned
        earlier. The region is booked and its grant would be sent inside the
        window.
      - high
-     - Placement drops a fronthaul entry that overlaps the quiet window of its
-       frame, so nothing is sent inside the window. The admitted booking is
-       then missed, which remains a known issue.
-     - not yet written
+     - Admission judges every occurrence against the planned slices, so a
+       region added later is blocked, and placement suspends it. A commit
+       that moves a booked region still drops its bookings as misses,
+       because commits take effect at the next tick and not at frame ``E``.
+     - unit-cts (slices planned before the region); the top-level test of
+       both cases is not yet written, and the moved region is a known issue
    * - S6
      - Dynamic grants spend the credit that a periodic fixed grant of 800
        words every 8 frames needs, so the final sweep overdraws the bucket.
@@ -161,3 +168,46 @@ yet says so.
        ``fixed_credit`` (800 words every 8 frames with assured 50 and maximum
        200, granted words within both credits, assured rate over every 8
        frames)
+   * - W1
+     - A fronthaul region at offset 48,100, 1,200 words long, has a footprint
+       that runs into the next frame, where a window starts at word 200. It
+       was admitted and then dropped by placement.
+     - high
+     - Every footprint is judged against the slices of every frame it
+       touches, by the planner, by placement and by admission alike.
+     - unit-rng, unit-plc and unit-cts (footprints across the boundary both
+       ways); top ``window_boundary``
+   * - W2
+     - An old fixed entry's footprint carries into frame ``E`` and the new
+       table adds an entry under it. Both tables pass their own checks and
+       two ONUs collide.
+     - high
+     - Not fixed. Commits take effect at the next tick, and the check
+       compares the new table with the tail already carried.
+     - not yet written, the fix is not built
+   * - W3
+     - A profile commit moves a booked occurrence's footprint into a slice,
+       and a service commit applies 17 frames before the periodic entry it
+       matches is removed.
+     - high
+     - Not fixed. Commits take effect at the next tick.
+     - not yet written, the fix is not built
+   * - W4
+     - A directed ranging request planned into a frame whose map falls back
+       or is lost is never ranged.
+     - medium
+     - A planned request stays queued until a normal map with its window
+       commits and returns to the head with an event otherwise. A full queue
+       refuses the write with ``SLVERR``.
+     - unit-rng (requeue after fallback, lost map and restart); unit-regs
+       (``SLVERR`` when full, back-to-back writes); top ``ranging_requeue`` and
+       ``ranging_queue``
+   * - W5
+     - A 77,760-word discovery window quiets a whole frame, and a queue with a
+       4,000-word cap gets 28,000 of 32,000 assured words over 8 frames.
+     - high
+     - Assured words lost under a slice carry past the cap for 8 frames, and
+       the commit check refuses a discovery length and cadence that leaves
+       too little capacity.
+     - unit-dba and unit-sla (carry, ``WINDOW_CAPACITY``); top
+       ``window_assured`` on both builds
