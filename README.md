@@ -45,6 +45,12 @@ arrives. The core runs at 575 MHz and the PHY word clock at 388.8 MHz
   refunds of dropped grants.
 - Word-exact receiver strobes, delimiter windows, residual tracking and EqD
   updates.
+- Ranging in service: discovery and directed ranging windows of up to six
+  frames, planned 16 frames ahead, deferred around fronthaul regions up to a
+  maximum and then forced, kept as quiet slices of every frame they cover.
+  Periodic occurrences under a slice are suspended and blocked at admission,
+  a directed ranging request is re-queued after a fallback or lost map, and
+  assured service lost under a slice is carried for 8 frames.
 - Cooperative fronthaul admission: deadline conversion from time of day,
   bookings in periodic fronthaul regions within a 16-frame horizon, a credit
   mirror per fronthaul queue, and a verdict with its reason.
@@ -125,17 +131,23 @@ this revision.
   Layout, hold timing and the fast corner have not been run.
 - The dual build has about one million cells, 420,000 of them in `elw_cts`,
   most of them flops of the region descriptors.
-- Quiet windows are at most one frame long, so a discovery window cannot
-  cover a delay spread above one frame (design review S4). Deferral of a
-  window around fronthaul regions is not built.
-- A periodic table commit applies from the next build, not from the first
-  frame not yet open for booking. A fronthaul entry under a window planned
-  earlier is dropped from the map and its booking counts as a miss (design
-  review S5).
-- `elw_cts` judges a quiet window against a fronthaul entry's payload, while
-  placement uses its footprint with overhead. A booking can therefore be
-  admitted in an occurrence that placement then drops as a miss. The
-  top-level test `coop_window` shows it and is listed in `dv/tests/known.txt`.
+- A table commit takes effect at the next tick, not at the first frame that
+  is neither planned nor open for booking (frame `E`, the build frame plus
+  17). A commit that moves or removes a booked fronthaul region therefore
+  drops its bookings as deadline misses, a new fixed entry can meet the
+  footprint of an old entry that crosses into its first frame (design review
+  W2), and a profile or service commit applies before the periodic entries
+  planned with it (W3). Windows planned before a commit keep their slices,
+  so nothing arrives inside them.
+- Requests already in the admission pipeline when a commit, a `DRIFT_MARGIN`
+  change or a plan inside the booking horizon lands are judged against the
+  blocked bits from before it. Plans normally lie beyond the horizon, so
+  only a commit or a margin change can do this.
+- The window planner waits 512 cycles after each build start for the
+  fronthaul stream of a commit swapped at that tick, which assumes the
+  periodic copy-back starts at the swap.
+- That the receiver control's eight slots suffice behind a six-frame window
+  is argued, not proved. The unit bench used at most four.
 - With 1,024 backlogged assured queues, the rotating assured start pointer
   serves each queue every 2 or 3 frames, so some 8-frame windows hold only 6
   or 7 frames of allowance. The assured-rate target is missed by up to 27
@@ -156,7 +168,11 @@ this revision.
   not run in SymbiYosys.
 - Rows m06 and m08 left the mutant table because their lines were rewritten
   when the allocator and bucket pipelines were rebuilt.
-- The top-level testbench compiles into one C++ file of about 13 MB, which
-  takes most of the build time of `make test`.
+- Verilator inlines every top-level test task into the testbench's initial
+  block, which becomes one function of about 234,000 lines in a 17 MB C++
+  file. Its compile takes most of the build time of `make test`, about 15
+  minutes on an idle machine. A task that uses module variables cannot be
+  kept out of line, and `--output-split-cfuncs` does not split the
+  coroutine.
 - `elw_top.sv` holds about 605 lines, all of them instance wiring, and is
   kept as one file.
