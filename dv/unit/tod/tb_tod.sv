@@ -460,7 +460,7 @@ module tb_tod;
               "unexpected timeline restart");
         restart_expected = 0;
         expected_events.push_back('{valid: 1'b1, event_type: EVT_TIMELINE_RESTART, id: '0,
-                                  frame: '0});
+                                  frame: '0, data: '0});
       end
       if (restart_expected && ($time - restart_expected_at) > 8 * CORE_PERIOD) begin
         check(0, "timeline restart missing");
@@ -494,7 +494,7 @@ module tb_tod;
         if (core_primed && snapshot.step_count != core_last_steps) begin
           expected_events.push_back('{valid: 1'b1, event_type: EVT_TIME_STEP,
                                     id: EVENT_ID_W'(snapshot.step_count),
-                                    frame: rframe_t'(core_frame)});
+                                    frame: rframe_t'(core_frame), data: '0});
         end
         core_last_steps = snapshot.step_count;
         core_primed = 1;
