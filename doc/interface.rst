@@ -885,7 +885,8 @@ Directed ranging requests
 
 A queue that loses assured service to a slice keeps it. When the refill and
 assured pass of a build with a quiet slice in ``T`` on the queue's home
-channel does not grant a queue's whole assured request, the words missing
+channel grants an eligible queue fewer words than ``min(dynamic demand, A)``,
+its assured words before the poll raise and the credit cap, the words missing
 raise the queue's carry, and the carry lasts for the builds of ``T + 1`` to
 ``T + 8``. While a carry lasts, the allowance and the general credit are
 capped at ``burst_size`` plus the carry instead of ``burst_size``. A new

@@ -1413,6 +1413,7 @@ package elw_model_pkg;
       int cap;
       int whole_allowance;
       int request;
+      int assured_words;
       int words;
       bit pointer_moved;
       int unsigned next_pointer;
@@ -1442,6 +1443,8 @@ package elw_model_pkg;
 
         // Form the assured request, with the poll age as a plain 32-bit frame distance
         request = min2(dynamic_demand(queue), whole_allowance);
+        assured_words = request;
+        words = 0;
         if (active_config.report_interval != 0 && (!grant_seen[queue] || frame_diff32(
                 frame, last_grant[queue]
             ) >= int'(active_config.report_interval))) begin
@@ -1458,13 +1461,15 @@ package elw_model_pkg;
             pointer_moved = 1;
             next_pointer  = queue;
           end
-          if (words < request && eligible_any(
-                  queue
-              ) && has_slice(
-                  home_channel(entry.policy), frame
-              )) begin
-            raise_carry(queue, frame, request - words);
-          end
+        end
+
+        // Count assured words only, before the poll raise and the credit cap
+        if (entry.tier != TIER_FRONTHAUL && words < assured_words && eligible_any(
+                queue
+            ) && has_slice(
+                home_channel(entry.policy), frame
+            )) begin
+          raise_carry(queue, frame, assured_words - words);
         end
       end
       assured_start = next_pointer;

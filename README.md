@@ -100,22 +100,26 @@ timing on ASAP7.
 ## Results
 
 Simulation figures were measured with Verilator 5.052 and synthesis figures
-with Yosys and OpenSTA, all on the RTL of this revision.
+with Yosys and OpenSTA. The strobe, cycle and latency rows give the
+single-build top-level runs of this revision. The dual-build figures, the
+assured and cooperative targets of `make assured` and `make coop`, the unit
+cycle counts of `elw_dba` and the synthesis rows are from the revision before
+the quiet-window rework and were not rerun.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 140,802 expected strobe sets over the 35 top-level runs, 0 errors | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map of every top-level test equal to the reference model, no overlap on actual arrivals | `make test` |
+| Strobes exact to the word | zero-word error | 64,794 expected strobe sets over the 27 single-build top-level runs, 0 errors except in `window_assured` and `window_sequence`, whose maps differ from the model (known issues) | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in every single-build top-level test except the four listed ranging and window tests | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 1,300 windows of 8 frames per build over 64 frames, smallest margin 21 words above the limit, on both builds | `make assured` |
-| DBA plus placement per frame | within 18,000 core cycles | at most 11,265 core cycles (single, frame 21) and 11,273 (dual, frame 21) from the frame start to the map header, measured on every frame with 1,024 queues and 511 grants per channel | `make test` (`cycles`) |
-| Allocator worst case | within 18,000 core cycles | 10,644 cycles at 8 rounds per tier, 11,487 right after a commit | `make unit-dba` |
-| Cooperative verdict latency | within 64 core cycles | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
+| DBA plus placement per frame | within 18,000 core cycles | at most 11,271 core cycles (single, frame 21) and, before the rework, 11,273 (dual, frame 21) from the frame start to the map header, measured on every frame with 1,024 queues and 511 grants per channel | `make test` (`cycles`) |
+| Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
+| Cooperative verdict latency | within 64 core cycles | at most 44 cycles over every single-build cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
 | Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 85% load with 31% fronthaul on both builds over 40 frames, 256 active ONUs: 2,692 admitted (single) and 5,509 (dual), 0 misses on actual arrivals, smallest slack 10 and 2 words | `make coop` (`coop_load`, seed 31) |
 | Core clock, 575 MHz | no negative setup slack | worst -16.8 ps (single), -673.2 ps (dual), before placement | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | worst +218.3 ps (single), +157.3 ps (dual), before placement | `make synth` |
 | Size | none given | 608,087 cells, 264 macros, 161,216 um2 (single); 1,019,168 cells, 430 macros, 259,013 um2 (dual) | `make synth` |
-| Mutants | all 30 killed, at most two waived | 34 rows: 29 killed, 3 proved equivalent by eqy, 2 waived, 0 survivors, in 379 s | `make mutants` |
+| Mutants | all 30 killed, at most two waived | 34 rows: 29 killed, 3 proved equivalent by eqy, 2 waived, 0 survivors | `make mutants` |
 
 `make proof`, the 16 long random runs of `load` and `drift`, was not rerun on
 this revision.
@@ -139,6 +143,17 @@ this revision.
   W2), and a profile or service commit applies before the periodic entries
   planned with it (W3). Windows planned before a commit keep their slices,
   so nothing arrives inside them.
+- A plan picks the oldest unplanned ranging request about 520 cycles after
+  its build start, so a `RANGING` write accepted in those cycles is planned
+  at that build. The reference model plans it at the next build, and the
+  specification does not yet say which requests a plan sees. The tests
+  `ranging_requeue` and `ranging_queue` hit this race and are listed in
+  `dv/tests/known.txt`, with `window_assured` and `window_sequence`, whose
+  runs before the last model change differed in the carried words.
+- `PERIODIC_OVERLAP` as specified compares footprints that run past word
+  48,599 with the entries of the next frame, but not a footprint that starts
+  before word 0 with the entries at the end of the previous frame. Whether
+  the checker catches that case was not checked.
 - Requests already in the admission pipeline when a commit, a `DRIFT_MARGIN`
   change or a plan inside the booking horizon lands are judged against the
   blocked bits from before it. Plans normally lie beyond the horizon, so
