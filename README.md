@@ -101,19 +101,18 @@ timing on ASAP7.
 
 Simulation figures were measured with Verilator 5.052 and synthesis figures
 with Yosys and OpenSTA. The strobe, cycle and latency rows give the
-single-build top-level runs of this revision. The dual-build figures, the
-assured and cooperative targets of `make assured` and `make coop`, the unit
+top-level runs of this revision. The assured and cooperative targets of `make assured` and `make coop`, the unit
 cycle counts of `elw_dba` and the synthesis rows are from the revision before
 the quiet-window rework and were not rerun.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 64,794 expected strobe sets over the 27 single-build top-level runs, 0 errors except in `window_assured` and `window_sequence`, whose maps differ from the model (known issues) | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in every single-build top-level test except the four listed ranging and window tests | `make test` |
+| Strobes exact to the word | zero-word error | 148,551 expected strobe sets over the 44 top-level runs, 0 errors except in `window_assured` (both builds) and `window_sequence`, whose maps differ from the model (known issues) | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in every top-level test except the listed ranging and window tests | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 1,300 windows of 8 frames per build over 64 frames, smallest margin 21 words above the limit, on both builds | `make assured` |
-| DBA plus placement per frame | within 18,000 core cycles | at most 11,271 core cycles (single, frame 21) and, before the rework, 11,273 (dual, frame 21) from the frame start to the map header, measured on every frame with 1,024 queues and 511 grants per channel | `make test` (`cycles`) |
+| DBA plus placement per frame | within 18,000 core cycles | at most 11,271 core cycles (single, frame 21) and 11,279 (dual, frame 21) from the frame start to the map header, measured on every frame with 1,024 queues and 511 grants per channel | `make test` (`cycles`) |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
-| Cooperative verdict latency | within 64 core cycles | at most 44 cycles over every single-build cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
+| Cooperative verdict latency | within 64 core cycles | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
 | Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 85% load with 31% fronthaul on both builds over 40 frames, 256 active ONUs: 2,692 admitted (single) and 5,509 (dual), 0 misses on actual arrivals, smallest slack 10 and 2 words | `make coop` (`coop_load`, seed 31) |
 | Core clock, 575 MHz | no negative setup slack | worst -16.8 ps (single), -673.2 ps (dual), before placement | `make synth` |
