@@ -45,6 +45,7 @@
 #define ELW_WINDOW_DEFERRED    0x0090U
 #define ELW_WINDOW_FORCED      0x0094U
 #define ELW_ITEMS_SUSPENDED    0x0098U
+#define ELW_COMMIT_FRAME       0x009CU
 
 /* ID and BUILD */
 #define ELW_ID_VALUE                    0x454C5744U
@@ -132,6 +133,9 @@
 #define ELW_COMMIT_REQUEST_MASK         0x00000001U
 #define ELW_COMMIT_STATUS_CODE_SHIFT    0U
 #define ELW_COMMIT_STATUS_CODE_MASK     0x0000000FU
+
+/* COMMIT_FRAME gives E, taken as NEXT_FRAME plus this many frames when the checks start */
+#define ELW_COMMIT_FRAME_AHEAD          17U
 
 /* Commit status codes */
 #define ELW_COMMIT_OK                   0U

@@ -48,8 +48,11 @@ module elw_regs
     // Commit and frame schedule
     output frame_t                           rx_frame_o,
     output logic                             check_start_o,
+    output frame_t                           check_frame_o,
     input  logic           [CHECK_PORTS-1:0] check_done_i,
-    input  commit_status_e                   check_status_i[CHECK_PORTS],
+    input  commit_status_e                   check_status_i   [CHECK_PORTS],
+    output logic                             commit_accepted_o,
+    output frame_t                           commit_frame_o,
     output logic                             commit_swap_o,
     output logic                             build_start_o,
     output frame_t                           build_frame_o,
@@ -133,6 +136,7 @@ module elw_regs
   logic                                      profile_fail;
   frame_t                                    rx_frame;
   frame_t                                    next_frame;
+  frame_t                                    commit_frame;
 
   logic                                      unused_inputs;
 
@@ -228,6 +232,7 @@ module elw_regs
       .commit_status_i   (commit_status),
       .rx_frame_i        (rx_frame),
       .next_frame_i      (next_frame),
+      .commit_frame_i    (commit_frame),
       .window_deferred_i (window_deferred_i),
       .window_forced_i   (window_forced_i),
       .items_suspended_i (items_suspended_i),
@@ -361,10 +366,13 @@ module elw_regs
       .commit_request_i  (commit_request),
       .profile_fail_i    (profile_fail),
       .check_start_o     (check_start_o),
+      .check_frame_o     (check_frame_o),
       .check_done_i      (check_done_i),
       .check_status_i    (check_status_i),
       .commit_pending_o  (commit_pending),
       .commit_status_o   (commit_status),
+      .commit_accepted_o (commit_accepted_o),
+      .commit_frame_o    (commit_frame),
       .commit_swap_o     (commit_swap),
       .commit_event_o    (commit_event),
       .rx_frame_o        (rx_frame),
@@ -374,6 +382,7 @@ module elw_regs
   );
 
   assign commit_swap_o = commit_swap;
+  assign commit_frame_o = commit_frame;
   assign rx_frame_o = rx_frame;
 
   // ---------------------------------------------------------------------------

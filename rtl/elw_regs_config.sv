@@ -28,6 +28,7 @@ module elw_regs_config
     input commit_status_e commit_status_i,
     input frame_t         rx_frame_i,
     input frame_t         next_frame_i,
+    input frame_t         commit_frame_i,
 
     // Quiet window counters
     input logic [15:0] window_deferred_i[NUM_CHANNELS],
@@ -344,6 +345,7 @@ module elw_regs_config
       OFFSET_COMMIT_STATUS: register_rdata = 32'(commit_status_i);
       OFFSET_FRAME: register_rdata = rx_frame_i;
       OFFSET_NEXT_FRAME: register_rdata = next_frame_i;
+      OFFSET_COMMIT_FRAME: register_rdata = commit_frame_i;
       OFFSET_TOD_SECONDS_LO: register_rdata = snapshot_i.seconds[31:0];
       OFFSET_TOD_SECONDS_HI: register_rdata = 32'(tod_seconds_high_q);
       OFFSET_TOD_NANOSECONDS: register_rdata = {tod_valid_q, 1'b0, tod_nanoseconds_q};

@@ -13,6 +13,10 @@ package elw_regs_pkg;
   // last write to its channel, so ranging_full_i must count a request by then
   localparam int unsigned RANGING_SETTLE = 4;
 
+  // A commit takes effect this many frames after NEXT_FRAME at its check start, the first frame
+  // beyond the booking horizon of the build after that
+  localparam int unsigned COMMIT_FRAMES_AHEAD = BOOKING_HORIZON + 1;
+
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
@@ -57,6 +61,7 @@ package elw_regs_pkg;
   localparam logic [7:0] OFFSET_WINDOW_DEFERRED = 8'h90;
   localparam logic [7:0] OFFSET_WINDOW_FORCED = 8'h94;
   localparam logic [7:0] OFFSET_ITEMS_SUSPENDED = 8'h98;
+  localparam logic [7:0] OFFSET_COMMIT_FRAME = 8'h9C;
 
   localparam config_t CONFIG_RESET = '{
       enable: 1'b0,

@@ -2,6 +2,7 @@
 
 module elw_regs_seq
   import elw_pkg::*;
+  import elw_regs_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -20,12 +21,15 @@ module elw_regs_seq
 
     // Table checkers
     output logic                             check_start_o,
+    output frame_t                           check_frame_o,
     input  logic           [CHECK_PORTS-1:0] check_done_i,
     input  commit_status_e                   check_status_i[CHECK_PORTS],
 
     // Commit state
     output logic           commit_pending_o,
     output commit_status_e commit_status_o,
+    output logic           commit_accepted_o,
+    output frame_t         commit_frame_o,
     output logic           commit_swap_o,
     output event_t         commit_event_o,
 
@@ -38,19 +42,30 @@ module elw_regs_seq
 
   `include "elw_assert.svh"
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SEQ_IDLE,
+    SEQ_START,
     SEQ_CHECK,
-    SEQ_ARMED,
+    SEQ_PASSED,
+    SEQ_ACCEPTED,
     SEQ_SWAP
   } commit_state_e;
 
   commit_state_e  state_q;
   commit_status_e status_q;
   logic           check_start_q;
+  frame_t         check_frame_q;
+  frame_t         commit_frame_q;
+  logic           tick_seen_q;
   logic           profile_fail_q;
   logic           checks_finished;
+  logic           checks_stale;
   commit_status_e refuse_code;
+  logic           tick_settling;
+  logic           building_stops;
+  logic           accept_frame;
+  frame_t         frame_distance;
+  logic           frame_reached;
 
   frame_t         rx_frame_q;
   frame_t         lead_frame_q;
@@ -77,6 +92,18 @@ module elw_regs_seq
 
   // Wait one cycle after the start pulse, because done still shows the last run then
   assign checks_finished = (state_q == SEQ_CHECK) && !check_start_q && (&check_done_i);
+  assign checks_stale = tick_seen_q || frame_tick_i;
+
+  // Hold a check start from the tick until NEXT_FRAME counts that tick's build. E is taken from
+  // NEXT_FRAME, which moves one cycle after the build start.
+  assign tick_settling = frame_tick_i || tick_delay_q || build_start_q;
+
+  // Judge the tick. Without a restart this tick builds NEXT_FRAME, so the same value tells
+  // whether it builds E - 17 and whether it has reached E.
+  assign building_stops = !(enable_i && word_up_i) || restart_q || timeline_restart_i;
+  assign accept_frame = (check_frame_q - next_frame_q) == frame_t'(COMMIT_FRAMES_AHEAD);
+  assign frame_distance = next_frame_q - commit_frame_q;
+  assign frame_reached = !frame_distance[FRAME_W-1];
 
   // Step the commit state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,37 +111,68 @@ module elw_regs_seq
       state_q <= SEQ_IDLE;
       status_q <= COMMIT_OK;
       check_start_q <= 1'b0;
+      check_frame_q <= '0;
+      commit_frame_q <= '0;
+      tick_seen_q <= 1'b0;
       profile_fail_q <= 1'b0;
     end else begin
       check_start_q <= 1'b0;
       unique case (state_q)
         SEQ_IDLE: begin
           if (commit_request_i) begin
-            state_q <= SEQ_CHECK;
+            state_q  <= SEQ_START;
             status_q <= COMMIT_PENDING;
+          end
+        end
+        SEQ_START: begin
+          if (!tick_settling) begin
+            state_q <= SEQ_CHECK;
             check_start_q <= 1'b1;
+            check_frame_q <= next_frame_q + frame_t'(COMMIT_FRAMES_AHEAD);
+            tick_seen_q <= 1'b0;
             profile_fail_q <= profile_fail_i;
           end
         end
         SEQ_CHECK: begin
+          if (frame_tick_i) begin
+            tick_seen_q <= 1'b1;
+          end
           if (checks_finished) begin
-            if (refuse_code == COMMIT_OK) begin
-              state_q  <= SEQ_ARMED;
-              status_q <= COMMIT_OK;
+            if (checks_stale) begin
+              state_q <= SEQ_START;
+            end else if (refuse_code == COMMIT_OK) begin
+              state_q <= SEQ_PASSED;
             end else begin
               state_q  <= SEQ_IDLE;
               status_q <= refuse_code;
             end
           end
         end
-        SEQ_ARMED: begin
+        // Swap a checked commit at once at a tick that finds building stopped or restarted,
+        // because no build continues from the old banks. Otherwise a commit made while disabled
+        // would wait for a build of E - 17 that never comes.
+        SEQ_PASSED: begin
           if (frame_tick_i) begin
+            if (building_stops) begin
+              state_q <= SEQ_SWAP;
+              status_q <= COMMIT_OK;
+              commit_frame_q <= check_frame_q;
+            end else if (accept_frame) begin
+              state_q <= SEQ_ACCEPTED;
+              status_q <= COMMIT_OK;
+              commit_frame_q <= check_frame_q;
+            end else begin
+              state_q <= SEQ_START;
+            end
+          end
+        end
+        SEQ_ACCEPTED: begin
+          if (frame_tick_i && (building_stops || frame_reached)) begin
             state_q <= SEQ_SWAP;
           end
         end
         SEQ_SWAP: begin
-          state_q  <= SEQ_IDLE;
-          status_q <= COMMIT_OK;
+          state_q <= SEQ_IDLE;
         end
         default: begin
           state_q <= SEQ_IDLE;
@@ -124,8 +182,11 @@ module elw_regs_seq
   end
 
   assign check_start_o = check_start_q;
+  assign check_frame_o = check_frame_q;
   assign commit_pending_o = (state_q != SEQ_IDLE);
   assign commit_status_o = status_q;
+  assign commit_accepted_o = (state_q == SEQ_ACCEPTED) || (state_q == SEQ_SWAP);
+  assign commit_frame_o = commit_frame_q;
   assign commit_swap_o = (state_q == SEQ_SWAP);
 
   // Raise commit events
@@ -135,7 +196,7 @@ module elw_regs_seq
       commit_event_o.valid = 1'b1;
       commit_event_o.event_type = EVT_COMMIT_DONE;
       commit_event_o.frame = rframe_t'(rx_frame_q);
-    end else if (checks_finished && refuse_code != COMMIT_OK) begin
+    end else if (checks_finished && !checks_stale && refuse_code != COMMIT_OK) begin
       commit_event_o.valid = 1'b1;
       commit_event_o.event_type = EVT_COMMIT_REFUSED;
       commit_event_o.id = EVENT_ID_W'(refuse_code);
@@ -200,17 +261,32 @@ module elw_regs_seq
   assign next_frame_o = next_frame_q;
 
   // Sequencer checks
+  logic pending_state;
+  logic checking;
+  logic accepted;
+  logic build_before_swap;
+
+  assign pending_state = (state_q == SEQ_START) || (state_q == SEQ_CHECK) ||
+      (state_q == SEQ_PASSED);
+  assign checking = (state_q == SEQ_CHECK) && !check_start_q;
+  assign accepted = (state_q == SEQ_ACCEPTED);
+  assign build_before_swap = build_select && accepted && !restart_now;
+
   `ELW_ASSERT(check_start_pulse, clk_i, rst_ni, check_start_o |=> !check_start_o)
+  `ELW_ASSERT(check_start_settled, clk_i, rst_ni, check_start_o |-> !$past(tick_settling))
+  `ELW_ASSERT(check_frame_held, clk_i, rst_ni, checking |-> $stable(check_frame_o))
   `ELW_ASSERT(swap_after_tick, clk_i, rst_ni, commit_swap_o |-> $past(frame_tick_i))
+  `ELW_ASSERT(accept_after_tick, clk_i, rst_ni, $rose(accepted) |-> $past(frame_tick_i))
   `ELW_ASSERT(build_after_tick, clk_i, rst_ni, build_start_o |-> $past(frame_tick_i, 2))
+  `ELW_ASSERT_F(swap_accepted, clk_i, rst_ni, !commit_swap_o || commit_accepted_o)
+  `ELW_ASSERT_F(build_before_effect, clk_i, rst_ni, !build_before_swap || frame_distance[FRAME_W-1])
   `ELW_ASSERT_F(swap_not_checking, clk_i, rst_ni, !(commit_swap_o && check_start_q))
-  `ELW_ASSERT_F(pending_status, clk_i, rst_ni,
-                (state_q != SEQ_CHECK) || (status_q == COMMIT_PENDING))
-  `ELW_ASSERT_F(idle_not_pending, clk_i, rst_ni,
-                (state_q == SEQ_CHECK) || (status_q != COMMIT_PENDING))
+  `ELW_ASSERT_F(pending_status, clk_i, rst_ni, !pending_state || (status_q == COMMIT_PENDING))
+  `ELW_ASSERT_F(idle_not_pending, clk_i, rst_ni, pending_state || (status_q != COMMIT_PENDING))
   `ELW_ASSERT_F(build_one_per_tick, clk_i, rst_ni, !(build_start_q && build_select))
   `ELW_ASSERT_F(refusal_is_a_check, clk_i, rst_ni,
                 !checks_finished || (refuse_code != COMMIT_PENDING && refuse_code != COMMIT_BUSY))
-  `ELW_ASSERT_KNOWN(commit_known, clk_i, rst_ni, {check_start_o, commit_swap_o, build_start_o})
+  `ELW_ASSERT_KNOWN(check_known, clk_i, rst_ni, {check_start_o, build_start_o})
+  `ELW_ASSERT_KNOWN(commit_known, clk_i, rst_ni, {commit_accepted_o, commit_swap_o})
 
 endmodule

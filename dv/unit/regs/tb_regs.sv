@@ -3,6 +3,7 @@
 module tb_regs;
   import elw_pkg::*;
   import elw_regs_pkg::RANGING_SETTLE;
+  import elw_regs_pkg::COMMIT_FRAMES_AHEAD;
 
   // Register map
   localparam logic [15:0] ADDR_ID = 16'h0000;
@@ -44,6 +45,7 @@ module tb_regs;
   localparam logic [15:0] ADDR_WINDOW_DEFERRED = 16'h0090;
   localparam logic [15:0] ADDR_WINDOW_FORCED = 16'h0094;
   localparam logic [15:0] ADDR_ITEMS_SUSPENDED = 16'h0098;
+  localparam logic [15:0] ADDR_COMMIT_FRAME = 16'h009C;
 
   // Table windows
   localparam logic [15:0] BASE_PROFILE = 16'h1000;
@@ -61,6 +63,12 @@ module tb_regs;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
+
+  // Marker entries of the shadowed tables
+  localparam int MARK_ONU = 200;
+  localparam int MARK_PROFILE = 3;
+  localparam logic [9:0] MARK_QUEUE = 10'd1000;
+  localparam logic [9:0] MARK_ENTRY = 10'd100;
 
   localparam int OWNER_RANDOM = 0;
   localparam int OWNER_SLOW = 1;
@@ -91,6 +99,16 @@ module tb_regs;
     longint cycle;
     event_t evt;
   } event_log_t;
+
+  // What the scheduler sees of each shadowed table at a build start
+  typedef struct {
+    frame_t      frame;
+    onu_entry_t  onu;
+    logic [7:0]  rx_reset_offset;
+    logic [31:0] service;
+    logic [31:0] periodic;
+    logic [18:0] discovery_length;
+  } bank_view_t;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and shared inputs
@@ -146,6 +164,9 @@ module tb_regs;
   profile_entry_t       dual_profile_shadow  [NUM_PROFILES];
   frame_t               dual_rx_frame;
   logic                 dual_check_start;
+  frame_t               dual_check_frame;
+  logic                 dual_commit_accepted;
+  frame_t               dual_commit_frame;
   logic                 dual_commit_swap;
   logic                 dual_build_start;
   frame_t               dual_build_frame;
@@ -194,8 +215,11 @@ module tb_regs;
       .profile_shadow_o  (dual_profile_shadow),
       .rx_frame_o        (dual_rx_frame),
       .check_start_o     (dual_check_start),
+      .check_frame_o     (dual_check_frame),
       .check_done_i      (check_done),
       .check_status_i    (check_status),
+      .commit_accepted_o (dual_commit_accepted),
+      .commit_frame_o    (dual_commit_frame),
       .commit_swap_o     (dual_commit_swap),
       .build_start_o     (dual_build_start),
       .build_frame_o     (dual_build_frame),
@@ -232,6 +256,7 @@ module tb_regs;
         .slow_delay_i(owner_delay[p]),
         .req         (dual_req),
         .rsp         (dual_rsp[p]),
+        .swap_i      (dual_commit_swap),
         .served_o    (owner_served[p]),
         .abandoned_o (owner_abandoned[p]),
         .errors_o    (owner_errors[p])
@@ -255,6 +280,9 @@ module tb_regs;
   profile_entry_t                   single_profile_shadow  [NUM_PROFILES];
   frame_t                           single_rx_frame;
   logic                             single_check_start;
+  frame_t                           single_check_frame;
+  logic                             single_commit_accepted;
+  frame_t                           single_commit_frame;
   logic           [CHECK_PORTS-1:0] single_check_done;
   commit_status_e                   single_check_status    [ CHECK_PORTS];
   logic                             single_commit_swap;
@@ -319,8 +347,11 @@ module tb_regs;
       .profile_shadow_o  (single_profile_shadow),
       .rx_frame_o        (single_rx_frame),
       .check_start_o     (single_check_start),
+      .check_frame_o     (single_check_frame),
       .check_done_i      (single_check_done),
       .check_status_i    (single_check_status),
+      .commit_accepted_o (single_commit_accepted),
+      .commit_frame_o    (single_commit_frame),
       .commit_swap_o     (single_commit_swap),
       .build_start_o     (single_build_start),
       .build_frame_o     (single_build_frame),
@@ -357,6 +388,7 @@ module tb_regs;
         .slow_delay_i(0),
         .req         (single_req),
         .rsp         (single_rsp[p]),
+        .swap_i      (single_commit_swap),
         .served_o    (single_served[p]),
         .abandoned_o (single_abandoned[p]),
         .errors_o    (single_errors[p])
@@ -430,6 +462,16 @@ module tb_regs;
   longint build_cycles[$];
   frame_t build_frames[$];
   longint check_start_cycles[$];
+  frame_t check_frames[$];
+  longint accept_cycles[$];
+  longint accept_end_cycles[$];
+  bank_view_t bank_log[$];
+  frame_t monitor_next_frame = '0;
+  bit checks_busy = 0;
+  frame_t busy_check_frame = '0;
+  logic accepted_previous = 1'b0;
+  logic swap_previous = 1'b0;
+  frame_t accepted_frame_previous = '0;
   longint ranging_cycles[$];
   onu_t ranging_onus[$];
   logic ranging_channels[$];
@@ -451,6 +493,10 @@ module tb_regs;
       previous_request_valid <= 1'b0;
       tick_previous1 <= 1'b0;
       model_restart = 1;
+      monitor_next_frame = '0;
+      checks_busy = 0;
+      accepted_previous = 1'b0;
+      swap_previous = 1'b0;
       expected_build_cycle.delete();
       expected_build_frame.delete();
     end else begin
@@ -462,7 +508,58 @@ module tb_regs;
 
       if (dual_event.valid) event_log.push_back('{cycle, dual_event});
       if (frame_tick) tick_cycles.push_back(cycle);
-      if (dual_check_start) check_start_cycles.push_back(cycle);
+
+      // Take E from NEXT_FRAME at each check start and hold it until the checkers finish
+      if (checks_busy && !dual_check_start && (&check_done)) checks_busy = 0;
+      if (checks_busy && dual_check_frame != busy_check_frame) begin
+        monitor_errors++;
+        $display("  FAIL [%s] cycle %0d: check_frame moved while the checks ran", test_name, cycle);
+      end
+      if (dual_check_start) begin
+        check_start_cycles.push_back(cycle);
+        check_frames.push_back(dual_check_frame);
+        if (checks_busy) begin
+          monitor_errors++;
+          $display("  FAIL [%s] cycle %0d: checks started again before they finished", test_name,
+                   cycle);
+        end
+        if (dual_check_frame != monitor_next_frame + frame_t'(COMMIT_FRAMES_AHEAD)) begin
+          monitor_errors++;
+          $display("  FAIL [%s] cycle %0d: check_frame %0d, expected NEXT_FRAME %0d + %0d",
+                   test_name, cycle, dual_check_frame, monitor_next_frame, COMMIT_FRAMES_AHEAD);
+        end
+        checks_busy = 1;
+        busy_check_frame = dual_check_frame;
+      end
+
+      // Accept one cycle after a tick and hold E until the cycle after the swap
+      if (dual_commit_swap && !dual_commit_accepted) begin
+        monitor_errors++;
+        $display("  FAIL [%s] cycle %0d: commit_swap without commit_accepted", test_name, cycle);
+      end
+      if (dual_commit_accepted && !accepted_previous) begin
+        accept_cycles.push_back(cycle);
+        if (!tick_previous1) begin
+          monitor_errors++;
+          $display("  FAIL [%s] cycle %0d: commit accepted without a tick one cycle before",
+                   test_name, cycle);
+        end
+      end
+      if (!dual_commit_accepted && accepted_previous) begin
+        accept_end_cycles.push_back(cycle);
+        if (!swap_previous) begin
+          monitor_errors++;
+          $display("  FAIL [%s] cycle %0d: commit_accepted fell without a swap", test_name, cycle);
+        end
+      end
+      if (dual_commit_accepted && accepted_previous && dual_commit_frame != accepted_frame_previous)
+          begin
+        monitor_errors++;
+        $display("  FAIL [%s] cycle %0d: commit_frame moved while accepted", test_name, cycle);
+      end
+      accepted_previous = dual_commit_accepted;
+      accepted_frame_previous = dual_commit_frame;
+      swap_previous = dual_commit_swap;
       if (dual_ranging_request) begin
         ranging_cycles.push_back(cycle);
         ranging_onus.push_back(dual_ranging_onu);
@@ -496,6 +593,8 @@ module tb_regs;
       if (dual_build_start) begin
         build_cycles.push_back(cycle);
         build_frames.push_back(dual_build_frame);
+        bank_log.push_back(bank_view());
+        monitor_next_frame = dual_build_frame + 1;
       end
       begin
         if (expected_build_cycle.size() > 0 && expected_build_cycle[0] == cycle) begin
@@ -515,6 +614,20 @@ module tb_regs;
       end
     end
   end
+
+  // Sample the active banks the scheduler reads
+  function automatic bank_view_t bank_view();
+    bank_view_t view;
+    view.frame = dual_build_frame;
+    view.onu = dual_onu_active[MARK_ONU];
+    view.rx_reset_offset = dual_profile_active[MARK_PROFILE].rx_reset_offset;
+    view.service =
+        g_dual_owner[TPORT_SLA].u_owner.active_value(TBL_SERVICE, 1'b0, MARK_QUEUE, 2'd0);
+    view.periodic =
+        g_dual_owner[TPORT_PLC+1].u_owner.active_value(TBL_PERIODIC, 1'b1, MARK_ENTRY, 2'd1);
+    view.discovery_length = dual_config.discovery_length;
+    return view;
+  endfunction
 
   // One write and one read at a time on each bus
   always @(posedge clk) begin
@@ -647,6 +760,10 @@ module tb_regs;
     build_cycles.delete();
     build_frames.delete();
     check_start_cycles.delete();
+    check_frames.delete();
+    accept_cycles.delete();
+    accept_end_cycles.delete();
+    bank_log.delete();
     ranging_cycles.delete();
     ranging_onus.delete();
     ranging_channels.delete();
@@ -790,6 +907,7 @@ module tb_regs;
     read_expect(ADDR_WINDOW_DEFERRED, 32'd0, '1, "WINDOW_DEFERRED");
     read_expect(ADDR_WINDOW_FORCED, 32'd0, '1, "WINDOW_FORCED");
     read_expect(ADDR_ITEMS_SUSPENDED, 32'd0, '1, "ITEMS_SUSPENDED");
+    read_expect(ADDR_COMMIT_FRAME, 32'd0, '1, "COMMIT_FRAME");
     read_expect(ADDR_STATUS, {27'd0, 1'b0, 1'b0, snapshot.valid, word_up, 1'b0}, 32'h1F, "STATUS");
 
     // Check the configuration outputs
@@ -981,6 +1099,7 @@ module tb_regs;
         ADDR_WINDOW_DEFERRED,
         ADDR_WINDOW_FORCED,
         ADDR_ITEMS_SUSPENDED,
+        ADDR_COMMIT_FRAME,
         ADDR_TOD_SECONDS_LO,
         ADDR_TOD_SECONDS_HI,
         ADDR_TOD_NANOSECONDS,
@@ -1030,7 +1149,6 @@ module tb_regs;
 
   task automatic test_decode_errors();
     logic [15:0] unmapped[$] = '{
-        16'h009C,
         16'h00A0,
         16'h00F0,
         16'h00FC,
@@ -1274,11 +1392,78 @@ module tb_regs;
     end
   endtask
 
-  task automatic test_commit_success();
-    onu_entry_t onu_model[NUM_ONUS];
-    frame_t frame = 32'h0001_2340;
-    longint tick_cycle;
-    begin_test("commit success");
+  // Tick the next frame and give the cycle of the tick
+  task automatic timed_tick(inout frame_t frame, output longint tick_cycle);
+    tick_cycles.delete();
+    tick(frame);
+    frame++;
+    tick_cycle = (tick_cycles.size() > 0) ? tick_cycles[0] : -10;
+  endtask
+
+  // Disable building and let a tick see it
+  task automatic stop_building(frame_t frame);
+    write_expect(ADDR_CONTROL, 32'd0, OKAY, "disable");
+    model_enable = 0;
+    tick(frame);
+  endtask
+
+  // Write the marker entries of one generation into every shadowed table
+  task automatic write_markers(int generation, logic [1:0] expected = OKAY);
+    string what = $sformatf("generation %0d", generation);
+    write_expect(BASE_ONU + 16'(4 * MARK_ONU), 32'(generation + 3), expected, {what, " ONU"});
+    write_expect(BASE_PROFILE + 16'(8 * MARK_PROFILE + 4), {8'h00, 8'h1C, 8'h14, 8'(generation)},
+                 expected, {what, " profile"});
+    write_expect(BASE_SERVICE + 16'(16 * MARK_QUEUE), 32'hC0DE_0000 + 32'(generation), expected, {
+                 what, " service"});
+    write_expect(BASE_PERIODIC1 + 16'(8 * MARK_ENTRY + 4), 32'hBEEF_0000 + 32'(generation),
+                 expected, {what, " periodic"});
+    write_expect(ADDR_DISCOVERY_LENGTH, 32'(1000 * generation), expected, {what, " DISCOVERY_LENGTH"
+                 });
+  endtask
+
+  function automatic bit view_is(bank_view_t view, int generation);
+    return view.onu == 5'(generation + 3) && view.rx_reset_offset == 8'(generation) &&
+        view.service == 32'hC0DE_0000 + 32'(generation) &&
+        view.periodic == 32'hBEEF_0000 + 32'(generation) &&
+        view.discovery_length == 19'(1000 * generation);
+  endfunction
+
+  // Check the banks of every logged build against the frame that takes the new generation
+  task automatic check_bank_log(frame_t effect, int old_generation, int new_generation,
+                                string what);
+    int early = 0;
+    int late = 0;
+    foreach (bank_log[i]) begin
+      frame_t distance = bank_log[i].frame - effect;
+      if (distance[FRAME_W-1]) begin
+        check(view_is(bank_log[i], old_generation), $sformatf(
+              "%s: build of frame %0d reads generation %0d", what, bank_log[i].frame, old_generation
+              ));
+        early++;
+      end else begin
+        check(view_is(bank_log[i], new_generation), $sformatf(
+              "%s: build of frame %0d reads generation %0d", what, bank_log[i].frame, new_generation
+              ));
+        late++;
+      end
+    end
+    $display("  %s: %0d builds on the old banks, %0d on the new", what, early, late);
+  endtask
+
+  // Refuse every shadow write and a second COMMIT, and forward none of them
+  task automatic expect_shadow_closed(string phase);
+    int starts = check_start_cycles.size();
+    table_log.delete();
+    write_markers(99, SLVERR);
+    write_expect(ADDR_DISCOVERY, 32'h0000_0001, SLVERR, {"DISCOVERY ", phase});
+    write_expect(ADDR_COMMIT, 32'd1, SLVERR, {"second COMMIT ", phase});
+    check(table_log.size() == 0, {"refused shadow writes are not forwarded ", phase});
+    check(check_start_cycles.size() == starts, {"second COMMIT starts no check ", phase});
+    read_expect(ADDR_STATUS, 32'h0000_0008, 32'h0000_0008, {"STATUS.commit_pending ", phase});
+  endtask
+
+  // Enable building with lead 3 and run a few frames
+  task automatic start_building(inout frame_t frame);
     write_expect(ADDR_MAP_LEAD, 32'd3, OKAY, "MAP_LEAD 3");
     model_lead = 3;
     write_expect(ADDR_CONTROL, 32'd1, OKAY, "enable");
@@ -1287,102 +1472,219 @@ module tb_regs;
       tick(frame);
       frame++;
     end
+  endtask
 
-    // Fill the shadow banks
-    for (int i = 0; i < NUM_ONUS; i++) onu_model[i] = '0;
-    for (int n = 0; n < 12; n++) begin
-      int i = $urandom_range(0, NUM_ONUS - 1);
-      logic [31:0] value = $urandom;
-      onu_model[i] = value[4:0];
-      write_expect(BASE_ONU + 16'(4 * i), value, OKAY, "ONU shadow write");
-    end
-    fill_valid_profiles();
-    write_expect(ADDR_DISCOVERY, 32'h0005_2001, OKAY, "DISCOVERY");
-    write_expect(ADDR_DISCOVERY_WINDOW, 32'h0000_1000, OKAY, "DISCOVERY_WINDOW");
-    write_expect(ADDR_DISCOVERY_LENGTH, 32'd150_000, OKAY, "DISCOVERY_LENGTH");
-    write_expect(ADDR_RANGING_WINDOW, {16'd2400, 16'd45_000}, OKAY, "RANGING_WINDOW");
-    check(
-        dual_config_shadow.discovery_enable && dual_config_shadow.discovery_period == 8'h20 &&
-              dual_config_shadow.max_deferral == 3'd5 &&
-              dual_config_shadow.discovery_offset == 16'h1000 &&
-              dual_config_shadow.discovery_length == 19'd150_000 &&
-              dual_config_shadow.ranging_offset == 16'd45_000 &&
-              dual_config_shadow.ranging_length == 16'd2400,
-        "config_shadow_o carries the window values");
-
-    // Request the commit and watch the checks
-    check_delay  = '{10, 30, 5};
-    check_result = '{COMMIT_OK, COMMIT_OK, COMMIT_OK};
-    event_log.delete();
-    check_start_cycles.delete();
+  // Commit while stopped, which swaps at the next tick
+  task automatic commit_stopped(int generation, inout frame_t frame);
+    write_markers(generation);
+    write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT while stopped");
+    wait_cycles(30);
     swap_cycles.delete();
-    write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT");
-    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "COMMIT_STATUS pending");
-    read_expect(ADDR_STATUS, 32'h0000_0008, 32'h0000_0008, "STATUS.commit_pending");
-    wait_cycles(50);
-    check(check_start_cycles.size() == 1, "check_start pulses once");
-    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_OK), 32'hF, "checks passed before the tick");
-    read_expect(ADDR_STATUS, 32'h0000_0008, 32'h0000_0008, "still pending before the tick");
-    check(swap_cycles.size() == 0, "no swap before the tick");
-    for (int i = 0; i < NUM_ONUS; i++) begin
-      check(dual_onu_active[i] == '0, $sformatf("onu_active_o[%0d] waits for the tick", i));
-    end
-    check(
-        dual_config.discovery_enable == 0 && dual_config.discovery_length == 0 &&
-              dual_config.ranging_offset == 0 && dual_config.ranging_length == 0,
-        "window values wait for the tick");
-
-    // Swap at the tick and build after it
-    build_cycles.delete();
-    build_frames.delete();
-    tick_cycles.delete();
     tick(frame);
-    tick_cycle = tick_cycles.size() > 0 ? tick_cycles[0] : -10;
-    check(swap_cycles.size() == 1 && swap_cycles[0] == tick_cycle + 1,
-          "commit_swap in the cycle after the tick");
-    check(build_cycles.size() == 1 && build_cycles[0] == tick_cycle + 2,
-          "build_start two cycles after the tick");
-    check(swap_cycles.size() == 1 && build_cycles.size() == 1 && swap_cycles[0] < build_cycles[0],
-          "swap before the build");
-    for (int i = 0; i < NUM_ONUS; i++) begin
-      check(dual_onu_active[i] == onu_model[i], $sformatf("onu_active_o[%0d] after the swap", i));
-    end
-    for (int p = 0; p < NUM_PROFILES; p++) begin
-      check(
-          dual_profile_active[p] == dual_profile_shadow[p] &&
-                dual_profile_active[p].cdr_lock_offset == 8'h1C &&
-                dual_profile_active[p].rx_reset_offset == 8'(8 + p),
-          $sformatf("profile_active_o[%0d] after the swap", p));
-    end
-    check(
-        dual_config.discovery_enable && dual_config.discovery_period == 8'h20 &&
-              dual_config.max_deferral == 3'd5 && dual_config.discovery_offset == 16'h1000 &&
-              dual_config.discovery_length == 19'd150_000 &&
-              dual_config.ranging_offset == 16'd45_000 && dual_config.ranging_length == 16'd2400,
-        "config_o window values after the swap");
-    check(has_event(EVT_COMMIT_DONE, 16'd0, 1'b1, rframe_t'(frame)),
-          "EVT_COMMIT_DONE with the frame of the tick");
-    check(count_events(EVT_COMMIT_DONE) == 1 && count_events(EVT_COMMIT_REFUSED) == 0,
-          "one commit event");
-    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_OK), 32'hF, "COMMIT_STATUS OK");
-    read_expect(ADDR_STATUS, 32'h0000_0001, 32'h0000_0009, "STATUS enabled and not pending");
     frame++;
+    check(swap_cycles.size() == 1, "a stopped tick swaps a checked commit");
+    check(view_is(bank_view(), generation), $sformatf("generation %0d active", generation));
+  endtask
 
-    // Later ticks swap nothing
-    for (int n = 0; n < 3; n++) begin
+  // Request a commit, let the checks pass and accept it at the next tick
+  task automatic commit_accepted(inout frame_t frame, output frame_t effect);
+    logic [31:0] next_frame;
+    longint tick_cycle;
+    read_value(ADDR_NEXT_FRAME, next_frame);
+    check_frames.delete();
+    accept_cycles.delete();
+    write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT");
+    wait_cycles(40);
+    check(check_frames.size() == 1 && check_frames[0] == next_frame + 32'(COMMIT_FRAMES_AHEAD),
+          "check_frame is NEXT_FRAME + 17 at the check start");
+    effect = (check_frames.size() > 0) ? check_frames[0] : '0;
+    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "pending until accepted");
+    check(!dual_commit_accepted, "not accepted before the tick");
+    expect_shadow_closed("after the checks");
+
+    // Accept at the tick that builds E - 17
+    build_frames.delete();
+    timed_tick(frame, tick_cycle);
+    check(accept_cycles.size() == 1 && accept_cycles[0] == tick_cycle + 1,
+          "commit_accepted rises in the cycle after the tick");
+    check(build_frames.size() == 1 && build_frames[0] == effect - 32'(COMMIT_FRAMES_AHEAD),
+          "the accepting tick builds E - 17");
+    check(dual_commit_accepted && dual_commit_frame == effect, "commit_frame_o gives E");
+    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_OK), 32'hF, "COMMIT_STATUS OK once accepted");
+    read_expect(ADDR_COMMIT_FRAME, effect, '1, "COMMIT_FRAME gives E");
+  endtask
+
+  task automatic test_commit_effective();
+    frame_t frame = 32'h0001_2340;
+    frame_t effect;
+    longint tick_cycle;
+    begin_test("commit at frame E");
+    fill_valid_profiles();
+    commit_stopped(1, frame);
+    start_building(frame);
+    write_markers(2);
+    check(dual_config_shadow.discovery_length == 19'd2000, "config_shadow_o follows the host");
+    event_log.delete();
+    swap_cycles.delete();
+    bank_log.delete();
+    commit_accepted(frame, effect);
+    check(swap_cycles.size() == 0 && count_events(EVT_COMMIT_DONE) == 0,
+          "nothing raised at acceptance");
+
+    // Hold the old banks for the builds before E
+    for (int n = 1; n < COMMIT_FRAMES_AHEAD; n++) begin
+      tick(frame);
+      frame++;
+      if (n % 5 == 0) expect_shadow_closed($sformatf("%0d builds after acceptance", n));
+    end
+    check(swap_cycles.size() == 0, "no swap before the build of E");
+    check(dual_commit_accepted, "still accepted at the build of E - 1");
+    check(view_is(bank_view(), 1), "old banks before the build of E");
+
+    // Swap at the tick that builds E
+    build_cycles.delete();
+    accept_end_cycles.delete();
+    timed_tick(frame, tick_cycle);
+    check(swap_cycles.size() == 1 && swap_cycles[0] == tick_cycle + 1,
+          "commit_swap in the cycle after the tick that builds E");
+    check(
+        build_cycles.size() == 1 && build_cycles[0] == tick_cycle + 2 &&
+          build_frames[build_frames.size()-1] == effect,
+        "the build of E follows the swap");
+    check(accept_end_cycles.size() == 1 && accept_end_cycles[0] == tick_cycle + 2,
+          "commit_accepted falls with the build start of E");
+    check(has_event(EVT_COMMIT_DONE, 16'd0, 1'b1, rframe_t'(frame - 1)) && count_events(
+          EVT_COMMIT_DONE) == 1, "one EVT_COMMIT_DONE with the frame of the swap tick");
+    check(bank_log.size() == COMMIT_FRAMES_AHEAD + 1, $sformatf(
+          "%0d builds from acceptance to E", bank_log.size()));
+    check_bank_log(effect, 1, 2, "accepted commit");
+    read_expect(ADDR_STATUS, 32'h0000_0001, 32'h0000_0009, "STATUS enabled and not pending");
+    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_OK), 32'hF, "COMMIT_STATUS OK after the swap");
+    read_expect(ADDR_COMMIT_FRAME, effect, '1, "COMMIT_FRAME holds E");
+    write_markers(3);
+    tick(frame);
+    frame++;
+    check(view_is(bank_view(), 2), "later shadow writes wait for the next commit");
+    stop_building(frame);
+    end_test();
+  endtask
+
+  // A tick during the checks starts them again with the new E when they finish
+  task automatic test_commit_straddle();
+    frame_t frame = 32'h00FF_FFF0;
+    frame_t next_frame;
+    frame_t effect;
+    begin_test("checks that straddle a tick");
+    fill_valid_profiles();
+    commit_stopped(1, frame);
+    start_building(frame);
+    write_markers(2);
+
+    // Refuse only after the run that no tick straddles
+    set_checkers(60, COMMIT_CARRIED_TAIL);
+    read_value(ADDR_NEXT_FRAME, next_frame);
+    check_frames.delete();
+    event_log.delete();
+    write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT to be refused");
+    wait_cycles(10);
+    tick(frame);
+    frame++;
+    wait_cycles(60);
+    check(count_events(EVT_COMMIT_REFUSED) == 0, "a straddled run raises no refusal");
+    wait_cycles(80);
+    check(check_frames.size() == 2 && check_frames[1] == next_frame + 32'(COMMIT_FRAMES_AHEAD + 1),
+          "the second run takes the new E");
+    check(count_events(EVT_COMMIT_REFUSED) == 1, "the second run refuses");
+    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_CARRIED_TAIL), 32'hF, "refused after the rerun");
+
+    // Pass after a rerun and accept with the new E
+    set_checkers(60);
+    read_value(ADDR_NEXT_FRAME, next_frame);
+    check_frames.delete();
+    accept_cycles.delete();
+    bank_log.delete();
+    write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT to pass");
+    wait_cycles(10);
+    tick(frame);
+    frame++;
+    check(accept_cycles.size() == 0, "no acceptance at a tick during the checks");
+    expect_shadow_closed("while the checks run again");
+    wait_cycles(140);
+    check(
+        check_frames.size() == 2 && check_frames[0] == next_frame + 32'(COMMIT_FRAMES_AHEAD) &&
+          check_frames[1] == next_frame + 32'(COMMIT_FRAMES_AHEAD + 1),
+        "E taken again after the straddling tick");
+    effect = (check_frames.size() == 2) ? check_frames[1] : '0;
+    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "pending after the rerun");
+    tick(frame);
+    frame++;
+    check(accept_cycles.size() == 1 && dual_commit_frame == effect, "accepted with the new E");
+    read_expect(ADDR_COMMIT_FRAME, effect, '1, "COMMIT_FRAME gives the new E");
+    for (int n = 0; n < COMMIT_FRAMES_AHEAD; n++) begin
       tick(frame);
       frame++;
     end
-    check(swap_cycles.size() == 1, "no swap without a commit");
+    check(!dual_commit_accepted, "swapped at the build of the new E");
+    check_bank_log(effect, 1, 2, "straddled commit");
+    stop_building(frame);
+    end_test();
+  endtask
 
-    // A shadow write after the commit leaves the active bank alone
-    write_expect(BASE_ONU, 32'h0000_0015, OKAY, "shadow write after the commit");
-    tick(frame);
-    check(dual_onu_active[0] == onu_model[0] && dual_onu_shadow[0] == 5'h15,
-          "active bank changes only at a commit");
-    write_expect(ADDR_CONTROL, 32'd0, OKAY, "disable");
+  // Swap an accepted commit at a tick that finds building stopped or the timeline restarted
+  task automatic test_commit_stops();
+    frame_t frame = 32'h0000_5000;
+    frame_t effect;
+    longint tick_cycle;
+    begin_test("commit at a stopped tick and a restart");
+    fill_valid_profiles();
+    commit_stopped(1, frame);
+    start_building(frame);
+
+    // Stop building while accepted
+    write_markers(2);
+    commit_accepted(frame, effect);
+    for (int n = 0; n < 4; n++) begin
+      tick(frame);
+      frame++;
+    end
+    check(swap_cycles.size() == 1 && dual_commit_accepted, "accepted and waiting");
+    write_expect(ADDR_CONTROL, 32'd0, OKAY, "disable while accepted");
     model_enable = 0;
-    tick(frame + 1);
+    expect_shadow_closed("while accepted and disabled");
+    swap_cycles.delete();
+    build_cycles.delete();
+    event_log.delete();
+    timed_tick(frame, tick_cycle);
+    check(swap_cycles.size() == 1 && swap_cycles[0] == tick_cycle + 1,
+          "a disabled tick swaps the accepted commit");
+    check(build_cycles.size() == 0, "no build at the disabled tick");
+    check(view_is(bank_view(), 2), "new banks after the disabled tick");
+    check(count_events(EVT_COMMIT_DONE) == 1, "EVT_COMMIT_DONE at the disabled tick");
+    read_expect(ADDR_COMMIT_FRAME, effect, '1, "COMMIT_FRAME keeps E after an early swap");
+    read_expect(ADDR_STATUS, 32'h0, 32'h0000_0008, "not pending after the disabled tick");
+
+    // Restart the timeline while accepted
+    start_building(frame);
+    write_markers(3);
+    commit_accepted(frame, effect);
+    tick(frame);
+    frame++;
+    timeline_restart <= 1'b1;
+    @(posedge clk);
+    timeline_restart <= 1'b0;
+    wait_cycles(5);
+    check(swap_cycles.size() == 1 && dual_commit_accepted, "a restart alone swaps nothing");
+    swap_cycles.delete();
+    build_frames.delete();
+    bank_log.delete();
+    frame = 32'd0;
+    timed_tick(frame, tick_cycle);
+    check(swap_cycles.size() == 1 && swap_cycles[0] == tick_cycle + 1,
+          "the first tick after a restart swaps the accepted commit");
+    check(build_frames.size() == 1 && build_frames[0] == 32'd3, "restart build at tick + lead");
+    check(bank_log.size() == 1 && view_is(bank_log[0], 3), "the restart build reads the new banks");
+    stop_building(frame);
+    check(monitor_errors == 0, "commit monitors clean");
     end_test();
   endtask
 
@@ -1403,7 +1705,7 @@ module tb_regs;
       set_checkers(2 * n + 1);
       write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT");
       wait_cycles(30);
-      read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_OK), 32'hF, "checks passed before the tick");
+      read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "checks passed, tick awaited");
 
       // Swap at the tick and look for the event
       event_log.delete();
@@ -1500,15 +1802,17 @@ module tb_regs;
     check(dual_profile_active == dual_profile_shadow, "profiles swapped");
     read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_OK), 32'hF, "COMMIT_STATUS OK");
 
-    // A tick during the checks does not swap
+    // A tick during the checks runs them again and does not swap
     check_delay = '{3, 120, 7};
     swap_cycles.delete();
+    check_start_cycles.delete();
     write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT with slow checks");
     wait_cycles(20);
     tick(tick_frame + 1);
     check(swap_cycles.size() == 0, "no swap while checks run");
     read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "pending during slow checks");
-    wait_cycles(120);
+    wait_cycles(240);
+    check(check_start_cycles.size() == 2, "checks run again after the straddling tick");
     check(swap_cycles.size() == 0, "no swap between ticks");
     tick(tick_frame + 1);
     check(swap_cycles.size() == 1, "swap at the first tick after the checks");
@@ -1552,10 +1856,10 @@ module tb_regs;
                 "service read while pending");
     table_log.delete();
 
-    // Stay closed while armed and open again after the swap
+    // Stay closed once checked and open again after the swap
     wait_cycles(420);
-    write_expect(BASE_ONU + 16'h0020, 32'h0000_001F, SLVERR, "ONU while armed");
-    write_expect(ADDR_COMMIT, 32'd1, SLVERR, "COMMIT while armed");
+    write_expect(BASE_ONU + 16'h0020, 32'h0000_001F, SLVERR, "ONU once checked");
+    write_expect(ADDR_COMMIT, 32'd1, SLVERR, "COMMIT once checked");
     tick(tick_frame + 1);
     write_expect(BASE_ONU + 16'h0020, 32'h0000_001F, OKAY, "ONU after the swap");
     write_expect(BASE_PERIODIC0 + 16'h0010, 32'h1, OKAY, "periodic after the swap");
@@ -2018,7 +2322,7 @@ module tb_regs;
     check_delay = '{4, 4, 4};
     write_expect(ADDR_COMMIT, 32'd1, OKAY, "commit after reset");
     wait_cycles(20);
-    read_expect(ADDR_COMMIT_STATUS, 32'd0, 32'hF, "commit armed after reset");
+    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "commit checked after reset");
     read_expect(ADDR_STATUS, 32'h0000_0008, 32'h0000_0008, "commit pending after reset");
     tick(tick_frame + 1);
     read_expect(ADDR_COMMIT_STATUS, 32'd0, 32'hF, "commit done after reset");
@@ -2108,7 +2412,11 @@ module tb_regs;
     test_back_pressure();
     test_simultaneous();
     reset_blocks();
-    test_commit_success();
+    test_commit_effective();
+    reset_blocks();
+    test_commit_straddle();
+    reset_blocks();
+    test_commit_stops();
     reset_blocks();
     test_commit_frame();
     reset_blocks();

@@ -11,6 +11,7 @@ module tb_regs_owner
     input  int         slow_delay_i,
     input  table_req_t req,
     output table_rsp_t rsp,
+    input  logic       swap_i,
     output int         served_o,
     output int         abandoned_o,
     output int         errors_o
@@ -24,6 +25,7 @@ module tb_regs_owner
   int          abandoned = 0;
   int          protocol_errors = 0;
   logic [31:0] memory              [logic [23:0]];
+  logic [31:0] active              [logic [23:0]];
 
   assign served_o = served;
   assign abandoned_o = abandoned;
@@ -99,6 +101,25 @@ module tb_regs_owner
     @(posedge clk);
     rsp <= '0;
   endtask
+
+  // Give the scheduler's view of a shadowed table, which follows the host writes at each swap
+  function automatic logic [31:0] active_value(table_e id, logic channel, logic [9:0] index,
+                                               logic [1:0] word);
+    table_req_t r = '0;
+    logic [23:0] key;
+    r.table_id = id;
+    r.channel = channel;
+    r.index = index;
+    r.word = word;
+    key = key_of(r);
+    if (active.exists(key)) return active[key];
+    return default_value(r);
+  endfunction
+
+  // Copy the host view into the active view at each swap
+  always @(posedge clk) begin
+    if (rst_n && swap_i) active = memory;
+  end
 
   initial begin
     rsp = '0;
