@@ -1400,6 +1400,14 @@ module tb_regs;
     tick_cycle = (tick_cycles.size() > 0) ? tick_cycles[0] : -10;
   endtask
 
+  // Pulse a timeline restart between ticks
+  task automatic restart_timeline();
+    timeline_restart <= 1'b1;
+    @(posedge clk);
+    timeline_restart <= 1'b0;
+    wait_cycles(5);
+  endtask
+
   // Disable building and let a tick see it
   task automatic stop_building(frame_t frame);
     write_expect(ADDR_CONTROL, 32'd0, OKAY, "disable");
@@ -1630,6 +1638,22 @@ module tb_regs;
     end_test();
   endtask
 
+  // Tick after a restart and expect the swap before the restart build at tick + lead
+  task automatic expect_restart_swap(inout frame_t frame, input int generation, input string what);
+    frame_t restart_frame = frame + 3;
+    longint tick_cycle;
+    swap_cycles.delete();
+    build_frames.delete();
+    bank_log.delete();
+    timed_tick(frame, tick_cycle);
+    check(swap_cycles.size() == 1 && swap_cycles[0] == tick_cycle + 1, {
+          "the first tick after a restart swaps ", what});
+    check(build_frames.size() == 1 && build_frames[0] == restart_frame, {
+          "restart build at tick + lead after ", what});
+    check(bank_log.size() == 1 && view_is(bank_log[0], generation), {
+          "the restart build reads ", what});
+  endtask
+
   // Swap an accepted commit at a tick that finds building stopped or the timeline restarted
   task automatic test_commit_stops();
     frame_t frame = 32'h0000_5000;
@@ -1669,21 +1693,59 @@ module tb_regs;
     commit_accepted(frame, effect);
     tick(frame);
     frame++;
-    timeline_restart <= 1'b1;
-    @(posedge clk);
-    timeline_restart <= 1'b0;
-    wait_cycles(5);
+    restart_timeline();
     check(swap_cycles.size() == 1 && dual_commit_accepted, "a restart alone swaps nothing");
-    swap_cycles.delete();
-    build_frames.delete();
-    bank_log.delete();
     frame = 32'd0;
-    timed_tick(frame, tick_cycle);
-    check(swap_cycles.size() == 1 && swap_cycles[0] == tick_cycle + 1,
-          "the first tick after a restart swaps the accepted commit");
-    check(build_frames.size() == 1 && build_frames[0] == 32'd3, "restart build at tick + lead");
-    check(bank_log.size() == 1 && view_is(bank_log[0], 3), "the restart build reads the new banks");
+    expect_restart_swap(frame, 3, "an accepted commit");
+
+    // Swap a checked commit at the first tick after a restart
+    write_markers(4);
+    write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT before a restart");
+    wait_cycles(40);
+    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "checked and waiting");
+    restart_timeline();
+    frame = 32'd100;
+    expect_restart_swap(frame, 4, "a checked commit");
+    read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_OK), 32'hF, "OK after the restart swap");
     stop_building(frame);
+    check(monitor_errors == 0, "commit monitors clean");
+    end_test();
+  endtask
+
+  // Request commits around a tick, so that E waits for NEXT_FRAME to count that tick's build
+  task automatic test_commit_near_tick();
+    frame_t frame = 32'h0003_0000;
+    frame_t last_build;
+    begin_test("commit requests next to a tick");
+    fill_valid_profiles();
+    for (int offset = 0; offset < 8; offset++) begin
+      start_building(frame);
+      check_frames.delete();
+      accept_cycles.delete();
+      build_frames.delete();
+      fork
+        write_expect(ADDR_COMMIT, 32'd1, OKAY, $sformatf("COMMIT %0d cycles before a tick", offset
+                     ));
+        begin
+          wait_cycles(offset);
+          tick(frame);
+          frame++;
+        end
+      join
+      wait_cycles(40);
+      last_build = (build_frames.size() > 0) ? build_frames[build_frames.size()-1] : '0;
+      check(
+          check_frames.size() > 0 && check_frames[check_frames.size()-1] ==
+            last_build + frame_t'(COMMIT_FRAMES_AHEAD + 1),
+          $sformatf("E counts the build of a tick %0d cycles after the request", offset));
+      tick(frame);
+      frame++;
+      check(accept_cycles.size() == 1, $sformatf(
+            "accepted at the first tick after the checks, request %0d cycles before a tick", offset
+            ));
+      stop_building(frame);
+      frame++;
+    end
     check(monitor_errors == 0, "commit monitors clean");
     end_test();
   endtask
@@ -2002,10 +2064,7 @@ module tb_regs;
     run_ticks(10, frame, 0);
 
     // Restart the word timeline at frame 0
-    timeline_restart <= 1'b1;
-    @(posedge clk);
-    timeline_restart <= 1'b0;
-    wait_cycles(5);
+    restart_timeline();
     build_frames.delete();
     frame = 0;
     run_ticks(10, frame, 0);
@@ -2417,6 +2476,8 @@ module tb_regs;
     test_commit_straddle();
     reset_blocks();
     test_commit_stops();
+    reset_blocks();
+    test_commit_near_tick();
     reset_blocks();
     test_commit_frame();
     reset_blocks();
