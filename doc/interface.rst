@@ -490,10 +490,11 @@ Status                Check on the shadow banks
 ``PERIODIC_OVERLAP``  No two entries that can occur in the same frame overlap, and
                       no entry's footprint that runs past word 48,599 overlaps an
                       entry of the following frame, footprints taken with overhead.
-``CARRIED_TAIL``      No entry of the shadow table that occurs in ``E`` has a footprint
-                      that starts inside the footprint of an entry of the active table
-                      that occurs in ``E - 1`` and runs past word 48,599, each footprint
-                      taken with the profiles of its own table.
+``CARRIED_TAIL``      No footprint of an entry of the shadow table that occurs in ``E``
+                      overlaps the footprint of an entry of the active table that occurs
+                      in ``E - 1``, positions taken relative to word 0 of ``E`` and each
+                      footprint with the drift margin and the profiles of its own
+                      table.
 ``SERVICE_RATE``      For every valid service entry, ``fixed_rate + assured_rate``
                       is at most ``max_rate``.
 ``SERVICE_BURST``     For every valid service entry, ``burst_size`` covers the
