@@ -473,8 +473,11 @@ the old banks, except that the build of ``E - 1`` takes the periodic entries
 of ``E`` that end its build limit from the new periodic, ONU and profile
 tables. The cooperative path does not book any frame at or after ``E`` until
 the swap, and after the swap it books them against the new tables. When a
-tick finds building disabled, or the timeline restarts, an accepted commit
-that has not taken effect swaps at that tick.
+tick finds building disabled, or the timeline restarts, a commit whose checks
+have passed and that has not taken effect swaps at that tick, and
+``COMMIT_FRAME`` keeps the ``E`` its checks took. A check run takes less than
+one frame, and a ``COMMIT`` request in the two cycles after a tick starts its
+checks only when that tick's build has been counted.
 
 ``STATUS.commit_pending`` stays set from the request until the swap, and the
 hardware then copies the new active bank into the new shadow bank. Host
