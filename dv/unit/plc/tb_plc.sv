@@ -1547,12 +1547,16 @@ module tb_plc;
 
     $display("test: windows ending at the frame end and entries at the frame start");
     window_rate = 60;
-    frame_end_pct = 50;
+    multi_frame_pct = 0;
+    crossing_pct = 10;
+    frame_end_pct = 70;
     table_head_pct = 35;
     set_discovery(0, rand_range(44000, 48500), rand_range(50, 1500));
-    random_builds(40, 1200, 60, 1500, 30);
+    random_builds(60, 1200, 60, 1500, 30);
 
     $display("test: windows at the frame start and entries crossing into it");
+    multi_frame_pct = 10;
+    crossing_pct = 25;
     frame_end_pct = 10;
     set_discovery(0, rand_range(0, 40), rand_range(50, 3000));
     random_builds(40, 1400, 60, 2500, 30);
@@ -1586,11 +1590,12 @@ module tb_plc;
           "some builds had tail slices and windows longer than a frame");
     score(model.suspended_by_prev > 1 && model.suspended_by_next > 1,
           "random builds suspended entries across the boundary both ways");
+    $display("tb_plc: done at cycle %0d", cycle);
     $finish;
   end
 
-  // Stop a hung run at about twice the length of a passing one (about 448,000 cycles)
-  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
+  // Stop a hung run at about twice the length of a passing one (about 600,000 cycles)
+  localparam int unsigned WATCHDOG_CYCLES = 1_200_000;
 
   always @(posedge clk) begin
     if (cycle == WATCHDOG_CYCLES) begin
