@@ -224,6 +224,8 @@ module tb_plc;
   int multi_frame_pct = 10;
   int frame_end_pct = 10;
   int table_head_pct = 15;
+  int early_pct = 50;
+  int exact_end_pct = 50;
   bit [NUM_ONUS-1:0] blocked_plan[int unsigned];
 
   // Quiet windows on the absolute timeline by opening frame, planned in frame order so that they
@@ -246,7 +248,7 @@ module tb_plc;
     int kind = rand_range(0, 99);
     int length;
     if (kind >= 100 - frame_end_pct) begin
-      length = WORDS_PER_FRAME - window_offset - (chance(50) ? 0 : rand_range(1, 40));
+      length = WORDS_PER_FRAME - window_offset - (chance(exact_end_pct) ? 0 : rand_range(1, 40));
     end else if (kind < multi_frame_pct) begin
       length = rand_range(WORDS_PER_FRAME - window_offset + 1, MAX_WINDOW_WORDS);
     end else if (kind < multi_frame_pct + crossing_pct) begin
@@ -373,7 +375,7 @@ module tb_plc;
       e.phase = 7'($urandom);
       e.length = len_t'(rand_range(1, max_length));
       if (place < head_pct) begin
-        e.offset = word_t'(rand_range(0, chance(50) ? 60 : 3000));
+        e.offset = word_t'(rand_range(0, chance(early_pct) ? 60 : 3000));
       end else if (place < 2 * head_pct) begin
         e.offset = word_t'(rand_range(WORDS_PER_FRAME - 3000, WORDS_PER_FRAME - 1));
       end else begin
@@ -1550,18 +1552,24 @@ module tb_plc;
     multi_frame_pct = 0;
     crossing_pct = 10;
     frame_end_pct = 70;
+    exact_end_pct = 80;
     table_head_pct = 35;
+    early_pct = 100;
     set_discovery(0, rand_range(44000, 48500), rand_range(50, 1500));
     random_builds(60, 1200, 60, 1500, 30);
 
     $display("test: windows at the frame start and entries crossing into it");
+    window_rate   = 70;
+    frame_end_pct = 0;
+    set_discovery(0, rand_range(0, 40), rand_range(50, 3000));
+    random_builds(60, 1400, 60, 2500, 30);
+    window_rate = 30;
     multi_frame_pct = 10;
     crossing_pct = 25;
     frame_end_pct = 10;
-    set_discovery(0, rand_range(0, 40), rand_range(50, 3000));
-    random_builds(40, 1400, 60, 2500, 30);
-    window_rate = 30;
+    exact_end_pct = 50;
     table_head_pct = 15;
+    early_pct = 50;
     new_phase();
 
     carried_tail_check();
