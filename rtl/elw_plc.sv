@@ -21,8 +21,11 @@ module elw_plc
 
     // Commit
     input  logic           check_start_i,
+    input  frame_t         check_frame_i,
     output logic           check_done_o,
     output commit_status_e check_status_o,
+    input  logic           commit_accepted_i,
+    input  frame_t         commit_frame_i,
     input  logic           commit_swap_i,
 
     // Fixed entry lengths to the service check
@@ -100,7 +103,6 @@ module elw_plc
   } gap_word_t;
 
   // Build steps
-  logic build_busy;
   logic reserving;
   logic placing;
   rframe_t event_frame;
@@ -121,11 +123,9 @@ module elw_plc
   frame_slices_t slices_this;
   frame_slices_t slices_next;
 
-  // Carried tail
-  logic tail_valid;
-  logic [PHASE_W-1:0] tail_phase;
-  logic [POS_W-1:0] tail_length;
+  // Carried tail and the head of a commit's first frame
   logic [POS_W-1:0] build_tail;
+  logic head_shadow;
 
   // Periodic table
   logic table_ready;
@@ -260,16 +260,15 @@ module elw_plc
       .sweep_start_o     (sweep_start),
       .append_start_o    (append_start),
       .place_start_o     (place_start),
-      .busy_o            (build_busy),
       .reserving_o       (reserving),
       .placing_o         (placing),
       .event_frame_o     (event_frame),
       .merge_tail_end_i  (merge_tail_end),
-      .tail_valid_o      (tail_valid),
-      .tail_phase_o      (tail_phase),
-      .tail_length_o     (tail_length),
       .build_tail_o      (build_tail)
   );
+
+  // Take the head of E from the new tables when building E - 1
+  assign head_shadow = commit_accepted_i && (build_frame_i + 1'b1 == commit_frame_i);
 
   // Periodic table and its checks
   elw_plc_table #(
@@ -281,6 +280,7 @@ module elw_plc
       .onu_active_i    (onu_active_i),
       .profile_active_i(profile_active_i),
       .walk_build_i    (build_start_i),
+      .walk_shadow_i   (head_shadow),
       .ready_o         (table_ready),
       .shadow_busy_o   (shadow_busy),
       .walk_valid_o    (walk_valid),
@@ -311,67 +311,69 @@ module elw_plc
       .config_shadow_i (config_shadow_i),
       .onu_shadow_i    (onu_shadow_i),
       .profile_shadow_i(profile_shadow_i),
+      .onu_active_i    (onu_active_i),
+      .profile_active_i(profile_active_i),
+      .check_frame_i   (check_frame_i),
       .read_req_o      (check_req),
       .read_addr_o     (check_addr),
       .read_grant_i    (check_grant),
       .read_data_i     (shadow_rdata),
+      .active_data_i   (active_rdata),
       .fixed_valid_o   (fixed_valid_o),
       .fixed_ready_i   (fixed_ready_i),
       .fixed_queue_o   (fixed_queue_o),
       .fixed_length_o  (fixed_length_o),
-      .fixed_done_o    (fixed_done_o),
-      .build_start_i   (build_start_i),
-      .build_busy_i    (build_busy),
-      .tail_valid_i    (tail_valid),
-      .tail_phase_i    (tail_phase),
-      .tail_length_i   (tail_length)
+      .fixed_done_o    (fixed_done_o)
   );
 
   // Reserved list, gaps and budget
   elw_plc_reserve #(
       .CHANNEL(CHANNEL)
   ) u_reserve (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (build_start_i),
-      .abort_i        (abort),
-      .phase_i        (build_frame_i[PHASE_W-1:0]),
-      .margin_i       (margin),
-      .pre_i          (pre),
-      .ovh_max_i      (ovh_max),
-      .onu_active_i   (onu_active_i),
-      .blocked_onus_i (blocked_onus_i),
-      .slices_ready_i (slices_ready),
-      .slices_prev_i  (slices_prev),
-      .slices_this_i  (slices_this),
-      .slices_next_i  (slices_next),
-      .tail_length_i  (build_tail),
-      .walk_valid_i   (walk_valid),
-      .walk_build_i   (walk_build),
-      .walk_index_i   (walk_index),
-      .walk_entry_i   (walk_entry),
-      .active_req_o   (active_req),
-      .active_addr_o  (active_addr),
-      .active_rdata_i (active_rdata),
-      .rl_write_o     (reserve_write),
-      .rl_write_addr_o(reserve_write_addr),
-      .rl_record_o    (reserve_record),
-      .rl_start_o     (reserve_start),
-      .rl_end_o       (reserve_end),
-      .preload_valid_o(preload_valid_o),
-      .preload_ready_i(preload_ready_i),
-      .preload_o      (preload_o),
-      .budget_valid_o (budget_valid_o),
-      .budget_o       (budget_o),
-      .drop_valid_o   (drop_valid),
-      .suspend_valid_o(suspend_valid),
-      .event_queue_o  (event_queue),
-      .done_o         (reserve_done),
-      .limit_o        (limit),
-      .head_end_o     (head_end),
-      .item_count_o   (item_count),
-      .record_count_o (reserved_records),
-      .overlap_o      (reserved_overlap)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (build_start_i),
+      .abort_i         (abort),
+      .phase_i         (build_frame_i[PHASE_W-1:0]),
+      .head_shadow_i   (head_shadow),
+      .margin_i        (margin),
+      .pre_i           (pre),
+      .ovh_max_i       (ovh_max),
+      .onu_active_i    (onu_active_i),
+      .blocked_onus_i  (blocked_onus_i),
+      .onu_shadow_i    (onu_shadow_i),
+      .profile_shadow_i(profile_shadow_i),
+      .slices_ready_i  (slices_ready),
+      .slices_prev_i   (slices_prev),
+      .slices_this_i   (slices_this),
+      .slices_next_i   (slices_next),
+      .tail_length_i   (build_tail),
+      .walk_valid_i    (walk_valid),
+      .walk_build_i    (walk_build),
+      .walk_index_i    (walk_index),
+      .walk_entry_i    (walk_entry),
+      .active_req_o    (active_req),
+      .active_addr_o   (active_addr),
+      .active_rdata_i  (active_rdata),
+      .rl_write_o      (reserve_write),
+      .rl_write_addr_o (reserve_write_addr),
+      .rl_record_o     (reserve_record),
+      .rl_start_o      (reserve_start),
+      .rl_end_o        (reserve_end),
+      .preload_valid_o (preload_valid_o),
+      .preload_ready_i (preload_ready_i),
+      .preload_o       (preload_o),
+      .budget_valid_o  (budget_valid_o),
+      .budget_o        (budget_o),
+      .drop_valid_o    (drop_valid),
+      .suspend_valid_o (suspend_valid),
+      .event_queue_o   (event_queue),
+      .done_o          (reserve_done),
+      .limit_o         (limit),
+      .head_end_o      (head_end),
+      .item_count_o    (item_count),
+      .record_count_o  (reserved_records),
+      .overlap_o       (reserved_overlap)
   );
 
   // Sweep buffer and ONU totals

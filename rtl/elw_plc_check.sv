@@ -14,33 +14,30 @@ module elw_plc_check
     output commit_status_e check_status_o,
     output logic           check_active_o,
 
-    // Shadow tables
+    // Shadow and active tables and the effective frame
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the drift margin, the ONU profiles and the profile heads take part in these checks
+    // Only the drift margin, the ONU profiles, the profile heads and the frame phase take part
     input config_t        config_shadow_i,
     input onu_entry_t     onu_shadow_i    [    NUM_ONUS],
     input profile_entry_t profile_shadow_i[NUM_PROFILES],
+    input onu_entry_t     onu_active_i    [    NUM_ONUS],
+    input profile_entry_t profile_active_i[NUM_PROFILES],
+    input frame_t         check_frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Shadow bank reads
+    // Reads of both banks at one address
     output logic            read_req_o,
     output entry_index_t    read_addr_o,
     input  logic            read_grant_i,
     input  periodic_entry_t read_data_i,
+    input  periodic_entry_t active_data_i,
 
     // Fixed entry lengths to the service check
     output logic   fixed_valid_o,
     input  logic   fixed_ready_i,
     output queue_t fixed_queue_o,
     output len_t   fixed_length_o,
-    output logic   fixed_done_o,
-
-    // Build state for the carried tail
-    input logic               build_start_i,
-    input logic               build_busy_i,
-    input logic               tail_valid_i,
-    input logic [PHASE_W-1:0] tail_phase_i,
-    input logic [  POS_W-1:0] tail_length_i
+    output logic   fixed_done_o
 );
 
   `include "elw_assert.svh"
@@ -48,14 +45,6 @@ module elw_plc_check
   localparam int unsigned ENTRY_COUNT_W = ENTRY_W + 1;
   localparam logic [ENTRY_COUNT_W-1:0] ENTRY_COUNT = ENTRY_COUNT_W'(PERIODIC_ENTRIES);
   localparam logic [POS_W-1:0] FRAME_WORDS = POS_W'(WORDS_PER_FRAME);
-
-  // A tick follows a build start by one frame. Near that point the frame built at the swap is not
-  // known, so the tail check waits until a build starts or the tail has expired.
-  localparam int unsigned SINCE_W = 17;
-  localparam int unsigned TICK_GUARD = 1024;
-  localparam logic [SINCE_W-1:0] TAIL_WALK_LATEST = SINCE_W'(CORE_CYCLES_PER_FRAME - 2 * TICK_GUARD);
-  localparam logic [SINCE_W-1:0] TAIL_ABORT = SINCE_W'(CORE_CYCLES_PER_FRAME - TICK_GUARD);
-  localparam logic [SINCE_W-1:0] TAIL_EXPIRED = SINCE_W'(CORE_CYCLES_PER_FRAME + TICK_GUARD);
 
   // The walk issues a read only while the length queue has room for every read in flight
   localparam int unsigned FIXED_DEPTH = 4;
@@ -65,8 +54,6 @@ module elw_plc_check
     CHECK_IDLE,
     CHECK_WALK,
     CHECK_PAIRS,
-    CHECK_TAIL_WAIT,
-    CHECK_TAIL,
     CHECK_DRAIN,
     CHECK_DONE
   } check_state_e;
@@ -74,24 +61,28 @@ module elw_plc_check
   typedef enum logic [1:0] {
     ROLE_WALK,
     ROLE_FIRST,
-    ROLE_SECOND,
-    ROLE_TAIL
+    ROLE_SECOND
   } read_role_e;
 
   check_state_e state_q;
   commit_status_e status_q;
   logic done_q;
 
-  // Shadow costs
+  // Shadow and active costs and the phases of E and E - 1
   logic [POS_W-1:0] margin_q;
   logic [POS_W-1:0] pre_q[NUM_PROFILES];
   logic [POS_W-1:0] rest_q[NUM_PROFILES];
+  logic [POS_W-1:0] pre_active_q[NUM_PROFILES];
+  logic [PHASE_W-1:0] new_phase_q;
+  logic [PHASE_W-1:0] old_phase_q;
 
   // Read issue
   logic [ENTRY_COUNT_W-1:0] issue_addr_q;
   logic [ENTRY_COUNT_W-1:0] first_addr_q;
   logic issue_first_q;
   logic [ENTRY_COUNT_W-1:0] used_count_q;
+  logic [ENTRY_COUNT_W-1:0] active_span_q;
+  logic [ENTRY_COUNT_W-1:0] pair_count_q;
   logic issue_valid;
   read_role_e issue_role;
   entry_index_t issue_index;
@@ -121,12 +112,26 @@ module elw_plc_check
   logic [POS_W-1:0] foot_end_next_q;
   logic pipe_empty;
 
+  // Active entry read beside each shadow entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue and ONU play no part in the footprint of an active entry
+  periodic_entry_t old_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [POS_W-1:0] old_pre_q;
+  logic old_used_q;
+  logic old_occurs_q;
+  logic [POS_W-1:0] old_start_q;
+  logic [POS_W-1:0] old_end_q;
+
   // Held first entry of a pair
   entry_index_t held_index_q;
   logic [PHASE_W-1:0] held_phase_q;
   logic [PERIOD_LOG2_W-1:0] held_log2_q;
   logic [POS_W-1:0] held_start_q;
   logic [POS_W-1:0] held_end_q;
+  logic held_occurs_q;
+  logic [POS_W-1:0] held_start_next_q;
+  logic [POS_W-1:0] held_end_next_q;
 
   // Findings
   logic seen_unused_q;
@@ -135,11 +140,6 @@ module elw_plc_check
   logic order_fail_q;
   logic overlap_fail_q;
   logic tail_fail_q;
-  logic tail_spoiled_q;
-  logic [PHASE_W-1:0] tail_phase_q;
-
-  logic [SINCE_W-1:0] since_build_q;
-  logic tail_live;
 
   // Fixed entry lengths
   logic fixed_push;
@@ -169,28 +169,19 @@ module elw_plc_check
     return (((first_phase + PHASE_W'(shift)) ^ second_phase) & mask) == '0;
   endfunction
 
-  // Register the shadow costs
+  // Register the costs of both tables and the phases of E and E - 1
   always_ff @(posedge clk_i) begin
     margin_q <= POS_W'(config_shadow_i.drift_margin);
     for (int p = 0; p < NUM_PROFILES; p++) begin
       pre_q[p] <= POS_W'(config_shadow_i.drift_margin) + POS_W'(profile_shadow_i[p].guard) +
           POS_W'(profile_shadow_i[p].preamble) + POS_W'(profile_shadow_i[p].delimiter);
       rest_q[p] <= FRAME_WORDS - pre_q[p];
+      pre_active_q[p] <= POS_W'(config_shadow_i.drift_margin) + POS_W'(profile_active_i[p].guard) +
+          POS_W'(profile_active_i[p].preamble) + POS_W'(profile_active_i[p].delimiter);
     end
+    new_phase_q <= check_frame_i[PHASE_W-1:0];
+    old_phase_q <= check_frame_i[PHASE_W-1:0] - 1'b1;
   end
-
-  // Count cycles since the last build start
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_build_q <= '1;
-    end else if (build_start_i) begin
-      since_build_q <= '0;
-    end else if (since_build_q != '1) begin
-      since_build_q <= since_build_q + 1'b1;
-    end
-  end
-
-  assign tail_live = tail_valid_i && (tail_length_i != '0) && (since_build_q < TAIL_EXPIRED);
 
   // Choose the next read
   always_comb begin
@@ -211,15 +202,11 @@ module elw_plc_check
           issue_role = ROLE_SECOND;
         end
       end
-      CHECK_TAIL: begin
-        issue_valid = (issue_addr_q < used_count_q);
-        issue_role  = ROLE_TAIL;
-      end
       default: begin
       end
     endcase
     issue_done = issue_valid && read_grant_i && (issue_role == ROLE_SECOND) &&
-        (issue_addr_q == used_count_q - 1'b1) && (first_addr_q == used_count_q - 1'b1);
+        (issue_addr_q == pair_count_q - 1'b1) && (first_addr_q == used_count_q - 1'b1);
   end
 
   assign read_req_o  = issue_valid;
@@ -235,13 +222,8 @@ module elw_plc_check
       issue_addr_q <= '0;
       first_addr_q <= '0;
       issue_first_q <= 1'b0;
-      tail_spoiled_q <= 1'b0;
-      tail_phase_q <= '0;
+      pair_count_q <= '0;
     end else begin
-      if (build_start_i) begin
-        tail_spoiled_q <= 1'b1;
-      end
-
       unique case (state_q)
         CHECK_IDLE: begin
         end
@@ -253,10 +235,9 @@ module elw_plc_check
             issue_addr_q  <= '0;
             first_addr_q  <= '0;
             issue_first_q <= 1'b1;
-            if (order_fail_q) begin
+            pair_count_q  <= (active_span_q > used_count_q) ? active_span_q : used_count_q;
+            if (order_fail_q || (used_count_q == '0)) begin
               state_q <= CHECK_DRAIN;
-            end else if (used_count_q == '0) begin
-              state_q <= CHECK_TAIL_WAIT;
             end else begin
               state_q <= CHECK_PAIRS;
             end
@@ -269,7 +250,7 @@ module elw_plc_check
             if (issue_first_q) begin
               issue_first_q <= 1'b0;
               issue_addr_q  <= '0;
-            end else if (issue_addr_q == used_count_q - 1'b1) begin
+            end else if (issue_addr_q == pair_count_q - 1'b1) begin
               issue_first_q <= 1'b1;
               first_addr_q  <= first_addr_q + 1'b1;
             end else begin
@@ -280,29 +261,9 @@ module elw_plc_check
             end
           end
         end
-        CHECK_TAIL_WAIT: begin
-          issue_addr_q <= '0;
-          if (!tail_live) begin
-            state_q <= CHECK_DRAIN;
-          end else if (!build_busy_i && !build_start_i && (since_build_q < TAIL_WALK_LATEST)) begin
-            state_q <= CHECK_TAIL;
-            tail_spoiled_q <= 1'b0;
-            tail_phase_q <= tail_phase_i;
-          end
-        end
-        CHECK_TAIL: begin
-          if (issue_valid && read_grant_i) begin
-            issue_addr_q <= issue_addr_q + 1'b1;
-          end
-          if (tail_spoiled_q || build_start_i || (since_build_q >= TAIL_ABORT)) begin
-            state_q <= CHECK_TAIL_WAIT;
-          end else if (!issue_valid && pipe_empty) begin
-            state_q <= CHECK_DONE;
-          end
-        end
         CHECK_DRAIN: begin
           if (pipe_empty) begin
-            state_q <= (overlap_fail_q || order_fail_q || !tail_live) ? CHECK_DONE : CHECK_TAIL_WAIT;
+            state_q <= CHECK_DONE;
           end
         end
         CHECK_DONE: begin
@@ -350,7 +311,7 @@ module elw_plc_check
     end
   end
 
-  // Look up the profile. The frame remainder is kept per profile, so the RAM word only selects.
+  // Look up the profiles. The frame remainder is kept per profile, so the RAM word only selects.
   always_ff @(posedge clk_i) begin
     read_role_q <= issue_role;
     read_index_q <= issue_index;
@@ -359,6 +320,8 @@ module elw_plc_check
     lookup_entry_q <= read_data_i;
     lookup_pre_q <= pre_q[onu_shadow_i[read_data_i.onu].profile];
     lookup_rest_q <= rest_q[onu_shadow_i[read_data_i.onu].profile];
+    old_entry_q <= active_data_i;
+    old_pre_q <= pre_active_q[onu_active_i[active_data_i.onu].profile];
   end
 
   // Work out the footprint, a start below zero reaching into the frame before
@@ -374,6 +337,15 @@ module elw_plc_check
     foot_end_q <= POS_W'(lookup_entry_q.offset) + POS_W'(lookup_entry_q.length) + margin_q;
     foot_end_next_q <= POS_W'(lookup_entry_q.offset) + POS_W'(lookup_entry_q.length) +
         (margin_q + FRAME_WORDS);
+  end
+
+  // Work out the active footprint in E - 1, where a start below zero can meet nothing of E
+  always_ff @(posedge clk_i) begin
+    old_used_q <= (old_entry_q.kind == PERIODIC_FIXED) || (old_entry_q.kind == PERIODIC_FRONTHAUL);
+    old_occurs_q <= occurs_in(old_entry_q.phase, old_entry_q.period_log2, old_phase_q);
+    old_start_q <= (POS_W'(old_entry_q.offset) > old_pre_q) ?
+        POS_W'(old_entry_q.offset) - old_pre_q : '0;
+    old_end_q <= POS_W'(old_entry_q.offset) + POS_W'(old_entry_q.length) + margin_q;
   end
 
   // Queue the length of every fixed entry the walk reads
@@ -419,6 +391,7 @@ module elw_plc_check
       have_offset_q <= 1'b0;
       last_offset_q <= '0;
       used_count_q <= '0;
+      active_span_q <= '0;
       order_fail_q <= 1'b0;
       overlap_fail_q <= 1'b0;
       tail_fail_q <= 1'b0;
@@ -427,22 +400,25 @@ module elw_plc_check
       held_log2_q <= '0;
       held_start_q <= '0;
       held_end_q <= '0;
+      held_occurs_q <= 1'b0;
+      held_start_next_q <= '0;
+      held_end_next_q <= '0;
     end else if (check_start_i) begin
       seen_unused_q <= 1'b0;
       have_offset_q <= 1'b0;
       last_offset_q <= '0;
       used_count_q <= '0;
+      active_span_q <= '0;
       order_fail_q <= 1'b0;
       overlap_fail_q <= 1'b0;
       tail_fail_q <= 1'b0;
     end else begin
-      if (state_q == CHECK_TAIL_WAIT) begin
-        tail_fail_q <= 1'b0;
-      end
-
       if (foot_valid_q) begin
         unique case (foot_role_q)
           ROLE_WALK: begin
+            if (old_used_q) begin
+              active_span_q <= ENTRY_COUNT_W'(foot_index_q) + 1'b1;
+            end
             if (foot_used_q) begin
               used_count_q  <= used_count_q + 1'b1;
               have_offset_q <= 1'b1;
@@ -457,26 +433,28 @@ module elw_plc_check
           ROLE_FIRST: begin
             held_index_q <= foot_index_q;
             held_phase_q <= foot_entry_q.phase;
-            held_log2_q  <= foot_entry_q.period_log2;
+            held_log2_q <= foot_entry_q.period_log2;
             held_start_q <= foot_start_q;
-            held_end_q   <= foot_end_q;
+            held_end_q <= foot_end_q;
+            held_occurs_q <= occurs_in(foot_entry_q.phase, foot_entry_q.period_log2, new_phase_q);
+            held_start_next_q <= foot_start_next_q;
+            held_end_next_q <= foot_end_next_q;
           end
           ROLE_SECOND: begin
-            if ((held_index_q != foot_index_q) && share_frame(
+            if (foot_used_q && (held_index_q != foot_index_q) && share_frame(
                     held_phase_q, held_log2_q, foot_entry_q.phase, foot_entry_q.period_log2, 1'b0
                 ) && (held_start_q < foot_end_q) && (foot_start_q < held_end_q)) begin
               overlap_fail_q <= 1'b1;
             end
-            if (share_frame(
+            if (foot_used_q && share_frame(
                     held_phase_q, held_log2_q, foot_entry_q.phase, foot_entry_q.period_log2, 1'b1
                 ) && (held_start_q < foot_end_next_q) && (foot_start_next_q < held_end_q)) begin
               overlap_fail_q <= 1'b1;
             end
-          end
-          ROLE_TAIL: begin
-            if ((state_q == CHECK_TAIL) && foot_used_q && occurs_in(
-                    foot_entry_q.phase, foot_entry_q.period_log2, tail_phase_q
-                ) && (foot_start_q < tail_length_i)) begin
+
+            // Compare the held new entry of E with the old entry of E - 1, both one frame up
+            if (held_occurs_q && old_used_q && old_occurs_q && (old_start_q < held_end_next_q) &&
+                (held_start_next_q < old_end_q)) begin
               tail_fail_q <= 1'b1;
             end
           end
@@ -491,6 +469,8 @@ module elw_plc_check
   `ELW_ASSERT_F(done_when_idle, clk_i, rst_ni, (state_q == CHECK_IDLE) == done_q)
   `ELW_ASSERT_F(pairs_within_used, clk_i, rst_ni,
                 (state_q != CHECK_PAIRS) || (first_addr_q < used_count_q))
+  `ELW_ASSERT_F(seconds_within_span, clk_i, rst_ni,
+                (state_q != CHECK_PAIRS) || (issue_addr_q < pair_count_q))
   `ELW_ASSERT_F(status_settled, clk_i, rst_ni, !done_q || (status_q != COMMIT_PENDING))
   `ELW_ASSERT(done_drops_after_start, clk_i, rst_ni, check_start_i |=> !check_done_o)
   `ELW_ASSERT_F(fixed_push_kept, clk_i, rst_ni, !fixed_push || fixed_push_ready)

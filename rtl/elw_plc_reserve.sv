@@ -16,6 +16,7 @@ module elw_plc_reserve
     input logic               start_i,
     input logic               abort_i,
     input logic [PHASE_W-1:0] phase_i,
+    input logic               head_shadow_i,
 
     // Costs of the build
     input logic [POS_W-1:0] margin_i,
@@ -23,18 +24,26 @@ module elw_plc_reserve
     input logic [POS_W-1:0] ovh_max_i,
 
     // Tables and plan of the build
-    input onu_entry_t                   onu_active_i  [NUM_ONUS],
-    input logic          [NUM_ONUS-1:0] blocked_onus_i,
-    input logic                         slices_ready_i,
+    input onu_entry_t                onu_active_i  [NUM_ONUS],
+    input logic       [NUM_ONUS-1:0] blocked_onus_i,
+
+    // Shadow tables for the head of a commit's first frame
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the profile of each ONU and the head of each profile are read
+    input onu_entry_t     onu_shadow_i    [    NUM_ONUS],
+    input profile_entry_t profile_shadow_i[NUM_PROFILES],
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic                      slices_ready_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the slice ends of T - 1 and the slice starts of T + 1 take part
-    input frame_slices_t                slices_prev_i,
-    input frame_slices_t                slices_this_i,
-    input frame_slices_t                slices_next_i,
+    input frame_slices_t             slices_prev_i,
+    input frame_slices_t             slices_this_i,
+    input frame_slices_t             slices_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [   POS_W-1:0] tail_length_i,
+    input logic          [POS_W-1:0] tail_length_i,
 
-    // Walk over the active bank
+    // Walk over the bank that holds the head of T + 1
     input logic            walk_valid_i,
     input logic            walk_build_i,
     input entry_index_t    walk_index_i,
@@ -119,6 +128,8 @@ module elw_plc_reserve
   logic [PHASE_W-1:0] next_phase_q;
 
   // Head of the next frame
+  logic head_shadow_q;
+  logic [POS_W-1:0] pre_shadow_q[NUM_PROFILES];
   entry_index_t expect_q;
   logic head_valid_q;
   logic head_last_q;
@@ -234,6 +245,7 @@ module elw_plc_reserve
       state_q <= RESERVE_IDLE;
       this_phase_q <= '0;
       next_phase_q <= '0;
+      head_shadow_q <= 1'b0;
       limit_q <= '0;
       done_q <= 1'b0;
       budget_valid_q <= 1'b0;
@@ -289,6 +301,7 @@ module elw_plc_reserve
         state_q <= RESERVE_WALK;
         this_phase_q <= phase_i;
         next_phase_q <= phase_i + 1'b1;
+        head_shadow_q <= head_shadow_i;
       end
     end
   end
@@ -336,13 +349,23 @@ module elw_plc_reserve
     end
   end
 
+  // Cost the shadow profiles with the margin of the build
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      pre_shadow_q[p] <= margin_i + POS_W'(profile_shadow_i[p].guard) +
+          POS_W'(profile_shadow_i[p].preamble) + POS_W'(profile_shadow_i[p].delimiter);
+    end
+  end
+
+  // Take each head footprint with the tables of the bank it came from
   always_ff @(posedge clk_i) begin
     head_last_q <= (walk_index_i == LAST_ENTRY);
     head_use_q <= occurs_in(
         walk_entry_i.kind, walk_entry_i.phase, walk_entry_i.period_log2, next_phase_q
     );
     head_offset_q <= FRAME_WORDS + POS_W'(walk_entry_i.offset);
-    head_pre_q <= pre_i[onu_active_i[walk_entry_i.onu].profile];
+    head_pre_q <= head_shadow_q ? pre_shadow_q[onu_shadow_i[walk_entry_i.onu].profile] :
+        pre_i[onu_active_i[walk_entry_i.onu].profile];
     head_start_last_q <= head_last_q;
     head_start_q <= !head_use_q ? FRAME_WORDS + POS_W'(MAX_SPAN) : head_offset_q - head_pre_q;
   end

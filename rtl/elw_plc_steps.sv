@@ -39,17 +39,13 @@ module elw_plc_steps
     output logic sweep_start_o,
     output logic append_start_o,
     output logic place_start_o,
-    output logic busy_o,
     output logic reserving_o,
     output logic placing_o,
     output rframe_t event_frame_o,
 
     // Carried tail
-    input  logic [  POS_W-1:0] merge_tail_end_i,
-    output logic               tail_valid_o,
-    output logic [PHASE_W-1:0] tail_phase_o,
-    output logic [  POS_W-1:0] tail_length_o,
-    output logic [  POS_W-1:0] build_tail_o
+    input  logic [POS_W-1:0] merge_tail_end_i,
+    output logic [POS_W-1:0] build_tail_o
 );
 
   localparam logic [POS_W-1:0] FRAME_WORDS = POS_W'(WORDS_PER_FRAME);
@@ -210,13 +206,9 @@ module elw_plc_steps
   assign sweep_start_o = sweep_start_q;
   assign append_start_o = append_start_q;
   assign place_start_o = place_start_q;
-  assign busy_o = (phase_q != PHASE_IDLE);
   assign reserving_o = (phase_q == PHASE_RESERVE);
   assign placing_o = (phase_q == PHASE_PLACE);
   assign event_frame_o = rframe_t'(frame_q);
-  assign tail_valid_o = tail_valid_q;
-  assign tail_phase_o = tail_frame_q[PHASE_W-1:0] + 1'b1;
-  assign tail_length_o = tail_length;
   assign build_tail_o = build_tail_q;
 
 endmodule

@@ -19,10 +19,11 @@ module elw_plc_table
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic walk_build_i,
+    input  logic walk_shadow_i,
     output logic ready_o,
     output logic shadow_busy_o,
 
-    // Walk over the active bank
+    // Walk over the active bank, or the shadow bank for the head of a commit's first frame
     output logic            walk_valid_o,
     output logic            walk_build_o,
     output entry_index_t    walk_index_o,
@@ -33,7 +34,7 @@ module elw_plc_table
     input  entry_index_t    active_addr_i,
     output periodic_entry_t active_rdata_o,
 
-    // Shadow bank reads of the commit check
+    // Reads of both banks at one address for the commit check
     input  logic            check_active_i,
     input  logic            check_req_i,
     input  entry_index_t    check_addr_i,
@@ -85,12 +86,16 @@ module elw_plc_table
   entry_index_t walk_addr_q;
   logic walk_copy_q;
   logic walk_build_q;
+  logic walk_shadow_q;
   logic copy_pending_q;
   logic build_pending_q;
+  logic shadow_pending_q;
   logic walk_start;
+  logic walk_copy;
   logic beat_valid_q;
   logic beat_copy_q;
   logic beat_build_q;
+  logic beat_shadow_q;
   entry_index_t beat_index_q;
   periodic_entry_t beat_entry;
 
@@ -103,6 +108,10 @@ module elw_plc_table
   logic fh_flush_q;
   logic fh_valid_q;
   fh_entry_t fh_q;
+
+  // Commit check reads
+  logic active_free;
+  logic check_go;
 
   // Host access
   logic host_hit;
@@ -153,7 +162,7 @@ module elw_plc_table
   // Read data follows the bank that was read, so a swap between request and data is harmless
   assign active_rdata_o = periodic_entry_t'(bank_rdata[active_read_bank_q]);
   assign shadow_rdata_o = periodic_entry_t'(bank_rdata[shadow_read_bank_q]);
-  assign beat_entry = active_rdata_o;
+  assign beat_entry = beat_shadow_q ? shadow_rdata_o : active_rdata_o;
 
   // Swap banks
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,9 +194,11 @@ module elw_plc_table
 
   assign ready_o = !clear_q;
 
-  // Start a walk for a copy-back, a build or both
+  // Start a walk for a copy-back, a build or both. A build walk over the shadow bank cannot carry
+  // a copy-back, which then waits for the next walk.
   assign walk_start = !walk_active_q && !clear_q &&
       (copy_pending_q || build_pending_q || walk_build_i);
+  assign walk_copy = copy_pending_q && !(walk_build_i ? walk_shadow_i : shadow_pending_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,23 +206,29 @@ module elw_plc_table
       walk_addr_q <= '0;
       walk_copy_q <= 1'b0;
       walk_build_q <= 1'b0;
+      walk_shadow_q <= 1'b0;
       copy_pending_q <= 1'b0;
       build_pending_q <= 1'b0;
+      shadow_pending_q <= 1'b0;
     end else begin
       if (commit_swap_i) begin
         copy_pending_q <= 1'b1;
       end
       if (walk_build_i && !walk_start) begin
-        build_pending_q <= 1'b1;
+        build_pending_q  <= 1'b1;
+        shadow_pending_q <= walk_shadow_i;
       end
 
       if (walk_start) begin
         walk_active_q <= 1'b1;
         walk_addr_q <= '0;
-        walk_copy_q <= copy_pending_q;
+        walk_copy_q <= walk_copy;
         walk_build_q <= build_pending_q || walk_build_i;
-        copy_pending_q <= commit_swap_i;
+        walk_shadow_q <= (build_pending_q || walk_build_i) &&
+            (walk_build_i ? walk_shadow_i : shadow_pending_q);
+        copy_pending_q <= commit_swap_i || (copy_pending_q && !walk_copy);
         build_pending_q <= 1'b0;
+        shadow_pending_q <= 1'b0;
       end else if (walk_active_q) begin
         walk_addr_q <= walk_addr_q + 1'b1;
         if (walk_addr_q == LAST_ENTRY) begin
@@ -224,15 +241,17 @@ module elw_plc_table
   // Register walk beats
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_q <= 1'b0;
-      beat_copy_q  <= 1'b0;
-      beat_build_q <= 1'b0;
-      beat_index_q <= '0;
+      beat_valid_q  <= 1'b0;
+      beat_copy_q   <= 1'b0;
+      beat_build_q  <= 1'b0;
+      beat_shadow_q <= 1'b0;
+      beat_index_q  <= '0;
     end else begin
-      beat_valid_q <= walk_active_q;
-      beat_copy_q  <= walk_active_q && walk_copy_q;
-      beat_build_q <= walk_active_q && walk_build_q;
-      beat_index_q <= walk_addr_q;
+      beat_valid_q  <= walk_active_q;
+      beat_copy_q   <= walk_active_q && walk_copy_q;
+      beat_build_q  <= walk_active_q && walk_build_q;
+      beat_shadow_q <= walk_active_q && walk_shadow_q;
+      beat_index_q  <= walk_addr_q;
     end
   end
 
@@ -241,7 +260,9 @@ module elw_plc_table
   assign walk_index_o = beat_index_q;
   assign walk_entry_o = beat_entry;
 
-  // Drive the active port
+  // Drive the active port, the commit check last
+  assign active_free  = !clear_q && !(walk_active_q && !walk_shadow_q) && !active_req_i;
+
   always_comb begin
     active_op_req   = '0;
     active_op_write = 1'b0;
@@ -250,18 +271,22 @@ module elw_plc_table
       active_op_req   = '1;
       active_op_write = 1'b1;
       active_op_addr  = clear_addr_q;
-    end else if (walk_active_q) begin
+    end else if (walk_active_q && !walk_shadow_q) begin
       active_op_req  = '1;
       active_op_addr = walk_addr_q;
     end else if (active_req_i) begin
       active_op_req = '1;
+    end else if (check_go) begin
+      active_op_req  = '1;
+      active_op_addr = check_addr_i;
     end
   end
 
   // Serve the host
   assign host_hit = table_req_i.valid && (table_req_i.table_id == TBL_PERIODIC) &&
       (table_req_i.channel == 1'(CHANNEL));
-  assign shadow_busy_o = clear_q || copy_pending_q || (walk_active_q && walk_copy_q) || beat_copy_q;
+  assign shadow_busy_o = clear_q || copy_pending_q || (walk_active_q && (walk_copy_q || walk_shadow_q)) ||
+      beat_copy_q;
   assign host_go = host_hit && !shadow_busy_o && !host_ack_q && !host_guard_q &&
       !(table_req_i.write && check_active_i);
   assign host_in_range = (table_req_i.index < 10'(PERIODIC_ENTRIES)) &&
@@ -288,11 +313,17 @@ module elw_plc_table
       shadow_op_write = table_req_i.write;
       shadow_op_addr = entry_index_t'(table_req_i.index);
       shadow_op_wdata = {2{table_req_i.wdata}};
-    end else if (check_req_i && !shadow_busy_o && !host_go) begin
+    end else if (walk_active_q && walk_shadow_q) begin
+      shadow_op_req  = '1;
+      shadow_op_addr = walk_addr_q;
+    end else if (check_go) begin
       shadow_op_req = '1;
       check_grant_o = 1'b1;
     end
   end
+
+  // Grant the check a read only when both banks are free
+  assign check_go = check_req_i && !shadow_busy_o && !host_go && active_free;
 
   // Acknowledge the host one cycle later and skip the cycle after, while the bus drops the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -375,6 +406,7 @@ module elw_plc_table
   `ELW_ASSERT_F(host_ack_pulse, clk_i, rst_ni, !(host_ack_q && host_guard_q))
   `ELW_ASSERT_F(check_after_copy, clk_i, rst_ni, !(check_grant_o && shadow_busy_o))
   `ELW_ASSERT_F(walk_idle_in_clear, clk_i, rst_ni, !(clear_q && walk_active_q))
+  `ELW_ASSERT_F(shadow_walk_builds, clk_i, rst_ni, !walk_shadow_q || (walk_build_q && !walk_copy_q))
   `ELW_ASSERT(fh_stream_last, clk_i, rst_ni, fh_flush_q |-> !beat_valid_q)
   `ELW_ASSERT_KNOWN(host_ack_known, clk_i, rst_ni, table_rsp_o.ack)
 

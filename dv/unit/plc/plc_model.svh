@@ -35,6 +35,13 @@ class plc_model;
   onu_entry_t onu[NUM_ONUS];
   profile_entry_t profile[NUM_PROFILES];
 
+  // Shadow tables, and the commit accepted from them that takes effect at frame commit_frame
+  periodic_entry_t periodic_new[PERIODIC_ENTRIES];
+  onu_entry_t onu_new[NUM_ONUS];
+  profile_entry_t profile_new[NUM_PROFILES];
+  bit accepted;
+  int unsigned commit_frame;
+
   // Tail carried from the last build
   bit have_tail;
   int unsigned tail_frame;
@@ -60,10 +67,24 @@ class plc_model;
   function new(int channel);
     this.channel = channel;
     have_tail = 0;
+    accepted = 0;
+  endfunction
+
+  // Make the accepted commit the active tables
+  function void swap();
+    periodic = periodic_new;
+    onu = onu_new;
+    profile = profile_new;
+    accepted = 0;
   endfunction
 
   function int pre(profile_t p);
     return margin + int'(profile[p].guard) + int'(profile[p].preamble) + int'(profile[p].delimiter);
+  endfunction
+
+  function int pre_new(profile_t p);
+    return margin + int'(profile_new[p].guard) + int'(profile_new[p].preamble) +
+        int'(profile_new[p].delimiter);
   endfunction
 
   function int ovh(profile_t p);
@@ -265,14 +286,20 @@ class plc_model;
     end
     sort_items();
 
-    // Build limit from the head of the next frame
+    // Build limit from the head of the next frame, taken from the new tables when T + 1 is E
     h = MAX_SPAN;
     if (next.tail_end != 0) h = 0;
     if (next.open.valid && int'(next.open.start) < h) h = next.open.start;
     for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
-      if (occurs(periodic[i], t + 1)) begin
+      bit from_new = accepted && (t + 1 == commit_frame);
+      periodic_entry_t e = from_new ? periodic_new[i] : periodic[i];
+      if (occurs(e, t + 1)) begin
         // Leave the head start unfloored, it may lie before word 48,600
-        int s = int'(periodic[i].offset) - pre(onu[periodic[i].onu].profile);
+        int s = int'(e.offset) - (from_new ? pre_new(
+            onu_new[e.onu].profile
+        ) : pre(
+            onu[e.onu].profile
+        ));
         if (s < h) h = s;
       end
     end
@@ -461,45 +488,59 @@ class plc_model;
     return 0;
   endfunction
 
-  function commit_status_e check(periodic_entry_t shadow[PERIODIC_ENTRIES], bit tail_live);
-    periodic_entry_t keep[PERIODIC_ENTRIES];
+  // Check a shadow table with the shadow ONU and profile tables for effective frame E
+  function commit_status_e check(periodic_entry_t shadow[PERIODIC_ENTRIES], int unsigned e);
+    periodic_entry_t keep_periodic[PERIODIC_ENTRIES];
+    onu_entry_t keep_onu[NUM_ONUS];
+    profile_entry_t keep_profile[NUM_PROFILES];
+    span_t fresh[$];
     bit seen_unused = 0;
     int last = -1;
     commit_status_e status = COMMIT_OK;
-    keep = periodic;
+    keep_periodic = periodic;
+    keep_onu = onu;
+    keep_profile = profile;
     periodic = shadow;
-    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+    onu = onu_new;
+    profile = profile_new;
+    for (int i = 0; i < PERIODIC_ENTRIES && status == COMMIT_OK; i++) begin
       if (!used(shadow[i])) begin
         seen_unused = 1;
       end else begin
-        if (seen_unused || int'(shadow[i].offset) < last) begin
-          periodic = keep;
-          return COMMIT_PERIODIC_ORDER;
-        end
+        if (seen_unused || int'(shadow[i].offset) < last) status = COMMIT_PERIODIC_ORDER;
         last = shadow[i].offset;
       end
     end
-    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+    for (int i = 0; i < PERIODIC_ENTRIES && status == COMMIT_OK; i++) begin
       for (int j = i; j < PERIODIC_ENTRIES; j++) begin
         if (used(shadow[i]) && used(shadow[j]) && entries_clash(shadow[i], shadow[j], i == j)) begin
-          periodic = keep;
-          return COMMIT_PERIODIC_OVERLAP;
+          status = COMMIT_PERIODIC_OVERLAP;
         end
       end
     end
-    if (tail_live && have_tail && tail_end > WORDS_PER_FRAME) begin
-      for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
-        if (occurs(
-                shadow[i], tail_frame + 1
-            ) && foot_start(
-                shadow[i], onu[shadow[i].onu].profile
-            ) < tail_end - WORDS_PER_FRAME) begin
-          periodic = keep;
-          return COMMIT_CARRIED_TAIL;
+
+    // Take the new footprints of E relative to word 0 of E - 1, unfloored
+    for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+      if (occurs(shadow[i], e)) begin
+        fresh.push_back(
+            '{start: int'(shadow[i].offset) - pre(onu[shadow[i].onu].profile) + WORDS_PER_FRAME,
+            stop: foot_end(shadow[i]) + WORDS_PER_FRAME});
+      end
+    end
+    periodic = keep_periodic;
+    onu = keep_onu;
+    profile = keep_profile;
+
+    // Compare them with the old footprints of E - 1
+    for (int j = 0; j < PERIODIC_ENTRIES && status == COMMIT_OK; j++) begin
+      if (occurs(periodic[j], e - 1)) begin
+        int a0 = foot_start(periodic[j], onu[periodic[j].onu].profile);
+        int a1 = foot_end(periodic[j]);
+        foreach (fresh[k]) begin
+          if (overlaps(a0, a1, fresh[k].start, fresh[k].stop)) status = COMMIT_CARRIED_TAIL;
         end
       end
     end
-    periodic = keep;
     return status;
   endfunction
 

@@ -19,8 +19,11 @@ module tb_plc;
   profile_entry_t profile_active[NUM_PROFILES];
   profile_entry_t profile_shadow[NUM_PROFILES];
   logic check_start;
+  frame_t check_frame;
   logic check_done;
   commit_status_e check_status;
+  logic commit_accepted;
+  frame_t commit_frame;
   logic commit_swap;
   logic fixed_valid;
   logic fixed_ready;
@@ -69,8 +72,11 @@ module tb_plc;
       .profile_active_i  (profile_active),
       .profile_shadow_i  (profile_shadow),
       .check_start_i     (check_start),
+      .check_frame_i     (check_frame),
       .check_done_o      (check_done),
       .check_status_o    (check_status),
+      .commit_accepted_i (commit_accepted),
+      .commit_frame_i    (commit_frame),
       .commit_swap_i     (commit_swap),
       .fixed_valid_o     (fixed_valid),
       .fixed_ready_i     (fixed_ready),
@@ -463,31 +469,54 @@ module tb_plc;
           "fixed stream of %0d entries, expected %0d", seen_fixed.size(), expected.size()));
   endtask
 
-  // Check the shadow table against the model and swap it in when it passes
-  task automatic commit_table(input periodic_entry_t t[PERIODIC_ENTRIES], input bit tail_live,
+  // Give the model the ONU and profile tables on the ports
+  function automatic void mirror_tables();
+    model.onu = onu_active;
+    model.onu_new = onu_shadow;
+    model.profile = profile_active;
+    model.profile_new = profile_shadow;
+  endfunction
+
+  // Check the shadow table for effective frame e against the model, and accept it when it passes
+  task automatic commit_table(input periodic_entry_t t[PERIODIC_ENTRIES], input int unsigned e,
                               input bit swap, output commit_status_e status);
     commit_status_e expected;
     write_shadow(t);
-    expected = model.check(t, tail_live);
+    mirror_tables();
+    check_frame = e;
+    expected = model.check(t, e);
     run_check(status);
     score(status == expected, $sformatf(
           "commit check status %0s, model %0s", status.name(), expected.name()));
     check_fixed_stream(t);
     if (swap && status == COMMIT_OK) begin
-      seen_fh.delete();
-      swap_pending   = 1;
-      model.periodic = t;
+      swap_pending = 1;
+      commit_accepted = 1;
+      commit_frame = e;
+      model.periodic_new = t;
+      model.accepted = 1;
+      model.commit_frame = e;
     end
+  endtask
+
+  // Raise the swap for one cycle from this falling edge, the new ONU and profile tables with it
+  task automatic start_swap();
+    @(negedge clk);
+    commit_swap = 1;
+    commit_accepted = 0;
+    onu_active = onu_shadow;
+    profile_active = profile_shadow;
+    model.swap();
+    swap_pending = 0;
+    seen_fh.delete();
   endtask
 
   // Swap on its own, with no build following
   task automatic swap_now();
     if (swap_pending) begin
+      start_swap();
       @(negedge clk);
-      commit_swap = 1;
-      @(negedge clk);
-      commit_swap  = 0;
-      swap_pending = 0;
+      commit_swap = 0;
     end
   endtask
 
@@ -528,6 +557,8 @@ module tb_plc;
   int cycles_place = 0;
   int sweep_end_cycle = 0;
   int build_count = 0;
+  int new_head_builds = 0;
+  int tail_refusals = 0;
   int refund_builds = 0;
   int split_records = 0;
   int appended_records = 0;
@@ -682,17 +713,14 @@ module tb_plc;
     logic [15:0] count_before = suspended_count;
     int expected_count;
 
+    // Swap one cycle before the build starts, as at a frame tick, at any build but that of E - 1
+    if (swap_pending && (t + 1 != model.commit_frame)) start_swap();
+    mirror_tables();
+    if (model.accepted && t + 1 == model.commit_frame) new_head_builds++;
     tail_length = (model.have_tail && model.tail_frame + 1 == t &&
                    model.tail_end > WORDS_PER_FRAME) ? model.tail_end - WORDS_PER_FRAME : 0;
     model.reserve(t, prev, this_frame, next, blocked);
     clear_seen();
-
-    // Swap one cycle before the build starts, as at a frame tick
-    if (swap_pending) begin
-      @(negedge clk);
-      commit_swap  = 1;
-      swap_pending = 0;
-    end
 
     // Start the build and hand over its slices a few cycles later
     @(negedge clk);
@@ -857,6 +885,9 @@ module tb_plc;
     wait_cycles(5);
     rst_n = 1;
     model.have_tail = 0;
+    model.accepted = 0;
+    commit_accepted = 0;
+    swap_pending = 0;
     foreach (model.periodic[i]) model.periodic[i] = '0;
   endtask
 
@@ -895,24 +926,29 @@ module tb_plc;
                                int max_length, int commit_pct);
     int unsigned t = first_frame;
     for (int b = 0; b < builds; b++) begin
-      bit swapped = 0;
-      if (b == 0 || chance(commit_pct)) begin
-        for (int attempt = 0; attempt < 5 && !swapped; attempt++) begin
-          periodic_entry_t next_table[PERIODIC_ENTRIES];
-          commit_status_e  status;
-          random_table(next_table, rand_range(table_entries / 4, table_entries), max_length, chance(
-                       30) ? 7 : 2, 30, table_head_pct);
-          commit_table(next_table, 1, 1, status);
-          swapped = (status == COMMIT_OK);
-          if (b != 0) break;
-        end
-      end
+      bit swapped = swap_pending;
 
       // Sometimes the swap comes alone and the build later, while the copy-back runs
       if (swapped && chance(20)) begin
         swap_now();
         wait_cycles(rand_range(0, 200));
       end
+
+      // Accept a commit for the next frame, so this build takes the head of E from the new
+      // table. The first build of a run swaps at once.
+      if (!swapped && (b == 0 || (b + 1 < builds && chance(commit_pct)))) begin
+        for (int attempt = 0; attempt < 5 && !swap_pending; attempt++) begin
+          periodic_entry_t next_table[PERIODIC_ENTRIES];
+          commit_status_e  status;
+          random_table(next_table, rand_range(table_entries / 4, table_entries), max_length, chance(
+                       30) ? 7 : 2, 30, table_head_pct);
+          commit_table(next_table, (b == 0) ? t : t + 1, 1, status);
+          if (status == COMMIT_CARRIED_TAIL) tail_refusals++;
+          if (b != 0) break;
+        end
+        swapped = (b == 0) && swap_pending;
+      end
+
       run_build(t);
       if (swapped) check_fh_stream();
       t = chance(10) ? t + 2 : t + 1;
@@ -1038,71 +1074,121 @@ module tb_plc;
     set_discovery(0, 20000, 500);
   endtask
 
-  // A tail carried past the frame end refuses an entry that starts inside it
-  task automatic carried_tail_check();
-    periodic_entry_t t[PERIODIC_ENTRIES];
-    periodic_entry_t base[PERIODIC_ENTRIES];
+  // Fill every gap of a build up to its limit with one large request
+  function automatic void fill_to_limit();
+    sweep_override = '{'{queue: 10'd20, onu: 8'd5, words: 60000}};
+    use_override   = 1;
+  endfunction
+
+  // Make the table of old entries the active one, then give profile 3 of the shadow tables pre 53
+  // against 23 in the active ones
+  task automatic tail_setup(input periodic_entry_t old_table[PERIODIC_ENTRIES],
+                            input int unsigned f);
     commit_status_e status;
-    int unsigned f = 1000;
-    $display("test: carried tail commit check");
-    window_rate = 0;
-    set_discovery(0, 0, 0);
-    foreach (t[i]) t[i] = '0;
-    t[0] = '{
-        kind: PERIODIC_FIXED,
-        queue: 10'd40,
-        period_log2: 3'd1,
-        phase: 7'd0,
-        onu: 8'd10,
-        reserved: '0,
-        offset: 16'd48000,
-        length: 16'd1200
-    };
-    base = t;
-    onu_active[10].active = 1;
-    onu_active[10].channels[CHANNEL] = 1;
-    onu_shadow[10] = onu_active[10];
-    model.onu[10] = onu_active[10];
-    commit_table(t, 1, 1, status);
-    score(status == COMMIT_OK, "crossing entry accepted");
+    uniform_setup();
+    commit_table(old_table, f, 1, status);
+    score(status == COMMIT_OK, "old table accepted");
     run_build(f);
     check_fh_stream();
-    score(model.tail_end > WORDS_PER_FRAME, "build leaves a tail past the frame end");
+    profile_shadow[3].preamble = 8'd40;
+  endtask
 
-    // Frame f + 1 is odd, and an entry there at word 10 starts inside the tail
+  // Build E - 1 with every gap filled, then E, and give back the limit of E - 1
+  task automatic run_commit_frames(input int unsigned e, output int last_limit);
+    fill_to_limit();
+    run_build(e - 1);
+    use_override = 0;
+    last_limit   = model.limit;
+    run_build(e);
+    check_fh_stream();
+  endtask
+
+  // The build of E - 1 takes the head of E from the new tables: a new entry at the start of E, then
+  // an old head entry that the new table removes
+  task automatic commit_head_cases();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e status;
+    int unsigned f = 9100;
+    $display("test: head of E from the new tables in the build of E - 1");
     foreach (t[i]) t[i] = '0;
-    t[0] = '{
-        kind: PERIODIC_FIXED,
-        queue: 10'd44,
-        period_log2: 3'd1,
-        phase: 7'd1,
-        onu: 8'd11,
-        reserved: '0,
-        offset: 16'd10,
-        length: 16'd100
-    };
-    commit_table(t, 1, 0, status);
-    score(status == COMMIT_CARRIED_TAIL, "commit check refuses an entry under the carried tail");
+    t[0] = entry_at(PERIODIC_FIXED, 9, 0, 20000, 100);
+    tail_setup(t, f);
+    score(model.limit == WORDS_PER_FRAME + MAX_SPAN, "old table leaves the head at MAX_SPAN");
 
-    // An entry whose footprint starts on the tail end is clear, one word earlier it is not
-    t[0].offset = word_t'(model.tail_end - WORDS_PER_FRAME + model.pre(model.onu[11].profile));
-    commit_table(t, 1, 0, status);
-    score(status == COMMIT_OK, "entry starting at the tail end passes");
-    t[0].offset = t[0].offset - 1'b1;
-    commit_table(t, 1, 0, status);
-    score(status == COMMIT_CARRIED_TAIL, "entry starting one word inside the tail is refused");
+    // ONU 11 has profile 3, so the new entry's footprint starts at 200 - 53
+    t[0] = entry_at(PERIODIC_FIXED, 11, 0, 200, 100);
+    t[1] = entry_at(PERIODIC_FIXED, 9, 0, 20000, 100);
+    commit_table(t, f + 2, 1, status);
+    score(status == COMMIT_OK, "new head entry accepted");
+    fill_to_limit();
+    run_build(f + 1);
+    use_override = 0;
+    score(model.limit == WORDS_PER_FRAME + 147, "build of E - 1 ends at the new head entry");
+    score(model.tail_end == WORDS_PER_FRAME + 147, "gaps of E - 1 filled up to the new head entry");
+    run_build(f + 2);
+    check_fh_stream();
+    score(
+        model.records.size() > 0 && model.records[0].grant.start_word == 200 &&
+              model.records[0].grant.flags.fixed,
+        "new head entry placed first in E");
 
-    // Near the next tick the check waits, and once a frame passes without a build the tail
-    // no longer applies
-    write_shadow(t);
-    while (cycle < last_start_cycle + CORE_CYCLES_PER_FRAME - 1500) @(negedge clk);
-    run_check(status);
-    score(status == COMMIT_OK, "expired tail is not checked");
-    score(cycle > last_start_cycle + CORE_CYCLES_PER_FRAME + 1000,
-          "check near the tick waits until the tail has expired");
-    model.have_tail = 0;
-    window_rate = 30;
-    set_discovery(0, 20000, 500);
+    // Remove the head entry, so the build of E - 1 runs to MAX_SPAN into E
+    t[0] = t[1];
+    t[1] = '0;
+    commit_table(t, f + 4, 1, status);
+    score(status == COMMIT_OK, "removal of the head entry accepted");
+    fill_to_limit();
+    run_build(f + 3);
+    use_override = 0;
+    score(model.limit == WORDS_PER_FRAME + MAX_SPAN,
+          "build of E - 1 ignores the removed head entry");
+    score(model.tail_end > WORDS_PER_FRAME + 147, "gaps of E - 1 run past the removed head entry");
+    run_build(f + 4);
+    check_fh_stream();
+    random_setup();
+  endtask
+
+  // The commit check compares the new entries of E with the old entries of E - 1, each passing and
+  // failing at the boundary word. Profile 3 has pre 53 in the new tables and 23 in the old ones.
+  task automatic carried_tail_check();
+    periodic_entry_t old_table[PERIODIC_ENTRIES];
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e status;
+    int unsigned f = 9200;
+    int last_limit;
+    $display("test: carried tail commit check");
+
+    // Old entry of even frames with footprint end 601 in the next frame, new entry of ONU 11
+    foreach (old_table[i]) old_table[i] = '0;
+    old_table[0] = entry_at(PERIODIC_FIXED, 10, 1, 48000, 1200);
+    tail_setup(old_table, f);
+    foreach (t[i]) t[i] = '0;
+    t[0] = entry_at(PERIODIC_FIXED, 11, 0, 653, 100);
+    commit_table(t, f + 3, 0, status);
+    score(status == COMMIT_CARRIED_TAIL, "new footprint one word inside the old tail is refused");
+    commit_table(t, f + 4, 0, status);
+    score(status == COMMIT_OK, "old entry absent from E - 1 is not compared");
+    t[0].offset = 16'd654;
+    commit_table(t, f + 3, 1, status);
+    score(status == COMMIT_OK, "new footprint starting on the old tail end passes");
+    run_commit_frames(f + 3, last_limit);
+    score(last_limit == WORDS_PER_FRAME + 601 && model.records[0].grant.start_word == 654,
+          "tail of E - 1 and new entry of E meet at word 601");
+
+    // New entry at word 5 starts at word 48,552 of E - 1, old entry ends there or one word later
+    old_table[0] = entry_at(PERIODIC_FIXED, 10, 0, 48000, 552);
+    tail_setup(old_table, f + 10);
+    t[0] = entry_at(PERIODIC_FIXED, 11, 0, 5, 100);
+    commit_table(t, f + 12, 0, status);
+    score(status == COMMIT_CARRIED_TAIL, "new footprint from E - 1 over the old entry is refused");
+    old_table[0].length = 16'd551;
+    tail_setup(old_table, f + 20);
+    commit_table(t, f + 22, 1, status);
+    score(status == COMMIT_OK, "new footprint from E - 1 ending on the old entry passes");
+    run_commit_frames(f + 22, last_limit);
+    score(last_limit == WORDS_PER_FRAME - 48 && model.records[0].grant.start_word == 5,
+          "old entry of E - 1 ends the build where the new entry of E starts");
+    random_setup();
   endtask
 
   // A host read during a long check is served and the check still completes
@@ -1115,7 +1201,8 @@ module tb_plc;
     $display("test: host read during a full-table check");
     random_table(t, 128, 150, 0, 20, 0);
     write_shadow(t);
-    expected = model.check(t, 0);
+    mirror_tables();
+    expected = model.check(t, check_frame);
     @(negedge clk);
     check_start = 1;
     @(negedge clk);
@@ -1183,9 +1270,9 @@ module tb_plc;
     build_start = 0;
     wait_cycles(50);
     reset_dut();
-    run_build(7001);
     random_table(t, 60, 800, 2, 30, 10);
-    commit_table(t, 1, 1, status);
+    commit_table(t, 7002, 1, status);
+    run_build(7001);
     run_build(7002);
     check_fh_stream();
     run_build(7003);
@@ -1221,7 +1308,7 @@ module tb_plc;
           length: 16'd100
       };
     end
-    commit_table(t, 1, 1, status);
+    commit_table(t, 8500, 1, status);
     sweep_override = '{
         '{queue: 10'd20, onu: 8'd5, words: 40},
         '{queue: 10'd21, onu: 8'd5, words: 40},
@@ -1324,7 +1411,7 @@ module tb_plc;
     t[2] = entry_at(PERIODIC_FIXED, 3, 1, 48500, 200);
     t[0].phase = 7'd1;
     t[2].phase = 7'd1;
-    commit_table(t, 1, 1, status);
+    commit_table(t, f, 1, status);
     score(status == COMMIT_OK, "slice test table accepted");
 
     // Slices at the end of T - 1, over the fronthaul entry in T and early in T + 1
@@ -1401,7 +1488,7 @@ module tb_plc;
           length: 16'd200
       };
     end
-    commit_table(t, 1, 1, status);
+    commit_table(t, 8000, 1, status);
     sweep_override.delete();
     for (int k = 0; k < MAX_GRANTS + 8; k++) begin
       sweep_override.push_back('{queue: queue_t'(k), onu: onu_t'(k / QUEUES_PER_ONU), words: 1});
@@ -1424,7 +1511,7 @@ module tb_plc;
     commit_status_e status;
     restart_timeline();
     foreach (t[i]) t[i] = '0;
-    commit_table(t, 1, 1, status);
+    commit_table(t, 0, 1, status);
     swap_now();
     check_fh_stream();
   endtask
@@ -1457,12 +1544,19 @@ module tb_plc;
       if (k == 0 || k == 2) begin
         int used = 0;
         foreach (t[i]) used += plc_model::used(t[i]);
-        commit_table(t, 1, 1, status);
+        commit_table(t, f + k, 1, status);
         $display("  table of %0d entries, commit %0s after %0d cycles", used, status.name(),
                  check_cycles);
       end
       run_build(f + k);
       if (k == 0 || k == 2) check_fh_stream();
+      if (k == 0) begin
+        periodic_entry_t other[PERIODIC_ENTRIES];
+        random_table(other, 128, 120, 0, 10, 0);
+        commit_table(other, f + 2, 0, status);
+        $display("  full new table against the full old table, check %0s after %0d cycles",
+                 status.name(), check_cycles);
+      end
       $display(
           "  %0d reserved records: reserved list to budget %0d cycles, %0d sweep beats in %0d cycles, then %0d cycles to the last of %0d records",
           model.reserved_records, cycles_reserve, last_sweep_beats, cycles_sweep, cycles_place,
@@ -1494,6 +1588,9 @@ module tb_plc;
     config_active = '0;
     config_shadow = '0;
     check_start = 0;
+    check_frame = '0;
+    commit_accepted = 0;
+    commit_frame = '0;
     fixed_ready = 0;
     commit_swap = 0;
     build_start = 0;
@@ -1572,6 +1669,7 @@ module tb_plc;
     early_pct = 50;
     new_phase();
 
+    commit_head_cases();
     carried_tail_check();
     read_during_check();
     abort_builds();
@@ -1590,6 +1688,9 @@ module tb_plc;
         tail_slice_builds, next_tail_builds, long_window_builds);
     $display("coverage: %0d suspensions, %0d decided by T - 1 and %0d by T + 1", suspend_count,
              model.suspended_by_prev, model.suspended_by_next);
+    $display(
+        "coverage: %0d builds took the head of E from the new tables, %0d random commits refused by CARRIED_TAIL",
+        new_head_builds, tail_refusals);
     score(refund_builds > 0, "some builds refunded words");
     score(split_records > 0, "some allocations were split across gaps");
     score(appended_records > 0, "some dynamic records were appended to fixed grants");
@@ -1598,6 +1699,7 @@ module tb_plc;
           "some builds had tail slices and windows longer than a frame");
     score(model.suspended_by_prev > 1 && model.suspended_by_next > 1,
           "random builds suspended entries across the boundary both ways");
+    score(new_head_builds > 20, "random builds took the head of E from the new tables");
     $display("tb_plc: done at cycle %0d", cycle);
     $finish;
   end
