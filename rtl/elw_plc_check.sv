@@ -339,7 +339,8 @@ module elw_plc_check
         (margin_q + FRAME_WORDS);
   end
 
-  // Work out the active footprint in E - 1, where a start below zero can meet nothing of E
+  // Work out the active footprint in E - 1. A start below zero counts as zero, since no new
+  // footprint reaches below word 0 of E - 1.
   always_ff @(posedge clk_i) begin
     old_used_q <= (old_entry_q.kind == PERIODIC_FIXED) || (old_entry_q.kind == PERIODIC_FRONTHAUL);
     old_occurs_q <= occurs_in(old_entry_q.phase, old_entry_q.period_log2, old_phase_q);
@@ -452,7 +453,7 @@ module elw_plc_check
               overlap_fail_q <= 1'b1;
             end
 
-            // Compare the held new entry of E with the old entry of E - 1, both one frame up
+            // Compare the held new entry of E, moved up one frame, with the old entry of E - 1
             if (held_occurs_q && old_used_q && old_occurs_q && (old_start_q < held_end_next_q) &&
                 (held_start_next_q < old_end_q)) begin
               tail_fail_q <= 1'b1;
