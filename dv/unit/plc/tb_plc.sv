@@ -231,6 +231,7 @@ module tb_plc;
   int frame_end_pct = 10;
   int table_head_pct = 15;
   int early_pct = 50;
+  int shadow_change_pct = 30;
   int exact_end_pct = 50;
   bit [NUM_ONUS-1:0] blocked_plan[int unsigned];
 
@@ -369,7 +370,13 @@ module tb_plc;
                                        input int fronthaul_pct, input int head_pct);
     periodic_entry_t keep[PERIODIC_ENTRIES];
     periodic_entry_t accepted[$];
+    onu_entry_t keep_onu[NUM_ONUS];
+    profile_entry_t keep_profile[NUM_PROFILES];
     keep = model.periodic;
+    keep_onu = model.onu;
+    keep_profile = model.profile;
+    model.onu = onu_shadow;
+    model.profile = profile_shadow;
     for (int attempt = 0; attempt < count * 20 && accepted.size() < count; attempt++) begin
       periodic_entry_t e = '0;
       int place = rand_range(0, 99);
@@ -398,6 +405,8 @@ module tb_plc;
       t[i] = (i < accepted.size()) ? accepted[i] : '0;
     end
     model.periodic = keep;
+    model.onu = keep_onu;
+    model.profile = keep_profile;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -921,6 +930,19 @@ module tb_plc;
     score(same, "shadow table reads back what was written");
   endtask
 
+  // Move some ONUs to other profiles and lengthen one preamble in the shadow tables, so that a
+  // commit also changes footprints
+  function automatic void vary_shadow_tables();
+    profile_t p = profile_t'($urandom);
+    for (int o = 0; o < NUM_ONUS; o++) begin
+      if (chance(10)) onu_shadow[o].profile = profile_t'($urandom);
+    end
+    if (profile_shadow[p].preamble < 8'd200) begin
+      profile_shadow[p].preamble = profile_shadow[p].preamble + 8'(rand_range(1, 40));
+    end
+    mirror_tables();
+  endfunction
+
   // Random builds over consecutive frames with commits in between
   task automatic random_builds(int builds, int unsigned first_frame, int table_entries,
                                int max_length, int commit_pct);
@@ -937,6 +959,7 @@ module tb_plc;
       // Accept a commit for the next frame, so this build takes the head of E from the new
       // table. The first build of a run swaps at once.
       if (!swapped && (b == 0 || (b + 1 < builds && chance(commit_pct)))) begin
+        if (b != 0 && chance(shadow_change_pct)) vary_shadow_tables();
         for (int attempt = 0; attempt < 5 && !swap_pending; attempt++) begin
           periodic_entry_t next_table[PERIODIC_ENTRIES];
           commit_status_e  status;
@@ -1218,6 +1241,27 @@ module tb_plc;
     end
     $display("  full-table check took about %0d cycles", waited + 3000 + 20);
     score(check_status == expected, $sformatf("full-table check status %0s", check_status.name()));
+  endtask
+
+  // A check that runs through a build shares the active bank with the build's walk and scan
+  task automatic check_during_build();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    commit_status_e status;
+    $display("test: full-table check during a build");
+    random_table(t, 128, 150, 0, 20, 0);
+    commit_table(t, 6000, 1, status);
+    score(status == COMMIT_OK, "full table accepted");
+    run_build(6000);
+    check_fh_stream();
+    random_table(t, 128, 150, 0, 20, 0);
+    fork
+      commit_table(t, 6002, 0, status);
+      begin
+        wait_cycles(1000);
+        run_build(6001);
+      end
+    join
+    $display("  check through a build took %0d cycles", check_cycles);
   endtask
 
   // A restart or a new build start in mid-build drops the build and the tail
@@ -1672,6 +1716,7 @@ module tb_plc;
     commit_head_cases();
     carried_tail_check();
     read_during_check();
+    check_during_build();
     abort_builds();
     reset_mid_build();
     boundary_cases();
