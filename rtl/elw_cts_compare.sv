@@ -30,11 +30,13 @@ module elw_cts_compare
     input frame_t                                         deadline_ahead_i,
     input logic   [                     3:0][LIMIT_W-1:0] deadline_limit_i,
     input logic   [        NUM_CHANNELS-1:0]              seal_known_i,
-    input frame_t                                         seal_ahead_i    [NUM_CHANNELS],
+    input frame_t                                         seal_ahead_i        [NUM_CHANNELS],
     input logic   [        NUM_CHANNELS-1:0]              base_known_i,
-    input frame_t                                         last_ahead_i    [NUM_CHANNELS],
+    input frame_t                                         last_ahead_i        [NUM_CHANNELS],
     input logic   [        NUM_CHANNELS-1:0]              seal_valid_i,
     input logic   [FH_REGIONS_PER_QUEUE-1:0]              region_mask_i,
+    input logic                                           commit_limit_valid_i,
+    input frame_t                                         commit_limit_ahead_i,
 
     // Row RAM read data and the region tables of the slot read
     input logic [ROW_W-1:0] row_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
@@ -124,6 +126,8 @@ module elw_cts_compare
   logic [3:0][LIMIT_W-1:0] compare_deadline_limit_q;
   logic [NUM_CHANNELS-1:0] compare_seal_seen_q;
   logic [REGIONS-1:0] compare_region_mask_q;
+  logic compare_commit_limit_valid_q;
+  frame_t compare_commit_limit_ahead_q;
   logic [ROW_W-1:0] compare_rows[NUM_CHANNELS][REGIONS];
   logic [LANES-1:0] open[NUM_CHANNELS][REGIONS];
   logic [LANES-1:0] shut[NUM_CHANNELS][REGIONS];
@@ -183,6 +187,8 @@ module elw_cts_compare
       compare_deadline_limit_q <= deadline_limit_i;
       compare_seal_seen_q <= seal_valid_i;
       compare_region_mask_q <= region_mask_i;
+      compare_commit_limit_valid_q <= commit_limit_valid_i;
+      compare_commit_limit_ahead_q <= commit_limit_ahead_i;
     end
   end
 
@@ -202,17 +208,19 @@ module elw_cts_compare
   elw_cts_limits #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_limits (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .deadline_ahead_i(compare_deadline_ahead_q),
-      .seal_known_i    (compare_seal_known_q),
-      .seal_ahead_i    (compare_seal_ahead_q),
-      .base_known_i    (compare_base_known_q),
-      .last_ahead_i    (compare_last_ahead_q),
-      .limit_none_o    (limit_none),
-      .limit_open_o    (limit_open),
-      .limit_index_o   (limit_index),
-      .eligible_o      (eligible)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .deadline_ahead_i    (compare_deadline_ahead_q),
+      .seal_known_i        (compare_seal_known_q),
+      .seal_ahead_i        (compare_seal_ahead_q),
+      .base_known_i        (compare_base_known_q),
+      .last_ahead_i        (compare_last_ahead_q),
+      .commit_limit_valid_i(compare_commit_limit_valid_q),
+      .commit_limit_ahead_i(compare_commit_limit_ahead_q),
+      .limit_none_o        (limit_none),
+      .limit_open_o        (limit_open),
+      .limit_index_o       (limit_index),
+      .eligible_o          (eligible)
   );
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_compare

@@ -34,14 +34,20 @@ module elw_cts_control
     input logic blocks_urgent_i,
 
     // Commit
-    input  logic commit_swap_i,
-    input  logic stream_done_i,
+    input logic commit_accepted_i,
+    input frame_t commit_frame_i,
+    output logic commit_limit_valid_o,
+    output frame_t commit_limit_frame_o,
+    output logic boundary_known_o,
+    output frame_t boundary_o[NUM_CHANNELS],
+    input logic commit_swap_i,
+    input logic stream_done_i,
     output logic commit_active_o,
     output logic match_start_o,
-    input  logic match_done_i,
+    input logic match_done_i,
     output logic retire_apply_o,
     output logic install_start_o,
-    input  logic install_done_i,
+    input logic install_done_i,
     output logic capture_clear_o,
 
     // Sweeps
@@ -109,6 +115,11 @@ module elw_cts_control
   logic exclusive_needed;
   logic seal_finish;
   logic restart_finish;
+  logic retire_launch;
+  logic commit_limit_valid_q;
+  frame_t commit_limit_frame_q;
+  logic boundary_known_q;
+  frame_t boundary_q[NUM_CHANNELS];
 
   // Lanes of the frames from base up to one before target, among the sixteen held
   function automatic logic [LANES-1:0] lanes_before(input frame_t base, input frame_t target,
@@ -123,6 +134,19 @@ module elw_cts_control
       lanes[l] = ((span >= frame_t'(LANES)) || (frame_t'(ahead) < span)) &&
           (with_base || (ahead != '0));
     end
+    return lanes;
+  endfunction
+
+  // Lanes of the frames from base up to one before the boundary, with the
+  // base lane always among them. A boundary at or before base keeps the
+  // base lane only.
+  function automatic logic [LANES-1:0] lanes_sealed(input frame_t base, input frame_t boundary);
+    frame_t span;
+    logic [LANES-1:0] lanes;
+
+    span = boundary - base;
+    lanes = span[FRAME_W-1] ? '0 : lanes_before(base, boundary, 1'b1);
+    lanes[base[LANE_W-1:0]] = 1'b1;
     return lanes;
   endfunction
 
@@ -146,6 +170,7 @@ module elw_cts_control
   assign base_held = restart_finish ? '0 : base_known_q;
   assign exclusive_needed = restart_pending_q || commit_hold_q || (gap != '0) || blocks_urgent_i;
   assign last_channel = 32'(channel_q) == NUM_CHANNELS - 1;
+  assign retire_launch = (state_q == CONTROL_MATCH) || (state_q == CONTROL_RETIRE);
 
   // ---------------------------------------------------------------------------
   // Jobs, one at a time
@@ -290,7 +315,7 @@ module elw_cts_control
       sweep_start_o <= launch;
       if (launch) begin
         sweep_channel_o <= channel_d;
-        sweep_retire_o <= state_q == CONTROL_MATCH || state_q == CONTROL_RETIRE;
+        sweep_retire_o <= retire_launch;
         sweep_dead_o <= '0;
         sweep_clear_o <= '1;
         sweep_sum_o <= 1'b0;
@@ -307,6 +332,12 @@ module elw_cts_control
             end else if (launch_kind == SWEEP_RETIRE) begin
               for (int l = 0; l < LANES; l++) begin
                 sweep_dead_o[l] <= base_known_q[c] && (LANE_W'(l) != base_frame_q[c][LANE_W-1:0]);
+              end
+
+              // Keep the sealed frames before the commit's effective frame
+              if (retire_launch && base_known_q[c]) begin
+                sweep_dead_o  <= ~lanes_sealed(base_frame_q[c], boundary_q[c]);
+                sweep_clear_o <= ~lanes_sealed(base_frame_q[c], boundary_q[c]);
               end
             end
           end
@@ -335,8 +366,14 @@ module elw_cts_control
       end
       restart_pending_q <= 1'b0;
       commit_hold_q <= 1'b0;
+      commit_limit_valid_q <= 1'b0;
+      commit_limit_frame_q <= '0;
+      boundary_known_q <= 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        boundary_q[c] <= '0;
+      end
       time_blocked_q <= 1'b0;
-      base_moved_q <= 1'b0;
+      base_moved_q   <= 1'b0;
     end else begin
       state_q <= state_d;
       channel_q <= channel_d;
@@ -391,6 +428,27 @@ module elw_cts_control
         commit_hold_q <= 1'b0;
       end
 
+      // Close the frames from E on while the commit waits and while the
+      // tables are rebuilt after the swap
+      if (commit_accepted_i) begin
+        commit_limit_valid_q <= 1'b1;
+        commit_limit_frame_q <= commit_frame_i;
+      end else if (capture_clear_o) begin
+        commit_limit_valid_q <= 1'b0;
+      end
+
+      // Split the frames between the old and new entry indices. A swap
+      // without an accepted commit hands the frames after the seal to the
+      // new tables, as before.
+      if (match_start_o) begin
+        boundary_known_q <= 1'b1;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          boundary_q[c] <= commit_limit_valid_q ? commit_limit_frame_q : seal_frame_q[c] + 1'b1;
+        end
+      end else if (restart_finish) begin
+        boundary_known_q <= 1'b0;
+      end
+
       if (timeline_restart_i) begin
         time_blocked_q <= 1'b1;
       end else if (snapshot_update_i && snapshot_valid_i) begin
@@ -406,6 +464,10 @@ module elw_cts_control
   assign base_frame_o = base_frame_q;
   assign base_last_o = base_last_q;
   assign base_moved_o = base_moved_q;
+  assign commit_limit_valid_o = commit_limit_valid_q;
+  assign commit_limit_frame_o = commit_limit_frame_q;
+  assign boundary_known_o = boundary_known_q;
+  assign boundary_o = boundary_q;
   assign hold_o = !((state_q == CONTROL_IDLE) || (state_q == CONTROL_SEAL)) || exclusive_needed;
   assign exclusive_o = !((state_q == CONTROL_IDLE) || (state_q == CONTROL_SEAL) ||
                          (state_q == CONTROL_DRAIN) || (state_q == CONTROL_PICK) ||

@@ -16,6 +16,10 @@ module elw_cts_limits
     input logic   [NUM_CHANNELS-1:0] base_known_i,
     input frame_t                    last_ahead_i    [NUM_CHANNELS],
 
+    // First frame closed to booking by an accepted commit, frames ahead
+    input logic   commit_limit_valid_i,
+    input frame_t commit_limit_ahead_i,
+
     // Bit k for the receiver frame plus k + 1
     output logic [BOOKING_HORIZON-1:0] limit_none_o,
     output logic [BOOKING_HORIZON-1:0] limit_open_o,
@@ -53,13 +57,19 @@ module elw_cts_limits
     end
   end
 
-  // Keep frames after the seal pointer and inside the lanes held for the channel
+  // Keep frames after the seal pointer, inside the lanes held for the channel
+  // and before the effective frame of an accepted commit
   always_comb begin
     frame_t lower;
     frame_t upper;
+    frame_t closed;
     logic signed [5:0] lower_ahead;
     logic signed [5:0] upper_ahead;
+    logic signed [5:0] closed_ahead;
 
+    closed = commit_limit_ahead_i;
+    closed_ahead = !commit_limit_valid_i ? 6'sd18 : closed[FRAME_W-1] ? -6'sd1 :
+        (closed > 32'd17) ? 6'sd18 : 6'(closed);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       lower = seal_ahead_i[c];
       upper = last_ahead_i[c];
@@ -67,7 +77,7 @@ module elw_cts_limits
       upper_ahead = upper[FRAME_W-1] ? -6'sd1 : (upper > 32'd17) ? 6'sd17 : 6'(upper);
       for (int k = 0; k < LANES; k++) begin
         eligible_o[c][k] = seal_known_i[c] && base_known_i[c] && (6'sd1 + 6'(k) > lower_ahead) &&
-            (6'sd1 + 6'(k) <= upper_ahead);
+            (6'sd1 + 6'(k) <= upper_ahead) && (6'sd1 + 6'(k) < closed_ahead);
       end
     end
   end

@@ -40,12 +40,18 @@ module elw_cts_regions
     input  logic         [SLOT_W-1:0] desc_slot_i,
     output region_desc_t              desc_o     [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
-    // Periodic entry index to region
+    // First frame of each channel built from the newest tables
+    input logic   boundary_known_i,
+    input frame_t boundary_i      [NUM_CHANNELS],
+
+    // Periodic entry index to region, from the tables the frame was built with
     input  entry_index_t                    lookup_entry_i [NUM_CHANNELS],
+    input  frame_t                          lookup_frame_i [NUM_CHANNELS],
     output logic         [NUM_CHANNELS-1:0] lookup_valid_o,
     output logic         [      SLOT_W-1:0] lookup_slot_o  [NUM_CHANNELS],
     output logic         [    REGION_W-1:0] lookup_region_o[NUM_CHANNELS],
     input  entry_index_t                    lost_entry_i   [NUM_CHANNELS],
+    input  frame_t                          lost_frame_i   [NUM_CHANNELS],
     output logic         [NUM_CHANNELS-1:0] lost_valid_o,
     output logic         [      SLOT_W-1:0] lost_slot_o    [NUM_CHANNELS]
 );
@@ -81,6 +87,11 @@ module elw_cts_regions
   logic [SLOT_W-1:0] reverse_slot_q[NUM_CHANNELS][PERIODIC_ENTRIES];
   logic [REGION_W-1:0] reverse_region_q[NUM_CHANNELS][PERIODIC_ENTRIES];
   logic [PERIODIC_ENTRIES-1:0] matched_q[NUM_CHANNELS];
+  logic [PERIODIC_ENTRIES-1:0] previous_valid_q[NUM_CHANNELS];
+  logic [SLOT_W-1:0] previous_slot_q[NUM_CHANNELS][PERIODIC_ENTRIES];
+  logic [REGION_W-1:0] previous_region_q[NUM_CHANNELS][PERIODIC_ENTRIES];
+  logic [NUM_CHANNELS-1:0] lookup_previous;
+  logic [NUM_CHANNELS-1:0] lost_previous;
 
   // Captured stream
   logic [COUNT_W-1:0] count_q[NUM_CHANNELS];
@@ -104,6 +115,8 @@ module elw_cts_regions
   logic [SLOT_W-1:0] free_slot;
   logic idle_found;
   logic [SLOT_W-1:0] idle_slot;
+  logic settled_found;
+  logic [SLOT_W-1:0] settled_slot;
   logic spare_found;
   logic [SLOT_W-1:0] spare_slot;
   logic resolve_valid_q;
@@ -126,6 +139,7 @@ module elw_cts_regions
   // Install decisions
   logic [SLOTS-1:0] free_slots;
   logic [SLOTS-1:0] idle_slots;
+  logic [SLOTS-1:0] settled_slots;
   logic install_slot_found;
   logic install_slot_new;
   logic [SLOT_W-1:0] install_slot;
@@ -295,7 +309,8 @@ module elw_cts_regions
     end
   end
 
-  // Find the slot a new queue would take, the lowest free slot before the lowest idle one
+  // Find the slot a new queue would take, the lowest free slot, then the
+  // lowest idle slot with nothing left to debit, then the lowest idle one
   elw_cts_first #(
       .WIDTH  (SLOTS),
       .HIGHEST(1'b0)
@@ -314,8 +329,17 @@ module elw_cts_regions
       .index_o(idle_slot)
   );
 
+  elw_cts_first #(
+      .WIDTH  (SLOTS),
+      .HIGHEST(1'b0)
+  ) u_settled (
+      .bits_i (settled_slots),
+      .found_o(settled_found),
+      .index_o(settled_slot)
+  );
+
   assign spare_found = free_found || idle_found;
-  assign spare_slot  = free_found ? free_slot : idle_slot;
+  assign spare_slot  = free_found ? free_slot : settled_found ? settled_slot : idle_slot;
 
   always_ff @(posedge clk_i) begin
     if (fetch_valid_q) begin
@@ -387,8 +411,12 @@ module elw_cts_regions
   // Place the new regions
   // ---------------------------------------------------------------------------
 
+  // Prefer an idle slot with nothing left to debit, because a queue removed
+  // by a commit still owes the sealed words of the frames before E. Taking
+  // a slot that still owes them resets its credit and loses those words.
   assign free_slots = ~slot_valid_q;
   assign idle_slots = slot_valid_q & ~known;
+  assign settled_slots = idle_slots & outstanding_zero_i;
 
   always_comb begin
     install_slot_found = resolve_found || resolve_spare_found_q;
@@ -420,6 +448,7 @@ module elw_cts_regions
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         reverse_valid_q[c] <= '0;
+        previous_valid_q[c] <= '0;
         matched_q[c] <= '0;
         for (int s = 0; s < SLOTS; s++) begin
           region_valid_q[c][s] <= '0;
@@ -431,9 +460,11 @@ module elw_cts_regions
     end else begin
       slot_reset_o <= 1'b0;
 
-      // Start the match pass from nothing kept
+      // Start the match pass from nothing kept, and keep the old index map
+      // for the sealed frames that still refer to it
       if (match_start_i) begin
         for (int c = 0; c < NUM_CHANNELS; c++) begin
+          previous_valid_q[c] <= reverse_valid_q[c];
           reverse_valid_q[c] <= '0;
           matched_q[c] <= '0;
           for (int s = 0; s < SLOTS; s++) begin
@@ -537,11 +568,48 @@ module elw_cts_regions
       for (int s = 0; s < SLOTS; s++) begin
         retire_mask_o[c][s] = region_valid_q[c][s] & ~kept_q[c][s];
       end
-      lookup_valid_o[c] = reverse_valid_q[c][lookup_entry_i[c]];
-      lookup_slot_o[c] = reverse_slot_q[c][lookup_entry_i[c]];
-      lookup_region_o[c] = reverse_region_q[c][lookup_entry_i[c]];
-      lost_valid_o[c] = reverse_valid_q[c][lost_entry_i[c]];
-      lost_slot_o[c] = reverse_slot_q[c][lost_entry_i[c]];
+      if (lookup_previous[c]) begin
+        lookup_valid_o[c]  = previous_valid_q[c][lookup_entry_i[c]];
+        lookup_slot_o[c]   = previous_slot_q[c][lookup_entry_i[c]];
+        lookup_region_o[c] = previous_region_q[c][lookup_entry_i[c]];
+      end else begin
+        lookup_valid_o[c]  = reverse_valid_q[c][lookup_entry_i[c]];
+        lookup_slot_o[c]   = reverse_slot_q[c][lookup_entry_i[c]];
+        lookup_region_o[c] = reverse_region_q[c][lookup_entry_i[c]];
+      end
+      if (lost_previous[c]) begin
+        lost_valid_o[c] = previous_valid_q[c][lost_entry_i[c]];
+        lost_slot_o[c]  = previous_slot_q[c][lost_entry_i[c]];
+      end else begin
+        lost_valid_o[c] = reverse_valid_q[c][lost_entry_i[c]];
+        lost_slot_o[c]  = reverse_slot_q[c][lost_entry_i[c]];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Old index map for the frames before the boundary
+  // ---------------------------------------------------------------------------
+
+  // Compare the low 16 frame bits serially. A reference is at most a few
+  // frames from the boundary, so the short compare keeps the lookup path
+  // close to the index decode.
+  always_comb begin
+    rframe_t lookup_distance;
+    rframe_t lost_distance;
+
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      lookup_distance = lookup_frame_i[c][RFRAME_W-1:0] - boundary_i[c][RFRAME_W-1:0];
+      lost_distance = lost_frame_i[c][RFRAME_W-1:0] - boundary_i[c][RFRAME_W-1:0];
+      lookup_previous[c] = boundary_known_i && lookup_distance[RFRAME_W-1];
+      lost_previous[c] = boundary_known_i && lost_distance[RFRAME_W-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (match_start_i) begin
+      previous_slot_q   <= reverse_slot_q;
+      previous_region_q <= reverse_region_q;
     end
   end
 

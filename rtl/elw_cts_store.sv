@@ -40,6 +40,12 @@ module elw_cts_store
     input frame_t                    base_last_i [NUM_CHANNELS],
     input logic                      base_moved_i,
 
+    // Commit accepted and the frame limit it sets
+    input logic commit_accepted_i,
+    input rframe_t commit_frame_i,
+    input logic commit_limit_valid_i,
+    input frame_t commit_limit_frame_i,
+
     // Occurrences under a slice, bit k for the receiver frame at issue plus k + 1
     input logic [BOOKING_HORIZON-1:0] blocked_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
@@ -74,6 +80,7 @@ module elw_cts_store
     output logic         [NUM_CHANNELS-1:0] booking_response_o,
     output len_t                            booking_words_o   [NUM_CHANNELS],
     output entry_index_t                    lookup_entry_o    [NUM_CHANNELS],
+    output frame_t                          lookup_frame_o    [NUM_CHANNELS],
     input  logic         [NUM_CHANNELS-1:0] lookup_valid_i,
     input  logic         [      SLOT_W-1:0] lookup_slot_i     [NUM_CHANNELS],
     input  logic         [    REGION_W-1:0] lookup_region_i   [NUM_CHANNELS],
@@ -164,6 +171,12 @@ module elw_cts_store
   frame_t deadline_ahead;
   frame_t seal_ahead[NUM_CHANNELS];
   frame_t last_ahead[NUM_CHANNELS];
+  frame_t commit_limit_ahead;
+
+  // Frame limit in force when each operation issued
+  logic compare_limit_seen_q;
+  logic decide_limit_seen_q;
+  logic commit_raced;
 
   // Compare stage, the cycle after the read
   logic compare_valid_q;
@@ -304,6 +317,7 @@ module elw_cts_store
       logic checked;
 
       lookup_entry_o[c] = lookup_ref_q[c].entry;
+      lookup_frame_o[c] = lookup_ref_q[c].frame;
       in_range[c] = base_known_i[c] && ((lookup_ref_q[c].frame - base_frame_i[c]) < 32'(LANES));
       checked = lookup_pending_q[c] && lookup_checked_q[c] && !exclusive_i && !base_moved_i;
       lookup_ready[c] = checked && lookup_hit_q[c];
@@ -400,6 +414,7 @@ module elw_cts_store
       seal_ahead[c] = seal_frame_i[c] - rx_frame_i;
       last_ahead[c] = base_last_i[c] - rx_frame_i;
     end
+    commit_limit_ahead = commit_limit_frame_i - rx_frame_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -421,6 +436,25 @@ module elw_cts_store
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_limit_seen_q <= 1'b0;
+      decide_limit_seen_q  <= 1'b0;
+    end else begin
+      if (issue) begin
+        compare_limit_seen_q <= commit_limit_valid_i;
+      end
+      if (compare_valid_q) begin
+        decide_limit_seen_q <= compare_limit_seen_q;
+      end
+    end
+  end
+
+  // Send a request round once more when a commit was accepted after its
+  // issue. The accept input counts in its first cycle, before the limit
+  // register follows it, so no write of that request reaches a closed frame.
+  assign commit_raced = (commit_accepted_i || commit_limit_valid_i) && !decide_limit_seen_q;
+
   elw_cts_compare #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_compare (
@@ -441,6 +475,8 @@ module elw_cts_store
       .deadline_limit_i     (issue_request.limit),
       .seal_valid_i         (seal_valid_i),
       .region_mask_i        (region_mask),
+      .commit_limit_valid_i (commit_limit_valid_i),
+      .commit_limit_ahead_i (commit_limit_ahead),
       .row_i                (row_raw),
       .desc_i               (desc_i),
       .region_valid_i       (region_valid_i),
@@ -500,7 +536,7 @@ module elw_cts_store
       .beats_i        (decide_beats_q),
       .headroom_i     (decide_headroom_q),
       .need_i         (decide_need_q),
-      .sealed_i       (decide_seal_seen_q | seal_valid_i),
+      .sealed_i       (decide_seal_seen_q | seal_valid_i | {NUM_CHANNELS{commit_raced}}),
       .sweep_i        (decide_valid_q && (decide_kind_q == OP_SWEEP)),
       .sweep_channel_i(decide_channel_q),
       .sweep_regions_i(decide_region_mask_q),
@@ -714,6 +750,14 @@ module elw_cts_store
       dead_only_exclusive, clk_i, rst_ni,
       (decide_valid_q && (decide_kind_q == OP_SWEEP) && (decide_dead_q != '0)) |-> exclusive_i)
   `ELW_ASSERT(one_retry, clk_i, rst_ni, retry |-> (!retry_valid_q || (issue && issue_from_retry)))
+
+  // Check that no booking lands at or after E while the commit waits
+  rframe_t commit_distance;
+
+  assign commit_distance = chosen_frame - commit_frame_i;
+
+  `ELW_ASSERT(no_booking_after_commit_frame, clk_i, rst_ni,
+              (admit && commit_accepted_i) |-> commit_distance[RFRAME_W-1])
   `ELW_ASSERT(lookup_one_outstanding, clk_i, rst_ni, (booking_request_i & lookup_pending_q) == '0)
 
 endmodule
