@@ -19,7 +19,7 @@ module cts_bench
   localparam int LATENCY_LIMIT = 64;
   localparam int INSERTION_LIMIT = 2_000;
   localparam int STALL_LIMIT = 2_000;
-  localparam longint RUN_LIMIT = 100_000;
+  localparam longint RUN_LIMIT = 200_000;
   localparam longint EPOCH_NS = 64'd1_700_000_000 * 64'd1_000_000_000;
   localparam real NS_PER_WORD = 2.572016460905;
 
@@ -40,6 +40,8 @@ module cts_bench
   logic step_pending = 1'b0;
   logic timeline_restart = 1'b0;
   frame_t rx_frame = '0;
+  logic commit_accepted = 1'b0;
+  frame_t commit_frame = '0;
   logic commit_swap = 1'b0;
   logic coop_valid = 1'b0;
   logic coop_ready;
@@ -84,6 +86,8 @@ module cts_bench
       .step_pending_i      (step_pending),
       .timeline_restart_i  (timeline_restart),
       .rx_frame_i          (rx_frame),
+      .commit_accepted_i   (commit_accepted),
+      .commit_frame_i      (commit_frame),
       .commit_swap_i       (commit_swap),
       .s_coop_tvalid_i     (coop_valid),
       .s_coop_tready_o     (coop_ready),
@@ -157,6 +161,7 @@ module cts_bench
   // Outcome of the latest verdicts
   bit race_seen;
   verdict_rec_t race_verdict;
+  longint race_inserted;
   verdict_rec_t last_verdict;
   int stalled_beats = 0;
   int closed_cycles = 0;
@@ -237,6 +242,9 @@ module cts_bench
           if (insertion > insertion_max) insertion_max = insertion;
           check(insertion <= INSERTION_LIMIT, $sformatf(
                 "insertion %0d cycles after arrival for tag %0d", insertion, got.tag));
+        end
+        if (sent.race) begin
+          race_inserted = inserted_at.exists(int'(got.tag)) ? inserted_at[int'(got.tag)] : -1;
         end
         inserted_at.delete(int'(got.tag));
         offered_at.delete(int'(got.tag));
@@ -451,6 +459,7 @@ module cts_bench
     commit_swap = 1'b1;
     @(negedge clk);
     commit_swap = 1'b0;
+    commit_accepted = 1'b0;
     cycles(3);
     model.commit(regions);
 
@@ -482,6 +491,14 @@ module cts_bench
     wait_open();
     $display("[%0d ch]   request port reopened %0d cycles after the commit stream", NUM_CHANNELS,
              closed_cycles);
+  endtask
+
+  // Accept a commit that takes effect at frame E
+  task automatic accept_commit(longint effective);
+    @(negedge clk);
+    commit_accepted = 1'b1;
+    commit_frame = frame_t'(effective);
+    model.accept(effective);
   endtask
 
   // Allocator final sweep: one query per cycle, each answered two cycles later
@@ -517,6 +534,18 @@ module cts_bench
 
   // Seal a frame and resolve its placeholders as the map unit does
   task automatic seal(int c, longint frame);
+    int guard = 0;
+
+    // Wait for the sweep of the previous seal. The map unit seals once a
+    // frame, far apart from the sweep that follows each seal.
+    while (u_dut.u_control.pending_q[c] && (guard < 5000)) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard > 0) begin
+      $display("[%0d ch]   seal of frame %0d waited %0d cycles for the previous sweep",
+               NUM_CHANNELS, frame, guard);
+    end
     @(negedge clk);
     seal_valid[c] = 1'b1;
     seal_frame[c] = frame_t'(frame);
@@ -527,8 +556,13 @@ module cts_bench
   endtask
 
   task automatic lookups(int c, longint frame);
-    foreach (tables[c][i]) begin
-      if ((tables[c][i].kind == PERIODIC_FRONTHAUL) && model.occurs(tables[c][i], frame)) begin
+    lookups_in(c, frame, tables[c]);
+  endtask
+
+  // Resolve the placeholders of a frame built with the given table
+  task automatic lookups_in(int c, longint frame, periodic_entry_t built[$]);
+    foreach (built[i]) begin
+      if ((built[i].kind == PERIODIC_FRONTHAUL) && model.occurs(built[i], frame)) begin
         int guard = 0;
         int want = model.lookup(c, i, frame);
         @(negedge clk);

@@ -42,6 +42,13 @@ class cts_model;
   // Committed fronthaul entries per channel, in stream order
   region_t regions[2][$];
 
+  // Accepted commit, and the entries that the frames before its E were built with
+  bit accepted;
+  longint effective;
+  bit boundary_known;
+  longint boundary[2];
+  region_t previous[2][$];
+
   // Booked words per region and frame
   int booked[string];
 
@@ -66,6 +73,9 @@ class cts_model;
     snapshot = '0;
     restart_block = 0;
     rx_frame = 0;
+    accepted = 0;
+    effective = 0;
+    boundary_known = 0;
     for (int c = 0; c < 2; c++) begin
       seal_known[c] = 0;
       base_known[c] = 0;
@@ -146,23 +156,35 @@ class cts_model;
     end
   endfunction
 
-  // Drop the bookings of a region in unsealed frames, counting each as a miss
-  function automatic void drop_unsealed(region_t r);
+  // Drop the bookings of a region in frames from the boundary on, counting
+  // each one the lanes still hold as a miss
+  function automatic void drop_from(region_t r, longint first);
     int c = r.channel;
     if (!base_known[c]) return;
     for (longint f = base[c] + 1; f <= base[c] + 15; f++) begin
       int w = words_of(r, f);
-      if (w > 0) count_miss(r.entry.queue, f, w);
+      if ((f >= first) && (w > 0)) count_miss(r.entry.queue, f, w);
     end
   endfunction
 
-  function automatic void forget(region_t r);
+  function automatic void forget_from(region_t r, longint first);
     string prefix = {region_key(r), "@"};
     string keys[$];
     foreach (booked[k]) begin
-      if (k.substr(0, prefix.len() - 1) == prefix) keys.push_back(k);
+      if ((k.substr(
+              0, prefix.len() - 1
+          ) == prefix) && (k.substr(
+              prefix.len(), k.len() - 1
+          ).atoi() >= first))
+        keys.push_back(k);
     end
     foreach (keys[i]) booked.delete(keys[i]);
+  endfunction
+
+  // Entries of the tables a frame was built with
+  function automatic void table_of(int c, longint frame, output region_t list[$]);
+    if (boundary_known && (frame < boundary[c])) list = previous[c];
+    else list = regions[c];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -204,21 +226,32 @@ class cts_model;
     return 0;
   endfunction
 
-  // New active tables: keep identical regions, drop the others with their bookings
+  function automatic void accept(longint frame);
+    accepted  = 1;
+    effective = frame;
+  endfunction
+
+  // New active tables: keep identical regions and drop the others with their
+  // bookings from the boundary on. The boundary is E for an accepted commit,
+  // else the frame after the seal. Sealed frames before it keep their bookings.
   function automatic void commit(region_t fresh[2][$]);
     for (int c = 0; c < channels; c++) begin
+      boundary[c] = accepted ? effective : seal[c] + 1;
       foreach (regions[c][i]) begin
         bit kept = 0;
         foreach (fresh[c][j]) begin
           if (region_key(fresh[c][j]) == region_key(regions[c][i])) kept = 1;
         end
         if (!kept) begin
-          drop_unsealed(regions[c][i]);
-          forget(regions[c][i]);
+          drop_from(regions[c][i], boundary[c]);
+          forget_from(regions[c][i], boundary[c]);
         end
       end
-      regions[c] = fresh[c];
+      previous[c] = regions[c];
+      regions[c]  = fresh[c];
     end
+    boundary_known = 1;
+    accepted = 0;
     for (int c = 0; c < channels; c++) begin
       foreach (regions[c][i]) begin
         int q = regions[c][i].entry.queue;
@@ -255,10 +288,12 @@ class cts_model;
   endfunction
 
   function automatic int lookup(int c, int index, longint frame);
-    foreach (regions[c][i]) begin
-      if (regions[c][i].index == index) begin
+    region_t list[$];
+    table_of(c, frame, list);
+    foreach (list[i]) begin
+      if (list[i].index == index) begin
         if (!base_known[c] || (frame < base[c]) || (frame > base[c] + 15)) return 0;
-        return words_of(regions[c][i], frame);
+        return words_of(list[i], frame);
       end
     end
     return 0;
@@ -280,9 +315,11 @@ class cts_model;
   endfunction
 
   function automatic void booking_lost(int c, int index, longint frame);
-    foreach (regions[c][i]) begin
-      if (regions[c][i].index == index) begin
-        int q = regions[c][i].entry.queue;
+    region_t list[$];
+    table_of(c, frame, list);
+    foreach (list[i]) begin
+      if (list[i].index == index) begin
+        int q = list[i].entry.queue;
         lost[q] = value(lost, q) + 1;
         note_miss(q, frame);
       end
@@ -292,11 +329,12 @@ class cts_model;
   // Every booking not yet sealed is a miss, and the timeline starts again
   function automatic void restart();
     for (int c = 0; c < channels; c++) begin
-      foreach (regions[c][i]) drop_unsealed(regions[c][i]);
+      foreach (regions[c][i]) drop_from(regions[c][i], base[c] + 1);
       seal_known[c] = 0;
       base_known[c] = 0;
       slices[c].delete();
     end
+    boundary_known = 0;
     booked.delete();
     restart_block = 1;
     release_idle();
@@ -386,6 +424,7 @@ class cts_model;
           bit room;
           bit shut;
           if ((f <= seal[c]) || (f > base[c] + 15) || !occurs(candidate.entry, f)) continue;
+          if (accepted && (f >= effective)) continue;
           b = words_of(candidate, f);
           in_time = f * FRAME_WORDS + candidate.entry.offset + b + words <= deadline;
           room = b + words <= candidate.entry.length;

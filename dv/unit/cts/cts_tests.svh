@@ -2,6 +2,7 @@
 
 periodic_entry_t plan_a[2][$];
 periodic_entry_t plan_b[2][$];
+periodic_entry_t plan_c[2][$];
 
 task automatic build_plans();
   plan_a[0] = {
@@ -40,6 +41,13 @@ task automatic build_plans();
     entry(PERIODIC_FRONTHAUL, 23, 13, 48300, 900, 0, 0)
   };
   plan_b[1] = plan_a[1];
+
+  // Queue 20 moves 1,000 words later and queue 16 takes its entry index
+  plan_c[0] = plan_b[0];
+  plan_c[0].delete(8);
+  plan_c[0].insert(8, entry(PERIODIC_FRONTHAUL, 20, 9, 41000, 1000, 0, 0));
+  plan_c[0].insert(8, entry(PERIODIC_FRONTHAUL, 16, 14, 35000, 800, 0, 0));
+  plan_c[1] = plan_b[1];
   fh_queues = {10, 11, 12, 13, 14, 15, 20, 21, 22, 23, 24};
 endtask
 
@@ -341,6 +349,146 @@ task automatic test_commit();
   send(far(15, 400));
   settle();
   check(last_verdict.admit, "new queue admitted after its first mirror");
+endtask
+
+// Frame of a 16-bit verdict frame within the horizon of the receiver frame
+function automatic longint full_frame(rframe_t frame);
+  return frame_now + longint'(16'(frame - 16'(frame_now)));
+endfunction
+
+task automatic test_commit_frame();
+  longint effective;
+  longint frame;
+  periodic_entry_t built[2][$];
+  int refused = 0;
+  int kept = 0;
+
+  $display("[%0d ch] test commit frame: no booking at or after E until the swap", NUM_CHANNELS);
+  next_frame();
+  effective = frame_now + 17;
+  accept_commit(effective);
+  $display("[%0d ch]   commit accepted for frame %0d at receiver frame %0d", NUM_CHANNELS,
+           effective, frame_now);
+
+  // Fill queue 13 in every frame it can book
+  for (int i = 0; i < 12; i++) send(far(13, 8000), 0, 1, 0, i > 0);
+  settle();
+
+  // Bring E into the horizon, where queue 13 has its only room
+  while (model.seal[0] < effective - 1) begin
+    next_frame();
+    send(far(13, 8000));
+    settle();
+
+    // Give the reason of a request that sees no frame at or after E. With
+    // the seal at E - 1 no occurrence is left at all.
+    check(
+        !last_verdict.admit && (last_verdict.reason == ((model.seal[0] + 1 < effective) ?
+          REASON_NO_ROOM : REASON_DEADLINE_PAST)),
+        $sformatf(
+        "queue 13 in frame %0d: room only at or after E gives reason %0d",
+        frame_now,
+        last_verdict.reason
+        ));
+    refused++;
+    send(far(20, 800));
+    settle();
+    frame = full_frame(last_verdict.frame);
+    check(!last_verdict.admit || (frame < effective), $sformatf(
+          "queue 20 booked in frame %0d against E %0d", frame, effective));
+    kept += int'(last_verdict.admit);
+  end
+  check((frame_now + 16 >= effective) && (kept > 0), "E inside the horizon before the swap");
+  $display("[%0d ch]   %0d requests refused while E was in the horizon, %0d booked before E",
+           NUM_CHANNELS, refused, kept);
+
+  // Swap at the tick that builds E, moving the booked region of queue 20
+  built = tables;
+  commit_tables(plan_c);
+  fh_queues.push_back(16);
+  check_misses("commit at E");
+  check(model.lookup(0, 8, effective - 1) > 0, "queue 20 holds words in E - 1");
+  lookups_in(0, effective - 1, built[0]);
+  @(negedge clk);
+  booking_lost_valid[0] = 1'b1;
+  booking_lost[0] = '{entry: entry_index_t'(8), frame: frame_t'(effective - 1)};
+  model.booking_lost(0, 8, effective - 1);
+  @(negedge clk);
+  booking_lost_valid[0] = 1'b0;
+  check_misses("lost before E");
+  final_sweep();
+  check_table();
+
+  // Book at and after E against the new regions
+  next_frame();
+  send(far(13, 8000));
+  settle();
+  frame = full_frame(last_verdict.frame);
+  check(last_verdict.admit && (frame >= effective), $sformatf(
+        "queue 13 booked in frame %0d after the swap", frame));
+  send(far(20, 800));
+  settle();
+  check(last_verdict.admit && (last_verdict.start_word >= 41000), $sformatf(
+        "queue 20 booked at word %0d of its moved region", last_verdict.start_word));
+  while (model.seal[0] < effective + 1) next_frame();
+  check_misses("after E");
+endtask
+
+// A request decides around the acceptance, or around the swap
+task automatic test_commit_races();
+  int early = 0;
+  int late = 0;
+  int retried = retries;
+  cts_model::region_t region;
+
+  $display("[%0d ch] test commit races: requests decide around the acceptance and the swap",
+           NUM_CHANNELS);
+  region = region_of(0, 21);
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int delay = 20; delay <= 36; delay += 2) begin
+      longint effective;
+      longint closed_at;
+      longint frame;
+
+      // Put E inside the horizon so that the race decides between E and E - 1
+      effective = frame_now + 16;
+      if (pass == 1) accept_commit(effective);
+      race_seen = 0;
+      send(far(21, 8), 0, 1, 1);
+      cycles(delay - 1);
+      if (pass == 0) begin
+        accept_commit(effective);
+        closed_at = cycle;
+        settle();
+      end else begin
+        closed_at = cycle;
+        fork
+          commit_tables(tables);
+          settle();
+        join
+      end
+      check(race_seen, "race verdict seen");
+      frame = full_frame(race_verdict.frame);
+      if (race_verdict.admit) begin
+        check((frame < effective) || ((pass == 0) && (race_inserted < closed_at)), $sformatf(
+              "race booking in frame %0d, E %0d, written at %0d, closed at %0d",
+              frame,
+              effective,
+              race_inserted,
+              closed_at
+              ));
+        if (frame < effective) late++;
+        else early++;
+        model.book(region, frame, 8);
+      end
+      if (pass == 0) commit_tables(tables);
+      check_misses("commit race");
+    end
+  end
+  $display("[%0d ch]   %0d booked at E before acceptance, %0d kept before E, %0d retried",
+           NUM_CHANNELS, early, late, retries - retried);
+  check((early > 0) && (late > 0) && (retries > retried), "both sides of the race covered");
+  next_frame();
 endtask
 
 task automatic test_lost();
@@ -649,6 +797,8 @@ initial begin
   test_commit();
   test_lost();
   test_gap();
+  test_commit_frame();
+  test_commit_races();
   test_burst_at_seal();
   test_slices();
   test_backpressure();
