@@ -438,8 +438,8 @@ module elw_cts_control
       end
 
       // Split the frames between the old and new entry indices. A swap
-      // without an accepted commit hands the frames after the seal to the
-      // new tables, as before.
+      // without an accepted commit hands the frames after the seal pointer
+      // to the new tables.
       if (match_start_o) begin
         boundary_known_q <= 1'b1;
         for (int c = 0; c < NUM_CHANNELS; c++) begin
