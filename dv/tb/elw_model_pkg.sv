@@ -124,6 +124,16 @@ package elw_model_pkg;
   localparam int BACKLOG_MAX = (1 << DEMAND_W) - 1;
   localparam int MAP_HISTORY = 64;
 
+  // Frames from NEXT_FRAME at the check start to the effective frame of a commit
+  localparam int COMMIT_AHEAD = BOOKING_HORIZON + 1;
+
+  // Commit sequence as the host sees it
+  typedef enum int {
+    COMMIT_IDLE,
+    COMMIT_CHECKED,
+    COMMIT_ACCEPTED
+  } elw_model_commit_e;
+
   // Report counter indices
   localparam int COUNT_MALFORMED = 0;
   localparam int COUNT_UNKNOWN = 1;
@@ -155,7 +165,12 @@ package elw_model_pkg;
     // Registers
     config_t host_config;
     config_t active_config;
-    bit commit_requested;
+    elw_model_commit_e commit_state;
+    commit_status_e commit_status_q;
+    int unsigned commit_effective;
+    int unsigned commit_frame_q;
+    int unsigned commit_swaps;
+    int unsigned commit_swap_frame;
     bit enabled_q;
     bit restart_pending;
     int unsigned next_frame_q;
@@ -387,7 +402,12 @@ package elw_model_pkg;
     function void reset_all();
       reset_config(host_config);
       reset_config(active_config);
-      commit_requested = 0;
+      commit_state = COMMIT_IDLE;
+      commit_status_q = COMMIT_OK;
+      commit_effective = 0;
+      commit_frame_q = 0;
+      commit_swaps = 0;
+      commit_swap_frame = 0;
       enabled_q = 0;
       restart_pending = 0;
       next_frame_q = 0;
@@ -606,6 +626,7 @@ package elw_model_pkg;
         end
         16'h0038: host_config.discovery_offset = data[15:0];
         16'h003C: queue_ranging(int'(data[8]), int'(data[7:0]));
+        16'h0040: if (data[0]) commit_request();
         16'h0064: host_config.discovery_length = data[18:0];
         16'h0068: begin
           host_config.ranging_offset = data[15:0];
@@ -615,9 +636,250 @@ package elw_model_pkg;
       endcase
     endfunction
 
-    // Shadow writes made before the swap tick are part of the swap.
+    // -------------------------------------------------------------------------
+    // Commit
+    // -------------------------------------------------------------------------
+
+    // Run the checks with E from NEXT_FRAME. A refusal is final at once, a pass waits for a tick.
+    function void commit_request();
+      commit_status_e status;
+      commit_effective = next_frame_q + COMMIT_AHEAD;
+      status = commit_check(commit_effective);
+      if (status != COMMIT_OK) begin
+        commit_status_q = status;
+        note_event(EVT_COMMIT_REFUSED, status);
+        return;
+      end
+      commit_state = COMMIT_CHECKED;
+      commit_status_q = COMMIT_PENDING;
+    endfunction
+
+    // Take a commit as checked without running the checks, for benches that call the model alone
     function void commit_accepted();
-      commit_requested = 1;
+      commit_effective = next_frame_q + COMMIT_AHEAD;
+      commit_state = COMMIT_CHECKED;
+      commit_status_q = COMMIT_PENDING;
+    endfunction
+
+    // Settle the commit at a tick, before the build. A tick that does not continue the frame
+    // count swaps a checked or accepted commit at once.
+    function void commit_tick(int unsigned frame, bit building, bit first);
+      commit_status_e status;
+      if (commit_state == COMMIT_IDLE) return;
+      if (!building || first) begin
+        commit_frame_q  = commit_effective;
+        commit_status_q = COMMIT_OK;
+        apply_commit();
+        return;
+      end
+      if (commit_state == COMMIT_CHECKED) begin
+        // A check run that straddled this tick reruns with the new E
+        if (frame + COMMIT_AHEAD != commit_effective) begin
+          commit_effective = frame + COMMIT_AHEAD;
+          status = commit_check(commit_effective);
+          if (status != COMMIT_OK) begin
+            commit_state = COMMIT_IDLE;
+            commit_status_q = status;
+            note_event(EVT_COMMIT_REFUSED, status);
+            return;
+          end
+        end
+        commit_state = COMMIT_ACCEPTED;
+        commit_status_q = COMMIT_OK;
+        commit_frame_q = commit_effective;
+        return;
+      end
+      if (frame == commit_effective) apply_commit();
+    endfunction
+
+    // True when the next tick swaps the banks, unless CONTROL changes before it
+    function bit swaps_at_next_tick();
+      case (commit_state)
+        COMMIT_CHECKED: return !host_config.enable || !enabled_q || restart_pending;
+        COMMIT_ACCEPTED:
+        return !host_config.enable || restart_pending || next_frame_q == commit_effective;
+        default: return 0;
+      endcase
+    endfunction
+
+    // Shadowed tables and registers, and COMMIT, are locked from the request until the swap
+    function bit commit_locked();
+      return commit_state != COMMIT_IDLE;
+    endfunction
+
+    function bit write_refused_by_commit(bit [15:0] address);
+      if (!commit_locked()) return 0;
+      address[1:0] = 2'b00;
+      if (address >= 16'h1000 && address < 16'h1020) return 1;
+      if (address >= 16'h2000 && address < 16'h2400) return 1;
+      if (address >= 16'h3000 && address < 16'h3800) return 1;
+      if (address >= 16'h8000 && address < 16'hC000) return 1;
+      return address inside {16'h0034, 16'h0038, 16'h0040, 16'h0064, 16'h0068};
+    endfunction
+
+    // True while an accepted commit keeps frame E and later from the cooperative path
+    function bit admission_closed(int unsigned frame);
+      return commit_state == COMMIT_ACCEPTED && frame_diff32(frame, commit_effective) >= 0;
+    endfunction
+
+    // Profile head of an ONU in the shadow banks, with the active drift margin
+    function int shadow_pre(int onu);
+      profile_entry_t p;
+      p = profile_shadow[onu_shadow[onu].profile];
+      return margin() + int'(p.guard) + int'(p.preamble) + int'(p.delimiter);
+    endfunction
+
+    // Footprint of a periodic entry from word 0 of its frame, with the banks it belongs to
+    function void entry_footprint(periodic_entry_t entry, bit shadow, output int first,
+                                  output int stop);
+      int pre;
+      pre   = shadow ? shadow_pre(int'(entry.onu)) : onu_pre(int'(entry.onu));
+      first = int'(entry.offset) - pre;
+      stop  = int'(entry.offset) + int'(entry.length) + margin();
+    endfunction
+
+    // Two entries share a frame when their phases agree under the shorter period
+    static function bit occur_together(periodic_entry_t a, periodic_entry_t b, int shift);
+      int unsigned mask;
+      mask = (1 << min2(int'(a.period_log2), int'(b.period_log2))) - 1;
+      return ((int'(a.phase) + shift) & mask) == (int'(b.phase) & mask);
+    endfunction
+
+    // First failing check on the shadow banks for effective frame E, in the order of the spec
+    function commit_status_e commit_check(int unsigned effective);
+      periodic_entry_t a;
+      periodic_entry_t b;
+      service_entry_t  entry;
+      profile_entry_t  profile;
+      int a_first, a_stop, b_first, b_stop;
+      int longest[NUM_QUEUES];
+      int low[NUM_ONUS];
+      int high[NUM_ONUS];
+      bit seen_unused;
+
+      // Check periodic order
+      for (int c = 0; c < int'(num_channels); c++) begin
+        seen_unused = 0;
+        for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+          a = periodic_shadow[c][e];
+          if (a.kind == PERIODIC_UNUSED) begin
+            seen_unused = 1;
+            continue;
+          end
+          if (seen_unused) return COMMIT_PERIODIC_ORDER;
+          if (e > 0 && periodic_shadow[c][e-1].offset > a.offset) return COMMIT_PERIODIC_ORDER;
+        end
+      end
+
+      // Check periodic overlap within a frame and across the boundary
+      for (int c = 0; c < int'(num_channels); c++) begin
+        for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+          a = periodic_shadow[c][i];
+          if (a.kind == PERIODIC_UNUSED) continue;
+          entry_footprint(a, 1, a_first, a_stop);
+          for (int j = 0; j < PERIODIC_ENTRIES; j++) begin
+            b = periodic_shadow[c][j];
+            if (b.kind == PERIODIC_UNUSED) continue;
+            entry_footprint(b, 1, b_first, b_stop);
+            if (j > i && occur_together(a, b, 0) && a_first < b_stop && b_first < a_stop) begin
+              return COMMIT_PERIODIC_OVERLAP;
+            end
+            if (a_stop > FRAME_WORDS && occur_together(
+                    a, b, 1
+                ) && a_stop > b_first + FRAME_WORDS && a_first < b_stop + FRAME_WORDS) begin
+              return COMMIT_PERIODIC_OVERLAP;
+            end
+          end
+        end
+      end
+
+      // Check new entries of E against old entries of E - 1
+      if (!carried_tail_ok(effective)) return COMMIT_CARRIED_TAIL;
+
+      // Check service rates
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        entry = service_shadow[q];
+        if (!entry.valid) continue;
+        if ((longint'(entry.fixed_rate) << RATE_FRAC_W) + longint'(entry.assured_rate) >
+            longint'(entry.max_rate)) begin
+          return COMMIT_SERVICE_RATE;
+        end
+      end
+
+      // Check burst sizes against fixed entries and one frame of the maximum rate
+      for (int q = 0; q < NUM_QUEUES; q++) longest[q] = 0;
+      for (int c = 0; c < int'(num_channels); c++) begin
+        for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+          a = periodic_shadow[c][e];
+          if (a.kind != PERIODIC_FIXED) continue;
+          longest[a.queue] = max2(longest[a.queue], int'(a.length));
+        end
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        entry = service_shadow[q];
+        if (!entry.valid) continue;
+        if (int'(entry.burst_size) < longest[q] ||
+            (longint'(entry.burst_size) << RATE_FRAC_W) < longint'(entry.max_rate)) begin
+          return COMMIT_SERVICE_BURST;
+        end
+      end
+
+      // Check that each ONU holds one contiguous queue range
+      for (int o = 0; o < NUM_ONUS; o++) begin
+        low[o]  = -1;
+        high[o] = -1;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        entry = service_shadow[q];
+        if (!entry.valid) continue;
+        if (low[entry.onu] < 0) low[entry.onu] = q;
+        high[entry.onu] = q;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        entry = service_shadow[q];
+        if (!entry.valid) continue;
+        for (int o = 0; o < NUM_ONUS; o++) begin
+          if (o != int'(entry.onu) && low[o] >= 0 && q > low[o] && q < high[o]) begin
+            return COMMIT_ONU_RANGE;
+          end
+        end
+      end
+
+      // Check strobe offsets
+      for (int p = 0; p < NUM_PROFILES; p++) begin
+        profile = profile_shadow[p];
+        a_stop  = int'(profile.guard) + int'(profile.preamble) + int'(profile.delimiter);
+        if (int'(profile.rx_reset_offset) > a_stop || int'(profile.agc_reset_offset) > a_stop ||
+            int'(profile.cdr_lock_offset) > a_stop) begin
+          return COMMIT_PROFILE_OFFSET;
+        end
+      end
+
+      if (!window_capacity_ok()) return COMMIT_WINDOW_CAPACITY;
+      return COMMIT_OK;
+    endfunction
+
+    // Compare the shadow entries of E with the active entries of E - 1, from word 0 of E
+    function bit carried_tail_ok(int unsigned effective);
+      periodic_entry_t fresh;
+      periodic_entry_t held;
+      int fresh_first, fresh_stop, held_first, held_stop;
+      for (int c = 0; c < int'(num_channels); c++) begin
+        for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
+          fresh = periodic_shadow[c][i];
+          if (fresh.kind == PERIODIC_UNUSED || !occurs(fresh, effective)) continue;
+          entry_footprint(fresh, 1, fresh_first, fresh_stop);
+          for (int j = 0; j < PERIODIC_ENTRIES; j++) begin
+            held = periodic_active[c][j];
+            if (held.kind == PERIODIC_UNUSED || !occurs(held, effective - 1)) continue;
+            entry_footprint(held, 0, held_first, held_stop);
+            if (fresh_first < held_stop - FRAME_WORDS && held_first - FRAME_WORDS < fresh_stop) begin
+              return 0;
+            end
+          end
+        end
+      end
+      return 1;
     endfunction
 
     // Swap the shadow banks into the active banks
@@ -654,7 +916,9 @@ package elw_model_pkg;
         discovery_anchor = '{1, 1};
       end
 
-      commit_requested = 0;
+      commit_state = COMMIT_IDLE;
+      commit_swaps++;
+      commit_swap_frame = rx_frame_q;
       note_event(EVT_COMMIT_DONE, 0);
     endfunction
 
@@ -683,11 +947,11 @@ package elw_model_pkg;
       rx_frame_q   = rx_frame;
       tick_frame_q = rx_frame;
       close_quiet(longint'(rx_frame) * FRAME_WORDS);
-      if (commit_requested) apply_commit();
       latch_registers();
       promote_updates(rx_frame);
 
       if (!active_config.enable) begin
+        commit_tick(0, 0, 0);
         enabled_q = 0;
         return;
       end
@@ -695,6 +959,7 @@ package elw_model_pkg;
       // Pick the frame to build. The model sees CONTROL only at ticks, so clearing and setting
       // enable between two ticks keeps the count.
       first = !enabled_q || restart_pending;
+      commit_tick(first ? rx_frame + int'(active_config.map_lead) : next_frame_q, 1, first);
       if (first) begin
         frame = rx_frame + int'(active_config.map_lead);
         discovery_anchor = '{1, 1};
@@ -1173,6 +1438,9 @@ package elw_model_pkg;
       int reserved_records;
       int gap_total;
       int pre;
+      int first;
+      int stop;
+      bit next_banks;
 
       items.delete();
       base = longint'(frame) * FRAME_WORDS;
@@ -1238,15 +1506,18 @@ package elw_model_pkg;
       end
       sort_items(items);
 
-      // Build limit from the head items of the next frame
+      // Build limit from the head items of the next frame, taken from the new banks when an
+      // accepted commit swaps them at the next build
       head = MAX_SPAN;
+      next_banks = commit_state == COMMIT_ACCEPTED && frame + 1 == commit_effective;
       frame_slices(channel, frame + 1, next_slices);
       if (next_slices.tail_end != 0) head = 0;
       if (next_slices.open.valid) head = min2(head, int'(next_slices.open.start));
       for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
-        entry = periodic_active[channel][e];
+        entry = next_banks ? periodic_shadow[channel][e] : periodic_active[channel][e];
         if (entry.kind == PERIODIC_UNUSED || !occurs(entry, frame + 1)) continue;
-        head = min2(head, int'(entry.offset) - onu_pre(int'(entry.onu)));
+        entry_footprint(entry, next_banks, first, stop);
+        head = min2(head, first);
       end
       build_limit[channel] = FRAME_WORDS + min2(head, MAX_SPAN);
 
@@ -2283,7 +2554,7 @@ package elw_model_pkg;
           for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
             entry = periodic_active[c][e];
             if (entry.kind != PERIODIC_FRONTHAUL || int'(entry.queue) != queue) continue;
-            if (!occurs(entry, frame)) continue;
+            if (!occurs(entry, frame) || admission_closed(frame)) continue;
             key = booking_key(c, frame, e);
             booked = bookings.exists(key) ? bookings[key].words : 0;
             position = longint'(frame) * FRAME_WORDS + longint'(entry.offset);
@@ -2403,6 +2674,22 @@ package elw_model_pkg;
 
     function int unsigned queue_deadline_misses(int unsigned queue);
       return deadline_misses[queue];
+    endfunction
+
+    function commit_status_e commit_status();
+      return commit_status_q;
+    endfunction
+
+    function int unsigned commit_frame();
+      return commit_frame_q;
+    endfunction
+
+    function bit commit_pending();
+      return commit_locked();
+    endfunction
+
+    function int unsigned next_frame();
+      return next_frame_q;
     endfunction
 
     function int unsigned event_count(event_type_e kind, int id = -1);
