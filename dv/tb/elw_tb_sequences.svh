@@ -95,28 +95,106 @@ task automatic write_service(int unsigned queue, service_entry_t entry);
   for (int w = 0; w < 4; w++) reg_write(16'(TABLE_SERVICE + queue * 16 + w * 4), bits[32*w+:32]);
 endtask
 
-// Request a commit and wait for its outcome
-task automatic commit(commit_status_e expected = COMMIT_OK);
+// ---------------------------------------------------------------------------
+// Commits
+// ---------------------------------------------------------------------------
+
+localparam bit [15:0] REG_COMMIT_FRAME = 16'h009C;
+
+// Wait until the model has ticked for every frame start seen so far
+task automatic wait_model_settled();
+  while (ticks_done < frame_starts) @(negedge clk_core);
+endtask
+
+// Swap the table mirror at the tick at which the model swaps, so the checks that read the mirror
+// at that tick already see the new tables
+task automatic follow_commit_swap(int unsigned swaps_before);
+  fork
+    begin
+      while (model.commit_swaps == swaps_before && model.commit_pending()) begin
+        if (model.swaps_at_next_tick() && !env.tables.swap_pending) env.tables.commit_accepted();
+        @(negedge clk_core);
+      end
+      if (model.commit_swaps != swaps_before) begin
+        check(!env.tables.swap_pending, "table mirror swapped with the model");
+      end
+    end
+  join_none
+endtask
+
+// Compare the commit registers with the model
+task automatic check_commit_registers(string label);
+  bit [31:0] data;
+  reg_read(REG_COMMIT_STATUS, data);
+  check(data[3:0] == model.commit_status(), $sformatf(
+        "%s: COMMIT_STATUS %0d, model %0d", label, data[3:0], model.commit_status()));
+  reg_read(REG_COMMIT_FRAME, data);
+  check(data == model.commit_frame(), $sformatf(
+        "%s: COMMIT_FRAME %0d, model %0d", label, data, model.commit_frame()));
+  reg_read(REG_STATUS, data);
+  check(data[3] == model.commit_pending(), $sformatf(
+        "%s: STATUS.commit_pending %0d, model %0d", label, data[3], model.commit_pending()));
+endtask
+
+// Request a commit and wait through ticks for its acceptance or refusal. With wait_swap set, or
+// with building disabled, also wait until the new tables are in force.
+task automatic commit(commit_status_e expected = COMMIT_OK, bit wait_swap = 0);
   bit [31:0] status;
   int unsigned starts_before;
-  int unsigned polls;
+  int unsigned swaps_before;
 
-  // Start early in a frame, so the checks finish before the next tick
+  // Start early in a frame, so the checks finish before the next tick as the model assumes
   while (word_count < 300 || word_count > 20_000) @(negedge clk_core);
+  wait_model_settled();
   starts_before = frame_starts;
+  swaps_before  = model.commit_swaps;
   reg_write(REG_COMMIT, 32'h1);
-  polls = 0;
+  follow_commit_swap(swaps_before);
+  info($sformatf(
+       "commit requested in frame %0d, checks take E = %0d",
+       current_frame,
+       model.next_frame() + COMMIT_AHEAD
+       ));
+  check(model.commit_status() == ((expected == COMMIT_OK) ? COMMIT_PENDING : expected), $sformatf(
+        "model gives status %0d after its checks, test expects %0d", model.commit_status(), expected
+        ));
+
+  // Poll until acceptance at the next tick or a refusal
   do begin
     reg_read(REG_COMMIT_STATUS, status);
-    polls++;
-  end while (status[3:0] == COMMIT_PENDING && polls < 2000);
+  end while (status[3:0] == COMMIT_PENDING && frame_starts < starts_before + 3);
+  wait_model_settled();
   check(status[3:0] == expected, $sformatf("commit status %0d, expected %0d", status[3:0], expected
         ));
+  check(status[3:0] == COMMIT_PENDING || status[3:0] == model.commit_status(), $sformatf(
+        "commit status %0d, model %0d", status[3:0], model.commit_status()));
   if (status[3:0] != COMMIT_OK) return;
-  check(frame_starts == starts_before, "commit checks finished within the frame they started in");
-  model.commit_accepted();
-  env.tables.commit_accepted();
-  info($sformatf("commit accepted in frame %0d", current_frame));
+  check(frame_starts == starts_before + 1, $sformatf(
+        "commit accepted at the first tick after the request, %0d ticks later",
+        frame_starts - starts_before
+        ));
+  check_commit_registers("commit accepted");
+  info($sformatf(
+       "commit accepted in frame %0d, effective from frame %0d", current_frame, model.commit_frame()
+       ));
+  if (wait_swap) wait_commit_done();
+endtask
+
+// Wait through ticks until the model has swapped the accepted commit
+task automatic wait_commit_done();
+  int unsigned ticks;
+  ticks = 0;
+  while (model.commit_pending() && ticks < 2 * COMMIT_AHEAD + MAX_LEAD) begin
+    wait_ticks(1);
+    ticks++;
+  end
+  check(!model.commit_pending(), "accepted commit swapped within the expected ticks");
+  check_commit_registers("commit swapped");
+  info($sformatf(
+       "commit in force from frame %0d, swapped in receiver frame %0d",
+       model.commit_frame(),
+       model.commit_swap_frame
+       ));
 endtask
 
 task automatic set_enable(bit enable);

@@ -54,12 +54,14 @@ task automatic test_corners();
   entry.channels = channels_of(4);
   entry.profile  = 0;
   write_onu(4, entry);
-  commit();
-  swap_frame = current_frame + 1;
+  commit(COMMIT_OK, 1);
+  swap_frame = model.commit_frame();
   wait_ticks(env.tables.map_lead + 4);
-  check(env.last_grant_frame.exists(4
-        ) && env.last_grant_frame[4] < swap_frame + env.tables.map_lead, $sformatf(
-        "onu 4 granted up to frame %0d, swap at frame %0d", env.last_grant_frame[4], swap_frame));
+  check(env.last_grant_frame.exists(4) && env.last_grant_frame[4] < swap_frame, $sformatf(
+        "onu 4 granted up to frame %0d, deactivated from frame %0d",
+        env.last_grant_frame[4],
+        swap_frame
+        ));
   check(env.onus.missing_bursts[4] > 0, "onu 4 had bursts issued before it was deactivated");
   reg_read(16'(TABLE_ONU_STATS + 4 * 4), misses);
   check(misses[15:0] + misses[31:16] == env.onus.missing_bursts[4], $sformatf(
@@ -84,14 +86,17 @@ task automatic test_corners();
   end
   add_queue(10, 5, TIER_NON_ASSURED, policy_of(channels_of(5), 10), 16, 150, 1200, 300, 800, 3000);
   commit();
-  stall_frame = latest_build() + 1;
+  stall_frame = model.commit_frame();
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     env.sinks[c].ready_mode   = READY_STALL;
     env.sinks[c].stall_frame  = stall_frame;
     env.sinks[c].stall_cycles = 45_000;
     env.sinks[c].stall_armed  = 1;
   end
-  wait_ticks(3);
+  wait_commit_done();
+  check(latest_build() == stall_frame, $sformatf(
+        "frame %0d built at the swap, %0d expected", latest_build(), stall_frame));
+  wait_ticks(2);
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     check(env.sinks[c].state(stall_frame).outcome == COMMIT_FALLBACK, $sformatf(
           "channel %0d frame %0d, built at the swap, committed as a fallback", c, stall_frame));

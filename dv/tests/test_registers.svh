@@ -201,15 +201,20 @@ task automatic test_registers();
   reg_write(REG_IRQ_STATUS, 32'hFF);
   while (word_count < 300 || word_count > 20_000) @(negedge clk_core);
   reg_write(REG_COMMIT, 32'h1);
+  follow_commit_swap(model.commit_swaps);
+
+  // Building is disabled, so the commit stays pending until the next tick swaps it
   reg_read(REG_COMMIT_STATUS, status);
-  if (status[3:0] == COMMIT_PENDING) begin
-    u_host.write_expect(REG_COMMIT, 32'h1, RESP_SLVERR);
-    u_host.write_expect(16'(TABLE_SERVICE + 16'h3F0), 32'h0, RESP_SLVERR);
+  check(status[3:0] == COMMIT_PENDING, $sformatf("commit status %0d before the tick", status[3:0]));
+  u_host.write_expect(REG_COMMIT, 32'h1, RESP_SLVERR);
+  u_host.write_expect(16'(TABLE_SERVICE + 16'h3F0), 32'h0, RESP_SLVERR);
+  u_host.write_expect(REG_DISCOVERY_LENGTH, 32'h0, RESP_SLVERR);
+  for (int i = 0; i < 20_000 && status[3:0] == COMMIT_PENDING; i++) begin
+    reg_read(REG_COMMIT_STATUS, status);
   end
-  while (status[3:0] == COMMIT_PENDING) reg_read(REG_COMMIT_STATUS, status);
+  wait_model_settled();
   check(status[3:0] == COMMIT_OK, $sformatf("commit status %0d", status[3:0]));
-  model.commit_accepted();
-  env.tables.commit_accepted();
+  check_commit_registers("commit while disabled");
   wait_ticks(1);
   u_host.read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_COMMIT), 32'(1 << IRQ_COMMIT));
   check(irq === 1'b1, "irq_o high for a masked commit cause");
@@ -240,7 +245,7 @@ task automatic test_registers();
   add_queue(1, 0, TIER_BEST_EFFORT, policy_of(channels_of(0), 1), 200, 0, 1200, 0, 40, 5000);
   add_queue(9, 4, TIER_BEST_EFFORT, policy_of(channels_of(4), 9), 200, 0, 1200, 0, 30, 5000);
   wait_ticks(3);
-  commit();
+  commit(COMMIT_OK, 1);
   wait_ticks(env.tables.map_lead + 2);
 
   info("registers: map lead changed while disabled");
