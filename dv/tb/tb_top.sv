@@ -568,6 +568,7 @@ module tb_top
   `include "test_service_burst.svh"
   `include "test_windows.svh"
   `include "test_ranging.svh"
+  `include "test_commit_frame.svh"
 
   task automatic end_test();
     ending = 1;
@@ -649,6 +650,9 @@ module tb_top
       "ranging_queue": test_ranging_queue();
       "window_assured": test_window_assured();
       "window_sequence": test_window_sequence();
+      "commit_region": test_commit_region();
+      "commit_crossing": test_commit_crossing();
+      "commit_profile": test_commit_profile();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     check(checks_passed > 0, "test made at least one check");
