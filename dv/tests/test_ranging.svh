@@ -398,6 +398,9 @@ task automatic test_window_sequence();
   window_span_t chain[$];
   window_span_t directed[$];
   bit chained;
+  longint unsigned moved_from;
+  longint unsigned stopped_from;
+  int unsigned expected_windows;
 
   setup_basic();
   reg_write(REG_DISCOVERY_WINDOW, OFFSET);
@@ -441,37 +444,46 @@ task automatic test_window_sequence();
           ));
   end
 
-  // Commit a new offset while the first window is open at the receiver
+  // Commit a new offset while the first window is open at the receiver. It takes effect at E, so
+  // the windows planned before the build of E keep the old offset.
   ranging_run_to(first + 1);
-  info("window_sequence: a commit during the open window moves later windows only");
+  info("window_sequence: a commit during the open window moves the windows planned from E on");
   reg_write(REG_DISCOVERY_WINDOW, MOVED_OFFSET);
   ranging_commit(1);
-  check(current_frame == first + 1, $sformatf(
-        "commit accepted in frame %0d, inside the window of frame %0d", current_frame, first));
+  check(current_frame == first + 2, $sformatf(
+        "commit requested in the window of frame %0d accepted in frame %0d", first, current_frame));
+  moved_from = model.commit_frame() + BOOKING_HORIZON;
+  wait_commit_done();
 
-  // Disable discovery while the window of first + 8 is open, with two more already planned
-  ranging_run_to(first + PERIOD + 1);
+  // Disable discovery while a window is open, with the windows up to E + 15 already planned
+  ranging_run_to(first + 3 * PERIOD + 1);
   info("window_sequence: discovery disabled under planned windows");
   reg_write(REG_DISCOVERY, ranging_discovery_word(0, PERIOD, 0));
   ranging_commit(1);
-  check(
-      current_frame == first + PERIOD + 1, $sformatf(
-      "disable accepted in frame %0d, inside the window of frame %0d", current_frame, first + PERIOD
-      ));
-  ranging_run_to(first + 4 * PERIOD + 2);
+  stopped_from = model.commit_frame() + BOOKING_HORIZON;
+  expected_windows = (stopped_from - first + PERIOD - 1) / PERIOD;
+  info($sformatf(
+       "window_sequence: windows move from frame %0d and stop from frame %0d",
+       moved_from,
+       stopped_from
+       ));
+  ranging_run_to(first + expected_windows * PERIOD + 2);
 
-  // Expect the windows of first + 8, 16 and 24, the last at the new offset, and none later
+  // Expect every cadence frame before the stop, at the new offset from the moved frame on
   ranging_list(0, 1, -1, list);
-  check(list.size() == 4, $sformatf("%0d discovery windows on channel 0, 4 expected", list.size()));
+  check(list.size() == expected_windows, $sformatf(
+        "%0d discovery windows on channel 0, %0d expected", list.size(), expected_windows));
   foreach (list[i]) begin
     check(list[i].frame == first + i * PERIOD, $sformatf(
           "discovery window %0d in frame %0d, expected %0d", i, list[i].frame, first + i * PERIOD));
-    check(list[i].first % FRAME_WORDS == ((i == 3) ? MOVED_OFFSET : OFFSET), $sformatf(
+    check(list[i].first % FRAME_WORDS == ((list[i].frame >= moved_from) ? MOVED_OFFSET : OFFSET),
+          $sformatf(
           "discovery window of frame %0d at word %0d", list[i].frame, list[i].first % FRAME_WORDS));
   end
   if (NUM_CHANNELS > 1) begin
-    check(ranging_count(1, 1) == 4, $sformatf(
-          "%0d discovery windows on channel 1, 4 expected", ranging_count(1, 1)));
+    check(ranging_count(1, 1) == expected_windows, $sformatf(
+          "%0d discovery windows on channel 1, %0d expected", ranging_count(1, 1), expected_windows
+          ));
   end
   ranging_expect_windows(-1);
 
