@@ -8,6 +8,10 @@ VERILATOR ?= verilator
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O1 -j $(JOBS)
 
+# Generate the top-level model without building it, so dv/bin/build-top can set the C++ levels
+VERILATOR_TOP_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 -j $(JOBS)
+
 BUILDS := single dual
 
 .PHONY: all lint test elab unit clean
@@ -62,8 +66,10 @@ TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/* dv/tests/*.svh)
 $(BUILD_DIR)/top_%/sim: $(TOP_SOURCES)
 	@echo "top $*: building"
 	@mkdir -p $(BUILD_DIR)/top_$*
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BUILD_DIR)/top_$* \
+	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(BUILD_DIR)/top_$* \
 		-f rtl/elw_$*.f -f dv/tb/tb.f --top-module tb_top -o sim > $(BUILD_DIR)/top_$*/build.log 2>&1 \
+		|| (tail -40 $(BUILD_DIR)/top_$*/build.log; exit 1)
+	@dv/bin/build-top $(BUILD_DIR)/top_$* $(JOBS) >> $(BUILD_DIR)/top_$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD_DIR)/top_$*/build.log; exit 1)
 
 # Run one top-level test, for example make top-test TEST=smoke BUILD=single

@@ -133,6 +133,9 @@ module elw_top
   logic timeline_restart;
   logic commit_swap;
   logic check_start;
+  frame_t check_frame;
+  logic commit_accepted;
+  frame_t commit_frame;
   logic [CHECK_PORTS-1:0] check_done;
   commit_status_e check_status[CHECK_PORTS];
   logic build_start;
@@ -206,8 +209,11 @@ module elw_top
       .profile_shadow_o  (profile_shadow),
       .rx_frame_o        (rx_frame),
       .check_start_o     (check_start),
+      .check_frame_o     (check_frame),
       .check_done_i      (check_done),
       .check_status_i    (check_status),
+      .commit_accepted_o (commit_accepted),
+      .commit_frame_o    (commit_frame),
       .commit_swap_o     (commit_swap),
       .build_start_o     (build_start),
       .build_frame_o     (build_frame),
@@ -426,6 +432,8 @@ module elw_top
       .step_pending_i      (step_pending),
       .timeline_restart_i  (timeline_restart),
       .rx_frame_i          (rx_frame),
+      .commit_accepted_i   (commit_accepted),
+      .commit_frame_i      (commit_frame),
       .commit_swap_i       (commit_swap),
       .s_coop_tvalid_i     (s_coop_tvalid_i),
       .s_coop_tready_o     (s_coop_tready_o),
@@ -509,8 +517,11 @@ module elw_top
         .profile_active_i  (profile_active),
         .profile_shadow_i  (profile_shadow),
         .check_start_i     (check_start),
+        .check_frame_i     (check_frame),
         .check_done_o      (check_done[CHECK_PLC+ch]),
         .check_status_o    (check_status[CHECK_PLC+ch]),
+        .commit_accepted_i (commit_accepted),
+        .commit_frame_i    (commit_frame),
         .commit_swap_i     (commit_swap),
         .fixed_valid_o     (channel_fixed_valid[ch]),
         .fixed_ready_i     (channel_fixed_ready[ch]),
