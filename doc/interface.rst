@@ -360,6 +360,8 @@ Offset   Name                  Type   Reset       Fields
 0x0094   ``WINDOW_FORCED``     RO     0           windows forced, same layout
 0x0098   ``ITEMS_SUSPENDED``   RO     0           periodic occurrences suspended under a
                                                   quiet slice, same layout
+0x009C   ``COMMIT_FRAME``      RO     0           effective frame ``E`` of the last accepted
+                                                  commit
 =======  ====================  =====  ==========  ================================================
 
 Table accesses are answered by the unit that owns the table. If it does not
