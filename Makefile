@@ -62,24 +62,30 @@ clean:
 
 TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/* dv/tests/*.svh)
 
-# Compile the top-level testbench for one build
+# Group the top-level tests, one simulation per build and group, so each compiles in a few minutes
+TEST_GROUPS := base coop window
+test_group = $(if $(filter coop%,$(1)),coop,$(if $(filter window% ranging% discovery% commit%,$(1)),window,base))
+
+# Compile the top-level testbench for one build and test group, for example top_single_coop
 $(BUILD_DIR)/top_%/sim: $(TOP_SOURCES)
 	@echo "top $*: building"
 	@mkdir -p $(BUILD_DIR)/top_$*
 	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(BUILD_DIR)/top_$* \
-		-f rtl/elw_$*.f -f dv/tb/tb.f --top-module tb_top -o sim > $(BUILD_DIR)/top_$*/build.log 2>&1 \
-		|| (tail -40 $(BUILD_DIR)/top_$*/build.log; exit 1)
+		-DELW_TESTS_$(shell echo $(lastword $(subst _, ,$*)) | tr a-z A-Z) \
+		-f rtl/elw_$(firstword $(subst _, ,$*)).f -f dv/tb/tb.f --top-module tb_top -o sim \
+		> $(BUILD_DIR)/top_$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/top_$*/build.log; exit 1)
 	@dv/bin/build-top $(BUILD_DIR)/top_$* $(JOBS) >> $(BUILD_DIR)/top_$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD_DIR)/top_$*/build.log; exit 1)
 
 # Run one top-level test, for example make top-test TEST=smoke BUILD=single
 TEST ?= smoke
 BUILD ?= single
-top-test: $(BUILD_DIR)/top_$(BUILD)/sim
+TOP_DIR = $(BUILD_DIR)/top_$(BUILD)_$(call test_group,$(TEST))
+top-test: $(TOP_DIR)/sim
 	@echo "top $(BUILD) $(TEST): running"
-	@$(BUILD_DIR)/top_$(BUILD)/sim +test=$(TEST) +seed=$(SEED) +verilator+quiet $(PLUSARGS) \
-		| tee $(BUILD_DIR)/top_$(BUILD)/$(TEST).log
-	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD_DIR)/top_$(BUILD)/$(TEST).log | tail -1 | grep -Eq ' 0 failed$$'
+	@$(TOP_DIR)/sim +test=$(TEST) +seed=$(SEED) +verilator+quiet $(PLUSARGS) \
+		| tee $(TOP_DIR)/$(TEST).log
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOP_DIR)/$(TEST).log | tail -1 | grep -Eq ' 0 failed$$'
 
 .PHONY: top-test
 
@@ -107,7 +113,7 @@ cycles:
 	    PLUSARGS="+verilator+rand+reset+2 +verilator+seed+$(CYCLES_SEED)" || status=1; \
 	done; \
 	for build in $(BUILDS); do \
-	  line=$$(grep -h 'measure build cycles' $(BUILD_DIR)/top_$$build/cycles.log) || status=1; \
+	  line=$$(grep -h 'measure build cycles' $(BUILD_DIR)/top_$${build}_base/cycles.log) || status=1; \
 	  echo "cycles $$build: $${line#*] }"; \
 	done; \
 	exit $$status
@@ -120,7 +126,7 @@ include syn/syn.mk
 # Long random run for collision-freedom and bit-exact maps on both builds
 PROOF_SEEDS ?= 21 22 23 24
 proof:
-	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$$build/sim || exit 1; done
+	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$${build}_base/sim || exit 1; done
 	@for seed in $(PROOF_SEEDS); do \
 	  for build in $(BUILDS); do \
 	    for test in load drift; do \
@@ -140,9 +146,9 @@ COOP_SEED ?= 31
 COOP_FRAMES ?= 40
 COOP_TESTS := coop_load coop_latency coop_rate coop_step coop_reset
 coop:
-	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$$build/sim || exit 1; done
+	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$${build}_coop/sim || exit 1; done
 	@for test in $(COOP_TESTS); do for build in $(BUILDS); do echo "$$test $$build"; done; done \
-	  | xargs -P $(JOBS) -L 1 sh -c '$(BUILD_DIR)/top_$$1/sim +test=$$0 +seed=$(COOP_SEED) \
+	  | xargs -P $(JOBS) -L 1 sh -c '$(BUILD_DIR)/top_$${1}_coop/sim +test=$$0 +seed=$(COOP_SEED) \
 	  +coop_frames=$(COOP_FRAMES) +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(COOP_SEED) \
 	  > $(BUILD_DIR)/coop-$$0-$$1.log 2>&1; \
 	  if grep -Eq "^[0-9]+ passed, 0 failed$$" $(BUILD_DIR)/coop-$$0-$$1.log && \

@@ -621,7 +621,11 @@ module tb_top
     env   = new;
 
     reset_both();
+
+    // Each simulation holds one group of tests, chosen by the make target, because the compile
+    // time grows faster than the number of test tasks inlined into this block.
     case (test_name)
+`ifdef ELW_TESTS_BASE
       "smoke": test_smoke();
       "registers": test_registers();
       "load": test_load();
@@ -630,6 +634,14 @@ module tb_top
       "resets": test_resets();
       "corners": test_corners();
       "assured": test_assured();
+      "bonded": test_bonded();
+      "poll": test_poll();
+      "assured_all": test_assured_all();
+      "fixed_credit": test_fixed_credit();
+      "cycles": test_cycles();
+      "service_burst": test_service_burst();
+`endif
+`ifdef ELW_TESTS_COOP
       "coop": test_coop();
       "coop_latency": test_coop_latency();
       "coop_rate": test_coop_rate();
@@ -637,12 +649,8 @@ module tb_top
       "coop_load": test_coop_load();
       "coop_step": test_coop_step();
       "coop_reset": test_coop_reset();
-      "bonded": test_bonded();
-      "poll": test_poll();
-      "assured_all": test_assured_all();
-      "fixed_credit": test_fixed_credit();
-      "cycles": test_cycles();
-      "service_burst": test_service_burst();
+`endif
+`ifdef ELW_TESTS_WINDOW
       "window_forced": test_window_forced();
       "discovery_spread": test_discovery_spread();
       "window_boundary": test_window_boundary();
@@ -653,6 +661,7 @@ module tb_top
       "commit_region": test_commit_region();
       "commit_crossing": test_commit_crossing();
       "commit_profile": test_commit_profile();
+`endif
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     check(checks_passed > 0, "test made at least one check");

@@ -54,7 +54,9 @@ arrives. The core runs at 575 MHz and the PHY word clock at 388.8 MHz
 - Cooperative fronthaul admission: deadline conversion from time of day,
   bookings in periodic fronthaul regions within a 16-frame horizon, a credit
   mirror per fronthaul queue, and a verdict with its reason.
-- Shadow and active tables swapped only at a frame boundary after checks.
+- Shadow and active tables checked on commit and put in force together at
+  frame `E`, the first frame that is neither planned nor open for booking,
+  with the build before `E` taking its head items of `E` from the new tables.
 
 The interface, registers and scheduling rules are specified in
 `doc/interface.rst`. `doc/design.rst` describes the microarchitecture and
@@ -88,6 +90,11 @@ make lint test elab
 runs every unit testbench and every top-level test in `dv/tests/tests.txt` and
 ends with a `N passed, N failed` line. A top-level test listed in
 `dv/tests/known.txt` is a known issue, reported but not counted as a failure.
+The top-level tests fall into three groups, base, `coop*` and the window,
+ranging and commit tests, and each build has one simulation per group in
+`build/top_<build>_<group>`, because the compile time of the testbench grows
+faster than the number of tests in it. `make top-test TEST=<name>
+BUILD=<build>` picks the group from the test name.
 `make elab` elaborates both builds in Yosys and fails on a latch, a
 combinational loop, an undriven or a multiply driven net. CI also runs
 `make mutants`, which needs eqy.
@@ -134,14 +141,17 @@ this revision.
   Layout, hold timing and the fast corner have not been run.
 - The dual build has about one million cells, 420,000 of them in `elw_cts`,
   most of them flops of the region descriptors.
-- A table commit takes effect at the next tick, not at the first frame that
-  is neither planned nor open for booking (frame `E`, the build frame plus
-  17). A commit that moves or removes a booked fronthaul region therefore
-  drops its bookings as deadline misses, a new fixed entry can meet the
-  footprint of an old entry that crosses into its first frame (design review
-  W2), and a profile or service commit applies before the periodic entries
-  planned with it (W3). Windows planned before a commit keep their slices,
-  so nothing arrives inside them.
+- The window planner plans frame T + 16 at the build of T with the tables
+  and registers of that build, so the windows of `E` to `E + 15` after a
+  commit follow the old tables. The architecture asks for the new bank from
+  `E` on. A fronthaul occurrence that a commit adds under such a window is
+  suspended and blocked at admission, so nothing collides, but the window
+  was not deferred around it.
+- A commit whose checks passed swaps at the first tick that does not build,
+  with `COMMIT_FRAME` keeping the `E` its checks took. When the frame count
+  then restarts below `E`, the cooperative path still resolves the frames
+  before `E` through the index map of the old tables. This was found by
+  reading and has no test.
 - A plan picks the oldest unplanned ranging request about 520 cycles after
   its build start, so a `RANGING` write accepted in those cycles is planned
   at that build. The reference model plans it at the next build, and the
