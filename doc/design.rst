@@ -10,8 +10,9 @@ Time and the frame schedule
 Everything the block decides lies on one time axis, the receiver timeline of
 the word domain. The time base in the word domain counts words and frames and
 keeps the time of day. Its frame start crosses to the core as a frame tick
-carrying the frame number, and the register block turns each tick into a
-commit swap (when a commit is armed) and a build start for frame ``T = R + L``.
+carrying the frame number. The register block turns each tick into a build
+start for frame ``T = R + L``, and into the acceptance or the swap of a commit
+that waits for that tick (see Commits at frame E).
 
 A build runs on every channel at once and finishes within about 13,000 core
 cycles of the 71,875 in a frame.
@@ -102,12 +103,38 @@ delay it, for example while a copy-back runs. The register block answers
 Commit checks
 -------------
 
-A write of ``COMMIT`` makes the register block send one start pulse to every
-table checker and wait until each reports done. The service checker in
-``elw_sla`` sweeps the 1,024 shadow service entries in queue order. The
-periodic checker of each channel in ``elw_plc`` walks its 128 shadow entries
-once for the order check, then compares every pair of used
-entries for overlaps, then checks the carried tail.
+A write of ``COMMIT`` makes the sequencer in ``elw_regs_seq`` send one start
+pulse to every table checker, with the frame ``E`` of the run on
+``check_frame_o``, and wait until every checker reports done. The sequencer
+ignores the done inputs in the cycle after the pulse, because they still show
+the previous run in that cycle. The register block judges ``PROFILE_OFFSET``
+on its own shadow profile flops and latches the result with the pulse. The
+service checker in ``elw_sla`` sweeps the 1,024 shadow service entries in
+queue order. The periodic checker of each channel in ``elw_plc_check`` walks
+its table once and then compares pairs of entries.
+
+Every read of the periodic checker returns the entry at one address from
+both banks. The table grants such a read only in a cycle in which no build
+walk, reserved-list scan, host access or copy-back uses either bank, so a
+build slows a check down but never waits for it.
+
+The walk checks the order of the shadow entries, counts the used ones and
+notes the last used entry of the active table. The pair pass then holds each
+used shadow entry in turn and reads every address up to the larger of the
+used count and that last active entry. It compares the shadow entry it reads
+with the held one for ``PERIODIC_OVERLAP``, within one frame and across the
+boundary. It compares the active entry read at the same address with the held
+one for ``CARRIED_TAIL``, so the tail check needs no reads of its own.
+
+The tail compare counts only a held entry that occurs in ``E`` and an active
+entry that occurs in ``E - 1``. It takes positions from word 0 of ``E - 1``
+and moves the new footprint up by one frame, which keeps every bound
+positive. The new footprint is costed with the shadow ONU and profile tables
+and the old one with the active tables, both with the written
+``DRIFT_MARGIN``. An old footprint that would start before word 0 of
+``E - 1`` is cut at that word, because no new footprint reaches back that
+far. The pass stops at the first overlap, and an order failure skips it,
+since both failures are reported ahead of ``CARRIED_TAIL``.
 
 The first half of ``SERVICE_BURST`` needs both tables. During its walk, each
 periodic checker queues the queue and length of every fixed entry in a
@@ -119,10 +146,109 @@ when every channel's stream has ended. The walk issues a read only while the
 FIFO has room for every read in flight, so a service checker that is still
 copying its banks stalls the walk and loses nothing.
 
-In the placement unit test a full periodic table takes 16,680 core cycles to
-check, most of them in the pair comparisons (``make unit-plc``). The service
-checker needs 1,024 cycles plus one per fixed entry, so it does not lengthen
-a commit.
+In the placement unit test a full new table checked against a full old table
+takes 16,681 core cycles, most of them in the pair pass, and 16,990 cycles
+while a build runs beside it (``make unit-plc``). The service checker needs
+1,024 cycles plus one per fixed entry, so it does not lengthen a commit. A
+check run therefore stays well inside the time that the Commit section of the
+interface specification allows.
+
+Commits at frame E
+------------------
+
+The Commit section of the interface specification defines the effective
+frame ``E``, the tick that accepts a commit and the tick that swaps it. This
+section describes how the units carry that out. From the acceptance to the
+swap the shadow banks hold the committed tables, and each unit picks the bank
+for the frame it works on.
+
+``elw_regs_seq`` takes a commit through the states below. A tick stops
+building when building is disabled or the word domain is down, when the tick
+before it had no build so that the next-frame counter restarts, or when the
+timeline restarts. The acceptance tick is recognised by comparing ``E`` less
+``NEXT_FRAME`` with ``COMMIT_FRAMES_AHEAD`` of ``elw_regs_pkg``.
+
+==================  ==========================================================
+State               Work and exit
+==================  ==========================================================
+``SEQ_IDLE``        No commit. A ``COMMIT`` write moves to ``SEQ_START``.
+``SEQ_START``       Waits until the build of a tick in progress is counted,
+                    then sends the start pulse with ``E`` taken from
+                    ``NEXT_FRAME`` and moves to ``SEQ_CHECK``.
+``SEQ_CHECK``       Notes any tick while the checkers run. When all are done
+                    it returns to ``SEQ_START`` if a tick passed, moves to
+                    ``SEQ_IDLE`` with the code of the first failing check
+                    and ``EVT_COMMIT_REFUSED``, or moves to ``SEQ_PASSED``.
+``SEQ_PASSED``      Waits for the next tick. A tick that stops building moves
+                    to ``SEQ_SWAP``, the acceptance tick to ``SEQ_ACCEPTED``
+                    and any other tick to ``SEQ_START``.
+``SEQ_ACCEPTED``    Drives ``commit_accepted_o`` and holds ``E`` on
+                    ``commit_frame_o``. A tick that builds ``E`` or a later
+                    frame, or stops building, moves to ``SEQ_SWAP``.
+``SEQ_SWAP``        Drives ``commit_swap_o`` and raises ``EVT_COMMIT_DONE``
+                    for one cycle, then returns to ``SEQ_IDLE``.
+==================  ==========================================================
+
+Count the cycle of a frame tick as cycle 0. The sequencer accepts or swaps in
+cycle 1, the build of the tick starts in cycle 2 and ``NEXT_FRAME`` counts
+that build in cycle 3. ``commit_swap_o`` is therefore high one cycle before
+the build start, and every unit has swapped before the build reads a table.
+Both tick decisions read ``NEXT_FRAME`` before it counts the tick's build,
+which without a restart is the frame that tick builds, and the swap decision
+compares it with ``E`` in serial arithmetic. ``SEQ_START`` holds the check
+start from cycle 0 to cycle 2, so that ``E`` comes from the counted value.
+
+The units follow ``commit_accepted_o``, ``commit_frame_o`` and
+``commit_swap_o`` as the table shows.
+
+==============  ==================================  ====================================
+Unit            From the acceptance to the swap     At the swap and after it
+==============  ==================================  ====================================
+``elw_regs``    Sends the acceptance and ``E`` to   Loads the shadow ONU and profile
+                ``elw_plc`` and ``elw_cts``.        flops and the shadowed register
+                                                    fields into the active set. The
+                                                    shadow flops keep their values, so
+                                                    they need no copy-back.
+``elw_plc``     Builds from the active bank. The    Swaps the banks. The walk of the
+                build of ``E - 1`` walks the        build of ``E`` copies the new active
+                shadow bank for the head items of   bank into the shadow bank and
+                ``E`` and costs them with the       streams the fronthaul entries to
+                shadow ONU and profile tables,      ``elw_cts`` and ``elw_rng``.
+                while its reserved-list scan
+                reads ``E - 1`` from the active
+                bank.
+``elw_sla``     Builds from the active bank.        Swaps the banks and starts the copy
+                                                    sweep once the bucket requests in
+                                                    flight have written.
+``elw_cts``     Admits no request into a frame at   Closes the request port and rebuilds
+                or after ``E``.                     its regions from the stream, then
+                                                    lifts the limit at ``E`` (see
+                                                    Cooperative path).
+``elw_rng``     Plans with the old fronthaul        Takes the new entries into its spare
+                entries and the old values of the   bank and plans with them from the
+                shadowed registers.                 build of ``E`` on.
+==============  ==================================  ====================================
+
+The sequencer returns to ``SEQ_IDLE`` in the cycle after the swap, so
+``STATUS.commit_pending`` falls before the copy-backs end. The periodic copy
+rides on the build walk of ``E`` and reads one entry per cycle from the cycle
+after the swap. The service copy takes two cycles per entry. The periodic and
+service owners delay their acknowledgement on the table bus while their copy
+runs, and the periodic owner also while the build of ``E - 1`` walks its
+shadow bank, so host accesses wait rather than fail. A ``COMMIT`` written
+during a copy is taken as a new request. Its checkers read a shadow bank only
+after that bank's copy has ended, so the run waits for the copy. The package
+code ``COMMIT_BUSY`` is never reported.
+
+A tick that stops building swaps a commit from ``SEQ_PASSED`` or
+``SEQ_ACCEPTED`` at once, because no build will continue from the old banks.
+Without this, a commit checked while building is disabled would wait for an
+acceptance tick that never comes. The units swap as at any other swap, and a
+build at that tick, which is the first after the counter restarts, reads the
+new banks. ``elw_cts`` takes ``E`` from ``commit_frame_o`` as the limit
+between its old and new entry maps in this case too. After a timeline
+restart it drops every booking anyway and forgets the old map when its
+restart sweeps end.
 
 Quiet slices in placement
 -------------------------
@@ -219,7 +345,11 @@ slices of T - 1, T and T + 1 in three cycles and hands them to placement five
 cycles after the start. The plan of T + 16 then runs beside the build. It
 waits 512 cycles first, and longer while a fronthaul stream is still open,
 because a commit swapped at this tick streams its entries in that time and
-the plan must use them.
+the plan must use them. As a known difference from the Tables and events
+section of the Elwha-DBA architecture, which asks the planner to use the new
+bank for frames at or after ``E``, the planner plans frame T + 16 at the build
+of T with the banks of that build, so the windows of ``E`` to ``E + 15``
+follow the old tables and registers.
 
 ``elw_rng_fronthaul`` keeps the channel's fronthaul entries in two banks of a
 256-entry RAM. A stream writes the bank that the walk does not use, and the
@@ -328,16 +458,30 @@ first cycle after the lanes move to other frames the check still shows the
 old lanes, so no lookup issues or is answered in that cycle. A lookup that
 fails the check is answered with zero words without a read.
 
-A commit rebuilds the match and region tables while the store is drained.
-The sequencer closes the request port, waits until no request is in flight,
-and lets the region unit read the captured fronthaul entries twice. The
-match pass keeps every region whose placement fields are unchanged. Retire
-sweeps then drop the bookings of the regions that were not kept, counting
-each as a deadline miss, and the install pass places the new regions. The
-install pass reads one entry every other cycle, so that the slot search of an
-entry sees the slot and region taken by the entry before it. Every slot
-search compares the queue with all 64 slots. A queue holds at most one slot,
-so the hits are one-hot and the slot number is an OR of the hit indices.
+From the acceptance of a commit, ``elw_cts_limits`` leaves every frame at or
+after ``E`` out of the eligible lanes. A request that issued before the
+acceptance sees no limit, so its decide stage treats an acceptance since the
+issue like a seal and sends the request round once more.
+
+A commit rebuilds the match and region tables at the swap while the store is
+drained. The sequencer closes the request port, waits until no request is in
+flight, and lets the region unit read the captured fronthaul entries twice.
+The match pass keeps every region whose placement fields are unchanged and
+saves the entry-to-region map of the old table. Retire sweeps then clear the
+lanes of the regions that were not kept, except the lanes from the sealed
+frame up to ``E - 1``. Those frames were built from the old table, so their
+bookings stay for the placeholder lookups, and a lookup or a lost booking of a
+frame before ``E`` finds its region through the saved map. A booking at or
+after ``E`` would be dropped as a deadline miss, but admission has left none.
+The install pass then places the new regions. A new queue takes a free slot
+first, then an idle slot with no outstanding words, and only then any idle
+slot. A queue removed by the commit may still owe the sealed words of the
+frames before ``E``, and taking its slot would reset the credit and lose
+them. The install pass reads one entry
+every other cycle, so that the slot search of an entry sees the slot and
+region taken by the entry before it. Every slot search compares the queue with
+all 64 slots. A queue holds at most one slot, so the hits are one-hot and the
+slot number is an OR of the hit indices.
 
 Seal sweeps run while requests continue. After a seal, a sweep reads every
 slot of the channel, adds the sealed frame's words for the credit unit and
