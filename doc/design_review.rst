@@ -154,10 +154,15 @@ yet says so.
      - high
      - Admission judges every occurrence against the planned slices, so a
        region added later is blocked, and placement suspends it. A commit
-       that moves a booked region still drops its bookings as misses,
-       because commits take effect at the next tick and not at frame ``E``.
-     - unit-cts (slices planned before the region); the top-level test of
-       both cases is not yet written, and the moved region is a known issue
+       takes effect at frame ``E``, which no booking or build has reached
+       when it is accepted, and admission stays closed from ``E`` until the
+       swap. A commit that moves a booked region therefore keeps the
+       bookings before ``E`` at the old offset and books the new offset from
+       ``E`` on.
+     - unit-cts (slices planned before the region, no booking at or after
+       ``E`` until the swap, requests deciding around the acceptance and the
+       swap); top ``commit_region`` (a region added under planned windows, a
+       booked region moved)
    * - S6
      - Dynamic grants spend the credit that a periodic fixed grant of 800
        words every 8 frames needs, so the final sweep overdraws the bucket.
@@ -182,16 +187,33 @@ yet says so.
        table adds an entry under it. Both tables pass their own checks and
        two ONUs collide.
      - high
-     - Not fixed. Commits take effect at the next tick, and the check
-       compares the new table with the tail already carried.
-     - not yet written, the fix is not built
+     - Commits take effect at frame ``E`` for every shadowed table and
+       register. The build of ``E - 1`` takes its head items of ``E`` from
+       the new tables, and ``CARRIED_TAIL`` compares the new entries of
+       ``E`` with the old entries of ``E - 1``.
+     - unit-regs (commit at frame ``E``, checks that straddle a tick);
+       unit-plc (head of ``E`` from the new tables in the build of ``E - 1``,
+       carried tail check); top ``commit_crossing`` on both builds (a new
+       entry under the tail of an old entry that crosses into ``E`` and a new
+       entry whose footprint reaches back over an old entry at the end of
+       ``E - 1``, both refused, then an accepted entry checked on actual
+       arrivals)
    * - W3
      - A profile commit moves a booked occurrence's footprint into a slice,
        and a service commit applies 17 frames before the periodic entry it
        matches is removed.
      - high
-     - Not fixed. Commits take effect at the next tick.
-     - not yet written, the fix is not built
+     - Every shadowed table and register takes effect at frame ``E``
+       together. The committed bank stays locked to host writes until the
+       tick that builds ``E``, and admission stays closed from ``E`` until
+       the swap at that tick. The
+       window planner still plans ``E`` to ``E + 15`` with the old banks, a
+       known difference given under Quiet window planning in the design
+       guide.
+     - unit-regs (writes while a commit is pending); unit-cts; top
+       ``commit_profile`` (a preamble raised under open bookings, fixed and
+       maximum rate lowered with their fixed entry in one commit, credit
+       checked); top ``commit_region`` (a booked region moved)
    * - W4
      - A directed ranging request planned into a frame whose map falls back
        or is lost is never ranged.
