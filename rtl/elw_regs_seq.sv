@@ -66,6 +66,7 @@ module elw_regs_seq
   logic           accept_frame;
   frame_t         frame_distance;
   logic           frame_reached;
+  logic           swap_accepted_q;
 
   frame_t         rx_frame_q;
   frame_t         lead_frame_q;
@@ -115,6 +116,7 @@ module elw_regs_seq
       commit_frame_q <= '0;
       tick_seen_q <= 1'b0;
       profile_fail_q <= 1'b0;
+      swap_accepted_q <= 1'b0;
     end else begin
       check_start_q <= 1'b0;
       unique case (state_q)
@@ -157,6 +159,7 @@ module elw_regs_seq
               state_q <= SEQ_SWAP;
               status_q <= COMMIT_OK;
               commit_frame_q <= check_frame_q;
+              swap_accepted_q <= 1'b0;
             end else if (accept_frame) begin
               state_q <= SEQ_ACCEPTED;
               status_q <= COMMIT_OK;
@@ -169,6 +172,7 @@ module elw_regs_seq
         SEQ_ACCEPTED: begin
           if (frame_tick_i && (building_stops || frame_reached)) begin
             state_q <= SEQ_SWAP;
+            swap_accepted_q <= 1'b1;
           end
         end
         SEQ_SWAP: begin
@@ -185,7 +189,10 @@ module elw_regs_seq
   assign check_frame_o = check_frame_q;
   assign commit_pending_o = (state_q != SEQ_IDLE);
   assign commit_status_o = status_q;
-  assign commit_accepted_o = (state_q == SEQ_ACCEPTED) || (state_q == SEQ_SWAP);
+  // Keep the acceptance through a swap only when one came before it. A swap straight from the
+  // checks leaves no frame E in force, so admission and placement treat it as a plain swap.
+  assign commit_accepted_o = (state_q == SEQ_ACCEPTED) ||
+      ((state_q == SEQ_SWAP) && swap_accepted_q);
   assign commit_frame_o = commit_frame_q;
   assign commit_swap_o = (state_q == SEQ_SWAP);
 
@@ -278,7 +285,8 @@ module elw_regs_seq
   `ELW_ASSERT(swap_after_tick, clk_i, rst_ni, commit_swap_o |-> $past(frame_tick_i))
   `ELW_ASSERT(accept_after_tick, clk_i, rst_ni, $rose(accepted) |-> $past(frame_tick_i))
   `ELW_ASSERT(build_after_tick, clk_i, rst_ni, build_start_o |-> $past(frame_tick_i, 2))
-  `ELW_ASSERT_F(swap_accepted, clk_i, rst_ni, !commit_swap_o || commit_accepted_o)
+  `ELW_ASSERT(swap_accepted, clk_i, rst_ni,
+              commit_swap_o |-> (commit_accepted_o == $past(state_q == SEQ_ACCEPTED)))
   `ELW_ASSERT_F(build_before_effect, clk_i, rst_ni, !build_before_swap || frame_distance[FRAME_W-1])
   `ELW_ASSERT_F(swap_not_checking, clk_i, rst_ni, !(commit_swap_o && check_start_q))
   `ELW_ASSERT_F(pending_status, clk_i, rst_ni, !pending_state || (status_q == COMMIT_PENDING))

@@ -102,15 +102,16 @@ task automatic test_registers();
   u_host.write_expect(REG_WINDOW_FORCED, 32'h5, RESP_SLVERR);
   u_host.write_expect(REG_ITEMS_SUSPENDED, 32'h5, RESP_SLVERR);
   u_host.read_expect(REG_ITEMS_SUSPENDED, 32'h0);
+  u_host.write_expect(REG_COMMIT_FRAME, 32'h5, RESP_SLVERR);
   u_host.write_expect(16'(TABLE_QUEUE_STATE + 16'h10), 32'h5, RESP_SLVERR);
 
   // Unmapped addresses decode to an error
-  u_host.read_expect(16'h009C, 32'h0, 32'h0, RESP_DECERR);
+  u_host.read_expect(16'h00A0, 32'h0, 32'h0, RESP_DECERR);
   u_host.read_expect(16'h00FC, 32'h0, 32'h0, RESP_DECERR);
   u_host.read_expect(16'h0FFC, 32'h0, 32'h0, RESP_DECERR);
   u_host.read_expect(16'h1020, 32'h0, 32'h0, RESP_DECERR);
   u_host.read_expect(16'h1120, 32'h0, 32'h0, RESP_DECERR);
-  u_host.write_expect(16'h009C, 32'h1, RESP_DECERR);
+  u_host.write_expect(16'h00A0, 32'h1, RESP_DECERR);
   u_host.write_expect(16'h1020, 32'h1, RESP_DECERR);
   if (NUM_CHANNELS == 1) begin
     u_host.read_expect(16'(TABLE_PERIODIC + CHANNEL_STRIDE), 32'h0, 32'h0, RESP_DECERR);

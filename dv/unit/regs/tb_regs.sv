@@ -532,10 +532,12 @@ module tb_regs;
         busy_check_frame = dual_check_frame;
       end
 
-      // Accept one cycle after a tick and hold E until the cycle after the swap
-      if (dual_commit_swap && !dual_commit_accepted) begin
+      // Accept one cycle after a tick and hold E until the cycle after the swap. A swap at a
+      // stopped tick comes straight from the checks and shows no acceptance.
+      if (dual_commit_swap && (dual_commit_accepted != accepted_previous)) begin
         monitor_errors++;
-        $display("  FAIL [%s] cycle %0d: commit_swap without commit_accepted", test_name, cycle);
+        $display("  FAIL [%s] cycle %0d: commit_accepted through the swap differs from the cycle before",
+                 test_name, cycle);
       end
       if (dual_commit_accepted && !accepted_previous) begin
         accept_cycles.push_back(cycle);
