@@ -191,6 +191,7 @@ module elw_rng
   logic host_control;
 
   // Quiet windows and ranging requests
+  logic plan_start;
   logic request_valid;
   onu_t request_onu;
   logic request_hold;
@@ -513,6 +514,8 @@ module elw_rng
   // Quiet windows
   // ---------------------------------------------------------------------------
 
+  assign plan_start = build_start_i && (build_state_q == BUILD_IDLE);
+
   elw_rng_window #(
       .CHANNEL(CHANNEL)
   ) u_window (
@@ -529,7 +532,7 @@ module elw_rng
       .timeline_restart_i (timeline_restart_i),
       .fh_entry_valid_i   (fh_entry_valid_i),
       .fh_entry_i         (fh_entry_i),
-      .plan_start_i       (build_start_i && build_state_q == BUILD_IDLE),
+      .plan_start_i       (plan_start),
       .plan_frame_i       (build_frame_i),
       .slices_done_o      (slices_done),
       .slices_prev_o      (slices_prev_o),
@@ -558,6 +561,7 @@ module elw_rng
       .push_i           (ranging_request_i),
       .push_onu_i       (ranging_onu_i),
       .full_o           (ranging_full_o),
+      .build_start_i    (plan_start),
       .candidate_valid_o(request_valid),
       .candidate_onu_o  (request_onu),
       .hold_i           (request_hold),

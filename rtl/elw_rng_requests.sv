@@ -11,7 +11,9 @@ module elw_rng_requests
     input  onu_t push_onu_i,
     output logic full_o,
 
-    // Oldest unplanned request, held for the planner and then marked planned
+    // Oldest unplanned request written before the build start, held for the
+    // planner and then marked planned
+    input  logic   build_start_i,
     output logic   candidate_valid_o,
     output onu_t   candidate_onu_o,
     input  logic   hold_i,
@@ -47,6 +49,8 @@ module elw_rng_requests
   request_t entry_d[DEPTH];
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] count_d;
+  logic [COUNT_W-1:0] seen_q;
+  logic [COUNT_W-1:0] seen_d;
   logic [INDEX_W-1:0] hold_index_q;
 
   // Commit pipeline
@@ -67,15 +71,19 @@ module elw_rng_requests
   logic [INDEX_W-1:0] remove_index;
   logic [DEPTH-1:0] returned;
   logic push;
+  logic [DEPTH-1:0] late_planned;
 
   // ---------------------------------------------------------------------------
   // Scan the marks
   // ---------------------------------------------------------------------------
 
+  // Offer only the requests counted at the build start. A request written in
+  // the same cycle as the build start or later waits for the next build.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      unplanned[i] = (COUNT_W'(i) < count_q) && !entry_q[i].planned;
-      reports[i]   = (COUNT_W'(i) < count_q) && entry_q[i].report;
+      unplanned[i] = (COUNT_W'(i) < seen_q) && !entry_q[i].planned;
+      reports[i] = (COUNT_W'(i) < count_q) && entry_q[i].report;
+      late_planned[i] = (COUNT_W'(i) >= seen_q) && (COUNT_W'(i) < count_q) && entry_q[i].planned;
     end
   end
 
@@ -189,15 +197,29 @@ module elw_rng_requests
     end
   end
 
+  // Count the requests at the build start and follow the count down as
+  // requests below it leave
+  always_comb begin
+    seen_d = seen_q;
+    if (build_start_i) begin
+      seen_d = count_q;
+    end
+    if (remove && (COUNT_W'(remove_index) < seen_d)) begin
+      seen_d = seen_d - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      seen_q <= '0;
       hold_index_q <= '0;
       for (int i = 0; i < DEPTH; i++) begin
         entry_q[i] <= '0;
       end
     end else begin
       count_q <= count_d;
+      seen_q  <= seen_d;
       for (int i = 0; i < DEPTH; i++) begin
         entry_q[i] <= entry_d[i];
       end
@@ -215,5 +237,8 @@ module elw_rng_requests
   `ELW_ASSERT(hold_with_candidate, clk_i, rst_ni, hold_i |-> candidate_valid_o)
   `ELW_ASSERT(mark_unplanned, clk_i, rst_ni, mark_i |-> !entry_q[hold_index_q].planned)
   `ELW_ASSERT(one_request_per_frame, clk_i, rst_ni, $onehot0(match_q))
+  `ELW_ASSERT(seen_in_queue, clk_i, rst_ni, seen_q <= count_q)
+  `ELW_ASSERT(hold_seen, clk_i, rst_ni, hold_i |-> (COUNT_W'(candidate_index) < seen_q))
+  `ELW_ASSERT(no_late_plan, clk_i, rst_ni, late_planned == '0)
 
 endmodule
