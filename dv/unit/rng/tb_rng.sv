@@ -9,6 +9,8 @@ module tb_rng;
   localparam int FIRST_TICK = 600;
   localparam frame_t FIRST_RX_FRAME = 32'h0000_FFC0;
   localparam int DRIFTING = 24;
+  localparam int DRAIN_FRAMES = 40;
+  localparam int DIRECTED_FRAMES = 5;
 
   typedef struct {
     onu_t onu;
@@ -312,6 +314,7 @@ module tb_rng;
   bit planning = 0;
   int slices_latency = 0;
   int plan_latency = 0;
+  window_t opened[frame_t];
 
   event_t one_events[$];
 
@@ -326,6 +329,7 @@ module tb_rng;
         check(want_plan.size() > 0 && window_plan == want_plan[0], $sformatf(
               "window plan %p, expected %p", window_plan, want_plan.size() ? want_plan[0] : '0));
         if (want_plan.size() > 0) void'(want_plan.pop_front());
+        if (window_plan.slices.open.valid) opened[window_plan.frame] = window_plan.slices.open;
         plans_seen++;
       end
       if (slices_valid) begin
@@ -657,6 +661,130 @@ module tb_rng;
     $display("channel 1: %0d window and ranging events compared", one_events.size());
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed case: a plan sees only requests written before its build start
+  // ---------------------------------------------------------------------------
+
+  frame_t directed_build;
+  longint directed_tick;
+
+  // Run one frame: tick, build start two cycles later, ranging writes at the
+  // given cycles from the build start, an optional empty fronthaul table, and
+  // a normal map of the built frame
+  task automatic directed_frame(int offsets[$], onu_t onus[$], bit empty_table);
+    fronthaul_model_t none[$];
+    directed_tick += FRAME_CYCLES;
+    wait_cycle(directed_tick);
+    rx_frame   = rx_frame + 1'b1;
+    frame_tick = 1'b1;
+    @(negedge clk);
+    frame_tick = 1'b0;
+
+    // Drive the build start and the writes cycle by cycle. The model plans at
+    // the build start before it takes a write of the same cycle.
+    for (int c = -1; c <= 400; c++) begin
+      build_start = (c == 0);
+      ranging_request = 1'b0;
+      if (c == 0) begin
+        build_frame = directed_build;
+        model_build(directed_build, rframe_t'(rx_frame));
+      end
+      foreach (offsets[i]) begin
+        if (offsets[i] == c) begin
+          check(!ranging_full, "directed request refused while full");
+          ranging_request = 1'b1;
+          ranging_onu = onus[i];
+          requests.push_back('{onu: onus[i], planned: 0, frame: '0});
+        end
+      end
+      @(negedge clk);
+      build_start = 1'b0;
+      ranging_request = 1'b0;
+      if (c == 0 && empty_table) send_fronthaul(none);
+    end
+
+    commit_at(directed_tick + 3400, COMMIT_NORMAL, directed_build);
+    directed_build++;
+  endtask
+
+  // Check the window opened in frame P of channel 0
+  task automatic check_opened(frame_t planned, bit expected, onu_t onu, string label);
+    bit ranging;
+    string found;
+    ranging = opened.exists(planned) && !opened[planned].discovery;
+    found   = ranging ? $sformatf("opens ONU %0d", opened[planned].onu) : "opens no ranging window";
+    if (expected) begin
+      check(ranging && opened[planned].onu == onu, $sformatf(
+            "%s: frame %0h %s, expected ONU %0d", label, planned, found, onu));
+    end else begin
+      check(!opened.exists(planned), $sformatf(
+            "%s: frame %0h opens a window, expected none", label, planned));
+    end
+    $display("directed %s: frame %0h %s", label, planned, found);
+  endtask
+
+  task automatic run_directed();
+    int frames;
+    int unplanned;
+    frame_t first;
+    onu_t first_onus[$];
+    onu_t late_onus[$];
+    int first_offsets[$];
+    int late_offsets[$];
+    int no_offsets[$];
+    onu_t no_onus[$];
+
+    // Start a fresh timeline with discovery off and no fronthaul entries. Wait
+    // first until the EqD updates of the last commit are written, because a
+    // restart drops the rest of a list being written while the model has
+    // already applied the whole list at the commit.
+    repeat (200) @(negedge clk);
+    timeline_restart = 1'b1;
+    model_restart();
+    @(negedge clk);
+    timeline_restart = 1'b0;
+    config_value.enable = 1'b1;
+    config_value.discovery_enable = 1'b0;
+    config_value.ranging_offset = 16'd30000;
+    config_value.ranging_length = 16'd600;
+    fronthaul.delete();
+    directed_tick  = cycle;
+    directed_build = rx_frame + frame_t'(LEAD + 1);
+    $display("cycle %0d: directed case, %0d requests queued", cycle, requests.size());
+
+    // Plan every queued request and let the queue drain to 12 requests
+    frames = 0;
+    do begin
+      directed_frame(no_offsets, no_onus, frames == 0);
+      frames++;
+      unplanned = 0;
+      foreach (requests[i]) unplanned += !requests[i].planned;
+    end while ((unplanned > 0 || requests.size() > 12) && frames < DRAIN_FRAMES);
+    check(unplanned == 0 && requests.size() <= 12, $sformatf(
+          "directed case: %0d requests and %0d unplanned", requests.size(), unplanned));
+    $display("cycle %0d: directed case drained in %0d frames", cycle, frames);
+
+    // Write one request the cycle before a build start, then three at and after the next
+    first = directed_build;
+    first_offsets = '{-1};
+    first_onus = '{onu_t'(201)};
+    late_offsets = '{0, 5, 400};
+    late_onus = '{onu_t'(202), onu_t'(203), onu_t'(204)};
+    directed_frame(first_offsets, first_onus, 1'b0);
+    directed_frame(late_offsets, late_onus, 1'b0);
+    directed_frame(no_offsets, no_onus, 1'b0);
+    directed_frame(no_offsets, no_onus, 1'b0);
+    directed_frame(no_offsets, no_onus, 1'b0);
+    wait_cycle(directed_tick + FRAME_CYCLES);
+
+    first = first + frame_t'(BOOKING_HORIZON);
+    check_opened(first, 1'b1, onu_t'(201), "written the cycle before");
+    check_opened(first + 1, 1'b0, '0, "written at and after");
+    check_opened(first + 2, 1'b1, onu_t'(202), "written at the build start");
+    check_opened(first + 3, 1'b1, onu_t'(203), "written 5 cycles after");
+    check_opened(first + 4, 1'b1, onu_t'(204), "written 400 cycles after");
+  endtask
+
   initial begin
     int seed;
     frame_t next_build;
@@ -853,6 +981,7 @@ module tb_rng;
         );
     end
 
+    run_directed();
     repeat (FRAME_CYCLES) @(negedge clk);
 
     // Final host reads of every ONU that ever drifted
@@ -889,7 +1018,7 @@ module tb_rng;
   end
 
   initial begin
-    #(2 * (FIRST_TICK + (FRAMES + 4) * FRAME_CYCLES));
+    #(2 * (FIRST_TICK + (FRAMES + DRAIN_FRAMES + DIRECTED_FRAMES + 6) * FRAME_CYCLES));
     $display("FAIL: watchdog");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
