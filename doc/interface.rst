@@ -863,7 +863,10 @@ Planning
   opens in ``P = T + 16``. It is a discovery window when discovery is enabled
   and ``P`` is at or after the channel's next discovery frame, and otherwise a
   directed ranging window for the oldest unplanned request in the channel's
-  ranging queue. A window of length 0 is never planned, and a discovery
+  ranging queue. The plan sees only the requests whose ``RANGING`` write was
+  accepted before the build start of ``T`` and that are unplanned then, so a
+  request written at or after the build start waits for the next build.
+  A window of length 0 is never planned, and a discovery
   window that is due with ``DISCOVERY_LENGTH`` 0 leaves the build without a
   plan, so no directed ranging window is planned in its place. The first discovery
   frame is the first frame planned after enable, after a timeline restart or
