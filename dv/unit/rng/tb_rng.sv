@@ -667,11 +667,23 @@ module tb_rng;
 
   frame_t directed_build;
   longint directed_tick;
+  bit late_commit = 0;
+  frame_t late_frame;
+
+  // Return whether a queued request is planned into the frame
+  function automatic bit planned_into(frame_t frame);
+    foreach (requests[i]) begin
+      if (requests[i].planned && requests[i].frame == frame) return 1;
+    end
+    return 0;
+  endfunction
 
   // Run one frame: tick, build start two cycles later, ranging writes at the
   // given cycles from the build start, an optional empty fronthaul table, and
-  // a normal map of the built frame
-  task automatic directed_frame(int offsets[$], onu_t onus[$], bit empty_table);
+  // a normal map of the built frame. A late map commits in the cycle after the
+  // next tick, so that its request leaves the queue just after the next build
+  // start.
+  task automatic directed_frame(int offsets[$], onu_t onus[$], bit empty_table, bit late);
     fronthaul_model_t none[$];
     directed_tick += FRAME_CYCLES;
     wait_cycle(directed_tick);
@@ -685,6 +697,12 @@ module tb_rng;
     for (int c = -1; c <= 400; c++) begin
       build_start = (c == 0);
       ranging_request = 1'b0;
+      if (c == -1 && late_commit) begin
+        commit_valid = 1'b1;
+        commit = '{outcome: COMMIT_NORMAL, frame: late_frame};
+        model_commit(COMMIT_NORMAL, late_frame);
+        late_commit = 0;
+      end
       if (c == 0) begin
         build_frame = directed_build;
         model_build(directed_build, rframe_t'(rx_frame));
@@ -700,10 +718,17 @@ module tb_rng;
       @(negedge clk);
       build_start = 1'b0;
       ranging_request = 1'b0;
+      commit_valid = 1'b0;
       if (c == 0 && empty_table) send_fronthaul(none);
     end
 
-    commit_at(directed_tick + 3400, COMMIT_NORMAL, directed_build);
+    // Commit the built frame now or after the next tick
+    if (late) begin
+      late_commit = 1;
+      late_frame  = directed_build;
+    end else begin
+      commit_at(directed_tick + 3400, COMMIT_NORMAL, directed_build);
+    end
     directed_build++;
   endtask
 
@@ -726,6 +751,7 @@ module tb_rng;
   task automatic run_directed();
     int frames;
     int unplanned;
+    bit drained;
     frame_t first;
     onu_t first_onus[$];
     onu_t late_onus[$];
@@ -752,29 +778,39 @@ module tb_rng;
     directed_build = rx_frame + frame_t'(LEAD + 1);
     $display("cycle %0d: directed case, %0d requests queued", cycle, requests.size());
 
-    // Plan every queued request and let the queue drain to 12 requests
-    frames = 0;
-    do begin
-      directed_frame(no_offsets, no_onus, frames == 0);
+    // Queue two requests, plan every request and drain the queue to 12 until
+    // the next frame built holds a planned request
+    if (requests.size() <= RANGING_QUEUE_DEPTH - 2) request_ranging(2);
+    frames  = 0;
+    drained = 0;
+    while (!drained && frames < DRAIN_FRAMES) begin
+      directed_frame(no_offsets, no_onus, frames == 0, 1'b0);
       frames++;
       unplanned = 0;
       foreach (requests[i]) unplanned += !requests[i].planned;
-    end while ((unplanned > 0 || requests.size() > 12) && frames < DRAIN_FRAMES);
-    check(unplanned == 0 && requests.size() <= 12, $sformatf(
-          "directed case: %0d requests and %0d unplanned", requests.size(), unplanned));
+      drained = unplanned == 0 && requests.size() <= 12 && planned_into(directed_build);
+    end
+    check(drained, $sformatf(
+          "directed case: %0d requests and %0d unplanned after %0d frames",
+          requests.size(),
+          unplanned,
+          frames
+          ));
     $display("cycle %0d: directed case drained in %0d frames", cycle, frames);
 
-    // Write one request the cycle before a build start, then three at and after the next
+    // Write one request the cycle before a build start and three at and after
+    // the next one. The map of the first build commits late, so its request
+    // leaves the queue just after the second build start.
     first = directed_build;
     first_offsets = '{-1};
     first_onus = '{onu_t'(201)};
     late_offsets = '{0, 5, 400};
     late_onus = '{onu_t'(202), onu_t'(203), onu_t'(204)};
-    directed_frame(first_offsets, first_onus, 1'b0);
-    directed_frame(late_offsets, late_onus, 1'b0);
-    directed_frame(no_offsets, no_onus, 1'b0);
-    directed_frame(no_offsets, no_onus, 1'b0);
-    directed_frame(no_offsets, no_onus, 1'b0);
+    directed_frame(first_offsets, first_onus, 1'b0, 1'b1);
+    directed_frame(late_offsets, late_onus, 1'b0, 1'b0);
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
     wait_cycle(directed_tick + FRAME_CYCLES);
 
     first = first + frame_t'(BOOKING_HORIZON);
