@@ -489,9 +489,12 @@ bank wait during the copy. When a check fails, nothing changes,
 Status                Check on the shadow banks
 ====================  =============================================================
 ``PERIODIC_ORDER``    Used periodic entries are sorted by offset, unused ones last.
-``PERIODIC_OVERLAP``  No two entries that can occur in the same frame overlap, and
-                      no entry's footprint that runs past word 48,599 overlaps an
-                      entry of the following frame, footprints taken with overhead.
+``PERIODIC_OVERLAP``  No two entries that can occur in the same frame overlap. For
+                      any entries A and B that can occur in consecutive frames, A in
+                      ``F`` and B in ``F + 1``, the footprint of A does not overlap
+                      the footprint of B moved up by 48,600 words. This holds
+                      whether A runs past word 48,599 or B starts before word 0.
+                      Footprints are taken with overhead.
 ``CARRIED_TAIL``      No footprint of an entry of the shadow table that occurs in ``E``
                       overlaps the footprint of an entry of the active table that occurs
                       in ``E - 1``, positions taken relative to word 0 of ``E`` and each
