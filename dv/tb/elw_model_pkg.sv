@@ -771,7 +771,7 @@ package elw_model_pkg;
         end
       end
 
-      // Check periodic overlap within a frame and across the boundary
+      // Check periodic overlap within a frame and between consecutive frames
       for (int c = 0; c < int'(num_channels); c++) begin
         for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
           a = periodic_shadow[c][i];
@@ -784,7 +784,9 @@ package elw_model_pkg;
             if (j > i && occur_together(a, b, 0) && a_first < b_stop && b_first < a_stop) begin
               return COMMIT_PERIODIC_OVERLAP;
             end
-            if (a_stop > FRAME_WORDS && occur_together(
+
+            // Move B one frame up, whether A runs past word 48,599 or B starts before word 0
+            if (occur_together(
                     a, b, 1
                 ) && a_stop > b_first + FRAME_WORDS && a_first < b_stop + FRAME_WORDS) begin
               return COMMIT_PERIODIC_OVERLAP;

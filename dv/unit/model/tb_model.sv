@@ -1521,6 +1521,51 @@ module tb_model;
     check("period 0 counts nine windows", model.window_capacity_ok(), 0);
   endtask
 
+  // Put ONUs 1 and 2 on channel 0 with profile 0
+  function automatic elw_model wrap_setup();
+    elw_model model;
+    model = setup(1);
+    write_onu(model, 1, 1, 0);
+    write_onu(model, 2, 1, 0);
+    return model;
+  endfunction
+
+  // Write a head entry of ONU 1 at index 0 and a tail entry of ONU 2 at index 1, then check them
+  function automatic void check_wrap(elw_model model, string name, int head_offset, int head_log2,
+                                     int head_phase, int tail_offset, int tail_log2, int tail_phase,
+                                     commit_status_e expected);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, head_log2, head_phase, 1, head_offset, 100);
+    write_periodic(model, 0, 1, PERIODIC_FIXED, 20, tail_log2, tail_phase, 2, tail_offset, 100);
+    check(name, model.commit_check(100), expected);
+  endfunction
+
+  // PERIODIC_OVERLAP between consecutive frames, with profile 0 giving a head of 21 and a tail of 1
+  task automatic case_periodic_wrap();
+    elw_model model;
+
+    $display("case periodic wrap: footprints across the frame start");
+    model = wrap_setup();
+
+    // Start the head footprint at word 48,590 of the previous frame
+    check_wrap(model, "tail to 48,595 under the head", 11, 0, 0, 48494, 0, 0,
+               COMMIT_PERIODIC_OVERLAP);
+    check_wrap(model, "tail to 48,591, one word under", 11, 0, 0, 48490, 0, 0,
+               COMMIT_PERIODIC_OVERLAP);
+    check_wrap(model, "tail to 48,590, touching", 11, 0, 0, 48489, 0, 0, COMMIT_OK);
+
+    // Count only pairs in consecutive frames
+    check_wrap(model, "tail even, head odd", 11, 1, 1, 48494, 1, 0, COMMIT_PERIODIC_OVERLAP);
+    check_wrap(model, "tail even, head even", 11, 1, 0, 48494, 1, 0, COMMIT_OK);
+    check_wrap(model, "tail 3 mod 4, head even", 11, 1, 0, 48494, 2, 3, COMMIT_PERIODIC_OVERLAP);
+    check_wrap(model, "tail 2 mod 4, head even", 11, 1, 0, 48494, 2, 2, COMMIT_OK);
+
+    // Keep refusing a tail that runs past word 48,599
+    check_wrap(model, "tail to 48,620 over a head from word 9", 30, 0, 0, 48519, 0, 0,
+               COMMIT_PERIODIC_OVERLAP);
+    check_wrap(model, "tail to 48,620 before a head from word 20", 41, 0, 0, 48519, 0, 0,
+               COMMIT_OK);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1559,6 +1604,7 @@ module tb_model;
     case_ranging_result();
     case_carry();
     case_window_capacity();
+    case_periodic_wrap();
     $finish;
   end
 
