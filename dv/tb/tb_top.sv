@@ -569,6 +569,7 @@ module tb_top
   `include "test_windows.svh"
   `include "test_ranging.svh"
   `include "test_commit_frame.svh"
+  `include "test_commit_wrap.svh"
 
   task automatic end_test();
     ending = 1;
@@ -653,6 +654,7 @@ module tb_top
       "commit_region": test_commit_region();
       "commit_crossing": test_commit_crossing();
       "commit_profile": test_commit_profile();
+      "commit_wrap": test_commit_wrap();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
     check(checks_passed > 0, "test made at least one check");
