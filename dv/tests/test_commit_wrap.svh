@@ -149,9 +149,12 @@ task automatic test_commit_wrap();
       continue;
     end
 
-    // Run until the receiver has passed E + 1, while the spans of E and E + 1 are still kept
+    // Run until the framer has taken the map of E + 1. The receiver keeps the spans of the
+    // last three maps taken, so those of E are still there then.
     effective = model.commit_frame();
-    for (int f = 0; f < 3 * COMMIT_AHEAD && current_frame <= effective + 1; f++) wait_ticks(1);
+    for (int f = 0; f < 3 * COMMIT_AHEAD && commit_arrivals(0, effective + 1) == 0; f++) begin
+      wait_ticks(1);
+    end
     check(commit_arrivals(0, effective) > 0 && commit_arrivals(0, effective + 1) > 0, $sformatf(
           "%s: %0d arrivals of frame %0d and %0d of frame %0d checked for overlap",
           cases[i].name,
