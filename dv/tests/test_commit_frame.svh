@@ -246,7 +246,9 @@ task automatic test_commit_crossing();
     coop_random_requests(window_queues, 4, 20, 200);
     window_run(1);
   end
-  commit_run_past(effective);
+
+  // Count once the framer has taken the map of E, while the spans of E - 1 are still kept
+  for (int f = 0; f < 3 * COMMIT_AHEAD && commit_arrivals(0, effective) == 0; f++) window_run(1);
   check(commit_arrivals(0, effective - 1) > 0 && commit_arrivals(0, effective) > 0, $sformatf(
         "%0d arrivals of frame %0d and %0d of frame %0d checked for overlap",
         commit_arrivals(
