@@ -366,7 +366,11 @@ written frames, at most 2,319 (``make unit-rng``).
 ``elw_rng_requests`` keeps the 16 directed ranging requests in flops in write
 order, each with its planned mark and frame. A committed frame is matched
 against the marks one cycle after the commit, and in the next cycle a normal
-map removes its request while a fallback or lost map returns it.
+map removes its request while a fallback or lost map returns it. At each
+build start the queue counts the requests it holds before that cycle's write,
+the planner chooses only among that many oldest entries, and the count drops
+when a request below it leaves. A request that a lost map returns in the
+first cycles of a build is therefore still seen by that build's plan.
 ``elw_rng_events`` merges receiver results, requeue reports, planner events
 and EqD update events into one 16-entry FIFO. Receiver results cannot wait
 and go first.

@@ -152,21 +152,25 @@ this revision.
   then restarts below `E`, the cooperative path still resolves the frames
   before `E` through the index map of the old tables. This was found by
   reading and has no test.
-- A plan picks the oldest unplanned ranging request about 520 cycles after
-  its build start, so a `RANGING` write accepted in those cycles is planned
-  at that build. The reference model plans it at the next build, and the
-  specification does not yet say which requests a plan sees. The tests
-  `ranging_requeue` and `ranging_queue` hit this race and are listed in
-  `dv/tests/known.txt`, with `window_assured` and `window_sequence`, whose
-  runs before the last model change differed in the carried words.
-- `PERIODIC_OVERLAP` as specified compares footprints that run past word
-  48,599 with the entries of the next frame, but not a footprint that starts
-  before word 0 with the entries at the end of the previous frame. Whether
-  the checker catches that case was not checked.
-- Requests already in the admission pipeline when a commit, a `DRIFT_MARGIN`
-  change or a plan inside the booking horizon lands are judged against the
-  blocked bits from before it. Plans normally lie beyond the horizon, so
-  only a commit or a margin change can do this.
+- With a 97,200-word discovery window every 4 frames, the carry of missed
+  assured words for 8 builds does not restore the assured rate. Maps match
+  the reference model, and three queues miss the target by up to 3,075 words
+  in the single build and 3,879 in the dual build (`window_assured`, listed
+  in `dv/tests/known.txt`). The `WINDOW_CAPACITY` check accepted this
+  configuration, so either the check or the carry is too weak.
+- A timeline restart while a committed list of EqD updates is still being
+  written stops the writes, and the rest of the list is lost. The
+  specification does not say whether such a list still counts as pending.
+  The `elw_rng` unit bench waits 200 cycles after a commit before it
+  restarts, so this case is not tested.
+- The reference model clears the marks of planned ranging requests only on a
+  word-domain restart, not on a build that restarts the frame count after a
+  tick without a build, as the specification asks. No test re-enables
+  building with a planned request.
+- Requests already in the admission pipeline when a `DRIFT_MARGIN` change
+  or a plan inside the booking horizon lands are judged against the blocked
+  bits from before it. Plans normally lie beyond the horizon, so only a
+  margin change can do this.
 - The window planner waits 512 cycles after each build start for the
   fronthaul stream of a commit swapped at that tick, which assumes the
   periodic copy-back starts at the swap.
@@ -193,10 +197,10 @@ this revision.
 - Rows m06 and m08 left the mutant table because their lines were rewritten
   when the allocator and bucket pipelines were rebuilt.
 - Verilator inlines every top-level test task into the testbench's initial
-  block, which becomes one function of about 234,000 lines in a 17 MB C++
-  file. Its compile takes most of the build time of `make test`, about 15
-  minutes on an idle machine. A task that uses module variables cannot be
-  kept out of line, and `--output-split-cfuncs` does not split the
-  coroutine.
+  block. With every test in one simulation this block became one function
+  of about 234,000 lines, which took Verilator 24 minutes and the C++
+  compiler most of an hour at -O1. The tests are therefore split into three
+  groups per build, and `dv/bin/build-top` compiles that one file at -O0,
+  which makes the simulation about a quarter slower.
 - `elw_top.sv` holds about 605 lines, all of them instance wiring, and is
   kept as one file.
