@@ -29,7 +29,7 @@ yet says so.
      - The reserved list of T ends at the build limit taken from the head
        items of T + 1. The periodic commit check compares footprints across
        the boundary and against the carried tail.
-     - unit-plc (bursts spanning into fixed entries and windows of the next frame, carried tails, commit checks across the boundary); top ``load``
+     - unit-plc (bursts spanning into fixed entries and windows of the next frame, carried tails, commit checks across the boundary); unit-model (a footprint that starts before word 0 against the end of the frame before); top ``load`` and ``commit_wrap``
    * - R2
      - A queue with fixed 50, assured 50 and maximum 120 words per frame
        loses 30 words of credit per frame, because fixed words were debited

@@ -107,15 +107,15 @@ timing on ASAP7.
 ## Results
 
 Simulation figures were measured with Verilator 5.052 and synthesis figures
-with Yosys and OpenSTA. The strobe, cycle and latency rows give the
-top-level runs of this revision. The assured and cooperative targets of `make assured` and `make coop`, the unit
-cycle counts of `elw_dba` and the synthesis rows are from the revision before
-the quiet-window rework and were not rerun.
+with Yosys and OpenSTA. The strobe, map, cycle and latency rows give the 50
+top-level runs of `dv/tests/tests.txt` on this revision. The unit cycle
+count of `elw_dba` is from the revision before the quiet-window rework and
+was not rerun.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 148,551 expected strobe sets over the 44 top-level runs, 0 errors except in `window_assured` (both builds) and `window_sequence`, whose maps differ from the model (known issues) | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in every top-level test except the listed ranging and window tests | `make test` |
+| Strobes exact to the word | zero-word error | 159,159 expected strobe sets over the 50 top-level runs, 0 errors | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in all 50 top-level runs, including the six listed known issues, which fail on rate targets or test expectations | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 1,300 windows of 8 frames per build over 64 frames, smallest margin 21 words above the limit, on both builds | `make assured` |
 | DBA plus placement per frame | within 18,000 core cycles | at most 11,271 core cycles (single, frame 21) and 11,279 (dual, frame 21) from the frame start to the map header, measured on every frame with 1,024 queues and 511 grants per channel | `make test` (`cycles`) |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
