@@ -147,10 +147,11 @@ this revision.
   `E` on. A fronthaul occurrence that a commit adds under such a window is
   suspended and blocked at admission, so nothing collides, but the window
   was not deferred around it.
-- A commit whose checks passed swaps at the first tick that does not build,
-  with `COMMIT_FRAME` keeping the `E` its checks took. When the frame count
-  then restarts below `E`, the cooperative path still resolves the frames
-  before `E` through the index map of the old tables. This was found by
+- An accepted commit that a tick without a build swaps before `E` keeps its
+  `E` in the cooperative path. When the frame count then restarts below
+  `E`, bookings of the frames before `E` are still resolved through the index
+  map of the old tables. A commit swapped straight from its checks, as when
+  you commit while building is disabled, is not affected. This was found by
   reading and has no test.
 - With a 97,200-word discovery window every 4 frames, the carry of missed
   assured words for 8 builds does not restore the assured rate. Maps match
