@@ -108,9 +108,11 @@ timing on ASAP7.
 
 Simulation figures were measured with Verilator 5.052 and synthesis figures
 with Yosys and OpenSTA. The strobe, map, cycle and latency rows give the 50
-top-level runs of `dv/tests/tests.txt` on this revision. The unit cycle
-count of `elw_dba` is from the revision before the quiet-window rework and
-was not rerun.
+top-level runs of `dv/tests/tests.txt` on this revision. The assured and
+cooperative rows come from the simulations of this revision run with the
+seeds and arguments of `make assured` and `make coop`, all 12 of which
+passed. The unit cycle count of `elw_dba` is from the revision before the
+quiet-window rework and was not rerun.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -121,7 +123,7 @@ was not rerun.
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
 | Cooperative verdict latency | within 64 core cycles | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
-| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 85% load with 31% fronthaul on both builds over 40 frames, 256 active ONUs: 2,692 admitted (single) and 5,509 (dual), 0 misses on actual arrivals, smallest slack 10 and 2 words | `make coop` (`coop_load`, seed 31) |
+| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 85% load with 31% fronthaul on both builds over 40 frames, 256 active ONUs: 2,720 admitted (single) and 5,537 (dual), 0 misses on actual arrivals, smallest slack 17 and 7 words | `make coop` (`coop_load`, seed 31) |
 | Core clock, 575 MHz | no negative setup slack | worst -16.8 ps (single), -673.2 ps (dual), before placement | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | worst +218.3 ps (single), +157.3 ps (dual), before placement | `make synth` |
 | Size | none given | 608,087 cells, 264 macros, 161,216 um2 (single); 1,019,168 cells, 430 macros, 259,013 um2 (dual) | `make synth` |
