@@ -198,7 +198,9 @@ this revision.
   progress properties are written as single-expression assertions but were
   not run in SymbiYosys.
 - Rows m06 and m08 left the mutant table because their lines were rewritten
-  when the allocator and bucket pipelines were rebuilt.
+  when the allocator and bucket pipelines were rebuilt, and row m23 when the
+  retire step of the cooperative sequencer was rewritten. Row m38 was drawn
+  in its place.
 - Verilator inlines every top-level test task into the testbench's initial
   block. With every test in one simulation this block became one function
   of about 234,000 lines, which took Verilator 24 minutes and the C++
