@@ -230,6 +230,8 @@ yet says so.
      - high
      - Assured words lost under a slice carry past the cap for 8 frames, and
        the commit check refuses a discovery length and cadence that leaves
-       too little capacity.
+       too little capacity. A shortfall under a slice does not move the
+       assured start pointer, and no build spills into a frame with a slice,
+       so the same queues wait at every window and are repaid in time.
      - unit-dba and unit-sla (carry, ``WINDOW_CAPACITY``); top
        ``window_assured`` on both builds

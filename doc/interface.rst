@@ -639,9 +639,10 @@ The reserved items of ``T`` on channel ``c`` are:
   inactive or blocked ONU is not compared with the slices.
 
 The build limit is ``48600 + min(h, MAX_SPAN)``, where ``h`` is the smallest
-footprint start among the quiet slices of ``T + 1`` and the periodic entries of
-channel ``c`` that occur in ``T + 1`` (with no entry left out), or ``MAX_SPAN``
-when there are none. ``h`` is negative when such an entry's footprint starts in
+footprint start among the periodic entries of channel ``c`` that occur in
+``T + 1`` (with no entry left out), or ``MAX_SPAN`` when there are none, and
+``h`` is 0 when ``T + 1`` holds a quiet slice of the channel, wherever the
+slice starts. ``h`` is negative when such an entry's footprint starts in
 frame ``T``, and the limit is then below 48,600. The gaps are the maximal runs of words in ``[0, limit)``
 that no reserved footprint covers, in ascending order, each with a start
 ``gs`` and an end ``ge``. Footprint starts below 0 count as 0.
@@ -699,7 +700,8 @@ Refill and assured pass
   happened), the request is raised to at least the poll words. The request is
   then capped at ``C`` and granted. The allowance loses the granted words up to
   ``A``. If a queue's request is not fully granted because capacity or slots
-  ran out, the next build's assured start pointer is the first such queue.
+  ran out, the next build's assured start pointer is the first such queue
+whose home channel has no quiet slice in ``T``.
 
 Rounds
   Then up to ``ROUND_LIMIT`` rounds over ``TIER_NON_ASSURED`` queues, then up to
@@ -921,8 +923,9 @@ raise the queue's carry, and the carry lasts for the builds of ``T + 1`` to
 ``T + 8``. While a carry lasts, the allowance and the general credit are
 capped at ``burst_size`` plus the carry instead of ``burst_size``. A new
 shortfall adds its words to the carry, saturating at ``2^16 - 1``, and
-restarts the eight builds. The assured start pointer already makes the first
-queue left short the first one served by the next pass.
+restarts the eight builds. A shortfall under a slice leaves the assured
+start pointer where it is, so the same queues wait at every window and the
+carry repays them.
 
 Cooperative requests
 --------------------

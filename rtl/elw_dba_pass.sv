@@ -555,7 +555,8 @@ module elw_dba_pass
     b2_deficit_q <= b1_deficit_q - DEFICIT_W'(b1_total_q);
     b2_demand_left_q <= b1_state_q.demand > DEMAND_W'(b1_total_q);
     b2_credit_left_q <= SUM_W'(b1_state_q.credit) > b1_total_q;
-    b2_shortfall_q <= !b1_round_q && (|b1_state_q.allowed) && (SUM_W'(b1_want_q) > b1_total_q);
+    b2_shortfall_q <= !b1_round_q && !quiet_home && (|b1_state_q.allowed) &&
+        (SUM_W'(b1_want_q) > b1_total_q);
     b2_granted_q <= b1_total_q != '0;
   end
 

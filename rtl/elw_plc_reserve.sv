@@ -308,10 +308,11 @@ module elw_plc_reserve
 
   assign slots_used = (GRANT_COUNT_W + 1)'(record_count_q) + (GRANT_COUNT_W + 1)'(gap_count);
 
-  // Take the first slice start of T + 1, a tail slice starting at word 0
-  assign next_slice_start = (slices_next_i.tail_end != '0) ? FRAME_WORDS :
-      slices_next_i.open.valid ? FRAME_WORDS + POS_W'(slices_next_i.open.start) :
-      FRAME_WORDS + POS_W'(MAX_SPAN);
+  // End the build at word 0 of T + 1 when T + 1 holds a slice. A window opening later in T + 1
+  // still takes the spill room, since bursts of T there would push the opening frame's assured
+  // service onto other queues at every window.
+  assign next_slice_start = ((slices_next_i.tail_end != '0) || slices_next_i.open.valid) ?
+      FRAME_WORDS : FRAME_WORDS + POS_W'(MAX_SPAN);
 
   // Take walk beats in order from entry 0
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1514,7 +1514,7 @@ package elw_model_pkg;
       next_banks = commit_state == COMMIT_ACCEPTED && frame + 1 == commit_effective;
       frame_slices(channel, frame + 1, next_slices);
       if (next_slices.tail_end != 0) head = 0;
-      if (next_slices.open.valid) head = min2(head, int'(next_slices.open.start));
+      if (next_slices.open.valid) head = 0;
       for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
         entry = next_banks ? periodic_shadow[channel][e] : periodic_active[channel][e];
         if (entry.kind == PERIODIC_UNUSED || !occurs(entry, frame + 1)) continue;
@@ -1730,7 +1730,8 @@ package elw_model_pkg;
           allowance[queue] -= min2(words, whole_allowance) << CAP_SHIFT;
           // Only a shortfall from capacity or slots moves the pointer, not an ineligible queue.
           // Without a shortfall the pointer stays.
-          if (words < request && !pointer_moved && eligible_any(queue)) begin
+          if (words < request && !pointer_moved && eligible_any(queue) &&
+              !has_slice(home_channel(entry.policy), frame)) begin
             pointer_moved = 1;
             next_pointer  = queue;
           end

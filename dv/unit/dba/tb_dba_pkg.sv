@@ -345,7 +345,8 @@ package tb_dba_pkg;
         if (e.valid && e.tier != TIER_FRONTHAUL && eligible_any(q) && quiet[home_of(q)]) begin
           missing[q] = max2(assured_request - granted, 0);
         end
-        if (request > 0 && eligible_any(q) && granted < request && shortfall_queue < 0) begin
+        if (request > 0 && eligible_any(q) && !quiet[home_of(q)] && granted < request &&
+            shortfall_queue < 0) begin
           shortfall_queue = q;
         end
       end

@@ -269,7 +269,8 @@ module tb_model;
   // Cases
   // -------------------------------------------------------------------------
 
-  // Budget of frame 118 with a 101-word tail, a window at 20000 and a head item of 119 at 79
+  // Budget of frame 118 with a 101-word tail, a window at 20000 in every frame and a head item
+  // of 119 at 79
   task automatic case_budget();
     elw_model model;
     bit [63:0] records[$];
@@ -285,11 +286,12 @@ module tb_model;
     tick_range(model, 101, 116);
     check("built frame", model.last_built_frame(), 118);
 
-    // Gaps [101,20000), [20500,29979) and [31001,48679) hold 47056 words
-    check("limit", model.build_limit[0], 48679);
+    // The window of frame 119 ends the build at word 0 of 119, before the head item at 79.
+    // Gaps [101,20000), [20500,29979) and [31001,48600) hold 46977 words.
+    check("limit", model.build_limit[0], 48600);
     check("gaps", model.budget_gaps[0].size(), 3);
     check("first gap start", model.budget_gaps[0][0].start, 101);
-    check("capacity", model.budget_capacity[0], 47056 - 3 * 22);
+    check("capacity", model.budget_capacity[0], 46977 - 3 * 22);
     check("slots", model.budget_slots[0], 512 - 2 - 3);
 
     model.get_map(0, 118, records);

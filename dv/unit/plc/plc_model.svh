@@ -289,7 +289,7 @@ class plc_model;
     // Build limit from the head of the next frame, taken from the new tables when T + 1 is E
     h = MAX_SPAN;
     if (next.tail_end != 0) h = 0;
-    if (next.open.valid && int'(next.open.start) < h) h = next.open.start;
+    if (next.open.valid) h = 0;
     for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
       bit from_new = accepted && (t + 1 == commit_frame);
       periodic_entry_t e = from_new ? periodic_new[i] : periodic[i];

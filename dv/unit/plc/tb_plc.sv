@@ -1473,7 +1473,7 @@ module tb_plc;
     score(model.suspended_by_prev == by_prev + 1, "a footprint starting below 0 meets T - 1");
     score(model.suspended_by_next == by_next + 1, "a footprint ending past 48,600 meets T + 1");
     score(suspended_count == count_before + 16'd3, "suspended count advanced by three");
-    score(model.limit == WORDS_PER_FRAME + 50, "limit from the opening slice of T + 1");
+    score(model.limit == WORDS_PER_FRAME, "limit at word 0 of T + 1, which opens a slice");
 
     // Moved just clear of the footprints, the slices suspend nothing
     put_window(f + 3, 48570, 10);

@@ -117,7 +117,7 @@ quiet-window rework and was not rerun.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Strobes exact to the word | zero-word error | 159,159 expected strobe sets over the 50 top-level runs, 0 errors | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in all 50 top-level runs, including the six listed known issues, which fail on rate targets or test expectations | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in all 50 top-level runs, including the five listed known issues, which fail on rate targets or test expectations | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 1,300 windows of 8 frames per build over 64 frames, smallest margin 21 words above the limit, on both builds | `make assured` |
 | DBA plus placement per frame | within 18,000 core cycles | at most 11,271 core cycles (single, frame 21) and 11,279 (dual, frame 21) from the frame start to the map header, measured on every frame with 1,024 queues and 511 grants per channel | `make test` (`cycles`) |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
@@ -155,12 +155,20 @@ this revision.
   map of the old tables. A commit swapped straight from its checks, as when
   you commit while building is disabled, is not affected. This was found by
   reading and has no test.
-- With a 97,200-word discovery window every 4 frames, the carry of missed
-  assured words for 8 builds does not restore the assured rate. Maps match
-  the reference model, and three queues miss the target by up to 3,075 words
-  in the single build and 3,879 in the dual build (`window_assured`, listed
-  in `dv/tests/known.txt`). The `WINDOW_CAPACITY` check accepted this
-  configuration, so either the check or the carry is too weak.
+- The assured rate under quiet windows is met only when the window period
+  divides 8 (1, 2, 4 or 8 frames). A queue whose maximum rate and burst size
+  equal its assured rate still owes a frame's words after a fully quiet
+  frame, and with other periods the 8-frame span that ends there misses the
+  target, although the carry repays every word over the period.
+  `WINDOW_CAPACITY` accepts periods of 5 to 7 and 9 or more, for example a
+  97,200-word window every 5 frames, and this case was worked out by hand,
+  not simulated.
+- The carry adds a new shortfall to the words already carried, so a window
+  every few frames keeps raising it towards its saturation at 65,535 words
+  and the bucket cap loses its meaning while windows continue.
+- The tests `ranging_queue` (dual) and `window_assured` (dual) drain the
+  event FIFO only at their end and read 2 and 4 events dropped. They are
+  listed in `dv/tests/known.txt` although their maps match the model.
 - A timeline restart while a committed list of EqD updates is still being
   written stops the writes, and the rest of the list is lost. The
   specification does not say whether such a list still counts as pending.
