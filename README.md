@@ -111,8 +111,10 @@ with Yosys and OpenSTA. The strobe, map, cycle and latency rows give the 50
 top-level runs of `dv/tests/tests.txt` on this revision. The assured and
 cooperative rows come from the simulations of this revision run with the
 seeds and arguments of `make assured` and `make coop`, all 12 of which
-passed. The unit cycle count of `elw_dba` is from the revision before the
-quiet-window rework and was not rerun.
+passed. The synthesis rows come from the revision just before the last
+change to the assured start pointer and the build limit, which touched one
+line each in `elw_dba` and `elw_plc`. The unit cycle count of `elw_dba` is
+from the revision before the quiet-window rework and was not rerun.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -124,9 +126,9 @@ quiet-window rework and was not rerun.
 | Cooperative verdict latency | within 64 core cycles | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
 | Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 85% load with 31% fronthaul on both builds over 40 frames, 256 active ONUs: 2,720 admitted (single) and 5,537 (dual), 0 misses on actual arrivals, smallest slack 17 and 7 words | `make coop` (`coop_load`, seed 31) |
-| Core clock, 575 MHz | no negative setup slack | worst -16.8 ps (single), -673.2 ps (dual), before placement | `make synth` |
-| Word clock, 388.8 MHz | no negative setup slack | worst +218.3 ps (single), +157.3 ps (dual), before placement | `make synth` |
-| Size | none given | 608,087 cells, 264 macros, 161,216 um2 (single); 1,019,168 cells, 430 macros, 259,013 um2 (dual) | `make synth` |
+| Core clock, 575 MHz | no negative setup slack | worst -113.9 ps (single), -836.2 ps (dual), before placement | `make synth` |
+| Word clock, 388.8 MHz | no negative setup slack | worst +181.9 ps (single), +155.4 ps (dual), before placement | `make synth` |
+| Size | none given | 660,330 cells, 284 macros, 174,373 um2 (single); 1,108,739 cells, 446 macros, 276,398 um2 (dual) | `make synth` |
 | Mutants | all 30 killed, at most two waived | 34 rows: 29 killed, 3 proved equivalent by eqy, 2 waived, 0 survivors | `make mutants` |
 
 `make proof`, the 16 long random runs of `load` and `drift`, was not rerun on
@@ -134,15 +136,17 @@ this revision.
 
 ## Known issues
 
-- The core clock misses 575 MHz before placement, by 16.8 ps in the single
-  build and by 673.2 ps in the dual build (`make synth`). Every failing path
-  ends at register file read enables behind one unbuffered net, in the
-  booking store of `elw_cts` and, in the dual build only, the allocator state
-  RAM of `elw_dba` (-167.8 ps). Two rounds of pipelining brought the core
+- The core clock misses 575 MHz before placement, by 113.9 ps in the single
+  build and by 836.2 ps in the dual build (`make synth`). Every failing path
+  ends at register file read enables behind one unbuffered net. In the
+  single build all 24 failing endpoints are in the allocator state RAM of
+  `elw_dba`. In the dual build 943 are in the booking store of `elw_cts`
+  (-836.2 ps) and 175 in `elw_dba` (-165.5 ps). The commit and window work
+  added logic in front of both. Two rounds of pipelining brought the core
   clock from -2,752 ps; a third would duplicate the read choice per channel.
   Layout, hold timing and the fast corner have not been run.
-- The dual build has about one million cells, 420,000 of them in `elw_cts`,
-  most of them flops of the region descriptors.
+- The dual build has about 1.1 million cells, 428,000 of them in
+  `elw_cts`, most of them flops of the region descriptors.
 - The window planner plans frame T + 16 at the build of T with the tables
   and registers of that build, so the windows of `E` to `E + 15` after a
   commit follow the old tables. The architecture asks for the new bank from
