@@ -118,7 +118,7 @@ from the revision before the quiet-window rework and was not rerun.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 159,159 expected strobe sets over the 50 top-level runs, 0 errors | `make test` |
+| Strobes exact to the word | zero-word error | 159,285 expected strobe sets over the 50 top-level runs, 0 errors | `make test` |
 | Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in all 50 top-level runs, including the five listed known issues, which fail on rate targets or test expectations | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 1,300 windows of 8 frames per build over 64 frames, smallest margin 21 words above the limit, on both builds | `make assured` |
 | DBA plus placement per frame | within 18,000 core cycles | at most 11,271 core cycles (single, frame 21) and 11,279 (dual, frame 21) from the frame start to the map header, measured on every frame with 1,024 queues and 511 grants per channel | `make test` (`cycles`) |
