@@ -125,7 +125,7 @@ from the revision before the quiet-window rework and was not rerun.
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
 | Cooperative verdict latency | within 64 core cycles | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
-| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 85% load with 31% fronthaul on both builds over 40 frames, 256 active ONUs: 2,720 admitted (single) and 5,537 (dual), 0 misses on actual arrivals, smallest slack 17 and 7 words | `make coop` (`coop_load`, seed 31) |
+| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 85% load with 31% fronthaul on both builds over 40 frames, 256 active ONUs: 2,713 admitted (single) and 5,519 (dual), 0 misses on actual arrivals, smallest slack 24 and 3 words | `make coop` (`coop_load`, seed 31) |
 | Core clock, 575 MHz | no negative setup slack | worst -113.9 ps (single), -836.2 ps (dual), before placement | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | worst +181.9 ps (single), +155.4 ps (dual), before placement | `make synth` |
 | Size | none given | 660,330 cells, 284 macros, 174,373 um2 (single); 1,108,739 cells, 446 macros, 276,398 um2 (dual) | `make synth` |
