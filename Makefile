@@ -5,12 +5,20 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 UNITS := $(notdir $(wildcard dv/unit/*))
 VERILATOR ?= verilator
-VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -CFLAGS -O1 -j $(JOBS)
 
-# Generate the top-level model without building it, so dv/bin/build-top can set the C++ levels
-VERILATOR_TOP_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -j $(JOBS)
+# Every simulation counts RTL lines and branches and the testbench's cover points, so
+# make coverage reads the runs of make test. rtl/elw_coverage.vlt leaves out the testbench.
+# The run-once construction code is compiled at -O0, because at -O1 the C++ compiler spends
+# minutes on it in the dual build for no gain in run time.
+COVERAGE_FLAGS := --coverage-line --coverage-user rtl/elw_coverage.vlt
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 -j $(JOBS) $(COVERAGE_FLAGS) \
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# Share compiled objects between builds when ccache is installed
+CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_DIR
+export OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 
 BUILDS := single dual
 
@@ -52,7 +60,7 @@ unit-%:
 		|| (tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1)
 	@echo "unit $*: running"
 	@$(BUILD_DIR)/unit/$*/sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quiet \
-		| tee $(BUILD_DIR)/unit/$*/run.log
+		+verilator+coverage+file+$(BUILD_DIR)/unit/$*/coverage.dat | tee $(BUILD_DIR)/unit/$*/run.log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD_DIR)/unit/$*/run.log | tail -1 | grep -Eq ' 0 failed$$'
 
 unit: $(addprefix unit-,$(UNITS))
@@ -60,38 +68,39 @@ unit: $(addprefix unit-,$(UNITS))
 clean:
 	rm -rf $(BUILD_DIR)
 
-TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/* dv/tests/*.svh)
+TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.vlt dv/tb/* dv/tests/*.svh)
 
-# Group the top-level tests, one simulation per build and group, so each compiles in a few minutes
-TEST_GROUPS := base coop window
-test_group = $(if $(filter coop%,$(1)),coop,$(if $(filter window% ranging% discovery% commit%,$(1)),window,base))
-
-# Compile the top-level testbench for one build and test group, for example top_single_coop
+# Compile the top-level testbench with every test for one build, for example top_single
 $(BUILD_DIR)/top_%/sim: $(TOP_SOURCES)
 	@echo "top $*: building"
 	@mkdir -p $(BUILD_DIR)/top_$*
-	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(BUILD_DIR)/top_$* \
-		-DELW_TESTS_$(shell echo $(lastword $(subst _, ,$*)) | tr a-z A-Z) \
-		-f rtl/elw_$(firstword $(subst _, ,$*)).f -f dv/tb/tb.f --top-module tb_top -o sim \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BUILD_DIR)/top_$* \
+		-f rtl/elw_$*.f -f dv/tb/tb.f --top-module tb_top -o sim \
 		> $(BUILD_DIR)/top_$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/top_$*/build.log; exit 1)
-	@dv/bin/build-top $(BUILD_DIR)/top_$* $(JOBS) >> $(BUILD_DIR)/top_$*/build.log 2>&1 \
-		|| (tail -40 $(BUILD_DIR)/top_$*/build.log; exit 1)
+	@echo "top $*: built"
 
 # Run one top-level test, for example make top-test TEST=smoke BUILD=single
 TEST ?= smoke
 BUILD ?= single
-TOP_DIR = $(BUILD_DIR)/top_$(BUILD)_$(call test_group,$(TEST))
+TOP_DIR = $(BUILD_DIR)/top_$(BUILD)
 top-test: $(TOP_DIR)/sim
 	@echo "top $(BUILD) $(TEST): running"
+	@mkdir -p $(TOP_DIR)/coverage
 	@$(TOP_DIR)/sim +test=$(TEST) +seed=$(SEED) +verilator+quiet $(PLUSARGS) \
-		| tee $(TOP_DIR)/$(TEST).log
+		+verilator+coverage+file+$(TOP_DIR)/coverage/$(TEST)-$(SEED).dat | tee $(TOP_DIR)/$(TEST).log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOP_DIR)/$(TEST).log | tail -1 | grep -Eq ' 0 failed$$'
 
 .PHONY: top-test
 
 # Run every unit and top-level test
 test:
-	@BUILD_DIR=$(BUILD_DIR) dv/bin/regress
+	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/bin/regress
+
+# Merge the coverage of the last make test and report RTL lines, branches and cover points
+coverage:
+	@BUILD_DIR=$(BUILD_DIR) dv/bin/coverage
+
+.PHONY: coverage
 
 # Measure the assured-rate target over more than 64 frames on both builds
 assured:
@@ -113,7 +122,7 @@ cycles:
 	    PLUSARGS="+verilator+rand+reset+2 +verilator+seed+$(CYCLES_SEED)" || status=1; \
 	done; \
 	for build in $(BUILDS); do \
-	  line=$$(grep -h 'measure build cycles' $(BUILD_DIR)/top_$${build}_base/cycles.log) || status=1; \
+	  line=$$(grep -h 'measure build cycles' $(BUILD_DIR)/top_$${build}/cycles.log) || status=1; \
 	  echo "cycles $$build: $${line#*] }"; \
 	done; \
 	exit $$status
@@ -126,7 +135,7 @@ include syn/syn.mk
 # Long random run for collision-freedom and bit-exact maps on both builds
 PROOF_SEEDS ?= 21 22 23 24
 proof:
-	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$${build}_base/sim || exit 1; done
+	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$${build}/sim || exit 1; done
 	@for seed in $(PROOF_SEEDS); do \
 	  for build in $(BUILDS); do \
 	    for test in load drift; do \
@@ -146,10 +155,11 @@ COOP_SEED ?= 31
 COOP_FRAMES ?= 40
 COOP_TESTS := coop_load coop_latency coop_rate coop_step coop_reset
 coop:
-	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$${build}_coop/sim || exit 1; done
+	@for build in $(BUILDS); do $(MAKE) --no-print-directory $(BUILD_DIR)/top_$${build}/sim || exit 1; done
 	@for test in $(COOP_TESTS); do for build in $(BUILDS); do echo "$$test $$build"; done; done \
-	  | xargs -P $(JOBS) -L 1 sh -c '$(BUILD_DIR)/top_$${1}_coop/sim +test=$$0 +seed=$(COOP_SEED) \
+	  | xargs -P $(JOBS) -L 1 sh -c '$(BUILD_DIR)/top_$${1}/sim +test=$$0 +seed=$(COOP_SEED) \
 	  +coop_frames=$(COOP_FRAMES) +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(COOP_SEED) \
+	  +verilator+coverage+file+$(BUILD_DIR)/coop-$$0-$$1.dat \
 	  > $(BUILD_DIR)/coop-$$0-$$1.log 2>&1; \
 	  if grep -Eq "^[0-9]+ passed, 0 failed$$" $(BUILD_DIR)/coop-$$0-$$1.log && \
 	    grep -q "measure coop:" $(BUILD_DIR)/coop-$$0-$$1.log; then echo "coop $$0 $$1: pass"; \

@@ -10,4 +10,5 @@ dv/tb/elw_tb_upstream.sv
 dv/tb/elw_tb_phy.sv
 dv/tb/elw_tb_du.sv
 dv/tb/elw_tb_time.sv
+dv/tb/elw_tb_cover.sv
 dv/tb/tb_top.sv

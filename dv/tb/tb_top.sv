@@ -335,6 +335,31 @@ module tb_top
   );
 
   // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  elw_tb_cover #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_cover (
+      .clk_core_i      (clk_core),
+      .clk_word_i      (clk_word),
+      .rst_core_ni     (rst_core_n),
+      .rst_word_ni     (rst_word_n),
+      .grant_tvalid_i  (m_grant_tvalid),
+      .grant_tready_i  (m_grant_tready),
+      .grant_tdata_i   (m_grant_tdata),
+      .grant_tlast_i   (m_grant_tlast),
+      .request_tvalid_i(s_coop_tvalid),
+      .request_tready_i(s_coop_tready),
+      .request_tlast_i (s_coop_tlast),
+      .verdict_tvalid_i(m_verdict_tvalid),
+      .verdict_tready_i(m_verdict_tready),
+      .verdict_tdata_i (m_verdict_tdata),
+      .tod_step_valid_i(tod_step_valid),
+      .word_frame_i    (word_frame)
+  );
+
+  // ---------------------------------------------------------------------------
   // Ports stay quiet while their domain is in reset
   // ---------------------------------------------------------------------------
 
@@ -547,6 +572,11 @@ module tb_top
   // Sequences and tests
   // ---------------------------------------------------------------------------
 
+  // Keep the tests as methods of one class, so Verilator compiles each test as a function of
+  // its own. Module tasks are inlined into their caller, and the initial block below would
+  // otherwise hold every test and grow too large to compile at normal optimization.
+  class elw_tests;
+
   `include "elw_tb_sequences.svh"
   `include "test_smoke.svh"
   `include "test_registers.svh"
@@ -570,6 +600,49 @@ module tb_top
   `include "test_ranging.svh"
   `include "test_commit_frame.svh"
   `include "test_commit_wrap.svh"
+
+  // Run one test by name
+  task automatic run(string name);
+    case (name)
+      "smoke": test_smoke();
+      "registers": test_registers();
+      "load": test_load();
+      "drift": test_drift();
+      "stall": test_stall();
+      "resets": test_resets();
+      "corners": test_corners();
+      "assured": test_assured();
+      "bonded": test_bonded();
+      "poll": test_poll();
+      "assured_all": test_assured_all();
+      "fixed_credit": test_fixed_credit();
+      "cycles": test_cycles();
+      "service_burst": test_service_burst();
+      "coop": test_coop();
+      "coop_latency": test_coop_latency();
+      "coop_rate": test_coop_rate();
+      "coop_window": test_coop_window();
+      "coop_load": test_coop_load();
+      "coop_step": test_coop_step();
+      "coop_reset": test_coop_reset();
+      "window_forced": test_window_forced();
+      "discovery_spread": test_discovery_spread();
+      "window_boundary": test_window_boundary();
+      "ranging_requeue": test_ranging_requeue();
+      "ranging_queue": test_ranging_queue();
+      "window_assured": test_window_assured();
+      "window_sequence": test_window_sequence();
+      "commit_region": test_commit_region();
+      "commit_crossing": test_commit_crossing();
+      "commit_profile": test_commit_profile();
+      "commit_wrap": test_commit_wrap();
+      default: check(0, $sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  endclass
+
+  elw_tests tests;
 
   task automatic end_test();
     ending = 1;
@@ -621,51 +694,9 @@ module tb_top
     model = new(NUM_CHANNELS);
     env   = new;
 
-    reset_both();
-
-    // Each simulation holds one group of tests, chosen by the make target, because the compile
-    // time grows faster than the number of test tasks inlined into this block.
-    case (test_name)
-`ifdef ELW_TESTS_BASE
-      "smoke": test_smoke();
-      "registers": test_registers();
-      "load": test_load();
-      "drift": test_drift();
-      "stall": test_stall();
-      "resets": test_resets();
-      "corners": test_corners();
-      "assured": test_assured();
-      "bonded": test_bonded();
-      "poll": test_poll();
-      "assured_all": test_assured_all();
-      "fixed_credit": test_fixed_credit();
-      "cycles": test_cycles();
-      "service_burst": test_service_burst();
-`endif
-`ifdef ELW_TESTS_COOP
-      "coop": test_coop();
-      "coop_latency": test_coop_latency();
-      "coop_rate": test_coop_rate();
-      "coop_window": test_coop_window();
-      "coop_load": test_coop_load();
-      "coop_step": test_coop_step();
-      "coop_reset": test_coop_reset();
-`endif
-`ifdef ELW_TESTS_WINDOW
-      "window_forced": test_window_forced();
-      "discovery_spread": test_discovery_spread();
-      "window_boundary": test_window_boundary();
-      "ranging_requeue": test_ranging_requeue();
-      "ranging_queue": test_ranging_queue();
-      "window_assured": test_window_assured();
-      "window_sequence": test_window_sequence();
-      "commit_region": test_commit_region();
-      "commit_crossing": test_commit_crossing();
-      "commit_profile": test_commit_profile();
-      "commit_wrap": test_commit_wrap();
-`endif
-      default: check(0, $sformatf("unknown test %s", test_name));
-    endcase
+    tests = new;
+    tests.reset_both();
+    tests.run(test_name);
     check(checks_passed > 0, "test made at least one check");
     end_test();
   end
