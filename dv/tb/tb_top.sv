@@ -600,6 +600,7 @@ module tb_top
   `include "test_ranging.svh"
   `include "test_commit_frame.svh"
   `include "test_commit_wrap.svh"
+  `include "test_map_lead.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -636,6 +637,7 @@ module tb_top
       "commit_crossing": test_commit_crossing();
       "commit_profile": test_commit_profile();
       "commit_wrap": test_commit_wrap();
+      "map_lead": test_map_lead();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
