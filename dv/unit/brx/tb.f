@@ -10,3 +10,5 @@ rtl/elw_brx_slots.sv
 rtl/elw_brx_result.sv
 rtl/elw_brx.sv
 dv/unit/brx/tb_brx.sv
++incdir+dv/formal
+dv/formal/elw_brx_slots_props.sv

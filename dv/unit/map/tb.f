@@ -7,3 +7,5 @@ rtl/elw_map_emit.sv
 rtl/elw_map_replay.sv
 rtl/elw_map.sv
 dv/unit/map/tb_map.sv
++incdir+dv/formal
+dv/formal/elw_map_props.sv

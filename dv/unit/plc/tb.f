@@ -15,3 +15,5 @@ rtl/elw_plc_cursor.sv
 rtl/elw_plc_merge.sv
 rtl/elw_plc.sv
 dv/unit/plc/tb_plc.sv
++incdir+dv/formal
+dv/formal/elw_plc_props.sv

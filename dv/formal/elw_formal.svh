@@ -1,0 +1,30 @@
+// Formal property macros
+
+`ifndef ELW_FORMAL_SVH
+`define ELW_FORMAL_SVH
+
+// A property is one expression over inputs and registered state, so that
+// read_slang takes it for SymbiYosys and Verilator checks it in every
+// simulation. A rule is a property of a unit's input. A proof that leaves the
+// driving unit out assumes it, and a simulation checks it on the driver.
+`ifdef ELW_FORMAL
+
+`define ELW_PROPERTY(name, clk, rst_n, expr) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n)) (expr));
+
+`define ELW_RULE(name, clk, rst_n, expr) \
+  name : assume property (@(posedge clk) disable iff (!(rst_n)) (expr));
+
+`else
+
+`define ELW_PROPERTY(name, clk, rst_n, expr) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n)) (expr)) \
+    else $error("%m: property %s failed", `"name`");
+
+`define ELW_RULE(name, clk, rst_n, expr) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n)) (expr)) \
+    else $error("%m: interface rule %s failed", `"name`");
+
+`endif
+
+`endif
