@@ -122,6 +122,7 @@ cycles:
 
 include dv/mutants/mutants.mk
 include syn/syn.mk
+include dv/formal/formal.mk
 
 # Long random run for collision-freedom and bit-exact maps on both builds
 PROOF_SEEDS ?= 21 22 23 24

@@ -1,0 +1,22 @@
+[options]
+mode bmc
+depth 24
+multiclock on
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -DELW_FORMAL -I. elw_sync_2ff.sv elw_reset_sync.sv elw_fifo_async.sv elw_fifo_async_props.sv formal_fifo.sv --top formal_fifo
+prep -top formal_fifo
+memory_map
+opt -fast
+
+[files]
+../../rtl/elw_assert.svh
+../../rtl/elw_sync_2ff.sv
+../../rtl/elw_reset_sync.sv
+../../rtl/elw_fifo_async.sv
+elw_formal.svh
+elw_fifo_async_props.sv
+formal_fifo.sv

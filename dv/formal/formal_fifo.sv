@@ -1,0 +1,67 @@
+// Asynchronous FIFO proof harness
+
+module formal_fifo (
+    input logic       wr_clk_i,
+    input logic       wr_rst_ni,
+    input logic       wr_valid_i,
+    input logic [3:0] wr_data_i,
+    input logic       rd_clk_i,
+    input logic       rd_rst_ni,
+    input logic       rd_ready_i,
+    input logic [3:0] watch_index_i
+);
+
+  localparam int unsigned WIDTH = 4;
+  localparam int unsigned DEPTH_LOG2 = 2;
+
+  // Start in reset on both sides and stay out of reset afterwards
+  logic started_q;
+
+  initial started_q = 1'b0;
+
+  always_ff @(posedge wr_clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (started_q ? (wr_rst_ni && rd_rst_ni) : (!wr_rst_ni && !rd_rst_ni));
+  end
+
+  logic wr_ready;
+  logic rd_valid;
+  logic [WIDTH-1:0] rd_data;
+
+  elw_fifo_async #(
+      .WIDTH     (WIDTH),
+      .DEPTH_LOG2(DEPTH_LOG2)
+  ) u_fifo (
+      .wr_clk_i  (wr_clk_i),
+      .wr_rst_ni (wr_rst_ni),
+      .wr_valid_i(wr_valid_i),
+      .wr_ready_o(wr_ready),
+      .wr_data_i (wr_data_i),
+      .rd_clk_i  (rd_clk_i),
+      .rd_rst_ni (rd_rst_ni),
+      .rd_valid_o(rd_valid),
+      .rd_ready_i(rd_ready_i),
+      .rd_data_o (rd_data)
+  );
+
+  elw_fifo_async_props #(
+      .WIDTH     (WIDTH),
+      .DEPTH_LOG2(DEPTH_LOG2)
+  ) u_props (
+      .wr_clk_i     (wr_clk_i),
+      .wr_rst_ni    (wr_rst_ni),
+      .wr_valid_i   (wr_valid_i),
+      .wr_ready_o   (wr_ready),
+      .wr_data_i    (wr_data_i),
+      .rd_clk_i     (rd_clk_i),
+      .rd_rst_ni    (rd_rst_ni),
+      .rd_valid_o   (rd_valid),
+      .rd_ready_i   (rd_ready_i),
+      .rd_data_o    (rd_data),
+      .watch_index_i(watch_index_i)
+  );
+
+endmodule
