@@ -11,3 +11,8 @@ dv/tb/elw_tb_phy.sv
 dv/tb/elw_tb_du.sv
 dv/tb/elw_tb_time.sv
 dv/tb/tb_top.sv
++incdir+dv/formal
+dv/formal/elw_plc_props.sv
+dv/formal/elw_map_props.sv
+dv/formal/elw_fifo_async_props.sv
+dv/formal/elw_brx_slots_props.sv
