@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 45
+depth 47
 
 [engines]
 abc bmc3
