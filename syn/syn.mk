@@ -16,11 +16,20 @@ SYN_STD_LIB_NAMES := \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib
 SYN_STD_LIBS = $(addprefix $(SYN_DIR)/lib/,$(SYN_STD_LIB_NAMES))
+
+# Fast corner (FF) libraries of the same cells, for hold. The macros have one
+# Liberty file, and OpenSTA keeps a library name once, so the fast corner reads
+# a copy of each under its own library name.
+SYN_BC_LIB_NAMES := $(subst _SS_,_FF_,$(SYN_STD_LIB_NAMES))
+SYN_BC_MACRO_LIBS = $(addprefix $(SYN_DIR)/lib/bc_,$(notdir $(SYN_MACRO_LIBS)))
+SYN_BC_LIBS = $(addprefix $(SYN_DIR)/lib/,$(SYN_BC_LIB_NAMES))
 SYN_MACRO_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/fake*.lib))
 SYN_ENV = TMPDIR=/tmp \
 	ELW_SYN_DIR=$(SYN_DIR) \
 	ELW_STD_LIBS="$(SYN_STD_LIBS)" \
 	ELW_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	ELW_BC_LIBS="$(SYN_BC_LIBS)" \
+	ELW_BC_MACRO_LIBS="$(SYN_BC_MACRO_LIBS)" \
 	ELW_DFF_LIB=$(SYN_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	ELW_ABC_PERIOD=$(SYN_ABC_PERIOD_PS) \
 	ELW_KEEP_LEVELS=2 \
@@ -48,6 +57,12 @@ $(SYN_DIR)/lib/%.lib: | syn-flow-home
 	@if [ -f $(ASAP7_LIB_DIR)/$*.lib.gz ]; then gunzip -c $(ASAP7_LIB_DIR)/$*.lib.gz > $@; \
 	  else cp $(ASAP7_LIB_DIR)/$*.lib $@; fi
 
+# Rename the library of a macro for the fast corner
+$(SYN_DIR)/lib/bc_%.lib: | syn-flow-home
+	@mkdir -p $(dir $@)
+	@sed -e '1s/^library *( *\([A-Za-z0-9_]*\) *)/library(\1_bc)/' $(ASAP7_LIB_DIR)/$*.lib > $@
+	@grep -q '^library(.*_bc)' $@ || { echo "no library statement on line 1 of $*.lib"; rm -f $@; exit 1; }
+
 # Synthesize, time and report one design. Arguments are the top module, the
 # file list and the output name. The report is written before the exit status
 # of the report script is passed on, so negative slack still leaves a report.
@@ -57,7 +72,7 @@ $(SYN_ENV) ELW_TOP=$(1) ELW_FILE_LIST=$(2) ELW_NAME=$(3) \
   yosys -c syn/elw_synth.tcl > $(SYN_DIR)/synth_$(3).log 2>&1 \
   || { grep -E "^synth |ERROR|rror:" $(SYN_DIR)/synth_$(3).log | tail -20; exit 2; }; \
 grep -E "^synth " $(SYN_DIR)/synth_$(3).log; \
-echo "synth $(3): OpenSTA at the slow corner, log in $(SYN_DIR)/sta_$(3).log"; \
+echo "synth $(3): OpenSTA, setup at the slow corner and hold at the fast corner, log in $(SYN_DIR)/sta_$(3).log"; \
 $(SYN_ENV) ELW_TOP=$(1) ELW_NAME=$(3) \
   sta -no_init -exit syn/elw_sta.tcl > $(SYN_DIR)/sta_$(3).log 2>&1 \
   || { tail -20 $(SYN_DIR)/sta_$(3).log; exit 2; }; \
@@ -65,19 +80,19 @@ ELW_PATH_COUNT=$(SYN_PATHS) python3 syn/syn_report.py $(SYN_DIR) $(3) $(1) $(ASA
 endef
 
 # Synthesize and time every build at full size
-synth: $(SYN_STD_LIBS)
+synth: $(SYN_STD_LIBS) $(SYN_BC_LIBS) $(SYN_BC_MACRO_LIBS)
 	@status=0; for build in $(SYN_BUILDS); do \
 	  ( $(call syn_run,elw_top,rtl/elw_$$build.f,elw_top_$$build) ); \
 	  result=$$?; \
 	  if [ $$result -gt $$status ]; then status=$$result; fi; \
 	done; \
-	if [ $$status -eq 1 ]; then echo "synth: setup slack is negative, see $(SYN_DIR)/report_*.txt"; fi; \
+	if [ $$status -eq 1 ]; then echo "synth: setup or hold slack is negative, see $(SYN_DIR)/report_*.txt"; fi; \
 	if [ $$status -gt 1 ]; then echo "synth: a step failed, see the logs in $(SYN_DIR)"; fi; \
-	if [ $$status -eq 0 ]; then echo "synth: every build met setup timing"; fi; \
+	if [ $$status -eq 0 ]; then echo "synth: every build met setup and hold timing"; fi; \
 	exit $$status
 
 # Synthesize and time one unit with its default parameters
-synth-unit: $(SYN_STD_LIBS)
+synth-unit: $(SYN_STD_LIBS) $(SYN_BC_LIBS) $(SYN_BC_MACRO_LIBS)
 	@grep -qE "^module $(UNIT)\b" rtl/$(UNIT).sv 2>/dev/null \
 		|| { echo "synth-unit: no module $(UNIT) in rtl/$(UNIT).sv"; exit 2; }
 	@$(call syn_run,$(UNIT),rtl/elw_single.f,$(UNIT))

@@ -8,7 +8,10 @@ import sys
 
 PATH_COUNT = int(os.environ.get("ELW_PATH_COUNT", "20"))
 
-# OpenSTA prints its banner and a known library warning on every run
+# OpenSTA prints its banner and known library warnings on every run. The fast
+# corner library gives the XOR, XNOR and half-adder cells a non-unate arc
+# beside the positive and negative arcs that both corners share, and the
+# extra arc has no slow corner partner.
 STA_LOG_KNOWN = [
     re.compile(r"^OpenSTA \d"),
     re.compile(r"^License GPLv3"),
@@ -16,6 +19,9 @@ STA_LOG_KNOWN = [
     re.compile(r"^under certain conditions"),
     re.compile(r"^This program comes with ABSOLUTELY NO WARRANTY"),
     re.compile(r"^Warning 1212: .*\.lib line \d+, timing group from output port\.$"),
+    re.compile(r"^Warning 1111: cell asap7sc7p5t_SIMPLE_RVT_FF_nldm_\d+/(XOR2|XNOR2|HA)\w+ "
+               r"\w+ -> \w+ timing group combinational not found in cell "
+               r"asap7sc7p5t_SIMPLE_RVT_SS_nldm_\d+/(XOR2|XNOR2|HA)\w+\.$"),
     re.compile(r"^sta \S+: "),
     re.compile(r"^\s*$"),
 ]
@@ -177,71 +183,99 @@ def read_paths(path, top):
         return [path_row(check, top) for check in json.load(handle)["checks"]]
 
 
+CHECKS = (("setup", "WC"), ("hold", "BC"))
+
+
 def timing_section(out, directory, name, top):
-    clocks = {}
+    results = {}
     failing = {}
     unconstrained = []
     for number, line in enumerate(read_lines(os.path.join(directory, f"timing_{name}.txt")), 1):
         fields = line.split()
-        match = re.match(r"^clock (\w+) period ([\d.]+) worst_slack (-?[\d.]+) "
-                         r"failing_endpoints (\d+)$", line)
+        match = re.match(r"^clock (\w+) period ([\d.]+) check (setup|hold) corner (WC|BC) "
+                         r"worst_slack (-?[\d.]+) failing_endpoints (\d+)$", line)
         if match:
-            clocks[match.group(1)] = (float(match.group(2)), float(match.group(3)),
-                                      int(match.group(4)))
-        elif len(fields) == 4 and fields[0] == "failing":
-            failing.setdefault(fields[1], []).append((fields[2], float(fields[3])))
+            clock, check = match.group(1), match.group(3)
+            if (check, match.group(4)) not in CHECKS:
+                raise ReportError(f"timing_{name}.txt:{number}: {check} at corner "
+                                  f"{match.group(4)} is not a checked pair")
+            results[(clock, check)] = (float(match.group(2)), float(match.group(5)),
+                                       int(match.group(6)))
+        elif len(fields) == 5 and fields[0] == "failing":
+            failing.setdefault((fields[1], fields[2]), []).append((fields[3], float(fields[4])))
         elif len(fields) == 3 and fields[0] == "unconstrained":
             unconstrained.append((fields[1], fields[2]))
         else:
             raise ReportError(f"timing_{name}.txt:{number}: unrecognized line: {line}")
+
+    # Require both checks of every clock
+    clocks = sorted({clock for clock, _ in results})
     if not clocks:
         raise ReportError(f"timing_{name}.txt lists no clock with constrained paths")
+    for clock in clocks:
+        for check, corner in CHECKS:
+            if (clock, check) not in results:
+                raise ReportError(f"timing_{name}.txt has no {check} result for {clock} "
+                                  f"at corner {corner}")
 
+    # Summarize every clock and corner first
     met = True
-    for clock, (period, worst, count) in sorted(clocks.items()):
-        if len(failing.get(clock, [])) != count:
-            raise ReportError(f"timing_{name}.txt: {clock} lists {len(failing.get(clock, []))} "
-                              f"failing endpoints, expected {count}")
-        met = met and worst >= 0
-        out.append(f"clock {clock} period {period:.0f} ps worst setup slack {worst:.1f} ps, "
-                   f"{count} failing endpoints")
+    for clock in clocks:
+        for check, corner in CHECKS:
+            period, worst, count = results[(clock, check)]
+            met = met and worst >= 0
+            out.append(f"clock {clock} period {period:.0f} ps {check} at {corner} "
+                       f"worst slack {worst:.1f} ps, {count} failing endpoints")
+    out.append("")
 
-        # Count the failing endpoints of each unit
-        units = {}
-        for endpoint, slack in failing.get(clock, []):
-            unit = unit_of(endpoint, top)
-            worst_unit, unit_count = units.get(unit, (slack, 0))
-            units[unit] = (min(worst_unit, slack), unit_count + 1)
-        for unit, (worst_unit, unit_count) in sorted(units.items()):
-            out.append(f"  failing in {unit}: {unit_count} endpoints, worst {worst_unit:.1f} ps")
+    for clock in clocks:
+        for check, corner in CHECKS:
+            period, worst, count = results[(clock, check)]
+            label = f"{name}_{clock}_{check}"
+            listed = failing.get((clock, check), [])
+            if len(listed) != count:
+                raise ReportError(f"timing_{name}.txt: {clock} {check} lists {len(listed)} "
+                                  f"failing endpoints, expected {count}")
+            out.append(f"clock {clock} {check} at {corner}")
 
-        # Give the worst path into each unit
-        unit_rows = read_paths(os.path.join(directory, f"unit_paths_{name}_{clock}.json"), top)
-        if len(unit_rows) != len(units):
-            raise ReportError(f"unit_paths_{name}_{clock}.json holds {len(unit_rows)} paths "
-                              f"for {len(units)} units with failing endpoints")
-        for row in sorted(unit_rows, key=lambda row: row["slack"]):
-            unit = unit_of(row["end"], top)
-            out.append(f"  worst in {unit}: slack {row['slack']:.1f} ps, {row['depth']} cells")
-            out.append(f"     from {row['start']}")
-            out.append(f"     to   {row['end']}")
-            out.append(f"     slowest stage {row['stage']}")
+            # Count the failing endpoints of each unit
+            units = {}
+            for endpoint, slack in listed:
+                unit = unit_of(endpoint, top)
+                worst_unit, unit_count = units.get(unit, (slack, 0))
+                units[unit] = (min(worst_unit, slack), unit_count + 1)
+            for unit, (worst_unit, unit_count) in sorted(units.items()):
+                out.append(f"  failing in {unit}: {unit_count} endpoints, "
+                           f"worst {worst_unit:.1f} ps")
 
-        # Detail the worst paths
-        rows = read_paths(os.path.join(directory, f"paths_{name}_{clock}.json"), top)
-        if not rows:
-            raise ReportError(f"paths_{name}_{clock}.json holds no path")
-        rows.sort(key=lambda row: row["slack"])
-        rows = rows[:PATH_COUNT]
-        out.append(f"  {len(rows)} worst paths, one per end register")
-        for index, row in enumerate(rows, 1):
-            out.append(f"  {index:2d} slack {row['slack']:9.1f} ps, {row['depth']:3d} cells, "
-                       f"group {row['group']}")
-            out.append(f"     from {row['start']}")
-            out.append(f"     to   {row['end']}")
-            out.append(f"     through {row['crossed']}")
-            out.append(f"     slowest stage {row['stage']}")
-        out.append("")
+            # Give the worst path into each unit
+            unit_rows = read_paths(os.path.join(directory, f"unit_paths_{label}.json"), top)
+            if len(unit_rows) != len(units):
+                raise ReportError(f"unit_paths_{label}.json holds {len(unit_rows)} paths "
+                                  f"for {len(units)} units with failing endpoints")
+            for row in sorted(unit_rows, key=lambda row: row["slack"]):
+                unit = unit_of(row["end"], top)
+                out.append(f"  worst in {unit}: slack {row['slack']:.1f} ps, "
+                           f"{row['depth']} cells")
+                out.append(f"     from {row['start']}")
+                out.append(f"     to   {row['end']}")
+                out.append(f"     slowest stage {row['stage']}")
+
+            # Detail the worst paths
+            rows = read_paths(os.path.join(directory, f"paths_{label}.json"), top)
+            if not rows:
+                raise ReportError(f"paths_{label}.json holds no path")
+            rows.sort(key=lambda row: row["slack"])
+            rows = rows[:PATH_COUNT]
+            out.append(f"  {len(rows)} worst paths, one per end register")
+            for index, row in enumerate(rows, 1):
+                out.append(f"  {index:2d} slack {row['slack']:9.1f} ps, {row['depth']:3d} cells, "
+                           f"group {row['group']}")
+                out.append(f"     from {row['start']}")
+                out.append(f"     to   {row['end']}")
+                out.append(f"     through {row['crossed']}")
+                out.append(f"     slowest stage {row['stage']}")
+            out.append("")
 
     # Refuse any gap in the constraints
     for endpoint, kind in unconstrained:
@@ -265,7 +299,8 @@ def check_section(directory, name):
 
 
 def main():
-    # Exit 0 on met timing, 1 on negative slack and 2 on any input it cannot read
+    # Exit 0 on met timing, 1 on negative setup or hold slack and 2 on any
+    # input it cannot read
     directory, name, top, lef_dir = sys.argv[1:5]
     out = [f"report {name}"]
     try:
@@ -283,7 +318,7 @@ def main():
         print(f"report {name}: failed, {error}")
         sys.exit(2)
 
-    out.append(f"report {name}: setup timing {'met' if met else 'violated'}")
+    out.append(f"report {name}: setup and hold timing {'met' if met else 'violated'}")
     text = "\n".join(out) + "\n"
     with open(os.path.join(directory, f"report_{name}.txt"), "w") as handle:
         handle.write(text)

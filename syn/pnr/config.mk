@@ -4,10 +4,15 @@ ELW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= elw_tod
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
-# Read every RTL file and let slang pick the unit, with large arrays on macros
-export VERILOG_FILES = $(sort $(wildcard $(ELW_ROOT)/rtl/*.sv))
+# Read every RTL file and let slang pick the unit, with large arrays on macros.
+# A reduced build replaces the shared package with a copy from syn/reduce_pkg.py
+# and sets the channel count of the top in VERILOG_TOP_PARAMS.
+ELW_PKG_FILE ?= $(ELW_ROOT)/rtl/elw_pkg.sv
+export VERILOG_FILES = $(ELW_PKG_FILE) \
+	$(filter-out $(ELW_ROOT)/rtl/elw_pkg.sv,$(sort $(wildcard $(ELW_ROOT)/rtl/*.sv)))
+export VERILOG_TOP_PARAMS ?=
 export VERILOG_INCLUDE_DIRS = $(ELW_ROOT)/rtl
 export VERILOG_DEFINES = -D ELW_SYNTH_MACROS
 export SDC_FILE = $(ELW_ROOT)/syn/elw.sdc
@@ -21,8 +26,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Macros that the RAM wrappers choose for the configurations in the design
-ELW_MACROS = fakeram_256x128 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64
+# Offer every fake macro of the platform, since the RAM wrappers choose among
+# them by array shape and a reduced build picks other shapes
+ELW_MACROS = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lib/NLDM/fake*.lib)))
 export ADDITIONAL_LEFS = $(foreach macro,$(ELW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ELW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

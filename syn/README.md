@@ -1,7 +1,8 @@
 # Synthesis and timing
 
 The design is synthesized for the ASAP7 predictive PDK with Yosys through
-`read_slang` and timed with OpenSTA at the slow corner. Every library, LEF and
+`read_slang` and timed with OpenSTA, setup at the slow corner (`WC`, the SS
+libraries) and hold at the fast corner (`BC`, the FF libraries). Every library, LEF and
 map file is read from `$FLOW_HOME`, and nothing from the platform is copied
 into the repository.
 
@@ -85,16 +86,26 @@ slow corner (SS) RVT library, and maps the logic with ABC at a delay target of
 `&fraig` step left out, because that step ran for many minutes on the
 multipliers of `elw_cts`. Buffering and gate sizing follow the mapping.
 
+`syn/elw_sta.tcl` reads the slow corner libraries for `WC` and the fast
+corner libraries for `BC`. The macros have a single Liberty file, and OpenSTA
+keeps each library name once, so the fast corner reads a copy of each macro
+library under a name ending in `_bc`. Both corners see the same macro timing.
+
 `syn/syn_report.py` reads the cell statistics, the constraint check and the
 timing results and writes `report_<design>.txt`. It lists cells, area and
 macros per top-level instance, each macro with its LEF size, and for each clock
-the worst setup slack, the failing endpoints per instance, the worst path into
+the worst setup slack at `WC` and the worst hold slack at `BC`. For each clock
+and check it gives the failing endpoints per instance, the worst path into
 each instance, and the 20 worst paths (one per end register) with start, end,
 slack, cell count, the hierarchy crossed and the slowest stage. It exits 0
-when setup timing is met and 1 on negative slack, and writes the report in
-both cases. It exits 2 without a report on a missing file, a missing LEF, an
-unconstrained endpoint that a reset does not explain, or any log or report
-line it does not recognize.
+when setup and hold are met and 1 on negative slack, and writes the report in
+both cases. It exits 2 without a report on a missing file, a missing LEF, a
+clock without both checks, an unconstrained endpoint that a reset does not
+explain, or any log or report line it does not recognize. The fast corner
+library gives the XOR, XNOR and half-adder cells an extra non-unate arc that
+the slow corner library lacks, and OpenSTA warns about each. The script
+accepts these warnings, because both corners share the positive and negative
+arcs of those cells.
 
 ## Constraints
 
