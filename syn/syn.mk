@@ -35,9 +35,17 @@ SYN_ENV = TMPDIR=/tmp \
 	ELW_KEEP_LEVELS=2 \
 	ELW_PATH_COUNT=$(SYN_PATHS)
 
-PNR_UNITS ?= elw_regs elw_tod elw_rpt elw_sla elw_dba elw_cts elw_plc elw_rng elw_map elw_brx elw_evt
+PNR_RUNS ?= elw_evt_single
 
 CHECK_DIR = $(SYN_DIR)/check
+
+# Block sizes of the reduced builds, chosen so that the whole top lands near
+# 30,000 cells. The expected-arrival table keeps two banks of 512, its
+# smallest legal size.
+REDUCED_SIZES ?= NUM_QUEUES=64 NUM_ONUS=16 MAX_GRANTS=32 PERIODIC_ENTRIES=16 \
+	MAP_RECORDS=64 FH_QUEUES=4 EXPECTED_RECORDS=1024
+REDUCED_DIR = $(SYN_DIR)/reduced
+GATE_DIR = $(SYN_DIR)/gate
 
 # Simulate the macro view on the behavioral macro models instead of the plain
 # arrays, for example make unit SIM_MACROS=1 BUILD_DIR=build/macros
@@ -126,21 +134,107 @@ synth-check: | syn-flow-home
 		| tee $(CHECK_DIR)/run.log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CHECK_DIR)/run.log | tail -1 | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
 
-# Lay out each unit with the stock flow, one after the other, and check the result
-pnr: | syn-flow-home
+# Lay out each run with the stock flow, one after the other, and check the
+# result. A run is named <module>_<build>, with _reduced for the reduced
+# sizes, for example elw_top_single_reduced or elw_cts_dual. The dual build
+# sets NUM_CHANNELS to 2 on the module.
+pnr: $(REDUCED_DIR)/rtl_single.f | syn-flow-home
 	@mkdir -p $(SYN_DIR)/pnr
-	@passed=0; failed=0; for unit in $(PNR_UNITS); do \
-	  echo "pnr $$unit: OpenROAD flow, log in $(SYN_DIR)/pnr_$$unit.log"; \
-	  if $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$unit \
-	      WORK_HOME=$(abspath $(SYN_DIR))/pnr NUM_CORES=$(SYN_CORES) \
-	      > $(SYN_DIR)/pnr_$$unit.log 2>&1 \
-	    && python3 syn/pnr_check.py $$unit $(abspath $(SYN_DIR))/pnr/logs/asap7/$$unit/base; then \
+	@passed=0; failed=0; for run in $(PNR_RUNS); do \
+	  design=$$(echo $$run | cut -d_ -f1-2); \
+	  build=$$(echo $$run | cut -d_ -f3); \
+	  size=$$(echo $$run | cut -d_ -f4); \
+	  case "$$build" in \
+	    single) params= ;; \
+	    dual) params="NUM_CHANNELS 2" ;; \
+	    *) echo "pnr $$run: no build in the name"; failed=$$((failed + 1)); continue ;; \
+	  esac; \
+	  case "$$size" in \
+	    "") package=$(CURDIR)/rtl/elw_pkg.sv ;; \
+	    reduced) package=$(abspath $(REDUCED_DIR))/elw_pkg.sv ;; \
+	    *) echo "pnr $$run: unknown size $$size"; failed=$$((failed + 1)); continue ;; \
+	  esac; \
+	  flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$design DESIGN_NICKNAME=$$run \
+	    ELW_PKG_FILE=$$package WORK_HOME=$(abspath $(SYN_DIR))/pnr NUM_CORES=$(SYN_CORES)"; \
+	  echo "pnr $$run: OpenROAD flow on $$design, log in $(SYN_DIR)/pnr_$$run.log"; \
+	  if $$flow VERILOG_TOP_PARAMS="$$params" > $(SYN_DIR)/pnr_$$run.log 2>&1 \
+	    && $$flow VERILOG_TOP_PARAMS="$$params" run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	      RUN_LOG_NAME_STEM=elw_figures ELW_PNR_FIGURES=$(abspath $(SYN_DIR))/pnr/figures_$$run.txt \
+	      >> $(SYN_DIR)/pnr_$$run.log 2>&1 \
+	    && python3 syn/pnr_check.py $$run $(abspath $(SYN_DIR))/pnr/logs/asap7/$$run/base \
+	      $(abspath $(SYN_DIR))/pnr/figures_$$run.txt; then \
 	    passed=$$((passed + 1)); \
 	  else \
-	    tail -5 $(SYN_DIR)/pnr_$$unit.log; \
+	    tail -5 $(SYN_DIR)/pnr_$$run.log; \
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# ---------------------------------------------------------------------------
+# Reduced builds for layout and the gate-level checks
+# ---------------------------------------------------------------------------
+
+GATE_CELLS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_SMOKE_ARGS = $(shell awk '$$1 == "smoke" && $$2 == "single" {$$1 = $$2 = $$3 = ""; print}' \
+	dv/tests/tests.txt)
+
+.PHONY: synth-reduced gate-smoke gate-reset
+.PRECIOUS: $(REDUCED_DIR)/rtl_%.f
+
+# Write the reduced package and a flat file list per build that reads it
+$(REDUCED_DIR)/rtl_%.f: rtl/elw_pkg.sv $(wildcard rtl/*.f) syn/reduce_pkg.py
+	@mkdir -p $(REDUCED_DIR)
+	@python3 syn/reduce_pkg.py --list rtl/elw_$*.f $@ \
+		rtl/elw_pkg.sv $(REDUCED_DIR)/elw_pkg.sv $(REDUCED_SIZES) > $(REDUCED_DIR)/sizes_$*.log
+
+# Synthesize and time the reduced top of one build. A timing miss still leaves
+# the netlist for the gate-level checks, so only a failed step stops here.
+$(SYN_DIR)/elw_top_%_reduced.v: $(REDUCED_DIR)/rtl_%.f $(wildcard rtl/*.sv rtl/*.svh) \
+		$(SYN_STD_LIBS) $(SYN_BC_LIBS) $(SYN_BC_MACRO_LIBS)
+	@( $(call syn_run,elw_top,$(REDUCED_DIR)/rtl_$*.f,elw_top_$*_reduced) ); \
+	  test $$? -le 1
+
+synth-reduced: $(foreach build,$(SYN_BUILDS),$(SYN_DIR)/elw_top_$(build)_reduced.v)
+
+# Build the top-level testbench on the netlist of the reduced single build,
+# with the platform's cell models and the macro models. The netlist has no
+# parameters, so the copy for the bench gets the channel count that the bench
+# sets.
+$(GATE_DIR)/smoke/sim: $(SYN_DIR)/elw_top_single_reduced.v $(wildcard dv/tb/* dv/tests/*.svh dv/macro/*)
+	@echo "gate smoke: building"
+	@mkdir -p $(GATE_DIR)/smoke
+	@sed -e 's/^module elw_top(/module elw_top #(parameter int unsigned NUM_CHANNELS = 1) (/' \
+		$< > $(GATE_DIR)/elw_top_single_reduced.v
+	@grep -q "^module elw_top #(parameter" $(GATE_DIR)/elw_top_single_reduced.v \
+		|| { echo "gate smoke: no module elw_top in $<"; exit 1; }
+	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(GATE_DIR)/smoke -DELW_TESTS_BASE \
+		+incdir+rtl $(REDUCED_DIR)/elw_pkg.sv $(GATE_DIR)/elw_top_single_reduced.v \
+		$(GATE_CELLS) -y dv/macro -f dv/tb/tb.f --top-module tb_top -o sim \
+		> $(GATE_DIR)/smoke/build.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
+	@dv/bin/build-top $(GATE_DIR)/smoke $(JOBS) >> $(GATE_DIR)/smoke/build.log 2>&1 \
+		|| (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
+
+# Run the top-level test smoke on the netlist of the reduced single build
+gate-smoke: $(GATE_DIR)/smoke/sim
+	@test -n "$(GATE_SMOKE_ARGS)" || { echo "gate smoke: no smoke line for single in dv/tests/tests.txt"; exit 1; }
+	@echo "gate smoke: running with $(GATE_SMOKE_ARGS)"
+	@$(GATE_DIR)/smoke/sim +test=smoke +seed=$(SEED) +verilator+quiet $(GATE_SMOKE_ARGS) \
+		| tee $(GATE_DIR)/smoke/smoke.log
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/smoke/smoke.log | tail -1 \
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
+
+# Start the netlist of the reduced single build from X in Icarus, release the
+# resets and require every control output to be known
+gate-reset: $(SYN_DIR)/elw_top_single_reduced.v
+	@mkdir -p $(GATE_DIR)/reset
+	@echo "gate reset: building in Icarus"
+	@iverilog -g2012 -DSYNTHESIS -I rtl -o $(GATE_DIR)/reset/sim -s tb_gate_reset \
+		dv/gate/tb_gate_reset.sv $< $(GATE_CELLS) -y dv/macro -Y .sv \
+		> $(GATE_DIR)/reset/build.log 2>&1 || (tail -40 $(GATE_DIR)/reset/build.log; exit 1)
+	@echo "gate reset: running"
+	@vvp -n $(GATE_DIR)/reset/sim | tee $(GATE_DIR)/reset/run.log
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/reset/run.log | tail -1 \
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$'

@@ -1,0 +1,51 @@
+# Elwha-DBA layout figures per clock and corner
+
+# Load the routed design as the flow's final report does
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  error "pnr report: missing $spef"
+}
+read_spef $spef
+
+set out [open $::env(ELW_PNR_FIGURES) w]
+
+# Count signal nets with two or more pins, with and without a routed wire
+set routed 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $out "nets routed $routed unrouted $unrouted"
+
+# Give the worst setup and hold slack of each clock at each corner
+foreach clock_object [all_clocks] {
+  set clock [get_name $clock_object]
+  foreach corner {WC BC} {
+    foreach {check delay} {setup max hold min} {
+      set paths [find_timing_paths -path_delay $delay -scenes $corner -to $clock_object \
+        -sort_by_slack -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $paths] == 0} {
+        puts $out "clock $clock check $check corner $corner no_paths"
+      } else {
+        set slack [get_property [lindex $paths 0] slack]
+        puts $out [format "clock %s check %s corner %s worst_slack %.1f" $clock $check \
+          $corner $slack]
+      }
+    }
+  }
+}
+close $out
+puts "pnr report: figures written to $::env(ELW_PNR_FIGURES)"
