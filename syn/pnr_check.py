@@ -3,8 +3,8 @@
 
 Usage: pnr_check.py RUN LOG_DIR FIGURES
 
-LOG_DIR holds the flow's metric files, FIGURES the net counts and slacks
-that syn/pnr_report.tcl wrote. The script prints the cell count, area,
+LOG_DIR holds the flow's metric files, FIGURES the cell, macro and net
+counts and the slacks that syn/pnr_report.tcl wrote. The script prints the cell count, area,
 utilization, routed and unrouted nets, router DRC count and the worst setup
 and hold slack of each clock at both corners. It exits 0 when every net is
 routed, the router reports no DRC violation and no slack is negative, 1 when
@@ -19,9 +19,6 @@ import re
 import sys
 
 METRICS = (
-    ("cells", "finish__design__instance__count__stdcell", "{:d}"),
-    ("macros", "finish__design__instance__count__macros", "{:d}"),
-    ("area_um2", "finish__design__instance__area", "{:.1f}"),
     ("utilization", "finish__design__instance__utilization", "{:.3f}"),
     ("drc_errors", "detailedroute__route__drc_errors", "{:d}"),
 )
@@ -47,13 +44,19 @@ def read_figures(path):
     if not os.path.isfile(path):
         raise CheckError(f"missing {path}")
     nets = None
+    instances = None
     slacks = {}
     with open(path) as handle:
         for number, line in enumerate(handle.read().splitlines(), 1):
             match_nets = re.match(r"^nets routed (\d+) unrouted (\d+)$", line)
             match_slack = re.match(r"^clock (\w+) check (setup|hold) corner (WC|BC) "
                                    r"worst_slack (-?[\d.]+)$", line)
-            if match_nets:
+            match_instances = re.match(r"^instances cells (\d+) macros (\d+) "
+                                       r"area_um2 ([\d.]+)$", line)
+            if match_instances:
+                instances = (int(match_instances.group(1)), int(match_instances.group(2)),
+                             float(match_instances.group(3)))
+            elif match_nets:
                 nets = (int(match_nets.group(1)), int(match_nets.group(2)))
             elif match_slack:
                 key = (match_slack.group(1), match_slack.group(2), match_slack.group(3))
@@ -62,6 +65,8 @@ def read_figures(path):
                 raise CheckError(f"{path}:{number}: unrecognized line: {line}")
     if nets is None:
         raise CheckError(f"{path} has no net counts")
+    if instances is None:
+        raise CheckError(f"{path} has no cell count")
     clocks = sorted({clock for clock, _, _ in slacks})
     if not clocks:
         raise CheckError(f"{path} has no slack")
@@ -69,7 +74,7 @@ def read_figures(path):
         for check, corner in CHECKS:
             if (clock, check, corner) not in slacks:
                 raise CheckError(f"{path} has no {check} slack for {clock} at {corner}")
-    return nets, clocks, slacks
+    return instances, nets, clocks, slacks
 
 
 def main():
@@ -84,12 +89,13 @@ def main():
             if key not in metrics:
                 raise CheckError(f"metric {key} missing in {log_dir}")
             values[label] = metrics[key]
-        nets, clocks, slacks = read_figures(figures)
+        instances, nets, clocks, slacks = read_figures(figures)
     except (CheckError, OSError, ValueError) as error:
         print(f"pnr {run}: failed, {error}")
         return 2
 
     # Print the figures
+    print(f"pnr {run}: cells {instances[0]} macros {instances[1]} area_um2 {instances[2]:.1f}")
     for label, _, form in METRICS:
         print(f"pnr {run}: {label} {form.format(values[label])}")
     print(f"pnr {run}: nets routed {nets[0]} unrouted {nets[1]}")

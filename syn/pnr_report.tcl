@@ -11,11 +11,33 @@ if {![file exists $spef]} {
 read_spef $spef
 
 set out [open $::env(ELW_PNR_FIGURES) w]
+set block [ord::get_db_block]
+
+# Count the logic cells and macros and their area, without the fill, tap and
+# decap cells that only the layout adds
+set cells 0
+set macros 0
+set area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_SPACER ENDCAP}
+      || [regexp {^(TAPCELL|FILLER|DECAP)} [$master getName]]} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+puts $out [format "instances cells %d macros %d area_um2 %.1f" $cells $macros $area]
 
 # Count signal nets with two or more pins, with and without a routed wire
 set routed 0
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
   }
