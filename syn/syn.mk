@@ -35,7 +35,7 @@ SYN_ENV = TMPDIR=/tmp \
 	ELW_KEEP_LEVELS=2 \
 	ELW_PATH_COUNT=$(SYN_PATHS)
 
-PNR_RUNS ?= elw_evt_single
+PNR_RUNS ?= elw_tod_single elw_evt_single
 
 CHECK_DIR = $(SYN_DIR)/check
 

@@ -67,7 +67,10 @@ same edge of a register file.
 | `make synth` | synthesis and timing of both builds at full size | `report_elw_top_single.txt`, `report_elw_top_dual.txt` |
 | `make synth-unit UNIT=elw_cts` | the same synthesis and timing of one module with its default parameters | `report_elw_cts.txt` |
 | `make unit SIM_MACROS=1`, `make top-test SIM_MACROS=1` | the unit and top-level tests on the macro view and the macro models | as without `SIM_MACROS` |
-| `make pnr` | the OpenROAD flow on each unit in turn, or on the units in `PNR_UNITS`, from `syn/pnr/config.mk` and `syn/elw.sdc` | `pnr/` |
+| `make synth-reduced` | synthesis and timing of the reduced top of both builds | `report_elw_top_single_reduced.txt`, `report_elw_top_dual_reduced.txt` |
+| `make pnr` | the OpenROAD flow on each run in `PNR_RUNS`, from `syn/pnr/config.mk` and `syn/elw.sdc`, and the figures of each | `pnr/`, `pnr_<run>.log` |
+| `make gate-smoke` | the top-level test `smoke` on the netlist of the reduced single build in Verilator | `gate/smoke/smoke.log` |
+| `make gate-reset` | the netlist of the reduced single build from X in Icarus through reset | `gate/reset/run.log` |
 
 `make synth-check` elaborates both builds to find the RAM configurations, so a
 new wrapper instance is covered without editing the test. Each configuration
@@ -189,14 +192,88 @@ endpoint is unconstrained.
 These checks ran on commit 6000c60, before the units were pipelined for
 timing, and have not been rerun on this revision. The top-level tests ran
 with `SEED=1` and random initial state (`+verilator+rand+reset+2
-+verilator+seed+1`). Hold timing, the fast corner,
-layout and simulation of the synthesized netlist have not been run.
++verilator+seed+1`). The figures above are setup only. `make synth` has not
+been rerun since hold at the fast corner was added, so the full builds have no
+hold figure yet.
+
+## Reduced builds
+
+`syn/reduce_pkg.py` writes a copy of `rtl/elw_pkg.sv` with smaller block sizes
+and a flat file list per build that reads the copy in place of the package.
+The RTL is not changed. The script fails if a size is missing from the package
+or set twice. The sizes are `REDUCED_SIZES` in `syn/syn.mk`.
+
+| Size | Full | Reduced |
+|---|---|---|
+| `NUM_QUEUES` | 1,024 | 64 |
+| `NUM_ONUS` | 256 | 16 |
+| `MAX_GRANTS` | 512 | 32 |
+| `PERIODIC_ENTRIES` | 128 | 16 |
+| `MAP_RECORDS` | 1,024 | 64 |
+| `FH_QUEUES` | 64 | 4 |
+| `EXPECTED_RECORDS` | 5,120 | 1,024 |
+
+`EXPECTED_RECORDS` is 1,024 rather than (`MAX_LEAD` + 2) x `MAX_GRANTS`,
+because the expected-arrival table of `elw_brx` needs a whole number of banks
+of 512 and at least two. The larger table holds every record the reduced
+schedule can make.
+
+These sizes do not bring the top near 30,000 cells. The reduced single build
+has 452,951 cells. Arrays that fall to 4,096 bits or fewer leave the macros
+for flops, so `elw_dba`, `elw_plc` and `elw_rng` grow, and blocks whose size
+is set inside the unit do not shrink at all: the event FIFO of `elw_evt`, the
+window plans of `elw_rng`, the conversion of `elw_cts` and the burst slots of
+`elw_brx`. The full size is covered by `make synth`, not by layout.
+
+The top-level test `smoke` passes on the RTL at the reduced sizes without a
+change to the testbench, which reads the sizes from the same package.
 
 ## Layout
 
-`make pnr` lays out each unit of `elw_top` on its own with the stock OpenROAD
-flow, from one configuration, `syn/pnr/config.mk`, and the SDC above. The full
-design is well past 40,000 cells. The units are built with their default
-parameters, which match the single build. `syn/pnr_check.py` requires no
-router DRC violation and no negative setup or hold slack over both corners.
-No layout has been run on this revision.
+`make pnr` runs the stock OpenROAD flow from one configuration,
+`syn/pnr/config.mk`, and the SDC above, once for each run in `PNR_RUNS`. A
+run is named after the module and the build, with `_reduced` for the reduced
+sizes, for example `elw_evt_single`, `elw_cts_dual` or
+`elw_top_single_reduced`. A dual run sets `NUM_CHANNELS` to 2 on the module.
+The configuration offers every fake macro of the platform, since the RAM
+wrappers pick the shapes.
+
+After the flow, `syn/pnr_report.tcl` loads the routed design as the flow's
+final report does, reads its extracted parasitics, and writes the cells and
+macros without the fill, tap and decap cells, their area, the routed and
+unrouted signal nets, and the worst setup and hold slack of each clock at
+both corners. `syn/pnr_check.py` prints these with the utilization and the
+router DRC count from the flow's metrics. It passes a run with every net
+routed, no router DRC violation and no negative setup or hold slack at either
+corner. It fails on a missing metric, a missing or unparsed line, or a clock
+without all four slacks.
+
+About 30,000 cells route in an hour on this machine, and 60,000 need about
+18 GB, so only runs up to about 40,000 cells are laid out here.
+
+| Run | Cells after synthesis | In the default `PNR_RUNS` |
+|---|---|---|
+| `elw_tod_single` | 7,847 | yes |
+| `elw_evt_single` | 37,211 | yes |
+| `elw_top_single_reduced` | 452,951 | no, too large |
+| `elw_cts_dual` | about 420,000 | no, too large |
+
+The cell counts are those of the flow's synthesis for `elw_evt_single`, of
+`make synth-unit UNIT=elw_tod` for `elw_tod_single` and of `make
+synth-reduced` for the reduced top.
+
+## Gate-level checks
+
+Both checks use the netlist of the reduced single build from `make
+synth-reduced`. `make gate-smoke` runs the top-level test `smoke`, with the
+arguments from `dv/tests/tests.txt`, on the netlist in Verilator with the
+platform's cell models and the macro models. The netlist has no parameters,
+so the copy for the bench gets a `NUM_CHANNELS` parameter that the bench sets.
+`make gate-reset` builds `dv/gate/tb_gate_reset.sv` and the netlist in Icarus
+and starts every flop from X. It holds both resets for 20 core cycles with
+every valid input low and every ready input high, releases them, and then
+requires, over 2,000 core cycles, that no sample of a control output is
+unknown. The control outputs are the AXI4-Lite ready and valid outputs,
+`s_report_tready_o`, `s_coop_tready_o`, `m_verdict_tvalid_o`,
+`m_grant_tvalid_o`, the three receiver strobes of each channel, `irq_o` and
+`frame_start_o`.
