@@ -196,6 +196,25 @@ with `SEED=1` and random initial state (`+verilator+rand+reset+2
 been rerun since hold at the fast corner was added, so the full builds have no
 hold figure yet.
 
+### Fast corner and reduced build
+
+These figures were measured on the RTL of commit 0e24875 with setup at `WC`
+and hold at `BC`, before placement.
+
+| Design | Cells | Macros | Setup `clk_core_i` | Hold `clk_core_i` | Setup `clk_word_i` | Hold `clk_word_i` | Make target |
+|---|---|---|---|---|---|---|---|
+| `elw_tod` | 7,847 | 0 | +1,124.5 ps | +30.8 ps | +948.6 ps | +30.8 ps | `make synth-unit UNIT=elw_tod` |
+| `elw_evt` | 35,882 | 18 | +362.4 ps | +1.6 ps | | | `make synth-unit UNIT=elw_evt` |
+| reduced single top | 452,951 | 43 | +276.9 ps | -1.7 ps, 400 endpoints | +100.8 ps | +7.8 ps | `make synth-reduced` |
+
+Every hold miss of the reduced top is a write data or write address pin of a
+`fakeregfile_64x64` fed straight from a write buffer flop of `elw_dba`,
+`elw_evt`, `elw_rpt` or `elw_sla`. The macro's hold time exceeds the
+clock-to-output time of the flop at the fast corner by up to 1.7 ps with
+ideal clocks. The full builds use `fakeregfile_128x64` for these arrays, where
+`elw_evt` passes with 1.6 ps to spare. Layout inserts hold buffers on such
+paths.
+
 ## Reduced builds
 
 `syn/reduce_pkg.py` writes a copy of `rtl/elw_pkg.sv` with smaller block sizes
