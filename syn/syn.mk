@@ -181,7 +181,8 @@ GATE_CELLS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT
 GATE_SMOKE_ARGS = $(shell awk '$$1 == "smoke" && $$2 == "single" {$$1 = $$2 = $$3 = ""; print}' \
 	dv/tests/tests.txt)
 
-.PHONY: synth-reduced gate-smoke gate-reset
+.PHONY: synth-reduced reduced-test gate-smoke gate-reset
+.SECONDEXPANSION:
 .PRECIOUS: $(REDUCED_DIR)/rtl_%.f
 
 # Write the reduced package and a flat file list per build that reads it
@@ -198,6 +199,27 @@ $(SYN_DIR)/elw_top_%_reduced.v: $(REDUCED_DIR)/rtl_%.f $(wildcard rtl/*.sv rtl/*
 	  test $$? -le 1
 
 synth-reduced: $(foreach build,$(SYN_BUILDS),$(SYN_DIR)/elw_top_$(build)_reduced.v)
+
+# Build the top-level testbench on the RTL at the reduced sizes, for example
+# make reduced-test TEST=smoke BUILD=single
+REDUCED_TOP_DIR = $(REDUCED_DIR)/top_$(BUILD)_$(call test_group,$(TEST))
+$(REDUCED_DIR)/top_%/sim: $(REDUCED_DIR)/rtl_$$(firstword $$(subst _, ,$$*)).f $(TOP_SOURCES)
+	@echo "reduced top $*: building"
+	@mkdir -p $(REDUCED_DIR)/top_$*
+	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(REDUCED_DIR)/top_$* \
+		-DELW_TESTS_$(shell echo $(lastword $(subst _, ,$*)) | tr a-z A-Z) \
+		-f $< -f dv/tb/tb.f --top-module tb_top -o sim \
+		> $(REDUCED_DIR)/top_$*/build.log 2>&1 || (tail -40 $(REDUCED_DIR)/top_$*/build.log; exit 1)
+	@dv/bin/build-top $(REDUCED_DIR)/top_$* $(JOBS) >> $(REDUCED_DIR)/top_$*/build.log 2>&1 \
+		|| (tail -40 $(REDUCED_DIR)/top_$*/build.log; exit 1)
+
+# Run one top-level test on the RTL at the reduced sizes
+reduced-test: $(REDUCED_TOP_DIR)/sim
+	@echo "reduced top $(BUILD) $(TEST): running"
+	@$(REDUCED_TOP_DIR)/sim +test=$(TEST) +seed=$(SEED) +verilator+quiet $(PLUSARGS) \
+		| tee $(REDUCED_TOP_DIR)/$(TEST).log
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(REDUCED_TOP_DIR)/$(TEST).log | tail -1 \
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
 
 # Build the top-level testbench on the netlist of the reduced single build,
 # with the platform's cell models and the macro models. The netlist has no

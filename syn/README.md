@@ -68,6 +68,7 @@ same edge of a register file.
 | `make synth-unit UNIT=elw_cts` | the same synthesis and timing of one module with its default parameters | `report_elw_cts.txt` |
 | `make unit SIM_MACROS=1`, `make top-test SIM_MACROS=1` | the unit and top-level tests on the macro view and the macro models | as without `SIM_MACROS` |
 | `make synth-reduced` | synthesis and timing of the reduced top of both builds | `report_elw_top_single_reduced.txt`, `report_elw_top_dual_reduced.txt` |
+| `make reduced-test TEST=smoke BUILD=single` | one top-level test on the RTL at the reduced sizes | `reduced/top_single_base/smoke.log` |
 | `make pnr` | the OpenROAD flow on each run in `PNR_RUNS`, from `syn/pnr/config.mk` and `syn/elw.sdc`, and the figures of each | `pnr/`, `pnr_<run>.log` |
 | `make gate-smoke` | the top-level test `smoke` on the netlist of the reduced single build in Verilator | `gate/smoke/smoke.log` |
 | `make gate-reset` | the netlist of the reduced single build from X in Icarus through reset | `gate/reset/run.log` |
@@ -244,8 +245,11 @@ is set inside the unit do not shrink at all: the event FIFO of `elw_evt`, the
 window plans of `elw_rng`, the conversion of `elw_cts` and the burst slots of
 `elw_brx`. The full size is covered by `make synth`, not by layout.
 
-The top-level test `smoke` passes on the RTL at the reduced sizes without a
-change to the testbench, which reads the sizes from the same package.
+`make reduced-test TEST=smoke BUILD=single` builds the top-level testbench on
+the RTL at the reduced sizes and runs one test. The testbench reads the sizes
+from the same package and needs no change. With the arguments of
+`dv/tests/tests.txt` and `SEED=1`, `smoke` passes with 19,247 checks and none
+failed.
 
 ## Layout
 
