@@ -283,7 +283,16 @@ About 30,000 cells route in an hour on this machine, and 60,000 need about
 
 The cell counts are those of the flow's synthesis for `elw_evt_single`, of
 `make synth-unit UNIT=elw_tod` for `elw_tod_single` and of `make
-synth-reduced` for the reduced top.
+synth-reduced` for the reduced top. The reduced dual top and the full-size
+`elw_dba` of the dual build have not been synthesized or laid out.
+
+No layout has finished on this revision. `make pnr` on `elw_tod_single` had
+passed placement, clock tree synthesis and global routing and was in
+detailed routing, with 661 open violations in the first pass, when these
+notes were written. `syn/pnr_report.tcl` and `syn/pnr_check.py` were run on
+the floorplan of `elw_evt_single`, where they reported 38,835 cells, 18
+macros, 10,310.6 um2, every one of the 40,530 nets unrouted, and failed the
+run as they should.
 
 ## Gate-level checks
 
@@ -300,3 +309,13 @@ unknown. The control outputs are the AXI4-Lite ready and valid outputs,
 `s_report_tready_o`, `s_coop_tready_o`, `m_verdict_tvalid_o`,
 `m_grant_tvalid_o`, the three receiver strobes of each channel, `irq_o` and
 `frame_start_o`.
+
+Both checks need much memory at the reduced top's 452,951 cells. Icarus compiled the netlist within a 10.5 GB limit after an earlier
+attempt under 8 GB was stopped for memory. `make gate-smoke` has not been run,
+because the Verilator build of the whole netlist was stopped when the shared
+machine ran out of memory, and a lint of the 35,882-cell `elw_evt` netlist
+with the cell models already takes about 1 GB. The reset bench was checked
+against a stand-in `elw_top` whose outputs are fixed, with every output
+known and with three outputs driven to X and Z, and reported 14 passed and
+11 passed with 3 failed.
+
