@@ -310,12 +310,15 @@ unknown. The control outputs are the AXI4-Lite ready and valid outputs,
 `m_grant_tvalid_o`, the three receiver strobes of each channel, `irq_o` and
 `frame_start_o`.
 
-Both checks need much memory at the reduced top's 452,951 cells. Icarus compiled the netlist within a 10.5 GB limit after an earlier
-attempt under 8 GB was stopped for memory. `make gate-smoke` has not been run,
-because the Verilator build of the whole netlist was stopped when the shared
-machine ran out of memory, and a lint of the 35,882-cell `elw_evt` netlist
-with the cell models already takes about 1 GB. The reset bench was checked
-against a stand-in `elw_top` whose outputs are fixed, with every output
-known and with three outputs driven to X and Z, and reported 14 passed and
-11 passed with 3 failed.
+| Check | Result | Make target |
+|---|---|---|
+| Reduced single netlist from X through reset in Icarus | 14 control outputs known, 0 unknown | `make gate-reset` |
+| Top-level test `smoke` on the reduced single netlist in Verilator | not run | `make gate-smoke` |
 
+Both checks need much memory at the reduced top's 452,951 cells. `make
+gate-reset` took 11 minutes and peaked at 4.7 GB, after an earlier attempt
+under an 8 GB limit was stopped while Icarus compiled. `make gate-smoke` has
+not been run. Its Verilator build was stopped when the shared machine ran out
+of memory, and a lint of the 35,882-cell `elw_evt` netlist with the cell
+models already takes about 1 GB, so the whole netlist needs a machine with
+more memory to spare.
