@@ -322,3 +322,8 @@ not been run. Its Verilator build was stopped when the shared machine ran out
 of memory, and a lint of the 35,882-cell `elw_evt` netlist with the cell
 models already takes about 1 GB, so the whole netlist needs a machine with
 more memory to spare.
+
+To show that the reset check can fail, the bench was also run against a
+stand-in `elw_top` whose outputs are constants. It passed 14 of 14 with every
+output at 0, and failed 3 of 14 with `irq_o` and one receiver strobe at X and
+`s_report_tready_o` at Z.
