@@ -16,19 +16,36 @@ SYN_STD_LIB_NAMES := \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib
 SYN_STD_LIBS = $(addprefix $(SYN_DIR)/lib/,$(SYN_STD_LIB_NAMES))
+
+# Fast corner (FF) libraries of the same cells, for hold. The macros have one
+# Liberty file, and OpenSTA keeps a library name once, so the fast corner reads
+# a copy of each under its own library name.
+SYN_BC_LIB_NAMES := $(subst _SS_,_FF_,$(SYN_STD_LIB_NAMES))
+SYN_BC_MACRO_LIBS = $(addprefix $(SYN_DIR)/lib/bc_,$(notdir $(SYN_MACRO_LIBS)))
+SYN_BC_LIBS = $(addprefix $(SYN_DIR)/lib/,$(SYN_BC_LIB_NAMES))
 SYN_MACRO_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/fake*.lib))
 SYN_ENV = TMPDIR=/tmp \
 	ELW_SYN_DIR=$(SYN_DIR) \
 	ELW_STD_LIBS="$(SYN_STD_LIBS)" \
 	ELW_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	ELW_BC_LIBS="$(SYN_BC_LIBS)" \
+	ELW_BC_MACRO_LIBS="$(SYN_BC_MACRO_LIBS)" \
 	ELW_DFF_LIB=$(SYN_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	ELW_ABC_PERIOD=$(SYN_ABC_PERIOD_PS) \
 	ELW_KEEP_LEVELS=2 \
 	ELW_PATH_COUNT=$(SYN_PATHS)
 
-PNR_UNITS ?= elw_regs elw_tod elw_rpt elw_sla elw_dba elw_cts elw_plc elw_rng elw_map elw_brx elw_evt
+PNR_RUNS ?= elw_tod_single elw_evt_single
 
 CHECK_DIR = $(SYN_DIR)/check
+
+# Block sizes of the reduced builds, chosen so that the whole top lands near
+# 30,000 cells. The expected-arrival table keeps two banks of 512, its
+# smallest legal size.
+REDUCED_SIZES ?= NUM_QUEUES=64 NUM_ONUS=16 MAX_GRANTS=32 PERIODIC_ENTRIES=16 \
+	MAP_RECORDS=64 FH_QUEUES=4 EXPECTED_RECORDS=1024
+REDUCED_DIR = $(SYN_DIR)/reduced
+GATE_DIR = $(SYN_DIR)/gate
 
 # Simulate the macro view on the behavioral macro models instead of the plain
 # arrays, for example make unit SIM_MACROS=1 BUILD_DIR=build/macros
@@ -48,6 +65,12 @@ $(SYN_DIR)/lib/%.lib: | syn-flow-home
 	@if [ -f $(ASAP7_LIB_DIR)/$*.lib.gz ]; then gunzip -c $(ASAP7_LIB_DIR)/$*.lib.gz > $@; \
 	  else cp $(ASAP7_LIB_DIR)/$*.lib $@; fi
 
+# Rename the library of a macro for the fast corner
+$(SYN_DIR)/lib/bc_%.lib: | syn-flow-home
+	@mkdir -p $(dir $@)
+	@sed -e '1s/^library *( *\([A-Za-z0-9_]*\) *)/library(\1_bc)/' $(ASAP7_LIB_DIR)/$*.lib > $@
+	@grep -q '^library(.*_bc)' $@ || { echo "no library statement on line 1 of $*.lib"; rm -f $@; exit 1; }
+
 # Synthesize, time and report one design. Arguments are the top module, the
 # file list and the output name. The report is written before the exit status
 # of the report script is passed on, so negative slack still leaves a report.
@@ -57,7 +80,7 @@ $(SYN_ENV) ELW_TOP=$(1) ELW_FILE_LIST=$(2) ELW_NAME=$(3) \
   yosys -c syn/elw_synth.tcl > $(SYN_DIR)/synth_$(3).log 2>&1 \
   || { grep -E "^synth |ERROR|rror:" $(SYN_DIR)/synth_$(3).log | tail -20; exit 2; }; \
 grep -E "^synth " $(SYN_DIR)/synth_$(3).log; \
-echo "synth $(3): OpenSTA at the slow corner, log in $(SYN_DIR)/sta_$(3).log"; \
+echo "synth $(3): OpenSTA, setup at the slow corner and hold at the fast corner, log in $(SYN_DIR)/sta_$(3).log"; \
 $(SYN_ENV) ELW_TOP=$(1) ELW_NAME=$(3) \
   sta -no_init -exit syn/elw_sta.tcl > $(SYN_DIR)/sta_$(3).log 2>&1 \
   || { tail -20 $(SYN_DIR)/sta_$(3).log; exit 2; }; \
@@ -65,19 +88,19 @@ ELW_PATH_COUNT=$(SYN_PATHS) python3 syn/syn_report.py $(SYN_DIR) $(3) $(1) $(ASA
 endef
 
 # Synthesize and time every build at full size
-synth: $(SYN_STD_LIBS)
+synth: $(SYN_STD_LIBS) $(SYN_BC_LIBS) $(SYN_BC_MACRO_LIBS)
 	@status=0; for build in $(SYN_BUILDS); do \
 	  ( $(call syn_run,elw_top,rtl/elw_$$build.f,elw_top_$$build) ); \
 	  result=$$?; \
 	  if [ $$result -gt $$status ]; then status=$$result; fi; \
 	done; \
-	if [ $$status -eq 1 ]; then echo "synth: setup slack is negative, see $(SYN_DIR)/report_*.txt"; fi; \
+	if [ $$status -eq 1 ]; then echo "synth: setup or hold slack is negative, see $(SYN_DIR)/report_*.txt"; fi; \
 	if [ $$status -gt 1 ]; then echo "synth: a step failed, see the logs in $(SYN_DIR)"; fi; \
-	if [ $$status -eq 0 ]; then echo "synth: every build met setup timing"; fi; \
+	if [ $$status -eq 0 ]; then echo "synth: every build met setup and hold timing"; fi; \
 	exit $$status
 
 # Synthesize and time one unit with its default parameters
-synth-unit: $(SYN_STD_LIBS)
+synth-unit: $(SYN_STD_LIBS) $(SYN_BC_LIBS) $(SYN_BC_MACRO_LIBS)
 	@grep -qE "^module $(UNIT)\b" rtl/$(UNIT).sv 2>/dev/null \
 		|| { echo "synth-unit: no module $(UNIT) in rtl/$(UNIT).sv"; exit 2; }
 	@$(call syn_run,$(UNIT),rtl/elw_single.f,$(UNIT))
@@ -111,21 +134,129 @@ synth-check: | syn-flow-home
 		| tee $(CHECK_DIR)/run.log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CHECK_DIR)/run.log | tail -1 | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
 
-# Lay out each unit with the stock flow, one after the other, and check the result
-pnr: | syn-flow-home
+# Lay out each run with the stock flow, one after the other, and check the
+# result. A run is named <module>_<build>, with _reduced for the reduced
+# sizes, for example elw_top_single_reduced or elw_cts_dual. The dual build
+# sets NUM_CHANNELS to 2 on the module.
+pnr: $(REDUCED_DIR)/rtl_single.f | syn-flow-home
 	@mkdir -p $(SYN_DIR)/pnr
-	@passed=0; failed=0; for unit in $(PNR_UNITS); do \
-	  echo "pnr $$unit: OpenROAD flow, log in $(SYN_DIR)/pnr_$$unit.log"; \
-	  if $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$unit \
-	      WORK_HOME=$(abspath $(SYN_DIR))/pnr NUM_CORES=$(SYN_CORES) \
-	      > $(SYN_DIR)/pnr_$$unit.log 2>&1 \
-	    && python3 syn/pnr_check.py $$unit $(abspath $(SYN_DIR))/pnr/logs/asap7/$$unit/base; then \
+	@passed=0; failed=0; for run in $(PNR_RUNS); do \
+	  design=$$(echo $$run | cut -d_ -f1-2); \
+	  build=$$(echo $$run | cut -d_ -f3); \
+	  size=$$(echo $$run | cut -d_ -f4); \
+	  case "$$build" in \
+	    single) params= ;; \
+	    dual) params="NUM_CHANNELS 2" ;; \
+	    *) echo "pnr $$run: no build in the name"; failed=$$((failed + 1)); continue ;; \
+	  esac; \
+	  case "$$size" in \
+	    "") package=$(CURDIR)/rtl/elw_pkg.sv ;; \
+	    reduced) package=$(abspath $(REDUCED_DIR))/elw_pkg.sv ;; \
+	    *) echo "pnr $$run: unknown size $$size"; failed=$$((failed + 1)); continue ;; \
+	  esac; \
+	  flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$design DESIGN_NICKNAME=$$run \
+	    ELW_PKG_FILE=$$package WORK_HOME=$(abspath $(SYN_DIR))/pnr NUM_CORES=$(SYN_CORES)"; \
+	  echo "pnr $$run: OpenROAD flow on $$design, log in $(SYN_DIR)/pnr_$$run.log"; \
+	  if $$flow VERILOG_TOP_PARAMS="$$params" > $(SYN_DIR)/pnr_$$run.log 2>&1 \
+	    && $$flow VERILOG_TOP_PARAMS="$$params" run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	      RUN_LOG_NAME_STEM=elw_figures ELW_PNR_FIGURES=$(abspath $(SYN_DIR))/pnr/figures_$$run.txt \
+	      >> $(SYN_DIR)/pnr_$$run.log 2>&1 \
+	    && python3 syn/pnr_check.py $$run $(abspath $(SYN_DIR))/pnr/logs/asap7/$$run/base \
+	      $(abspath $(SYN_DIR))/pnr/figures_$$run.txt; then \
 	    passed=$$((passed + 1)); \
 	  else \
-	    tail -5 $(SYN_DIR)/pnr_$$unit.log; \
+	    tail -5 $(SYN_DIR)/pnr_$$run.log; \
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# ---------------------------------------------------------------------------
+# Reduced builds for layout and the gate-level checks
+# ---------------------------------------------------------------------------
+
+GATE_CELLS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_SMOKE_ARGS = $(shell awk '$$1 == "smoke" && $$2 == "single" {$$1 = $$2 = $$3 = ""; print}' \
+	dv/tests/tests.txt)
+
+.PHONY: synth-reduced reduced-test gate-smoke gate-reset
+.SECONDEXPANSION:
+.PRECIOUS: $(REDUCED_DIR)/rtl_%.f
+
+# Write the reduced package and a flat file list per build that reads it
+$(REDUCED_DIR)/rtl_%.f: rtl/elw_pkg.sv $(wildcard rtl/*.f) syn/reduce_pkg.py
+	@mkdir -p $(REDUCED_DIR)
+	@python3 syn/reduce_pkg.py --list rtl/elw_$*.f $@ \
+		rtl/elw_pkg.sv $(REDUCED_DIR)/elw_pkg.sv $(REDUCED_SIZES) > $(REDUCED_DIR)/sizes_$*.log
+
+# Synthesize and time the reduced top of one build. A timing miss still leaves
+# the netlist for the gate-level checks, so only a failed step stops here.
+$(SYN_DIR)/elw_top_%_reduced.v: $(REDUCED_DIR)/rtl_%.f $(wildcard rtl/*.sv rtl/*.svh) \
+		$(SYN_STD_LIBS) $(SYN_BC_LIBS) $(SYN_BC_MACRO_LIBS)
+	@( $(call syn_run,elw_top,$(REDUCED_DIR)/rtl_$*.f,elw_top_$*_reduced) ); \
+	  test $$? -le 1
+
+synth-reduced: $(foreach build,$(SYN_BUILDS),$(SYN_DIR)/elw_top_$(build)_reduced.v)
+
+# Build the top-level testbench on the RTL at the reduced sizes, for example
+# make reduced-test TEST=smoke BUILD=single
+REDUCED_TOP_DIR = $(REDUCED_DIR)/top_$(BUILD)_$(call test_group,$(TEST))
+$(REDUCED_DIR)/top_%/sim: $(REDUCED_DIR)/rtl_$$(firstword $$(subst _, ,$$*)).f $(TOP_SOURCES)
+	@echo "reduced top $*: building"
+	@mkdir -p $(REDUCED_DIR)/top_$*
+	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(REDUCED_DIR)/top_$* \
+		-DELW_TESTS_$(shell echo $(lastword $(subst _, ,$*)) | tr a-z A-Z) \
+		-f $< -f dv/tb/tb.f --top-module tb_top -o sim \
+		> $(REDUCED_DIR)/top_$*/build.log 2>&1 || (tail -40 $(REDUCED_DIR)/top_$*/build.log; exit 1)
+	@dv/bin/build-top $(REDUCED_DIR)/top_$* $(JOBS) >> $(REDUCED_DIR)/top_$*/build.log 2>&1 \
+		|| (tail -40 $(REDUCED_DIR)/top_$*/build.log; exit 1)
+
+# Run one top-level test on the RTL at the reduced sizes
+reduced-test: $(REDUCED_TOP_DIR)/sim
+	@echo "reduced top $(BUILD) $(TEST): running"
+	@$(REDUCED_TOP_DIR)/sim +test=$(TEST) +seed=$(SEED) +verilator+quiet $(PLUSARGS) \
+		| tee $(REDUCED_TOP_DIR)/$(TEST).log
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(REDUCED_TOP_DIR)/$(TEST).log | tail -1 \
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
+
+# Build the top-level testbench on the netlist of the reduced single build,
+# with the platform's cell models and the macro models. The netlist has no
+# parameters, so the copy for the bench gets the channel count that the bench
+# sets.
+$(GATE_DIR)/smoke/sim: $(SYN_DIR)/elw_top_single_reduced.v $(wildcard dv/tb/* dv/tests/*.svh dv/macro/*)
+	@echo "gate smoke: building"
+	@mkdir -p $(GATE_DIR)/smoke
+	@sed -e 's/^module elw_top(/module elw_top #(parameter int unsigned NUM_CHANNELS = 1) (/' \
+		$< > $(GATE_DIR)/elw_top_single_reduced.v
+	@grep -q "^module elw_top #(parameter" $(GATE_DIR)/elw_top_single_reduced.v \
+		|| { echo "gate smoke: no module elw_top in $<"; exit 1; }
+	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(GATE_DIR)/smoke -DELW_TESTS_BASE \
+		+incdir+rtl $(REDUCED_DIR)/elw_pkg.sv $(GATE_DIR)/elw_top_single_reduced.v \
+		$(GATE_CELLS) -y dv/macro -f dv/tb/tb.f --top-module tb_top -o sim \
+		> $(GATE_DIR)/smoke/build.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
+	@dv/bin/build-top $(GATE_DIR)/smoke $(JOBS) >> $(GATE_DIR)/smoke/build.log 2>&1 \
+		|| (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
+
+# Run the top-level test smoke on the netlist of the reduced single build
+gate-smoke: $(GATE_DIR)/smoke/sim
+	@test -n "$(GATE_SMOKE_ARGS)" || { echo "gate smoke: no smoke line for single in dv/tests/tests.txt"; exit 1; }
+	@echo "gate smoke: running with $(GATE_SMOKE_ARGS)"
+	@$(GATE_DIR)/smoke/sim +test=smoke +seed=$(SEED) +verilator+quiet $(GATE_SMOKE_ARGS) \
+		| tee $(GATE_DIR)/smoke/smoke.log
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/smoke/smoke.log | tail -1 \
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
+
+# Start the netlist of the reduced single build from X in Icarus, release the
+# resets and require every control output to be known
+gate-reset: $(SYN_DIR)/elw_top_single_reduced.v
+	@mkdir -p $(GATE_DIR)/reset
+	@echo "gate reset: building in Icarus"
+	@iverilog -g2012 -DSYNTHESIS -I rtl -o $(GATE_DIR)/reset/sim -s tb_gate_reset \
+		dv/gate/tb_gate_reset.sv $< $(GATE_CELLS) -y dv/macro -Y .sv \
+		> $(GATE_DIR)/reset/build.log 2>&1 || (tail -40 $(GATE_DIR)/reset/build.log; exit 1)
+	@echo "gate reset: running"
+	@vvp -n $(GATE_DIR)/reset/sim | tee $(GATE_DIR)/reset/run.log
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/reset/run.log | tail -1 \
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$'

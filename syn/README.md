@@ -1,7 +1,8 @@
 # Synthesis and timing
 
 The design is synthesized for the ASAP7 predictive PDK with Yosys through
-`read_slang` and timed with OpenSTA at the slow corner. Every library, LEF and
+`read_slang` and timed with OpenSTA, setup at the slow corner (`WC`, the SS
+libraries) and hold at the fast corner (`BC`, the FF libraries). Every library, LEF and
 map file is read from `$FLOW_HOME`, and nothing from the platform is copied
 into the repository.
 
@@ -66,7 +67,11 @@ same edge of a register file.
 | `make synth` | synthesis and timing of both builds at full size | `report_elw_top_single.txt`, `report_elw_top_dual.txt` |
 | `make synth-unit UNIT=elw_cts` | the same synthesis and timing of one module with its default parameters | `report_elw_cts.txt` |
 | `make unit SIM_MACROS=1`, `make top-test SIM_MACROS=1` | the unit and top-level tests on the macro view and the macro models | as without `SIM_MACROS` |
-| `make pnr` | the OpenROAD flow on each unit in turn, or on the units in `PNR_UNITS`, from `syn/pnr/config.mk` and `syn/elw.sdc` | `pnr/` |
+| `make synth-reduced` | synthesis and timing of the reduced top of both builds | `report_elw_top_single_reduced.txt`, `report_elw_top_dual_reduced.txt` |
+| `make reduced-test TEST=smoke BUILD=single` | one top-level test on the RTL at the reduced sizes | `reduced/top_single_base/smoke.log` |
+| `make pnr` | the OpenROAD flow on each run in `PNR_RUNS`, from `syn/pnr/config.mk` and `syn/elw.sdc`, and the figures of each | `pnr/`, `pnr_<run>.log` |
+| `make gate-smoke` | the top-level test `smoke` on the netlist of the reduced single build in Verilator | `gate/smoke/smoke.log` |
+| `make gate-reset` | the netlist of the reduced single build from X in Icarus through reset | `gate/reset/run.log` |
 
 `make synth-check` elaborates both builds to find the RAM configurations, so a
 new wrapper instance is covered without editing the test. Each configuration
@@ -85,16 +90,26 @@ slow corner (SS) RVT library, and maps the logic with ABC at a delay target of
 `&fraig` step left out, because that step ran for many minutes on the
 multipliers of `elw_cts`. Buffering and gate sizing follow the mapping.
 
+`syn/elw_sta.tcl` reads the slow corner libraries for `WC` and the fast
+corner libraries for `BC`. The macros have a single Liberty file, and OpenSTA
+keeps each library name once, so the fast corner reads a copy of each macro
+library under a name ending in `_bc`. Both corners see the same macro timing.
+
 `syn/syn_report.py` reads the cell statistics, the constraint check and the
 timing results and writes `report_<design>.txt`. It lists cells, area and
 macros per top-level instance, each macro with its LEF size, and for each clock
-the worst setup slack, the failing endpoints per instance, the worst path into
+the worst setup slack at `WC` and the worst hold slack at `BC`. For each clock
+and check it gives the failing endpoints per instance, the worst path into
 each instance, and the 20 worst paths (one per end register) with start, end,
 slack, cell count, the hierarchy crossed and the slowest stage. It exits 0
-when setup timing is met and 1 on negative slack, and writes the report in
-both cases. It exits 2 without a report on a missing file, a missing LEF, an
-unconstrained endpoint that a reset does not explain, or any log or report
-line it does not recognize.
+when setup and hold are met and 1 on negative slack, and writes the report in
+both cases. It exits 2 without a report on a missing file, a missing LEF, a
+clock without both checks, an unconstrained endpoint that a reset does not
+explain, or any log or report line it does not recognize. The fast corner
+library gives the XOR, XNOR and half-adder cells an extra non-unate arc that
+the slow corner library lacks, and OpenSTA warns about each. The script
+accepts these warnings, because both corners share the positive and negative
+arcs of those cells.
 
 ## Constraints
 
@@ -178,14 +193,137 @@ endpoint is unconstrained.
 These checks ran on commit 6000c60, before the units were pipelined for
 timing, and have not been rerun on this revision. The top-level tests ran
 with `SEED=1` and random initial state (`+verilator+rand+reset+2
-+verilator+seed+1`). Hold timing, the fast corner,
-layout and simulation of the synthesized netlist have not been run.
++verilator+seed+1`). The figures above are setup only. `make synth` has not
+been rerun since hold at the fast corner was added, so the full builds have no
+hold figure yet.
+
+### Fast corner and reduced build
+
+These figures were measured on the RTL of commit 0e24875 with setup at `WC`
+and hold at `BC`, before placement.
+
+| Design | Cells | Macros | Setup `clk_core_i` | Hold `clk_core_i` | Setup `clk_word_i` | Hold `clk_word_i` | Make target |
+|---|---|---|---|---|---|---|---|
+| `elw_tod` | 7,847 | 0 | +1,124.5 ps | +30.8 ps | +948.6 ps | +30.8 ps | `make synth-unit UNIT=elw_tod` |
+| `elw_evt` | 35,882 | 18 | +362.4 ps | +1.6 ps | | | `make synth-unit UNIT=elw_evt` |
+| reduced single top | 452,951 | 43 | +276.9 ps | -1.7 ps, 400 endpoints | +100.8 ps | +7.8 ps | `make synth-reduced` |
+
+Every hold miss of the reduced top is a write data or write address pin of a
+`fakeregfile_64x64` fed straight from a write buffer flop of `elw_dba`,
+`elw_evt`, `elw_rpt` or `elw_sla`. The macro's hold time exceeds the
+clock-to-output time of the flop at the fast corner by up to 1.7 ps with
+ideal clocks. The full builds use `fakeregfile_128x64` for these arrays, where
+`elw_evt` passes with 1.6 ps to spare. Layout inserts hold buffers on such
+paths.
+
+## Reduced builds
+
+`syn/reduce_pkg.py` writes a copy of `rtl/elw_pkg.sv` with smaller block sizes
+and a flat file list per build that reads the copy in place of the package.
+The RTL is not changed. The script fails if a size is missing from the package
+or set twice. The sizes are `REDUCED_SIZES` in `syn/syn.mk`.
+
+| Size | Full | Reduced |
+|---|---|---|
+| `NUM_QUEUES` | 1,024 | 64 |
+| `NUM_ONUS` | 256 | 16 |
+| `MAX_GRANTS` | 512 | 32 |
+| `PERIODIC_ENTRIES` | 128 | 16 |
+| `MAP_RECORDS` | 1,024 | 64 |
+| `FH_QUEUES` | 64 | 4 |
+| `EXPECTED_RECORDS` | 5,120 | 1,024 |
+
+`EXPECTED_RECORDS` is 1,024 rather than (`MAX_LEAD` + 2) x `MAX_GRANTS`,
+because the expected-arrival table of `elw_brx` needs a whole number of banks
+of 512 and at least two. The larger table holds every record the reduced
+schedule can make.
+
+These sizes do not bring the top near 30,000 cells. The reduced single build
+has 452,951 cells. Arrays that fall to 4,096 bits or fewer leave the macros
+for flops, so `elw_dba`, `elw_plc` and `elw_rng` grow, and blocks whose size
+is set inside the unit do not shrink at all: the event FIFO of `elw_evt`, the
+window plans of `elw_rng`, the conversion of `elw_cts` and the burst slots of
+`elw_brx`. The full size is covered by `make synth`, not by layout.
+
+`make reduced-test TEST=smoke BUILD=single` builds the top-level testbench on
+the RTL at the reduced sizes and runs one test. The testbench reads the sizes
+from the same package and needs no change. With the arguments of
+`dv/tests/tests.txt` and `SEED=1`, `smoke` passes with 19,247 checks and none
+failed.
 
 ## Layout
 
-`make pnr` lays out each unit of `elw_top` on its own with the stock OpenROAD
-flow, from one configuration, `syn/pnr/config.mk`, and the SDC above. The full
-design is well past 40,000 cells. The units are built with their default
-parameters, which match the single build. `syn/pnr_check.py` requires no
-router DRC violation and no negative setup or hold slack over both corners.
-No layout has been run on this revision.
+`make pnr` runs the stock OpenROAD flow from one configuration,
+`syn/pnr/config.mk`, and the SDC above, once for each run in `PNR_RUNS`. A
+run is named after the module and the build, with `_reduced` for the reduced
+sizes, for example `elw_evt_single`, `elw_cts_dual` or
+`elw_top_single_reduced`. A dual run sets `NUM_CHANNELS` to 2 on the module.
+The configuration offers every fake macro of the platform, since the RAM
+wrappers pick the shapes.
+
+After the flow, `syn/pnr_report.tcl` loads the routed design as the flow's
+final report does, reads its extracted parasitics, and writes the cells and
+macros without the fill, tap and decap cells, their area, the routed and
+unrouted signal nets, and the worst setup and hold slack of each clock at
+both corners. `syn/pnr_check.py` prints these with the utilization and the
+router DRC count from the flow's metrics. It passes a run with every net
+routed, no router DRC violation and no negative setup or hold slack at either
+corner. It fails on a missing metric, a missing or unparsed line, or a clock
+without all four slacks.
+
+About 30,000 cells route in an hour on this machine, and 60,000 need about
+18 GB, so only runs up to about 40,000 cells are laid out here.
+
+| Run | Cells after synthesis | In the default `PNR_RUNS` |
+|---|---|---|
+| `elw_tod_single` | 7,847 | yes |
+| `elw_evt_single` | 37,211 | yes |
+| `elw_top_single_reduced` | 452,951 | no, too large |
+| `elw_cts_dual` | about 420,000 | no, too large |
+
+The cell counts are those of the flow's synthesis for `elw_evt_single`, of
+`make synth-unit UNIT=elw_tod` for `elw_tod_single` and of `make
+synth-reduced` for the reduced top. The reduced dual top and the full-size
+`elw_dba` of the dual build have not been synthesized or laid out.
+
+No layout has finished on this revision. `make pnr` on `elw_tod_single` had
+passed placement, clock tree synthesis and global routing and was in
+detailed routing, with 661 open violations in the first pass, when these
+notes were written. `syn/pnr_report.tcl` and `syn/pnr_check.py` were run on
+the floorplan of `elw_evt_single`, where they reported 38,835 cells, 18
+macros, 10,310.6 um2, every one of the 40,530 nets unrouted, and failed the
+run as they should.
+
+## Gate-level checks
+
+Both checks use the netlist of the reduced single build from `make
+synth-reduced`. `make gate-smoke` runs the top-level test `smoke`, with the
+arguments from `dv/tests/tests.txt`, on the netlist in Verilator with the
+platform's cell models and the macro models. The netlist has no parameters,
+so the copy for the bench gets a `NUM_CHANNELS` parameter that the bench sets.
+`make gate-reset` builds `dv/gate/tb_gate_reset.sv` and the netlist in Icarus
+and starts every flop from X. It holds both resets for 20 core cycles with
+every valid input low and every ready input high, releases them, and then
+requires, over 2,000 core cycles, that no sample of a control output is
+unknown. The control outputs are the AXI4-Lite ready and valid outputs,
+`s_report_tready_o`, `s_coop_tready_o`, `m_verdict_tvalid_o`,
+`m_grant_tvalid_o`, the three receiver strobes of each channel, `irq_o` and
+`frame_start_o`.
+
+| Check | Result | Make target |
+|---|---|---|
+| Reduced single netlist from X through reset in Icarus | 14 control outputs known, 0 unknown | `make gate-reset` |
+| Top-level test `smoke` on the reduced single netlist in Verilator | not run | `make gate-smoke` |
+
+Both checks need much memory at the reduced top's 452,951 cells. `make
+gate-reset` took 11 minutes and peaked at 4.7 GB, after an earlier attempt
+under an 8 GB limit was stopped while Icarus compiled. `make gate-smoke` has
+not been run. Its Verilator build was stopped when the shared machine ran out
+of memory, and a lint of the 35,882-cell `elw_evt` netlist with the cell
+models already takes about 1 GB, so the whole netlist needs a machine with
+more memory to spare.
+
+To show that the reset check can fail, the bench was also run against a
+stand-in `elw_top` whose outputs are constants. It passed 14 of 14 with every
+output at 0, and failed 3 of 14 with `irq_o` and one receiver strobe at X and
+`s_report_tready_o` at Z.
