@@ -936,7 +936,9 @@ zero bytes), ``UNKNOWN_QUEUE`` (no fronthaul entry of the queue on any
 channel), ``TIME_INVALID``, ``TIME_STEPPED`` (a step, load or slew is crossing,
 or a snapshot with a new step count landed while the request was converted),
 ``DEADLINE_PAST``, ``BEYOND_HORIZON`` (more than ``2^31`` ns away),
-``RATE_EXCEEDED``, then the occurrence choice.
+``RATE_EXCEEDED``, then the occurrence choice. A request in flight when the
+blocked bits change may be rejected with ``BLOCKING_CHANGED`` instead of the
+occurrence choice, as described below.
 
 The deadline becomes a receiver word with the latest snapshot. Let ``delta``
 be the deadline less the snapshot's time of day in ns, with the seconds taken
@@ -985,11 +987,44 @@ verdict      The first cycle in which ``m_verdict_tvalid`` is high with the
              request's verdict beat on ``m_verdict_tdata``.
 ===========  ===============================================================
 
+The verdict cycle is at most 64 cycles after arrival, not counting the
+cycles in which ``m_verdict_tvalid`` is high and ``m_verdict_tready`` is low.
+While the verdict port is always ready this is a plain bound of 64 cycles.
 An admitted request is inserted in an earlier cycle than its verdict cycle,
-and insertion never waits for ``m_verdict_tready``. The verdict cycle is at
-most 64 cycles after arrival while ``m_verdict_tready`` is high from arrival
-to verdict. A test can therefore bound the insertion delay, which must stay
-within 2,000 cycles of arrival, by the verdict delay.
+and insertion never waits for ``m_verdict_tready``. A test can therefore
+bound the insertion delay, which must stay within 2,000 cycles of arrival, by
+the verdict delay.
+
+The occurrence choice of a request is made in one cycle, its choice cycle.
+For an admitted request this is its insertion cycle. When no other verdict
+waits in the verdict buffer, the verdict cycle is two cycles after the choice
+cycle. A request whose chosen frame is sealed in its choice cycle is tried
+once more and gets a later choice cycle.
+
+Requests in flight when the blocked bits change
+  The blocked bits of the occurrences change in two ways. The cooperative
+  path takes a new ``DRIFT_MARGIN`` value at the first frame tick after the
+  write, as every other register, and a write of the value already in force
+  changes nothing. A quiet slice planned in frame ``f`` changes them when
+  ``f`` lies from the receiver frame up to 17 frames after it, because the
+  footprints of the frames ``f - 1`` to ``f + 1`` are compared with it. Plans
+  normally lie further ahead. The cycle in which the change reaches the
+  cooperative path is the change cycle.
+
+  Every request that arrived at or before the change cycle and whose choice
+  cycle comes after it is rejected with ``BLOCKING_CHANGED`` in place of the
+  occurrence choice. A request that fails an earlier check keeps that check's
+  reason. A request whose choice cycle is at or before the change cycle keeps
+  the outcome of the blocked bits from before the change. From the cycle
+  after the change cycle, the request port takes no beat until the blocked
+  bits of the 16 frames after the receiver frame follow the change, at most
+  2,000 cycles later. Every request that arrives after the change cycle is
+  therefore judged against the new margin and slices. The DU may send a
+  request rejected with ``BLOCKING_CHANGED`` again.
+
+  A booking written at or before the change cycle stays. When its occurrence
+  then meets a quiet slice, placement suspends the occurrence as the reserved
+  list describes, so no admitted booking lands under a slice.
 
 A first beat with ``tlast`` high is a whole request and arrives with that beat.
 A second beat with ``tlast`` low also ends the request. It arrives with that

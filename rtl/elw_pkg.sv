@@ -132,16 +132,17 @@ package elw_pkg;
   } coop_req1_t;
 
   typedef enum logic [3:0] {
-    REASON_ADMITTED       = 4'd0,
-    REASON_UNKNOWN_QUEUE  = 4'd1,
-    REASON_MALFORMED      = 4'd2,
-    REASON_TIME_INVALID   = 4'd3,
-    REASON_TIME_STEPPED   = 4'd4,
-    REASON_DEADLINE_PAST  = 4'd5,
-    REASON_BEYOND_HORIZON = 4'd6,
-    REASON_NO_ROOM        = 4'd7,
-    REASON_BLOCKED        = 4'd8,
-    REASON_RATE_EXCEEDED  = 4'd9
+    REASON_ADMITTED         = 4'd0,
+    REASON_UNKNOWN_QUEUE    = 4'd1,
+    REASON_MALFORMED        = 4'd2,
+    REASON_TIME_INVALID     = 4'd3,
+    REASON_TIME_STEPPED     = 4'd4,
+    REASON_DEADLINE_PAST    = 4'd5,
+    REASON_BEYOND_HORIZON   = 4'd6,
+    REASON_NO_ROOM          = 4'd7,
+    REASON_BLOCKED          = 4'd8,
+    REASON_RATE_EXCEEDED    = 4'd9,
+    REASON_BLOCKING_CHANGED = 4'd10
   } verdict_reason_e;
 
   typedef struct packed {
