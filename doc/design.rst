@@ -279,6 +279,20 @@ one cycle after the request and holds until the next read. A two-port read of
 the word written in the same cycle returns the old word, so every
 read-modify-write pipeline forwards its own pending writes.
 
+In the synthesis view an array of more than 4,096 bits, or one whose user
+sets ``ON_MACROS``, is tiled onto the ASAP7 fake macros. The tiles enable
+every macro in every cycle, so no request or address compare reaches a macro
+enable. A one-port RAM steers a write to its macro row through the write
+enable alone. A two-port RAM holds each write for a cycle and compares the
+read address with the held one. The compare result, the read flag and a copy
+of the held word are registered, and the output picks the macro word, the
+held word or the last word read with these registered selects. A read that
+meets the held write on the same edge gets undefined macro data, which the
+select discards. The read address still reaches every macro of a column
+from the user's logic. Registering it per macro row would add a cycle of
+read latency to every user of the wrappers, so users with a wide RAM keep
+the logic in front of the address short, as the booking store does below.
+
 =================================  ==========  =========  ======
 Storage                            Entries     Kind       Unit
 =================================  ==========  =========  ======
@@ -402,7 +416,18 @@ horizon, the sequencer closes the request port, lets the requests in flight
 finish and waits for the passes. A pass takes about 65 cycles, so after a
 commit the port stays closed about 1,100 cycles longer (``make unit-cts``).
 Plans normally lie beyond the horizon, and their passes run beside the
-requests. The compare stage reads the blocked bits of the request's slot
+requests.
+
+A change of ``DRIFT_MARGIN``, or a plan that marks a frame inside the
+horizon, can reach requests that have already read their blocked bits.
+``elw_cts_blocks`` flags the cycle of such a change, and the sequencer then
+holds a stale mark until no request is in flight. The port closes in the
+next cycle through the pass marks, so the mark covers exactly the requests
+that arrived by the change. The decide stage turns the occurrence choice of
+every request it sees under the mark into ``BLOCKING_CHANGED``, after the
+credit check, and writes nothing. The mark is a register, so the decision
+keeps its timing. The unit bench measures the port closed for 1,111 cycles
+after a margin change and 92 cycles after a plan that marks one frame. The compare stage reads the blocked bits of the request's slot
 with its descriptors and turns the row by the receiver frame of the issue
 cycle, so the request pipeline keeps its stages and latencies.
 
@@ -442,6 +467,35 @@ read data holds until the write that follows it. While lookups or sweeps
 wait, requests take two of every three reads. A read in the cycle of a
 write returns the old row, and the compare and decide stages apply the
 previous cycle's write to it from a one-entry write log.
+
+The read choice, which operation issues and which slot it reads, is made by
+``elw_cts_issue``. The store instantiates it once for the pipeline and once
+more for every row RAM, and each copy drives only the read and address of its
+own RAM. The module carries a ``keep_hierarchy`` attribute, because synthesis
+would otherwise merge the identical copies back into one net that drives every
+macro of the store.
+
+The region descriptors, 60 bits for each queue slot, channel and region
+slot, are read one slot at a time, so they sit in ``elw_ram_1r1w`` with
+``ON_MACROS`` set, one 64-word macro each, although each array is below the
+flop limit. The arrays below stay in flops, because a cycle needs them whole
+or through more ports than a macro has.
+
+=====================================  =========================================================
+Array                                  Reason for flops
+=====================================  =========================================================
+slot queues and valid bits             every request and every slot search compares all 64 slots
+region valid bits, kept bits           every slot's bits form the known slots in each cycle, and
+                                       the retire step updates all of them at once
+entry-to-slot maps, current and saved  the match pass copies and clears them whole, and each
+                                       channel's lookup and lost booking read them in one cycle
+credit mirror, outstanding, sealed     admission, release and debit update the outstanding count
+                                       of three slots in one cycle, and the install search reads
+                                       every outstanding count as zero or not
+window slices, 32 per channel          a blocking pass reads the slices of three frames at once
+conversion stages                      pipeline registers of the 24-cycle conversion, not arrays
+verdict buffer                         16 entries of 64 bits, a quarter of the smallest macro
+=====================================  =========================================================
 
 The compare stage holds the adders on the region descriptors rather than on
 the row read. It forms, per region, the booked words that still leave room

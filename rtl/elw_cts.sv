@@ -140,6 +140,8 @@ module elw_cts
   logic [SLOT_W-1:0] blocks_slot;
   logic desc_free;
   logic blocks_urgent;
+  logic blocks_changed;
+  logic blocks_stale;
   logic [BOOKING_HORIZON-1:0] blocked[NUM_CHANNELS][FH_REGIONS_PER_QUEUE];
 
   // Tables
@@ -292,6 +294,8 @@ module elw_cts
       .hold_o              (hold),
       .exclusive_o         (exclusive),
       .blocks_urgent_i     (blocks_urgent),
+      .blocks_changed_i    (blocks_changed),
+      .blocks_stale_o      (blocks_stale),
       .commit_accepted_i   (commit_accepted_i),
       .commit_frame_i      (commit_frame_i),
       .commit_limit_valid_o(commit_limit_valid),
@@ -398,7 +402,8 @@ module elw_cts
       .request_read_i    (desc_read),
       .request_slot_i    (desc_slot),
       .blocked_o         (blocked),
-      .urgent_o          (blocks_urgent)
+      .urgent_o          (blocks_urgent),
+      .changed_o         (blocks_changed)
   );
 
   // ---------------------------------------------------------------------------
@@ -434,6 +439,7 @@ module elw_cts
       .commit_limit_valid_i(commit_limit_valid),
       .commit_limit_frame_i(commit_limit_frame),
       .blocked_i           (blocked),
+      .blocked_stale_i     (blocks_stale),
       .slot_valid_i        (slot_valid),
       .slot_queue_i        (slot_queue),
       .slot_known_i        (slot_known),

@@ -37,7 +37,10 @@ module elw_cts_blocks
     output logic [BOOKING_HORIZON-1:0] blocked_o     [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
     // A frame that a booking can see waits for its pass
-    output logic urgent_o
+    output logic urgent_o,
+
+    // The margin or a plan changes the blocked bits of a frame that a booking can see
+    output logic changed_o
 );
 
   `include "elw_assert.svh"
@@ -91,6 +94,7 @@ module elw_cts_blocks
   logic frame_moved;
   logic frame_stepped;
   logic redo_all;
+  logic plan_visible;
 
   // Pass over every slot for one frame
   logic pass_active_q;
@@ -118,6 +122,23 @@ module elw_cts_blocks
   assign frame_stepped = rx_frame_i == rx_frame_q + 1'b1;
   assign redo_all = timeline_restart_i || commit_active_i || (drift_margin_i != margin_q) ||
       (frame_moved && !frame_stepped);
+
+  // Flag a change that requests in flight must not see past
+  always_comb begin
+    frame_t ahead;
+
+    plan_visible = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int n = -1; n <= 1; n++) begin
+        ahead = plan_frame_i[c] + frame_t'(n) - rx_frame_i;
+        if (plan_valid_i[c] && (ahead >= 32'd1) && (ahead <= 32'(LANES))) begin
+          plan_visible = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign changed_o = (drift_margin_i != margin_q) || plan_visible;
 
   // ---------------------------------------------------------------------------
   // Frames to pass over

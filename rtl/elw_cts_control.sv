@@ -31,7 +31,9 @@ module elw_cts_control
     output logic exclusive_o,
 
     // Blocking passes over frames that a booking can see
-    input logic blocks_urgent_i,
+    input  logic blocks_urgent_i,
+    input  logic blocks_changed_i,
+    output logic blocks_stale_o,
 
     // Commit
     input logic commit_accepted_i,
@@ -112,6 +114,7 @@ module elw_cts_control
   logic restart_pending_q;
   logic commit_hold_q;
   logic time_blocked_q;
+  logic blocks_stale_q;
   logic exclusive_needed;
   logic seal_finish;
   logic restart_finish;
@@ -374,6 +377,7 @@ module elw_cts_control
       end
       time_blocked_q <= 1'b0;
       base_moved_q   <= 1'b0;
+      blocks_stale_q <= 1'b0;
     end else begin
       state_q <= state_d;
       channel_q <= channel_d;
@@ -449,6 +453,14 @@ module elw_cts_control
         boundary_known_q <= 1'b0;
       end
 
+      // Mark the requests in flight at a change of the blocked bits. The
+      // request port closes in the next cycle, so the mark ends when they are done.
+      if (blocks_changed_i) begin
+        blocks_stale_q <= 1'b1;
+      end else if (drained_i) begin
+        blocks_stale_q <= 1'b0;
+      end
+
       if (timeline_restart_i) begin
         time_blocked_q <= 1'b1;
       end else if (snapshot_update_i && snapshot_valid_i) begin
@@ -458,6 +470,7 @@ module elw_cts_control
   end
 
   assign time_blocked_o = time_blocked_q;
+  assign blocks_stale_o = blocks_stale_q;
   assign seal_known_o = seal_known_q;
   assign seal_frame_o = seal_frame_q;
   assign base_known_o = base_known_q;

@@ -27,6 +27,7 @@ module elw_cts_decide
     input logic signed     [     HEADROOM_W-1:0] headroom_i,
     input logic signed     [     HEADROOM_W-1:0] need_i,
     input logic            [   NUM_CHANNELS-1:0] sealed_i,
+    input logic                                  stale_i,
 
     // Sweep in its write cycle
     input logic                            sweep_i,
@@ -119,6 +120,8 @@ module elw_cts_decide
       reason_o = reason_i;
     end else if (!rate_ok) begin
       reason_o = REASON_RATE_EXCEEDED;
+    end else if (stale_i) begin
+      reason_o = REASON_BLOCKING_CHANGED;
     end else if (found) begin
       reason_o = REASON_ADMITTED;
       admit_o  = request_i && !raced;

@@ -17,4 +17,11 @@ package elw_cts_pkg;
     len_t                     length;
   } region_desc_t;
 
+  // Operation on the booking store's read port
+  typedef enum logic [1:0] {
+    OP_REQUEST = 2'd0,
+    OP_LOOKUP  = 2'd1,
+    OP_SWEEP   = 2'd2
+  } op_kind_e;
+
 endpackage

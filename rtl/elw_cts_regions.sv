@@ -534,8 +534,9 @@ module elw_cts_regions
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_desc
     for (genvar r = 0; r < REGIONS; r++) begin : g_region
       elw_ram_1r1w #(
-          .WIDTH($bits(region_desc_t)),
-          .DEPTH(SLOTS)
+          .WIDTH    ($bits(region_desc_t)),
+          .DEPTH    (SLOTS),
+          .ON_MACROS(1'b1)
       ) u_desc (
           .clk_i(clk_i),
           .rst_ni(rst_ni),

@@ -48,6 +48,7 @@ module elw_cts_store
 
     // Occurrences under a slice, bit k for the receiver frame at issue plus k + 1
     input logic [BOOKING_HORIZON-1:0] blocked_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
+    input logic blocked_stale_i,
 
     // Match and region tables
     input logic [FH_QUEUES-1:0] slot_valid_i,
@@ -119,12 +120,6 @@ module elw_cts_store
   // few cycles of the verdict deadline.
   localparam logic [1:0] REQUEST_RUN = 2'd2;
 
-  typedef enum logic [1:0] {
-    OP_REQUEST = 2'd0,
-    OP_LOOKUP  = 2'd1,
-    OP_SWEEP   = 2'd2
-  } op_kind_e;
-
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
     queue_t                  queue;
@@ -135,8 +130,9 @@ module elw_cts_store
     logic [SLOT_W-1:0]       slot;
   } request_t;
 
-  // Row RAM ports
-  logic [NUM_CHANNELS-1:0] ram_read;
+  // Row RAM ports, each read by its own copy of the read choice
+  logic [REGIONS-1:0] ram_read[NUM_CHANNELS];
+  logic [SLOT_W-1:0] ram_read_slot[NUM_CHANNELS][REGIONS];
   logic [ROW_W-1:0] row_raw[NUM_CHANNELS][REGIONS];
   logic [REGIONS-1:0] ram_write[NUM_CHANNELS];
   logic [ROW_W-1:0] ram_wdata[NUM_CHANNELS][REGIONS];
@@ -163,9 +159,9 @@ module elw_cts_store
   logic [LANE_W-1:0] issue_lane;
   logic [NUM_CHANNELS-1:0] lookup_ready;
   logic [NUM_CHANNELS-1:0] lookup_direct;
-  logic lookup_any;
   logic lookup_channel;
   logic sweep_ready;
+  logic run_full;
 
   // Frame distances at issue
   frame_t deadline_ahead;
@@ -265,8 +261,8 @@ module elw_cts_store
       ) u_row (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .read_i (ram_read[c]),
-          .raddr_i(issue_slot),
+          .read_i (ram_read[c][r]),
+          .raddr_i(ram_read_slot[c][r]),
           .rdata_o(row_raw[c][r]),
           .write_i(ram_write[c][r]),
           .waddr_i(ram_write_slot),
@@ -336,64 +332,83 @@ module elw_cts_store
   assign sweep_in_flight = (compare_valid_q && (compare_kind_q == OP_SWEEP)) ||
       (decide_valid_q && (decide_kind_q == OP_SWEEP));
   assign sweep_ready = sweep_active_q && !sweep_next_q[SLOT_W] && !sweep_in_flight;
-  assign lookup_any = |lookup_ready;
+  assign run_full = request_run_q == REQUEST_RUN;
 
+  elw_cts_issue #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_issue (
+      .issued_i        (issued_q),
+      .miss_busy_i     (miss_busy),
+      .exclusive_i     (exclusive_i),
+      .run_full_i      (run_full),
+      .retry_valid_i   (retry_valid_q),
+      .retry_slot_i    (retry_q.slot),
+      .waiting_valid_i (waiting_valid_q),
+      .waiting_slot_i  (waiting_q.slot),
+      .lookup_ready_i  (lookup_ready),
+      .lookup_slot_i   (lookup_slot_q),
+      .sweep_ready_i   (sweep_ready),
+      .sweep_channel_i (sweep_channel_q),
+      .sweep_slot_i    (sweep_next_q[SLOT_W-1:0]),
+      .issue_o         (issue),
+      .kind_o          (issue_kind),
+      .from_retry_o    (issue_from_retry),
+      .channel_o       (issue_channel),
+      .lookup_channel_o(lookup_channel),
+      .slot_o          (issue_slot)
+  );
+
+  assign issue_request = retry_valid_q ? retry_q : waiting_q;
+
+  // Find the lookup's region and lane
   always_comb begin
-    issue = 1'b0;
-    issue_kind = OP_REQUEST;
-    issue_from_retry = 1'b0;
-    issue_request = retry_valid_q ? retry_q : waiting_q;
-    issue_channel = 1'b0;
-    issue_slot = issue_request.slot;
     issue_region = '0;
-    issue_lane = '0;
-
-    lookup_channel = 1'b0;
-    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
-      if (lookup_ready[c]) begin
-        lookup_channel = 1'(c);
+    issue_lane   = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if ((issue_kind == OP_LOOKUP) && (lookup_channel == 1'(c))) begin
+        issue_region = lookup_region_q[c];
+        issue_lane   = lookup_ref_q[c].frame[LANE_W-1:0];
       end
-    end
-
-    if (!issued_q && !miss_busy) begin
-      if (exclusive_i) begin
-        if (sweep_ready) begin
-          issue = 1'b1;
-          issue_kind = OP_SWEEP;
-        end
-      end else if (retry_valid_q) begin
-        issue = 1'b1;
-        issue_from_retry = 1'b1;
-      end else if (waiting_valid_q &&
-                   !((request_run_q == REQUEST_RUN) && (lookup_any || sweep_ready))) begin
-        issue = 1'b1;
-      end else if (lookup_any) begin
-        issue = 1'b1;
-        issue_kind = OP_LOOKUP;
-      end else if (sweep_ready) begin
-        issue = 1'b1;
-        issue_kind = OP_SWEEP;
-      end
-    end
-
-    if (issue_kind == OP_LOOKUP) begin
-      issue_channel = lookup_channel;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (lookup_channel == 1'(c)) begin
-          issue_slot   = lookup_slot_q[c];
-          issue_region = lookup_region_q[c];
-          issue_lane   = lookup_ref_q[c].frame[LANE_W-1:0];
-        end
-      end
-    end else if (issue_kind == OP_SWEEP) begin
-      issue_channel = sweep_channel_q;
-      issue_slot = sweep_next_q[SLOT_W-1:0];
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      ram_read[c] = issue && ((issue_kind == OP_REQUEST) || (issue_channel == 1'(c)));
+  // Repeat the choice for every row RAM
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_read
+    for (genvar r = 0; r < REGIONS; r++) begin : g_region
+      logic copy_issue;
+      op_kind_e copy_kind;
+      logic copy_channel;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The row read needs neither the retry flag nor the lookup channel
+      logic copy_from_retry;
+      logic copy_lookup_channel;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      elw_cts_issue #(
+          .NUM_CHANNELS(NUM_CHANNELS)
+      ) u_issue (
+          .issued_i        (issued_q),
+          .miss_busy_i     (miss_busy),
+          .exclusive_i     (exclusive_i),
+          .run_full_i      (run_full),
+          .retry_valid_i   (retry_valid_q),
+          .retry_slot_i    (retry_q.slot),
+          .waiting_valid_i (waiting_valid_q),
+          .waiting_slot_i  (waiting_q.slot),
+          .lookup_ready_i  (lookup_ready),
+          .lookup_slot_i   (lookup_slot_q),
+          .sweep_ready_i   (sweep_ready),
+          .sweep_channel_i (sweep_channel_q),
+          .sweep_slot_i    (sweep_next_q[SLOT_W-1:0]),
+          .issue_o         (copy_issue),
+          .kind_o          (copy_kind),
+          .from_retry_o    (copy_from_retry),
+          .channel_o       (copy_channel),
+          .lookup_channel_o(copy_lookup_channel),
+          .slot_o          (ram_read_slot[c][r])
+      );
+
+      assign ram_read[c][r] = copy_issue && ((copy_kind == OP_REQUEST) || (copy_channel == 1'(c)));
     end
   end
 
@@ -537,6 +552,7 @@ module elw_cts_store
       .headroom_i     (decide_headroom_q),
       .need_i         (decide_need_q),
       .sealed_i       (decide_seal_seen_q | seal_valid_i | {NUM_CHANNELS{commit_raced}}),
+      .stale_i        (blocked_stale_i),
       .sweep_i        (decide_valid_q && (decide_kind_q == OP_SWEEP)),
       .sweep_channel_i(decide_channel_q),
       .sweep_regions_i(decide_region_mask_q),

@@ -41,18 +41,18 @@ module elw_ram_1r1w_tiles
   logic [PADDED_W-1:0] row_rdata[ROWS];
   /* verilator lint_on UNUSEDSIGNAL */
   logic collide;
-  logic macro_read;
-  logic fresh_q;
+  logic read_q;
+  logic collide_q;
+  logic [WIDTH-1:0] buffered_q;
   logic [ROW_W-1:0] row_q;
   logic [WIDTH-1:0] hold_q;
   logic [WIDTH-1:0] fresh_word;
+  logic [WIDTH-1:0] read_data;
 
   // Hold each write for one cycle before it reaches the macros. A read of
-  // the held word takes the buffer instead, so no macro sees a read and a
-  // write of one word on the same edge, where its read data is undefined.
-  // The flag is reloaded on every edge and needs no reset. A stray write in
-  // the first cycle after power-up lands before the design has written
-  // anything that it reads back.
+  // the held word takes the buffer instead. The flag is reloaded on every
+  // edge and needs no reset. A stray write in the first cycle after power-up
+  // lands before the design has written anything that it reads back.
   always_ff @(posedge clk_i) begin
     pending_q <= write_i;
   end
@@ -80,9 +80,11 @@ module elw_ram_1r1w_tiles
 
   assign wdata_padded = PADDED_W'(pending_data_q);
   assign collide = read_i && pending_q && (raddr_i == pending_addr_q);
-  assign macro_read = read_i && !collide;
 
-  // Macro array
+  // Read every macro in every cycle, so that no read enable waits for the
+  // request or the buffer compare. The data of a read that meets the write
+  // of its word on the same edge is undefined, and the registered select
+  // below serves the buffered word instead.
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column
       elw_ram_1r1w_macro #(
@@ -90,7 +92,7 @@ module elw_ram_1r1w_tiles
       ) u_macro (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .read_i (macro_read && (read_row == ROW_W'(r))),
+          .read_i (1'b1),
           .raddr_i(read_word),
           .rdata_o(row_rdata[r][c*BITS+:BITS]),
           .write_i(pending_q && (write_row == ROW_W'(r))),
@@ -100,27 +102,30 @@ module elw_ram_1r1w_tiles
     end
   end
 
-  // Mark a macro read, reloaded on every edge
+  // Note the read and its buffer compare, and keep the buffered word of the
+  // read cycle, all reloaded on every edge
   always_ff @(posedge clk_i) begin
-    fresh_q <= macro_read;
+    read_q <= read_i;
+    collide_q <= collide;
+    buffered_q <= pending_data_q;
   end
 
   // Track the row and hold the last word
   always_ff @(posedge clk_i) begin
-    if (macro_read) begin
+    if (read_i) begin
       row_q <= read_row;
     end
-    if (collide) begin
-      hold_q <= pending_data_q;
-    end else if (fresh_q) begin
-      hold_q <= fresh_word;
+    if (read_q) begin
+      hold_q <= read_data;
     end
   end
 
-  // Serve the macro output in the cycle after a macro read and the held
-  // word otherwise, because the macro output is only defined for one cycle.
+  // Serve the word read in the cycle after the read and the held word after
+  // that, because the macro output is only defined for one cycle. Every
+  // select comes from a register.
   assign fresh_word = row_rdata[row_q][WIDTH-1:0];
-  assign rdata_o = fresh_q ? fresh_word : hold_q;
+  assign read_data = collide_q ? buffered_q : fresh_word;
+  assign rdata_o = read_q ? read_data : hold_q;
 
   `ELW_ASSERT_KNOWN(ReadKnown, clk_i, rst_ni, read_i)
   `ELW_ASSERT_KNOWN(WriteKnown, clk_i, rst_ni, write_i)

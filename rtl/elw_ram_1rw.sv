@@ -1,9 +1,13 @@
 // Single-port RAM wrapper
 
 module elw_ram_1rw #(
-    parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned DEPTH  = 1024,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH     = 64,
+    parameter  int unsigned DEPTH     = 1024,
+    /* verilator lint_off UNUSEDPARAM */
+    // Map onto macros whatever the size. Only the synthesis view reads it.
+    parameter  bit          ON_MACROS = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -18,7 +22,7 @@ module elw_ram_1rw #(
 
   // Map large arrays onto macros only in the synthesis view
 `ifdef ELW_SYNTH_MACROS
-  localparam bit MACRO_MAPPED = WIDTH * DEPTH > elw_ram_macro_pkg::FLOP_MAX_BITS;
+  localparam bit MACRO_MAPPED = ON_MACROS || (WIDTH * DEPTH > elw_ram_macro_pkg::FLOP_MAX_BITS);
 
   if (MACRO_MAPPED) begin : g_macro
     elw_ram_1rw_tiles #(

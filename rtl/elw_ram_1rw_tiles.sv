@@ -52,7 +52,8 @@ module elw_ram_1rw_tiles
   assign wdata_padded = PADDED_W'(wdata_i);
   assign read = req_i && !write_i;
 
-  // Macro array
+  // Enable every macro in every cycle, so that no enable waits for the
+  // request, and steer a write to its row through the write enable alone
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column
       elw_ram_1rw_macro #(
@@ -60,8 +61,8 @@ module elw_ram_1rw_tiles
       ) u_macro (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
-          .enable_i(req_i && (row == ROW_W'(r))),
-          .write_i (write_i),
+          .enable_i(1'b1),
+          .write_i (req_i && write_i && (row == ROW_W'(r))),
           .addr_i  (word),
           .wdata_i (wdata_padded[c*BITS+:BITS]),
           .rdata_o (row_rdata[r][c*BITS+:BITS])

@@ -28,8 +28,9 @@ module elw_macro_1r1w_model #(
     end
   end
 
-  // Treat a read and a write of one word on the same edge as undefined. The
-  // check assumes that both ports share one clock.
+  // Make the read data of a read and a write of one word on the same edge
+  // unknown. The wrapper reads every cycle and discards such a read. Both
+  // ports share one clock.
   assign collide = read_i && write_i && (raddr_i == waddr_i);
 
   // Drive read data for one cycle only and make it unknown otherwise
@@ -43,6 +44,5 @@ module elw_macro_1r1w_model #(
 
   `ELW_ASSERT_KNOWN(ReadKnown, read_clk_i, 1'b1, read_i)
   `ELW_ASSERT_KNOWN(WriteKnown, write_clk_i, 1'b1, write_i)
-  `ELW_ASSERT(NoCollision, read_clk_i, 1'b1, !collide)
 
 endmodule

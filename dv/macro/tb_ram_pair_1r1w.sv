@@ -29,9 +29,12 @@ module tb_ram_pair_1r1w #(
   bit last_write;
   bit compare;
 
+  // Map every configuration onto macros, including those that the design
+  // keeps in flops unless it asks for macros
   elw_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
+      .ON_MACROS(1'b1)
   ) u_macro (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

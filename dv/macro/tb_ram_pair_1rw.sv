@@ -26,9 +26,12 @@ module tb_ram_pair_1rw #(
   logic [ADDR_W-1:0] recent[RECENT];
   bit compare;
 
+  // Map every configuration onto macros, including those that the design
+  // keeps in flops unless it asks for macros
   elw_ram_1rw #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
+      .ON_MACROS(1'b1)
   ) u_macro (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

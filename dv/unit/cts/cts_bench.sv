@@ -130,6 +130,7 @@ module cts_bench
     cts_model::request_t request;
     longint last_cycle;
     bit check_latency;
+    bit check_counted;
     bit race;
   } sent_t;
 
@@ -146,6 +147,17 @@ module cts_bench
   int passed = 0;
   int failed = 0;
   int latency_max = 0;
+  int counted_max = 0;
+
+  // Stalled verdict cycles up to and including each cycle, in a ring
+  localparam int STALL_RING = 65536;
+  longint stall_total = 0;
+  longint stalls_through[STALL_RING];
+
+  // Latest change of the blocked bits at the inputs, and the port after it
+  longint change_cycle = -1;
+  longint reopen_cycle = -1;
+  logic [MARGIN_W-1:0] margin_seen = '0;
   int insertion_max = 0;
   longint offered_at[int];
   longint inserted_at[int];
@@ -228,6 +240,20 @@ module cts_bench
         check(position == 0, $sformatf("verdict for tag %0d out of order", got.tag));
         pending.delete(position);
         latency = int'(cycle - sent.last_cycle);
+
+        // Count to the verdict cycle without the cycles the port stalled a verdict
+        if (sent.check_counted) begin
+          longint first;
+          int counted;
+          first = offered_at[int'(got.tag)];
+          counted = int'((first - sent.last_cycle) -
+              (stalls_through[(first - 1) % STALL_RING] -
+               stalls_through[sent.last_cycle % STALL_RING]));
+          if (counted > counted_max) counted_max = counted;
+          check(counted <= LATENCY_LIMIT, $sformatf(
+                "verdict %0d cycles after arrival without stalled cycles, tag %0d", counted, got.tag
+                ));
+        end
         if (sent.check_latency) begin
           if (latency > latency_max) latency_max = latency;
           check(latency <= LATENCY_LIMIT, $sformatf(
@@ -247,12 +273,15 @@ module cts_bench
           race_inserted = inserted_at.exists(int'(got.tag)) ? inserted_at[int'(got.tag)] : -1;
         end
         inserted_at.delete(int'(got.tag));
-        offered_at.delete(int'(got.tag));
         if (sent.race) begin
           race_seen = 1;
           race_verdict = got;
         end else begin
+          // A request in flight at a change whose choice comes after it is refused
+          model.changing = (change_cycle >= 0) && (sent.last_cycle <= change_cycle) &&
+              (offered_at[int'(got.tag)] - 2 > change_cycle);
           want = model.evaluate(sent.request, region, frame);
+          model.changing = 0;
           check(got == want, $sformatf(
                 {
                   "tag %0d queue %0d: got admit %0d reason %0d ch %0d frame %0d word %0d, ",
@@ -273,7 +302,31 @@ module cts_bench
                 ));
           if (want.admit) model.book(region, frame, sent.request.bytes);
         end
+        offered_at.delete(int'(got.tag));
       end
+    end
+  end
+
+  // Note stalled verdict cycles, changes of the margin or plans, and beats
+  // taken between a change and the reopening of the port
+  always @(posedge clk) begin
+    bit plan_near;
+    frame_t ahead;
+    plan_near = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ahead = window_plan[c].frame - rx_frame;
+      if (window_plan_valid[c] && (ahead <= 32'(BOOKING_HORIZON + 1))) plan_near = 1;
+    end
+    if (rst_n && verdict_valid && !verdict_ready) stall_total++;
+    stalls_through[cycle%STALL_RING] = stall_total;
+    if (rst_n && ((config_active.drift_margin != margin_seen) || plan_near)) begin
+      change_cycle = cycle;
+      reopen_cycle = -1;
+    end
+    margin_seen = config_active.drift_margin;
+    if (rst_n && (change_cycle >= 0) && (cycle > change_cycle) && (reopen_cycle < 0) &&
+        coop_ready) begin
+      reopen_cycle = cycle;
     end
   end
 
@@ -649,6 +702,7 @@ module cts_bench
         request: r,
         last_cycle: 0,
         check_latency: check_latency && !backpressure,
+        check_counted: check_latency,
         race: race
     };
 

@@ -33,6 +33,7 @@ class cts_model;
   // Time and frame schedule
   snapshot_t snapshot;
   bit restart_block;
+  bit changing;
   longint rx_frame;
   bit seal_known[2];
   longint seal[2];
@@ -404,6 +405,10 @@ class cts_model;
 
     if (longint'(value(mirror, r.queue)) - longint'(value(outstanding, r.queue)) < words) begin
       v.reason = REASON_RATE_EXCEEDED;
+      return v;
+    end
+    if (changing) begin
+      v.reason = REASON_BLOCKING_CHANGED;
       return v;
     end
 

@@ -645,6 +645,54 @@ task automatic test_slices();
   end
 endtask
 
+// Send a burst and change the blocked bits while it is in flight
+task automatic burst_across_change(bit by_plan, int delay);
+  int refused = count_of(reasons, int'(REASON_BLOCKING_CHANGED));
+
+  fork
+    for (int i = 0; i < 10; i++) send(far(13, 800), 0, 1, 0, i > 0);
+    begin
+      cycles(delay);
+      if (by_plan) begin
+        open_window(0, longint'(rx_frame) + 17, 0, 100, 9);
+      end else begin
+        @(negedge clk);
+        config_active.drift_margin = (config_active.drift_margin == 3'd2) ? 3'd3 : 3'd2;
+      end
+      cycles(3);
+      model.drift = longint'(config_active.drift_margin);
+    end
+  join
+  settle();
+  wait_open();
+  cycles(2);
+  refused = count_of(reasons, int'(REASON_BLOCKING_CHANGED)) - refused;
+  $display("[%0d ch]   %0d requests refused, port reopened %0d cycles after the change",
+           NUM_CHANNELS, refused, reopen_cycle - change_cycle);
+  check(refused > 0, "requests in flight refused at the change");
+  check((reopen_cycle > change_cycle) && (reopen_cycle - change_cycle <= 2000),
+        "port reopened within 2,000 cycles of the change");
+  check(u_dut.u_blocks.urgent_q == 1'b0, "blocked bits follow the change when the port reopens");
+
+  // Judge the next request against the new bits, as the model does
+  send(far(13, 800));
+  settle();
+  check(last_verdict.reason != REASON_BLOCKING_CHANGED, "request after the change judged");
+endtask
+
+// Requests in flight when the margin changes or a plan lands within reach
+task automatic test_in_flight();
+  $display("[%0d ch] test in flight: requests across a change of the blocked bits", NUM_CHANNELS);
+  next_frame();
+  burst_across_change(0, 6);
+  burst_across_change(0, 30);
+  burst_across_change(1, 12);
+  @(negedge clk);
+  config_active.drift_margin = 3'd2;
+  model.drift = 2;
+  wait_open();
+endtask
+
 task automatic test_backpressure();
   $display("[%0d ch] test back-pressure: the verdict port stalls", NUM_CHANNELS);
   stalled_beats = 0;
@@ -801,6 +849,7 @@ initial begin
   test_commit_races();
   test_burst_at_seal();
   test_slices();
+  test_in_flight();
   test_backpressure();
   test_random();
   test_restart();
@@ -809,10 +858,12 @@ initial begin
            verdicts_seen, latency_max);
   $display("[%0d ch] maximum insertion delay %0d cycles after arrival", NUM_CHANNELS,
            insertion_max);
+  $display("[%0d ch] maximum verdict latency without stalled verdict cycles %0d cycles",
+           NUM_CHANNELS, counted_max);
   foreach (reasons[r]) begin
     $display("[%0d ch]   %-22s %0d verdicts", NUM_CHANNELS, verdict_reason_e'(r), reasons[r]);
   end
-  for (int r = 0; r <= 9; r++) begin
+  for (int r = 0; r <= 10; r++) begin
     check(reasons.exists(r), $sformatf("reason %0d never given", r));
   end
   $display("[%0d ch] finished after %0d cycles, request beats waited at most %0d cycles",

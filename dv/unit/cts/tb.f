@@ -20,6 +20,7 @@ rtl/elw_cts_limits.sv
 rtl/elw_cts_walk.sv
 rtl/elw_cts_compare.sv
 rtl/elw_cts_decide.sv
+rtl/elw_cts_issue.sv
 rtl/elw_cts_store.sv
 rtl/elw_cts_events.sv
 rtl/elw_cts_control.sv
