@@ -114,6 +114,7 @@ module elw_cts_store
   localparam int unsigned CANDIDATES = NUM_CHANNELS * REGIONS;
   localparam int unsigned DEAD_W = REGIONS * LANES;
   localparam int unsigned HEADROOM_W = WORDS_W + 3;
+  localparam int unsigned CHOICES = CANDIDATES + 1;
 
   // Requests take two of every three reads while lookups or sweeps wait. At
   // one in two, sixteen requests in flight behind a seal sweep came within a
@@ -133,6 +134,17 @@ module elw_cts_store
   // Row RAM ports, each read by its own copy of the read choice
   logic [REGIONS-1:0] ram_read[NUM_CHANNELS];
   logic [SLOT_W-1:0] ram_read_slot[NUM_CHANNELS][REGIONS];
+
+  // Copies of the read choice
+  logic [CHOICES-1:0] choice_issue;
+  op_kind_e choice_kind[CHOICES];
+  logic [CHOICES-1:0] choice_channel;
+  logic [SLOT_W-1:0] choice_slot[CHOICES];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the pipeline's copy gives the retry flag and the lookup channel
+  logic [CHOICES-1:0] choice_from_retry;
+  logic [CHOICES-1:0] choice_lookup_channel;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ROW_W-1:0] row_raw[NUM_CHANNELS][REGIONS];
   logic [REGIONS-1:0] ram_write[NUM_CHANNELS];
   logic [ROW_W-1:0] ram_wdata[NUM_CHANNELS][REGIONS];
@@ -334,29 +346,40 @@ module elw_cts_store
   assign sweep_ready = sweep_active_q && !sweep_next_q[SLOT_W] && !sweep_in_flight;
   assign run_full = request_run_q == REQUEST_RUN;
 
-  elw_cts_issue #(
-      .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_issue (
-      .issued_i        (issued_q),
-      .miss_busy_i     (miss_busy),
-      .exclusive_i     (exclusive_i),
-      .run_full_i      (run_full),
-      .retry_valid_i   (retry_valid_q),
-      .retry_slot_i    (retry_q.slot),
-      .waiting_valid_i (waiting_valid_q),
-      .waiting_slot_i  (waiting_q.slot),
-      .lookup_ready_i  (lookup_ready),
-      .lookup_slot_i   (lookup_slot_q),
-      .sweep_ready_i   (sweep_ready),
-      .sweep_channel_i (sweep_channel_q),
-      .sweep_slot_i    (sweep_next_q[SLOT_W-1:0]),
-      .issue_o         (issue),
-      .kind_o          (issue_kind),
-      .from_retry_o    (issue_from_retry),
-      .channel_o       (issue_channel),
-      .lookup_channel_o(lookup_channel),
-      .slot_o          (issue_slot)
-  );
+  // Make the read choice once for the pipeline, copy 0, and once more for
+  // every row RAM
+  for (genvar i = 0; i < CHOICES; i++) begin : g_choice
+    elw_cts_issue #(
+        .NUM_CHANNELS(NUM_CHANNELS)
+    ) u_issue (
+        .issued_i        (issued_q),
+        .miss_busy_i     (miss_busy),
+        .exclusive_i     (exclusive_i),
+        .run_full_i      (run_full),
+        .retry_valid_i   (retry_valid_q),
+        .retry_slot_i    (retry_q.slot),
+        .waiting_valid_i (waiting_valid_q),
+        .waiting_slot_i  (waiting_q.slot),
+        .lookup_ready_i  (lookup_ready),
+        .lookup_slot_i   (lookup_slot_q),
+        .sweep_ready_i   (sweep_ready),
+        .sweep_channel_i (sweep_channel_q),
+        .sweep_slot_i    (sweep_next_q[SLOT_W-1:0]),
+        .issue_o         (choice_issue[i]),
+        .kind_o          (choice_kind[i]),
+        .from_retry_o    (choice_from_retry[i]),
+        .channel_o       (choice_channel[i]),
+        .lookup_channel_o(choice_lookup_channel[i]),
+        .slot_o          (choice_slot[i])
+    );
+  end
+
+  assign issue = choice_issue[0];
+  assign issue_kind = choice_kind[0];
+  assign issue_from_retry = choice_from_retry[0];
+  assign issue_channel = choice_channel[0];
+  assign lookup_channel = choice_lookup_channel[0];
+  assign issue_slot = choice_slot[0];
 
   assign issue_request = retry_valid_q ? retry_q : waiting_q;
 
@@ -372,43 +395,14 @@ module elw_cts_store
     end
   end
 
-  // Repeat the choice for every row RAM
+  // Read each row RAM with its own copy
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_read
     for (genvar r = 0; r < REGIONS; r++) begin : g_region
-      logic copy_issue;
-      op_kind_e copy_kind;
-      logic copy_channel;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // The row read needs neither the retry flag nor the lookup channel
-      logic copy_from_retry;
-      logic copy_lookup_channel;
-      /* verilator lint_on UNUSEDSIGNAL */
+      localparam int unsigned COPY = 1 + c * REGIONS + r;
 
-      elw_cts_issue #(
-          .NUM_CHANNELS(NUM_CHANNELS)
-      ) u_issue (
-          .issued_i        (issued_q),
-          .miss_busy_i     (miss_busy),
-          .exclusive_i     (exclusive_i),
-          .run_full_i      (run_full),
-          .retry_valid_i   (retry_valid_q),
-          .retry_slot_i    (retry_q.slot),
-          .waiting_valid_i (waiting_valid_q),
-          .waiting_slot_i  (waiting_q.slot),
-          .lookup_ready_i  (lookup_ready),
-          .lookup_slot_i   (lookup_slot_q),
-          .sweep_ready_i   (sweep_ready),
-          .sweep_channel_i (sweep_channel_q),
-          .sweep_slot_i    (sweep_next_q[SLOT_W-1:0]),
-          .issue_o         (copy_issue),
-          .kind_o          (copy_kind),
-          .from_retry_o    (copy_from_retry),
-          .channel_o       (copy_channel),
-          .lookup_channel_o(copy_lookup_channel),
-          .slot_o          (ram_read_slot[c][r])
-      );
-
-      assign ram_read[c][r] = copy_issue && ((copy_kind == OP_REQUEST) || (copy_channel == 1'(c)));
+      assign ram_read[c][r] = choice_issue[COPY] &&
+          ((choice_kind[COPY] == OP_REQUEST) || (choice_channel[COPY] == 1'(c)));
+      assign ram_read_slot[c][r] = choice_slot[COPY];
     end
   end
 
