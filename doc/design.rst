@@ -455,7 +455,11 @@ verdict                ``elw_cts_store``        1       verdict record into the 
 The unit testbench measures at most 44 cycles from the last request beat to
 the verdict and at most 42 cycles from the last beat to the booking write
 (``make unit-cts``). The verdict's worst case comes from a burst of 24
-requests sent while a seal sweep and its lookups share the store.
+requests sent while a seal sweep and its lookups share the store. Under
+back-pressure the bench counts to the verdict without the cycles in which the
+port stalls a verdict, and also measures at most 44 cycles. A verdict waits in
+the buffer only behind verdicts that leave in the counted cycles, and at most
+15 of them can be ahead of it.
 
 The booking store keeps one ``elw_ram_1r1w`` per channel and region slot,
 each with one row per fronthaul queue slot. A row holds 16 lanes of 16-bit

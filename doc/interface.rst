@@ -1019,8 +1019,10 @@ Requests in flight when the blocked bits change
   after the change cycle, the request port takes no beat until the blocked
   bits of the 16 frames after the receiver frame follow the change, at most
   2,000 cycles later. Every request that arrives after the change cycle is
-  therefore judged against the new margin and slices. The DU may send a
-  request rejected with ``BLOCKING_CHANGED`` again.
+  therefore judged against the new margin and slices. While no queue has a
+  fronthaul entry, every request is rejected as ``UNKNOWN_QUEUE`` and the
+  port stays open. The DU may send a request rejected with
+  ``BLOCKING_CHANGED`` again.
 
   A booking written at or before the change cycle stays. When its occurrence
   then meets a quiet slice, placement suspends the occurrence as the reserved
