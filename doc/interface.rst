@@ -841,7 +841,9 @@ build, up to ``MAX_EQD_PER_FRAME`` queued updates, oldest first, take effect in
 the frame being built and go into its map. When an update moves an
 ONU's EqD by more than its profile's guard, that ONU is blocked for the frame:
 it gets no burst in it. The table changes when the map commits, normal or
-fallback. When the map is lost, its updates are queued again ahead of every
+fallback. Every update of a committed map is written to the table and raises
+its ``EVT_EQD_UPDATE``, even when a timeline restart comes while the updates
+are written, because the ONUs were sent the new EqD in that map. When the map is lost, its updates are queued again ahead of every
 other update. While an update of an ONU waits in the queue, and for bursts of
 maps before the effective frame of its latest update, the ONU's residuals are
 ignored. An update that would take the EqD below 0 sets it to 0. A host write
