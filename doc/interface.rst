@@ -838,16 +838,16 @@ An update completed by a burst of the map of frame ``F`` is queued for the
 build that starts at the tick of frame ``F + 2``, so its timing does not depend
 on clock-crossing delays. A host write is queued for the next build. At each
 build, up to ``MAX_EQD_PER_FRAME`` queued updates, oldest first, take effect in
-the frame being built and go into its map. When an update moves an
-ONU's EqD by more than its profile's guard, that ONU is blocked for the frame:
-it gets no burst in it. The table changes when the map commits, normal or
-fallback. Every update of a committed map is written to the table and raises
-its ``EVT_EQD_UPDATE``, even when a timeline restart comes while the updates
-are written, because the ONUs were sent the new EqD in that map. When the map is lost, its updates are queued again ahead of every
-other update. While an update of an ONU waits in the queue, and for bursts of
-maps before the effective frame of its latest update, the ONU's residuals are
-ignored. An update that would take the EqD below 0 sets it to 0. A host write
-does not change the filter.
+the frame being built and go into its map. When an update moves an ONU's EqD by
+more than its profile's guard, that ONU is blocked for the frame: it gets no
+burst in it. The table changes when the map commits, normal or fallback. Every
+update of a committed map is written to the table and raises its
+``EVT_EQD_UPDATE``, even when a timeline restart comes while the updates are
+written, because the ONUs were sent the new EqD in that map. When the map is
+lost, its updates are queued again ahead of every other update. While an update
+of an ONU waits in the queue, and for bursts of maps before the effective frame
+of its latest update, the ONU's residuals are ignored. An update that would
+take the EqD below 0 sets it to 0. A host write does not change the filter.
 
 Quiet windows
 -------------
@@ -882,11 +882,16 @@ Planning
   A window of length 0 is never planned, and a discovery
   window that is due with ``DISCOVERY_LENGTH`` 0 leaves the build without a
   plan, so no directed ranging window is planned in its place. The first discovery
-  frame is the first frame planned after enable, after a timeline restart or
-  after a commit that enables discovery. When a discovery window is planned
-  to open in ``P``, the next discovery frame is ``P + period`` (a period of 0
-  counts as 1). Start and length are taken from the active registers at
-  planning.
+  frame is the first frame planned after enable or after a timeline restart,
+  and the first frame planned with discovery enabled by a commit. When a
+  discovery window is planned to open in ``P``, the next discovery frame is
+  ``P + period`` (a period of 0 counts as 1).
+
+  The plan of ``P`` uses the shadowed tables and registers in force at ``P``.
+  These are the committed ones when ``P`` is at or after the ``E`` of an
+  accepted commit, so the builds of ``E - 16`` to ``E - 1`` plan their windows
+  on the new tables, and the active ones otherwise (see Commit).
+  ``DRIFT_MARGIN`` is taken as it is at planning.
 
 Waiting
   When the candidate would start before the end of the channel's last planned
@@ -894,13 +899,13 @@ Waiting
   at the next one. This is not a deferral.
 
 Deferral
-  The candidate meets a fronthaul entry of the channel's active periodic
-  table when the entry occurs in some frame ``g`` whose footprint
+  The candidate meets a fronthaul entry of the channel's periodic table in
+  force at ``P`` when the entry occurs in some frame ``g`` whose footprint
   ``[g * 48600 + offset - pre, g * 48600 + offset + length + m)`` overlaps the
   window's range (``pre`` and ``m`` as in the reserved list, for the profile
-  of the entry's ONU). A candidate that meets one is deferred while the
-  channel's deferrals since its last planned window are fewer than
-  ``DISCOVERY.max_deferral``: nothing is planned, ``WINDOW_DEFERRED`` counts it,
+  of the entry's ONU in the tables in force at ``P``). A candidate that
+  meets one is deferred while the channel's deferrals since its last planned
+  window are fewer than ``DISCOVERY.max_deferral``: nothing is planned, ``WINDOW_DEFERRED`` counts it,
   ``EVT_WINDOW_DEFERRED`` is raised, and the next build tries again one frame
   later. Otherwise the window is planned anyway, forced, and ``WINDOW_FORCED``
   counts it with ``EVT_WINDOW_FORCED``. Every frame a window covers lies
