@@ -181,6 +181,7 @@ module elw_rng
   logic applying_q;
   logic [SLOT_COUNT_W-1:0] apply_index_q;
   logic commit_match;
+  logic list_applies;
 
   // Host access
   host_state_e host_state_q;
@@ -472,20 +473,24 @@ module elw_rng
         apply_index_q <= apply_index_q + 1'b1;
       end
 
+      // Finish writing a committed list across a restart, because its map
+      // already sent the new EqD to the ONUs
       if (timeline_restart_i) begin
         build_state_q <= BUILD_IDLE;
-        list_state_q <= LIST_EMPTY;
-        slot_count_q <= '0;
         retry_count_q <= '0;
-        applying_q <= 1'b0;
         blocked_onus_o <= '0;
         quiet_this_o <= 1'b0;
+        if (!list_applies) begin
+          list_state_q <= LIST_EMPTY;
+          slot_count_q <= '0;
+        end
       end
     end
   end
 
   assign commit_match = map_commit_valid_i && (map_commit_i.frame == list_frame_q) &&
       (list_state_q == LIST_INFLIGHT) && !applying_q;
+  assign list_applies = applying_q || (commit_match && map_commit_i.outcome != COMMIT_LOST);
 
   always_ff @(posedge clk_i) begin
     if (build_start_i && build_state_q == BUILD_IDLE) begin

@@ -748,6 +748,25 @@ module tb_rng;
     $display("directed %s: frame %0h %s", label, planned, found);
   endtask
 
+  // Restart the timeline in the cycle after a map with six EqD updates
+  // commits, and read the six entries back once the list is written
+  task automatic run_restart_apply();
+    onu_t first_onu = onu_t'(DRIFTING + 12);
+    int no_offsets[$];
+    onu_t no_onus[$];
+    for (int o = 0; o < 6; o++) begin
+      host_access(1'b1, int'(first_onu) + o, eqd_t'(1000 + 37 * o));
+    end
+    directed_frame(no_offsets, no_onus, 1'b1, 1'b0);
+    timeline_restart = 1'b1;
+    model_restart();
+    @(negedge clk);
+    timeline_restart = 1'b0;
+    $display("cycle %0d: restart in the cycle after a commit of six EqD updates", cycle);
+    repeat (20) @(negedge clk);
+    for (int o = 0; o < 6; o++) host_access(1'b0, int'(first_onu) + o, '0);
+  endtask
+
   task automatic run_directed();
     int frames;
     int unplanned;
@@ -760,10 +779,7 @@ module tb_rng;
     int no_offsets[$];
     onu_t no_onus[$];
 
-    // Start a fresh timeline with discovery off and no fronthaul entries. Wait
-    // first until the EqD updates of the last commit are written, because a
-    // restart drops the rest of a list being written while the model has
-    // already applied the whole list at the commit.
+    // Start a fresh timeline with discovery off and no fronthaul entries
     repeat (200) @(negedge clk);
     timeline_restart = 1'b1;
     model_restart();
@@ -774,6 +790,9 @@ module tb_rng;
     config_value.ranging_offset = 16'd30000;
     config_value.ranging_length = 16'd600;
     fronthaul.delete();
+    directed_tick  = cycle;
+    directed_build = rx_frame + frame_t'(LEAD + 1);
+    run_restart_apply();
     directed_tick  = cycle;
     directed_build = rx_frame + frame_t'(LEAD + 1);
     $display("cycle %0d: directed case, %0d requests queued", cycle, requests.size());
