@@ -183,8 +183,9 @@ State               Work and exit
                     to ``SEQ_SWAP``, the acceptance tick to ``SEQ_ACCEPTED``
                     and any other tick to ``SEQ_START``.
 ``SEQ_ACCEPTED``    Drives ``commit_accepted_o`` and holds ``E`` on
-                    ``commit_frame_o``. A tick that builds ``E`` or a later
-                    frame, or stops building, moves to ``SEQ_SWAP``.
+                    ``commit_frame_o`` until a timeline restart. A tick that
+                    builds ``E`` or a later frame, or stops building, moves
+                    to ``SEQ_SWAP``.
 ``SEQ_SWAP``        Drives ``commit_swap_o`` and raises ``EVT_COMMIT_DONE``
                     for one cycle, then returns to ``SEQ_IDLE``.
 ==================  ==========================================================
@@ -245,10 +246,12 @@ A tick that stops building swaps a commit from ``SEQ_PASSED`` or
 Without this, a commit checked while building is disabled would wait for an
 acceptance tick that never comes. The units swap as at any other swap, and a
 build at that tick, which is the first after the counter restarts, reads the
-new banks. ``elw_cts`` takes ``E`` from ``commit_frame_o`` as the limit
-between its old and new entry maps in this case too. After a timeline
-restart it drops every booking anyway and forgets the old map when its
-restart sweeps end.
+new banks. Such a swap, and a timeline restart, clear ``E``:
+``commit_accepted_o`` is high in the swap cycle only for the swap at the tick
+that builds ``E``, and it falls in the cycle after a restart. ``elw_cts``
+then clears its limit and splits its entry maps at the frame after the seal
+pointer, as at a swap without an acceptance, so a frame count that restarts
+below ``E`` books every frame on the new entry map.
 
 Quiet slices in placement
 -------------------------

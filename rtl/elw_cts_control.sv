@@ -429,8 +429,11 @@ module elw_cts_control
       end
 
       // Close the frames from E on while the commit waits and while the
-      // tables are rebuilt after the swap
-      if (commit_accepted_i) begin
+      // tables are rebuilt after the swap. A restart or a swap without the
+      // acceptance clears E, so every frame then takes the new entry map.
+      if (timeline_restart_i || (commit_swap_i && !commit_accepted_i)) begin
+        commit_limit_valid_q <= 1'b0;
+      end else if (commit_accepted_i) begin
         commit_limit_valid_q <= 1'b1;
         commit_limit_frame_q <= commit_frame_i;
       end else if (capture_clear_o) begin

@@ -67,6 +67,7 @@ module elw_regs_seq
   frame_t         frame_distance;
   logic           frame_reached;
   logic           swap_accepted_q;
+  logic           restarted_q;
 
   frame_t         rx_frame_q;
   frame_t         lead_frame_q;
@@ -117,6 +118,7 @@ module elw_regs_seq
       tick_seen_q <= 1'b0;
       profile_fail_q <= 1'b0;
       swap_accepted_q <= 1'b0;
+      restarted_q <= 1'b0;
     end else begin
       check_start_q <= 1'b0;
       unique case (state_q)
@@ -169,10 +171,17 @@ module elw_regs_seq
             end
           end
         end
+        // Keep E only through the swap at the tick that builds it. A swap at a
+        // stopped tick clears E, and a restart ends the acceptance at once, so
+        // that a count restarted below E finds no old E in force.
         SEQ_ACCEPTED: begin
+          if (timeline_restart_i) begin
+            restarted_q <= 1'b1;
+          end
           if (frame_tick_i && (building_stops || frame_reached)) begin
             state_q <= SEQ_SWAP;
-            swap_accepted_q <= 1'b1;
+            swap_accepted_q <= !building_stops;
+            restarted_q <= 1'b0;
           end
         end
         SEQ_SWAP: begin
@@ -189,9 +198,9 @@ module elw_regs_seq
   assign check_frame_o = check_frame_q;
   assign commit_pending_o = (state_q != SEQ_IDLE);
   assign commit_status_o = status_q;
-  // Keep the acceptance through a swap only when one came before it. A swap straight from the
-  // checks leaves no frame E in force, so admission and placement treat it as a plain swap.
-  assign commit_accepted_o = (state_q == SEQ_ACCEPTED) ||
+  // Keep the acceptance through the swap at E only. Any other swap leaves no frame E in force,
+  // so admission and placement treat it as a plain swap.
+  assign commit_accepted_o = ((state_q == SEQ_ACCEPTED) && !restarted_q) ||
       ((state_q == SEQ_SWAP) && swap_accepted_q);
   assign commit_frame_o = commit_frame_q;
   assign commit_swap_o = (state_q == SEQ_SWAP);
@@ -286,7 +295,8 @@ module elw_regs_seq
   `ELW_ASSERT(accept_after_tick, clk_i, rst_ni, $rose(accepted) |-> $past(frame_tick_i))
   `ELW_ASSERT(build_after_tick, clk_i, rst_ni, build_start_o |-> $past(frame_tick_i, 2))
   `ELW_ASSERT(swap_accepted, clk_i, rst_ni,
-              commit_swap_o |-> (commit_accepted_o == $past(state_q == SEQ_ACCEPTED)))
+              (commit_swap_o && commit_accepted_o) |->
+              $past((state_q == SEQ_ACCEPTED) && !building_stops))
   `ELW_ASSERT_F(build_before_effect, clk_i, rst_ni, !build_before_swap || frame_distance[FRAME_W-1])
   `ELW_ASSERT_F(swap_not_checking, clk_i, rst_ni, !(commit_swap_o && check_start_q))
   `ELW_ASSERT_F(pending_status, clk_i, rst_ni, !pending_state || (status_q == COMMIT_PENDING))

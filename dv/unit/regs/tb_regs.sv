@@ -471,6 +471,8 @@ module tb_regs;
   frame_t busy_check_frame = '0;
   logic accepted_previous = 1'b0;
   logic swap_previous = 1'b0;
+  logic restart_previous = 1'b0;
+  logic swap_accepted_log[$];
   frame_t accepted_frame_previous = '0;
   longint ranging_cycles[$];
   onu_t ranging_onus[$];
@@ -497,6 +499,7 @@ module tb_regs;
       checks_busy = 0;
       accepted_previous = 1'b0;
       swap_previous = 1'b0;
+      restart_previous = 1'b0;
       expected_build_cycle.delete();
       expected_build_frame.delete();
     end else begin
@@ -532,13 +535,13 @@ module tb_regs;
         busy_check_frame = dual_check_frame;
       end
 
-      // Accept one cycle after a tick and hold E until the cycle after the swap. A swap at a
-      // stopped tick comes straight from the checks and shows no acceptance.
-      if (dual_commit_swap && (dual_commit_accepted != accepted_previous)) begin
+      // Accept one cycle after a tick and hold E until the cycle after the swap at E. Any
+      // other swap, and a restart, clear E, so the acceptance falls with them.
+      if (dual_commit_swap && dual_commit_accepted && !accepted_previous) begin
         monitor_errors++;
-        $display("  FAIL [%s] cycle %0d: commit_accepted through the swap differs from the cycle before",
-                 test_name, cycle);
+        $display("  FAIL [%s] cycle %0d: commit_accepted rose at a swap", test_name, cycle);
       end
+      if (dual_commit_swap) swap_accepted_log.push_back(dual_commit_accepted);
       if (dual_commit_accepted && !accepted_previous) begin
         accept_cycles.push_back(cycle);
         if (!tick_previous1) begin
@@ -549,9 +552,10 @@ module tb_regs;
       end
       if (!dual_commit_accepted && accepted_previous) begin
         accept_end_cycles.push_back(cycle);
-        if (!swap_previous) begin
+        if (!swap_previous && !dual_commit_swap && !restart_previous) begin
           monitor_errors++;
-          $display("  FAIL [%s] cycle %0d: commit_accepted fell without a swap", test_name, cycle);
+          $display("  FAIL [%s] cycle %0d: commit_accepted fell without a swap or a restart",
+                   test_name, cycle);
         end
       end
       if (dual_commit_accepted && accepted_previous && dual_commit_frame != accepted_frame_previous)
@@ -562,6 +566,7 @@ module tb_regs;
       accepted_previous = dual_commit_accepted;
       accepted_frame_previous = dual_commit_frame;
       swap_previous = dual_commit_swap;
+      restart_previous = timeline_restart;
       if (dual_ranging_request) begin
         ranging_cycles.push_back(cycle);
         ranging_onus.push_back(dual_ranging_onu);
@@ -1678,11 +1683,14 @@ module tb_regs;
     model_enable = 0;
     expect_shadow_closed("while accepted and disabled");
     swap_cycles.delete();
+    swap_accepted_log.delete();
     build_cycles.delete();
     event_log.delete();
     timed_tick(frame, tick_cycle);
     check(swap_cycles.size() == 1 && swap_cycles[0] == tick_cycle + 1,
           "a disabled tick swaps the accepted commit");
+    check(swap_accepted_log.size() == 1 && !swap_accepted_log[0] && !dual_commit_accepted,
+          "a swap at a disabled tick clears E");
     check(build_cycles.size() == 0, "no build at the disabled tick");
     check(view_is(bank_view(), 2), "new banks after the disabled tick");
     check(count_events(EVT_COMMIT_DONE) == 1, "EVT_COMMIT_DONE at the disabled tick");
@@ -1695,10 +1703,17 @@ module tb_regs;
     commit_accepted(frame, effect);
     tick(frame);
     frame++;
+    check(swap_cycles.size() == 1 && dual_commit_accepted, "accepted before the restart");
     restart_timeline();
-    check(swap_cycles.size() == 1 && dual_commit_accepted, "a restart alone swaps nothing");
+    check(swap_cycles.size() == 1, "a restart alone swaps nothing");
+    check(!dual_commit_accepted, "a restart ends the acceptance and clears E");
+    read_expect(ADDR_STATUS, 32'h0000_0008, 32'h0000_0008, "pending after the restart");
+    swap_accepted_log.delete();
     frame = 32'd0;
     expect_restart_swap(frame, 3, "an accepted commit");
+    check(swap_accepted_log.size() == 1 && !swap_accepted_log[0],
+          "the swap after a restart carries no E");
+    read_expect(ADDR_COMMIT_FRAME, effect, '1, "COMMIT_FRAME keeps E after a restart");
 
     // Swap a checked commit at the first tick after a restart
     write_markers(4);
