@@ -206,15 +206,17 @@ The units follow ``commit_accepted_o``, ``commit_frame_o`` and
 Unit            From the acceptance to the swap     At the swap and after it
 ==============  ==================================  ====================================
 ``elw_regs``    Sends the acceptance and ``E`` to   Loads the shadow ONU and profile
-                ``elw_plc`` and ``elw_cts``.        flops and the shadowed register
-                                                    fields into the active set. The
+                ``elw_plc``, ``elw_cts`` and        flops and the shadowed register
+                ``elw_rng``.                        fields into the active set. The
                                                     shadow flops keep their values, so
                                                     they need no copy-back.
-``elw_plc``     Builds from the active bank. The    Swaps the banks. The walk of the
-                build of ``E - 1`` walks the        build of ``E`` copies the new active
-                shadow bank for the head items of   bank into the shadow bank and
-                ``E`` and costs them with the       streams the fronthaul entries to
-                shadow ONU and profile tables,      ``elw_cts`` and ``elw_rng``.
+``elw_plc``     Builds from the active bank, and    Swaps the banks. The walk of the
+                streams the committed fronthaul     build of ``E`` copies the new active
+                entries to ``elw_rng`` once. The    bank into the shadow bank and
+                build of ``E - 1`` walks the        streams the fronthaul entries to
+                shadow bank for the head items of   ``elw_cts`` and ``elw_rng``.
+                ``E`` and costs them with the
+                shadow ONU and profile tables,
                 while its reserved-list scan
                 reads ``E - 1`` from the active
                 bank.
@@ -225,9 +227,10 @@ Unit            From the acceptance to the swap     At the swap and after it
                 or after ``E``.                     its regions from the stream, then
                                                     lifts the limit at ``E`` (see
                                                     Cooperative path).
-``elw_rng``     Plans with the old fronthaul        Takes the new entries into its spare
-                entries and the old values of the   bank and plans with them from the
-                shadowed registers.                 build of ``E`` on.
+``elw_rng``     Keeps the committed entries in its  Rewrites its spare bank from the
+                spare bank and plans every frame    stream and makes it active.
+                at or after ``E`` with them and
+                the shadow register values.
 ==============  ==================================  ====================================
 
 The sequencer returns to ``SEQ_IDLE`` in the cycle after the swap, so
@@ -345,14 +348,18 @@ Quiet window planning
 table, indexed by the low frame bits and tagged with the whole frame number,
 so a stale entry reads as empty. At a build start the planner reads the
 slices of T - 1, T and T + 1 in three cycles and hands them to placement five
-cycles after the start. The plan of T + 16 then runs beside the build. It
-waits 512 cycles first, and longer while a fronthaul stream is still open,
-because a commit swapped at this tick streams its entries in that time and
-the plan must use them. As a known difference from the Tables and events
-section of the Elwha-DBA architecture, which asks the planner to use the new
-bank for frames at or after ``E``, the planner plans frame T + 16 at the build
-of T with the banks of that build, so the windows of ``E`` to ``E + 15``
-follow the old tables and registers.
+cycles after the start. The plan of T + 16 then runs beside the build.
+
+A plan of a frame at or after the ``E`` of an accepted commit uses the
+committed fronthaul entries and the shadow register values, and any other
+plan uses the active ones. ``elw_plc_table`` streams the committed entries
+once after the acceptance, on a walk of the shadow bank that waits for the
+build walk of that tick, with heads from the shadow ONU and profile tables.
+The planner waits for a stream by handshake rather than by time. A swap owes
+its stream from the swap pulse to the stream's last beat, and a plan on the
+committed entries waits until their stream has ended. Otherwise a plan waits
+three cycles, so that its frame distances and the register values of its
+bank have settled.
 
 ``elw_rng_fronthaul`` keeps the channel's fronthaul entries in two banks of a
 256-entry RAM. A stream writes the bank that the walk does not use, and the
@@ -363,8 +370,10 @@ a footprint that crosses a frame boundary is compared in the frame it
 reaches. Each step compares 21-bit positions once, and the walk stops at the
 first occurrence that meets the window. A planned window's slices are written
 and broadcast one frame per cycle from P to the frame in which it ends. A
-plan takes ``520 + 14 n + f`` core cycles for ``n`` stored entries and ``f``
-written frames, at most 2,319 (``make unit-rng``).
+plan takes about ``8 + 14 n + f`` core cycles after its stream for ``n``
+stored entries and ``f`` written frames. The longest plan in the unit bench,
+behind a stream of 128 entries, ends 2,039 cycles after its build start
+(``make unit-rng``).
 
 ``elw_rng_requests`` keeps the 16 directed ranging requests in flops in write
 order, each with its planned mark and frame. A committed frame is matched

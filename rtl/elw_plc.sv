@@ -66,8 +66,9 @@ module elw_plc
     output map_entry_t build_o,
     output logic       build_last_o,
 
-    // Fronthaul entries to the cooperative path
+    // Fronthaul entries after a swap, and committed ones after an acceptance
     output logic      fh_entry_valid_o,
+    output logic      fh_commit_valid_o,
     output fh_entry_t fh_entry_o,
 
     // Host tables, events and counters
@@ -274,31 +275,35 @@ module elw_plc
   elw_plc_table #(
       .CHANNEL(CHANNEL)
   ) u_table (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .commit_swap_i   (commit_swap_i),
-      .onu_active_i    (onu_active_i),
-      .profile_active_i(profile_active_i),
-      .walk_build_i    (build_start_i),
-      .walk_shadow_i   (head_shadow),
-      .ready_o         (table_ready),
-      .shadow_busy_o   (shadow_busy),
-      .walk_valid_o    (walk_valid),
-      .walk_build_o    (walk_build),
-      .walk_index_o    (walk_index),
-      .walk_entry_o    (walk_entry),
-      .active_req_i    (active_req),
-      .active_addr_i   (active_addr),
-      .active_rdata_o  (active_rdata),
-      .check_active_i  (check_active),
-      .check_req_i     (check_req),
-      .check_addr_i    (check_addr),
-      .check_grant_o   (check_grant),
-      .shadow_rdata_o  (shadow_rdata),
-      .table_req_i     (table_req_i),
-      .table_rsp_o     (table_rsp_o),
-      .fh_entry_valid_o(fh_entry_valid_o),
-      .fh_entry_o      (fh_entry_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .commit_accepted_i(commit_accepted_i),
+      .commit_swap_i    (commit_swap_i),
+      .onu_active_i     (onu_active_i),
+      .profile_active_i (profile_active_i),
+      .onu_shadow_i     (onu_shadow_i),
+      .profile_shadow_i (profile_shadow_i),
+      .walk_build_i     (build_start_i),
+      .walk_shadow_i    (head_shadow),
+      .ready_o          (table_ready),
+      .shadow_busy_o    (shadow_busy),
+      .walk_valid_o     (walk_valid),
+      .walk_build_o     (walk_build),
+      .walk_index_o     (walk_index),
+      .walk_entry_o     (walk_entry),
+      .active_req_i     (active_req),
+      .active_addr_i    (active_addr),
+      .active_rdata_o   (active_rdata),
+      .check_active_i   (check_active),
+      .check_req_i      (check_req),
+      .check_addr_i     (check_addr),
+      .check_grant_o    (check_grant),
+      .shadow_rdata_o   (shadow_rdata),
+      .table_req_i      (table_req_i),
+      .table_rsp_o      (table_rsp_o),
+      .fh_entry_valid_o (fh_entry_valid_o),
+      .fh_commit_valid_o(fh_commit_valid_o),
+      .fh_entry_o       (fh_entry_o)
   );
 
   elw_plc_check u_check (

@@ -8,14 +8,17 @@ module elw_plc_table
     input logic clk_i,
     input logic rst_ni,
 
-    // Swap and build requests
+    // Acceptance, swap and build requests
+    input logic commit_accepted_i,
     input logic commit_swap_i,
 
-    // Active ONU and profile tables for the fronthaul heads
+    // Active and shadow ONU and profile tables for the fronthaul heads
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the profile of each ONU and the head of each profile are read
     input onu_entry_t     onu_active_i    [    NUM_ONUS],
     input profile_entry_t profile_active_i[NUM_PROFILES],
+    input onu_entry_t     onu_shadow_i    [    NUM_ONUS],
+    input profile_entry_t profile_shadow_i[NUM_PROFILES],
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic walk_build_i,
@@ -45,8 +48,10 @@ module elw_plc_table
     input  table_req_t table_req_i,
     output table_rsp_t table_rsp_o,
 
-    // Fronthaul entries to the cooperative path
+    // Fronthaul entries of the active bank after a swap, and of the committed
+    // bank after an acceptance, on one data bus
     output logic      fh_entry_valid_o,
+    output logic      fh_commit_valid_o,
     output fh_entry_t fh_entry_o
 );
 
@@ -87,15 +92,20 @@ module elw_plc_table
   logic walk_copy_q;
   logic walk_build_q;
   logic walk_shadow_q;
+  logic walk_stream_q;
   logic copy_pending_q;
   logic build_pending_q;
   logic shadow_pending_q;
+  logic stream_pending_q;
+  logic accepted_q;
   logic walk_start;
   logic walk_copy;
+  logic walk_stream;
   logic beat_valid_q;
   logic beat_copy_q;
   logic beat_build_q;
   logic beat_shadow_q;
+  logic beat_stream_q;
   entry_index_t beat_index_q;
   periodic_entry_t beat_entry;
 
@@ -105,8 +115,12 @@ module elw_plc_table
   periodic_entry_t fh_hold_entry_q;
   profile_t fh_hold_profile_q;
   logic [HEAD_W-1:0] head_q[NUM_PROFILES];
+  logic [HEAD_W-1:0] head_shadow_q[NUM_PROFILES];
+  logic [HEAD_W-1:0] fh_hold_head;
+  logic fh_beat;
   logic fh_flush_q;
   logic fh_valid_q;
+  logic fh_commit_q;
   fh_entry_t fh_q;
 
   // Commit check reads
@@ -195,10 +209,12 @@ module elw_plc_table
   assign ready_o = !clear_q;
 
   // Start a walk for a copy-back, a build or both. A build walk over the shadow bank cannot carry
-  // a copy-back, which then waits for the next walk.
+  // a copy-back, which then waits for the next walk. The committed stream walks the shadow bank
+  // alone, after both.
   assign walk_start = !walk_active_q && !clear_q &&
-      (copy_pending_q || build_pending_q || walk_build_i);
+      (copy_pending_q || build_pending_q || walk_build_i || stream_pending_q);
   assign walk_copy = copy_pending_q && !(walk_build_i ? walk_shadow_i : shadow_pending_q);
+  assign walk_stream = !copy_pending_q && !build_pending_q && !walk_build_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,12 +223,23 @@ module elw_plc_table
       walk_copy_q <= 1'b0;
       walk_build_q <= 1'b0;
       walk_shadow_q <= 1'b0;
+      walk_stream_q <= 1'b0;
       copy_pending_q <= 1'b0;
       build_pending_q <= 1'b0;
       shadow_pending_q <= 1'b0;
+      stream_pending_q <= 1'b0;
+      accepted_q <= 1'b0;
     end else begin
       if (commit_swap_i) begin
         copy_pending_q <= 1'b1;
+      end
+
+      // Stream the committed bank once per acceptance, unless a swap comes first
+      accepted_q <= commit_accepted_i;
+      if (commit_accepted_i && !accepted_q) begin
+        stream_pending_q <= 1'b1;
+      end else if (!commit_accepted_i || commit_swap_i || (walk_start && walk_stream)) begin
+        stream_pending_q <= 1'b0;
       end
       if (walk_build_i && !walk_start) begin
         build_pending_q  <= 1'b1;
@@ -224,8 +251,9 @@ module elw_plc_table
         walk_addr_q <= '0;
         walk_copy_q <= walk_copy;
         walk_build_q <= build_pending_q || walk_build_i;
-        walk_shadow_q <= (build_pending_q || walk_build_i) &&
-            (walk_build_i ? walk_shadow_i : shadow_pending_q);
+        walk_shadow_q <= walk_stream || ((build_pending_q || walk_build_i) &&
+            (walk_build_i ? walk_shadow_i : shadow_pending_q));
+        walk_stream_q <= walk_stream;
         copy_pending_q <= commit_swap_i || (copy_pending_q && !walk_copy);
         build_pending_q <= 1'b0;
         shadow_pending_q <= 1'b0;
@@ -245,12 +273,14 @@ module elw_plc_table
       beat_copy_q   <= 1'b0;
       beat_build_q  <= 1'b0;
       beat_shadow_q <= 1'b0;
+      beat_stream_q <= 1'b0;
       beat_index_q  <= '0;
     end else begin
       beat_valid_q  <= walk_active_q;
       beat_copy_q   <= walk_active_q && walk_copy_q;
       beat_build_q  <= walk_active_q && walk_build_q;
       beat_shadow_q <= walk_active_q && walk_shadow_q;
+      beat_stream_q <= walk_active_q && walk_stream_q;
       beat_index_q  <= walk_addr_q;
     end
   end
@@ -348,15 +378,21 @@ module elw_plc_table
   assign table_rsp_o.ack = host_ack_q;
   assign table_rsp_o.rdata = (host_read_q && host_range_q) ? host_rdata : '0;
 
-  // Add guard, preamble and delimiter of each active profile
+  // Add guard, preamble and delimiter of each active and shadow profile
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_PROFILES; p++) begin
       head_q[p] <= HEAD_W'(profile_active_i[p].guard) + HEAD_W'(profile_active_i[p].preamble) +
           HEAD_W'(profile_active_i[p].delimiter);
+      head_shadow_q[p] <= HEAD_W'(profile_shadow_i[p].guard) +
+          HEAD_W'(profile_shadow_i[p].preamble) + HEAD_W'(profile_shadow_i[p].delimiter);
     end
   end
 
-  // Stream fronthaul entries after a swap, holding one back to mark the last
+  // Stream fronthaul entries after a swap or an acceptance, holding one back to mark the last.
+  // The committed stream takes its heads from the shadow tables.
+  assign fh_beat = beat_copy_q || beat_stream_q;
+  assign fh_hold_head = fh_commit_q ? head_shadow_q[fh_hold_profile_q] : head_q[fh_hold_profile_q];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fh_hold_valid_q <= 1'b0;
@@ -365,22 +401,27 @@ module elw_plc_table
       fh_hold_profile_q <= '0;
       fh_flush_q <= 1'b0;
       fh_valid_q <= 1'b0;
+      fh_commit_q <= 1'b0;
       fh_q <= '0;
     end else begin
       fh_valid_q <= 1'b0;
-      fh_flush_q <= beat_copy_q && (beat_index_q == LAST_ENTRY);
-      if (beat_copy_q && (beat_entry.kind == PERIODIC_FRONTHAUL)) begin
+      fh_flush_q <= fh_beat && (beat_index_q == LAST_ENTRY);
+      if (fh_beat) begin
+        fh_commit_q <= beat_stream_q;
+      end
+      if (fh_beat && (beat_entry.kind == PERIODIC_FRONTHAUL)) begin
         fh_valid_q <= fh_hold_valid_q;
         fh_q <= '{
             last: 1'b0,
             index: fh_hold_index_q,
             entry: fh_hold_entry_q,
-            head: head_q[fh_hold_profile_q]
+            head: fh_hold_head
         };
         fh_hold_valid_q <= 1'b1;
         fh_hold_index_q <= beat_index_q;
         fh_hold_entry_q <= beat_entry;
-        fh_hold_profile_q <= onu_active_i[beat_entry.onu].profile;
+        fh_hold_profile_q <= beat_stream_q ? onu_shadow_i[beat_entry.onu].profile :
+            onu_active_i[beat_entry.onu].profile;
       end
       if (fh_flush_q) begin
         fh_valid_q <= 1'b1;
@@ -390,7 +431,7 @@ module elw_plc_table
               last: 1'b1,
               index: fh_hold_index_q,
               entry: fh_hold_entry_q,
-              head: head_q[fh_hold_profile_q]
+              head: fh_hold_head
           };
         end else begin
           fh_q <= '{last: 1'b1, index: '0, entry: '0, head: '0};
@@ -399,14 +440,16 @@ module elw_plc_table
     end
   end
 
-  assign fh_entry_valid_o = fh_valid_q;
+  assign fh_entry_valid_o = fh_valid_q && !fh_commit_q;
+  assign fh_commit_valid_o = fh_valid_q && fh_commit_q;
   assign fh_entry_o = fh_q;
 
   // Port and walk checks
   `ELW_ASSERT_F(host_ack_pulse, clk_i, rst_ni, !(host_ack_q && host_guard_q))
   `ELW_ASSERT_F(check_after_copy, clk_i, rst_ni, !(check_grant_o && shadow_busy_o))
   `ELW_ASSERT_F(walk_idle_in_clear, clk_i, rst_ni, !(clear_q && walk_active_q))
-  `ELW_ASSERT_F(shadow_walk_builds, clk_i, rst_ni, !walk_shadow_q || (walk_build_q && !walk_copy_q))
+  `ELW_ASSERT_F(shadow_walk_builds, clk_i, rst_ni,
+                !walk_shadow_q || ((walk_build_q != walk_stream_q) && !walk_copy_q))
   `ELW_ASSERT(fh_stream_last, clk_i, rst_ni, fh_flush_q |-> !beat_valid_q)
   `ELW_ASSERT_KNOWN(host_ack_known, clk_i, rst_ni, table_rsp_o.ack)
 

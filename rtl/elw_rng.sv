@@ -14,6 +14,7 @@ module elw_rng
     // guard and the low receiver frame bits are used, and the tick is not
     // needed here
     input config_t        config_i,
+    input config_t        config_shadow_i,
     input onu_entry_t     onu_active_i      [    NUM_ONUS],
     input profile_entry_t profile_active_i  [NUM_PROFILES],
     input frame_t         rx_frame_i,
@@ -23,11 +24,15 @@ module elw_rng
     input logic           build_start_i,
     input frame_t         build_frame_i,
 
-    // Directed ranging requests and fronthaul entries
+    // Accepted commit, directed ranging requests and fronthaul entries
+    input  logic      commit_accepted_i,
+    input  frame_t    commit_frame_i,
+    input  logic      commit_swap_i,
     input  logic      ranging_request_i,
     input  onu_t      ranging_onu_i,
     output logic      ranging_full_o,
     input  logic      fh_entry_valid_i,
+    input  logic      fh_commit_valid_i,
     input  fh_entry_t fh_entry_i,
 
     // Slices and blocked ONUs for placement, plans for admission
@@ -193,6 +198,11 @@ module elw_rng
 
   // Quiet windows and ranging requests
   logic plan_start;
+  logic plan_committed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the window fields of the chosen bank are used
+  config_t plan_config;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic request_valid;
   onu_t request_onu;
   logic request_hold;
@@ -476,10 +486,10 @@ module elw_rng
       // Finish writing a committed list across a restart, because its map
       // already sent the new EqD to the ONUs
       if (timeline_restart_i) begin
-        build_state_q <= BUILD_IDLE;
-        retry_count_q <= '0;
+        build_state_q  <= BUILD_IDLE;
+        retry_count_q  <= '0;
         blocked_onus_o <= '0;
-        quiet_this_o <= 1'b0;
+        quiet_this_o   <= 1'b0;
         if (!list_applies) begin
           list_state_q <= LIST_EMPTY;
           slot_count_q <= '0;
@@ -519,24 +529,32 @@ module elw_rng
   // Quiet windows
   // ---------------------------------------------------------------------------
 
-  assign plan_start = build_start_i && (build_state_q == BUILD_IDLE);
+  assign plan_start  = build_start_i && (build_state_q == BUILD_IDLE);
+
+  // Take the window registers of the committed bank for a plan at or after E
+  assign plan_config = plan_committed ? config_shadow_i : config_i;
 
   elw_rng_window #(
       .CHANNEL(CHANNEL)
   ) u_window (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .discovery_enable_i (config_i.discovery_enable),
-      .discovery_period_i (config_i.discovery_period),
-      .discovery_offset_i (config_i.discovery_offset),
-      .discovery_length_i (config_i.discovery_length),
-      .ranging_offset_i   (config_i.ranging_offset),
-      .ranging_length_i   (config_i.ranging_length),
-      .max_deferral_i     (config_i.max_deferral),
+      .discovery_enable_i (plan_config.discovery_enable),
+      .discovery_period_i (plan_config.discovery_period),
+      .discovery_offset_i (plan_config.discovery_offset),
+      .discovery_length_i (plan_config.discovery_length),
+      .ranging_offset_i   (plan_config.ranging_offset),
+      .ranging_length_i   (plan_config.ranging_length),
+      .max_deferral_i     (plan_config.max_deferral),
       .drift_margin_i     (config_i.drift_margin),
       .timeline_restart_i (timeline_restart_i),
+      .commit_accepted_i  (commit_accepted_i),
+      .commit_frame_i     (commit_frame_i),
+      .commit_swap_i      (commit_swap_i),
       .fh_entry_valid_i   (fh_entry_valid_i),
+      .fh_commit_valid_i  (fh_commit_valid_i),
       .fh_entry_i         (fh_entry_i),
+      .plan_committed_o   (plan_committed),
       .plan_start_i       (plan_start),
       .plan_frame_i       (build_frame_i),
       .slices_done_o      (slices_done),

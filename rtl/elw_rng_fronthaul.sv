@@ -9,16 +9,23 @@ module elw_rng_fronthaul
     input logic rst_ni,
     input logic abort_i,
 
-    // Active fronthaul entries after each commit
+    // Fronthaul entries of the active bank after each swap, and of the
+    // committed bank at each acceptance, on one data bus
+    input  logic      commit_accepted_i,
+    input  logic      commit_swap_i,
     input  logic      fh_entry_valid_i,
+    input  logic      fh_commit_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The table index of an entry does not matter to the check
     input  fh_entry_t fh_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      stream_open_o,
+    output logic      swap_owed_o,
+    output logic      committed_ready_o,
 
-    // Check of one candidate window, positions relative to word 0 of frame P - 2
+    // Check of one candidate window on the active or the committed entries,
+    // positions relative to word 0 of frame P - 2
     input  logic                         check_start_i,
+    input  logic                         check_committed_i,
     input  logic        [   PHASE_W-1:0] check_frame_i,
     input  logic signed [POSITION_W-1:0] window_low_i,
     input  logic signed [POSITION_W-1:0] window_high_i,
@@ -59,9 +66,12 @@ module elw_rng_fronthaul
   logic active_bank_q;
   logic [COUNT_W-1:0] count_q[2];
   logic [COUNT_W-1:0] write_count_q;
-  logic stream_open_q;
+  logic swap_owed_q;
+  logic committed_ready_q;
+  logic stream_valid;
   logic stream_write;
   logic write_bank;
+  logic check_bank;
   stored_entry_t stream_entry;
 
   // Walk
@@ -89,11 +99,16 @@ module elw_rng_fronthaul
   logic last_entry;
 
   // ---------------------------------------------------------------------------
-  // Stream capture into the bank the walk does not use
+  // Stream capture into the spare bank. A swap stream makes the spare bank
+  // active at its last beat. A committed stream leaves it spare and marks it
+  // ready for plans at or after E, and the swap stream at E rewrites it with
+  // the same entries.
   // ---------------------------------------------------------------------------
 
   assign write_bank = !active_bank_q;
-  assign stream_write = fh_entry_valid_i && (fh_entry_i.entry.kind == PERIODIC_FRONTHAUL) &&
+  assign check_bank = check_committed_i ? !active_bank_q : active_bank_q;
+  assign stream_valid = fh_entry_valid_i || fh_commit_valid_i;
+  assign stream_write = stream_valid && (fh_entry_i.entry.kind == PERIODIC_FRONTHAUL) &&
       (write_count_q < COUNT_W'(BANK_ENTRIES));
   assign stream_entry = stored_entry_t'{
           period_log2: fh_entry_i.entry.period_log2,
@@ -109,21 +124,37 @@ module elw_rng_fronthaul
       count_q[0] <= '0;
       count_q[1] <= '0;
       write_count_q <= '0;
-      stream_open_q <= 1'b0;
-    end else if (fh_entry_valid_i) begin
-      if (fh_entry_i.last) begin
+      swap_owed_q <= 1'b0;
+      committed_ready_q <= 1'b0;
+    end else begin
+      if (stream_valid) begin
+        if (fh_entry_i.last) begin
+          count_q[write_bank] <= write_count_q + COUNT_W'(stream_write);
+          write_count_q <= '0;
+        end else begin
+          write_count_q <= write_count_q + COUNT_W'(stream_write);
+        end
+      end
+
+      // Owe a swap stream from the swap to its last beat
+      if (commit_swap_i) begin
+        swap_owed_q <= 1'b1;
+      end else if (fh_entry_valid_i && fh_entry_i.last) begin
+        swap_owed_q   <= 1'b0;
         active_bank_q <= write_bank;
-        count_q[write_bank] <= write_count_q + COUNT_W'(stream_write);
-        write_count_q <= '0;
-        stream_open_q <= 1'b0;
-      end else begin
-        write_count_q <= write_count_q + COUNT_W'(stream_write);
-        stream_open_q <= 1'b1;
+      end
+
+      // Keep the committed entries ready while the acceptance lasts
+      if (!commit_accepted_i) begin
+        committed_ready_q <= 1'b0;
+      end else if (fh_commit_valid_i && fh_entry_i.last) begin
+        committed_ready_q <= 1'b1;
       end
     end
   end
 
-  assign stream_open_o = stream_open_q;
+  assign swap_owed_o = swap_owed_q;
+  assign committed_ready_o = committed_ready_q;
 
   elw_ram_1r1w #(
       .WIDTH($bits(stored_entry_t)),
@@ -165,11 +196,11 @@ module elw_rng_fronthaul
       unique case (state_q)
         WALK_IDLE: begin
           if (check_start_i) begin
-            walk_bank_q <= active_bank_q;
-            walk_count_q <= count_q[active_bank_q];
+            walk_bank_q <= check_bank;
+            walk_count_q <= count_q[check_bank];
             index_q <= '0;
             hit_q <= 1'b0;
-            if (count_q[active_bank_q] == '0) begin
+            if (count_q[check_bank] == '0) begin
               check_done_o <= 1'b1;
               check_meet_o <= 1'b0;
             end else begin
@@ -260,5 +291,8 @@ module elw_rng_fronthaul
   `ELW_ASSERT(stream_spares_walk, clk_i, rst_ni,
               (stream_write && state_q != WALK_IDLE) |-> (write_bank != walk_bank_q))
   `ELW_ASSERT_F(count_bound, clk_i, rst_ni, write_count_q <= COUNT_W'(BANK_ENTRIES))
+  `ELW_ASSERT_F(one_stream, clk_i, rst_ni, !(fh_entry_valid_i && fh_commit_valid_i))
+  `ELW_ASSERT(committed_when_ready, clk_i, rst_ni,
+              (check_start_i && check_committed_i) |-> committed_ready_q)
 
 endmodule

@@ -3,8 +3,7 @@
 module elw_rng_window
   import elw_pkg::*;
 #(
-    parameter int unsigned CHANNEL = 0,
-    parameter int unsigned PLAN_SETTLE = 512
+    parameter int unsigned CHANNEL = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,9 +19,14 @@ module elw_rng_window
     input logic        [MARGIN_W-1:0] drift_margin_i,
     input logic                       timeline_restart_i,
 
-    // Fronthaul entries of the channel
-    input logic      fh_entry_valid_i,
-    input fh_entry_t fh_entry_i,
+    // Accepted commit and the fronthaul entries of the channel
+    input  logic      commit_accepted_i,
+    input  frame_t    commit_frame_i,
+    input  logic      commit_swap_i,
+    input  logic      fh_entry_valid_i,
+    input  logic      fh_commit_valid_i,
+    input  fh_entry_t fh_entry_i,
+    output logic      plan_committed_o,
 
     // Build of frame T
     input  logic          plan_start_i,
@@ -54,6 +58,7 @@ module elw_rng_window
 
   localparam int unsigned ENTRIES = 32;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned PLAN_SETTLE = 3;
   localparam int unsigned SETTLE_W = $clog2(PLAN_SETTLE + 1);
   localparam int unsigned POSITION_W = 21;
   localparam int unsigned SPAN_W = WINDOW_LEN_W + 1;
@@ -98,11 +103,14 @@ module elw_rng_window
   logic built_q;
   frame_t next_build_q;
   logic fresh;
-  logic stream_open;
+  logic swap_owed;
+  logic committed_ready;
+  frame_t commit_distance;
 
   // Planning state
   plan_state_e state_q;
   frame_t planned_q;
+  logic committed_q;
   logic [SETTLE_W-1:0] settle_q;
   logic discovery_enable_q;
   logic armed_q;
@@ -252,10 +260,15 @@ module elw_rng_window
   assign before_end = has_last_q && (end_distance_q[FRAME_W-1] ||
       ((end_distance_q == '0) && (candidate_start_q < last_end_word_q)));
 
+  // Plan P on the committed bank when P is at or after the accepted E
+  assign commit_distance = plan_frame_i + frame_t'(BOOKING_HORIZON) - commit_frame_i;
+  assign plan_committed_o = committed_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= PLAN_IDLE;
       planned_q <= '0;
+      committed_q <= 1'b0;
       settle_q <= '0;
       discovery_enable_q <= 1'b0;
       armed_q <= 1'b1;
@@ -294,6 +307,9 @@ module elw_rng_window
     end else begin
       discovery_enable_q <= discovery_enable_i;
       check_start_q <= 1'b0;
+      if (!commit_accepted_i) begin
+        committed_q <= 1'b0;
+      end
       request_hold_o <= 1'b0;
       request_mark_o <= 1'b0;
       forget_o <= 1'b0;
@@ -311,8 +327,9 @@ module elw_rng_window
         PLAN_IDLE: begin
           if (plan_start_i) begin
             planned_q <= plan_frame_i + frame_t'(BOOKING_HORIZON);
-            settle_q  <= '0;
-            state_q   <= PLAN_SETTLE_WAIT;
+            committed_q <= commit_accepted_i && !commit_distance[FRAME_W-1];
+            settle_q <= '0;
+            state_q <= PLAN_SETTLE_WAIT;
             if (fresh) begin
               valid_q <= '0;
               armed_q <= 1'b1;
@@ -323,13 +340,14 @@ module elw_rng_window
           end
         end
 
-        // Wait PLAN_SETTLE cycles and for an open fronthaul stream before the
-        // check. A commit swapped at this tick streams its entries during the
-        // first few hundred cycles of the build, and the plan needs them.
+        // Wait until the distances and the registers of the chosen bank have
+        // settled, and until the entries of that bank have been streamed. A
+        // swap at this tick owes its stream until the last beat, and an
+        // accepted commit owes the committed entries in the same way.
         PLAN_SETTLE_WAIT: begin
           if (settle_q != SETTLE_W'(PLAN_SETTLE)) begin
             settle_q <= settle_q + 1'b1;
-          end else if (!stream_open) begin
+          end else if (!swap_owed && (!committed_q || committed_ready)) begin
             state_q <= PLAN_CHOOSE;
           end
         end
@@ -456,19 +474,24 @@ module elw_rng_window
   // ---------------------------------------------------------------------------
 
   elw_rng_fronthaul u_fronthaul (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .abort_i         (timeline_restart_i),
-      .fh_entry_valid_i(fh_entry_valid_i),
-      .fh_entry_i      (fh_entry_i),
-      .stream_open_o   (stream_open),
-      .check_start_i   (check_start_q),
-      .check_frame_i   (planned_q[PHASE_W-1:0]),
-      .window_low_i    (window_low_q),
-      .window_high_i   (window_high_q),
-      .margin_i        (drift_margin_i),
-      .check_done_o    (check_done),
-      .check_meet_o    (check_meet)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (timeline_restart_i),
+      .commit_accepted_i(commit_accepted_i),
+      .commit_swap_i    (commit_swap_i),
+      .fh_entry_valid_i (fh_entry_valid_i),
+      .fh_commit_valid_i(fh_commit_valid_i),
+      .fh_entry_i       (fh_entry_i),
+      .swap_owed_o      (swap_owed),
+      .committed_ready_o(committed_ready),
+      .check_start_i    (check_start_q),
+      .check_committed_i(committed_q),
+      .check_frame_i    (planned_q[PHASE_W-1:0]),
+      .window_low_i     (window_low_q),
+      .window_high_i    (window_high_q),
+      .margin_i         (drift_margin_i),
+      .check_done_o     (check_done),
+      .check_meet_o     (check_meet)
   );
 
   // ---------------------------------------------------------------------------

@@ -406,6 +406,7 @@ module elw_top
   // ---------------------------------------------------------------------------
 
   logic [NUM_CHANNELS-1:0] fh_entry_valid;
+  logic [NUM_CHANNELS-1:0] fh_commit_valid;
   fh_entry_t fh_entry[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] window_plan_valid;
   window_plan_t window_plan[NUM_CHANNELS];
@@ -553,6 +554,7 @@ module elw_top
         .build_o           (build_entry),
         .build_last_o      (build_last),
         .fh_entry_valid_o  (fh_entry_valid[ch]),
+        .fh_commit_valid_o (fh_commit_valid[ch]),
         .fh_entry_o        (fh_entry[ch]),
         .table_req_i       (table_req),
         .table_rsp_o       (table_rsp[TPORT_PLC+ch]),
@@ -565,6 +567,7 @@ module elw_top
         .clk_i              (clk_core_i),
         .rst_ni             (rst_core_n),
         .config_i           (config_active),
+        .config_shadow_i    (config_shadow),
         .onu_active_i       (onu_active),
         .profile_active_i   (profile_active),
         .rx_frame_i         (rx_frame),
@@ -572,6 +575,9 @@ module elw_top
         .timeline_restart_i (timeline_restart),
         .build_start_i      (build_start),
         .build_frame_i      (build_frame),
+        .commit_accepted_i  (commit_accepted),
+        .commit_frame_i     (commit_frame),
+        .commit_swap_i      (commit_swap),
         .ranging_request_i  (ranging_request && (ranging_channel == 1'(ch))),
         .ranging_onu_i      (ranging_onu),
         .slices_valid_o     (slices_valid),
@@ -580,6 +586,7 @@ module elw_top
         .slices_next_o      (slices_next),
         .quiet_this_o       (quiet_frame[ch]),
         .fh_entry_valid_i   (fh_entry_valid[ch]),
+        .fh_commit_valid_i  (fh_commit_valid[ch]),
         .fh_entry_i         (fh_entry[ch]),
         .ranging_full_o     (ranging_full[ch]),
         .deferred_count_o   (window_deferred[ch]),

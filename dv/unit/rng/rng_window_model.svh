@@ -26,6 +26,13 @@ frame_t plan_next_build = '0;
 request_model_t requests[$];
 fronthaul_model_t fronthaul[$];
 
+// Accepted commit, whose bank plans every frame at or after E
+bit model_accepted = 0;
+frame_t model_commit_frame = '0;
+config_t config_commit;
+fronthaul_model_t fronthaul_commit[$];
+int committed_plans = 0;
+
 // Expected results of the planner
 frame_slices_t want_prev;
 frame_slices_t want_this;
@@ -83,17 +90,21 @@ endfunction
 
 // Check every occurrence near the window, crossing tells whether only
 // occurrences of frames before P met it
-function automatic bit model_meets(frame_t planned, int start, int length, output bit crossing);
+function automatic bit model_meets(frame_t planned, int start, int length, bit committed,
+                                   output bit crossing);
   bit meet = 0;
+  fronthaul_model_t table_entries[$];
+  if (committed) table_entries = fronthaul_commit;
+  else table_entries = fronthaul;
   crossing = 1;
-  foreach (fronthaul[e]) begin
+  foreach (table_entries[e]) begin
     for (int j = -3; j <= 7; j++) begin
       longint low;
       longint high;
-      if (!occurs(planned + frame_t'(j), fronthaul[e])) continue;
-      low = longint'(j) * WORDS_PER_FRAME + fronthaul[e].offset -
-            (int'(config_value.drift_margin) + fronthaul[e].head);
-      high = longint'(j) * WORDS_PER_FRAME + fronthaul[e].offset + fronthaul[e].length +
+      if (!occurs(planned + frame_t'(j), table_entries[e])) continue;
+      low = longint'(j) * WORDS_PER_FRAME + table_entries[e].offset -
+            (int'(config_value.drift_margin) + table_entries[e].head);
+      high = longint'(j) * WORDS_PER_FRAME + table_entries[e].offset + table_entries[e].length +
             int'(config_value.drift_margin);
       if (low < start + length && high > start) begin
         meet = 1;
@@ -116,6 +127,8 @@ function automatic void model_plan(frame_t frame);
   int covered;
   bit meet;
   bit crossing;
+  bit committed;
+  config_t plan_config;
   frame_slices_t slice;
 
   counted_deferred = want_deferred;
@@ -128,11 +141,14 @@ function automatic void model_plan(frame_t frame);
   want_next = slices.exists(frame + 1) ? slices[frame+1] : '0;
 
   planned = frame + frame_t'(BOOKING_HORIZON);
-  discovery = config_value.discovery_enable && (armed || $signed(planned - next_discovery) >= 0);
+  committed = model_accepted && $signed(planned - model_commit_frame) >= 0;
+  plan_config = committed ? config_commit : config_value;
+  committed_plans += committed;
+  discovery = plan_config.discovery_enable && (armed || $signed(planned - next_discovery) >= 0);
   index = -1;
   if (discovery) begin
-    start  = int'(config_value.discovery_offset);
-    length = int'(config_value.discovery_length);
+    start  = int'(plan_config.discovery_offset);
+    length = int'(plan_config.discovery_length);
     if (length == 0) return;
   end else begin
     foreach (requests[k]) begin
@@ -141,9 +157,9 @@ function automatic void model_plan(frame_t frame);
         break;
       end
     end
-    if (index < 0 || config_value.ranging_length == 0) return;
-    start  = int'(config_value.ranging_offset);
-    length = int'(config_value.ranging_length);
+    if (index < 0 || plan_config.ranging_length == 0) return;
+    start  = int'(plan_config.ranging_offset);
+    length = int'(plan_config.ranging_length);
   end
 
   if (last_valid && ($signed(
@@ -153,8 +169,8 @@ function automatic void model_plan(frame_t frame);
     return;
   end
 
-  meet = model_meets(planned, start, length, crossing);
-  if (meet && deferrals < int'(config_value.max_deferral)) begin
+  meet = model_meets(planned, start, length, committed, crossing);
+  if (meet && deferrals < int'(plan_config.max_deferral)) begin
     deferrals++;
     deferred_windows++;
     if (want_deferred < 16'hFFFF) want_deferred++;
@@ -170,8 +186,8 @@ function automatic void model_plan(frame_t frame);
   end
   if (discovery) begin
     armed = 0;
-    next_discovery = planned + ((config_value.discovery_period == 0) ? frame_t'(1) :
-          frame_t'(config_value.discovery_period));
+    next_discovery = planned + ((plan_config.discovery_period == 0) ? frame_t'(1) :
+          frame_t'(plan_config.discovery_period));
     discovery_windows++;
   end else begin
     requests[index].planned = 1;
@@ -231,4 +247,15 @@ endfunction
 function automatic void model_restart_windows();
   requeued_restart += model_forget();
   plan_built = 0;
+endfunction
+
+function automatic void model_accept(frame_t effect);
+  model_accepted = 1;
+  model_commit_frame = effect;
+endfunction
+
+// The committed bank becomes active at the swap
+function automatic void model_swap();
+  model_accepted = 0;
+  fronthaul = fronthaul_commit;
 endfunction

@@ -10,7 +10,8 @@ module tb_rng;
   localparam frame_t FIRST_RX_FRAME = 32'h0000_FFC0;
   localparam int DRIFTING = 24;
   localparam int DRAIN_FRAMES = 40;
-  localparam int DIRECTED_FRAMES = 5;
+  localparam int DIRECTED_FRAMES = 30;
+  localparam int LATE_STREAM = 700;
 
   typedef struct {
     onu_t onu;
@@ -25,6 +26,11 @@ module tb_rng;
   logic clk;
   logic rst_n;
   config_t config_value;
+  config_t config_shadow_value;
+  logic commit_accepted;
+  frame_t commit_frame;
+  logic commit_swap;
+  logic fh_commit_valid;
   onu_entry_t onu_active[NUM_ONUS];
   profile_entry_t profile_active[NUM_PROFILES];
   frame_t rx_frame;
@@ -70,6 +76,7 @@ module tb_rng;
         .clk_i              (clk),
         .rst_ni             (rst_n),
         .config_i           (config_value),
+        .config_shadow_i    (config_shadow_value),
         .onu_active_i       (onu_active),
         .profile_active_i   (profile_active),
         .rx_frame_i         (rx_frame),
@@ -80,7 +87,11 @@ module tb_rng;
         .ranging_request_i  (ranging_request),
         .ranging_onu_i      (ranging_onu),
         .ranging_full_o     (ranging_full_all[c]),
+        .commit_accepted_i  (commit_accepted),
+        .commit_frame_i     (commit_frame),
+        .commit_swap_i      (commit_swap),
         .fh_entry_valid_i   (fh_valid),
+        .fh_commit_valid_i  (fh_commit_valid),
         .fh_entry_i         (fh_entry),
         .slices_valid_o     (slices_valid_all[c]),
         .slices_prev_o      (slices_prev_all[c]),
@@ -341,6 +352,12 @@ module tb_rng;
         check(slices_next == want_next, $sformatf(
               "slices of T + 1 %p, expected %p", slices_next, want_next));
         check(quiet_this == (want_this.tail_end != 0 || want_this.open.valid), "quiet frame flag");
+        if (cycle - build_cycle > slices_latency) slices_latency = int'(cycle - build_cycle);
+      end
+
+      // Time the slices and the plan of each build. The counters hold every
+      // earlier plan at the build start, since a plan may end before the slices.
+      if (build_start) begin
         check(deferred_count == 16'(counted_deferred) && forced_count == 16'(counted_forced),
               $sformatf(
               "counters %0d deferred, %0d forced, expected %0d and %0d",
@@ -349,11 +366,6 @@ module tb_rng;
               counted_deferred,
               counted_forced
               ));
-        if (cycle - build_cycle > slices_latency) slices_latency = int'(cycle - build_cycle);
-      end
-
-      // Time the slices and the plan of each build
-      if (build_start) begin
         build_cycle <= cycle;
         planning <= 1'b1;
       end else if (planning && g_unit[0].u_dut.u_window.state_q == 0) begin
@@ -462,11 +474,13 @@ module tb_rng;
     commit_valid = 1'b0;
   endtask
 
-  // Send the channel's fronthaul entries after a commit, ending with last
-  task automatic send_fronthaul(fronthaul_model_t entries[$]);
+  // Send the channel's fronthaul entries after a swap, or the committed ones
+  // after an acceptance, ending with last
+  task automatic send_fronthaul(fronthaul_model_t entries[$], bit committed = 0, int extra = 0);
     bit terminator;
     terminator = (entries.size() == 0) || ($urandom_range(1) == 0);
     repeat ($urandom_range(3, 60)) @(negedge clk);
+    repeat (extra) @(negedge clk);
     foreach (entries[e]) begin
       fh_entry = '0;
       fh_entry.last = !terminator && (e == entries.size() - 1);
@@ -479,17 +493,21 @@ module tb_rng;
       fh_entry.entry.offset = word_t'(entries[e].offset);
       fh_entry.entry.length = len_t'(entries[e].length);
       fh_entry.head = 10'(entries[e].head);
-      fh_valid = 1'b1;
+      fh_valid = !committed;
+      fh_commit_valid = committed;
       @(negedge clk);
       fh_valid = 1'b0;
+      fh_commit_valid = 1'b0;
       repeat ($urandom_range(1)) @(negedge clk);
     end
     if (terminator) begin
       fh_entry = '0;
       fh_entry.last = 1'b1;
-      fh_valid = 1'b1;
+      fh_valid = !committed;
+      fh_commit_valid = committed;
       @(negedge clk);
       fh_valid = 1'b0;
+      fh_commit_valid = 1'b0;
     end
   endtask
 
@@ -665,6 +683,12 @@ module tb_rng;
   // Directed case: a plan sees only requests written before its build start
   // ---------------------------------------------------------------------------
 
+  typedef enum int {
+    STEP_NONE,
+    STEP_ACCEPT,
+    STEP_SWAP
+  } commit_step_e;
+
   frame_t directed_build;
   longint directed_tick;
   bit late_commit = 0;
@@ -683,7 +707,8 @@ module tb_rng;
   // a normal map of the built frame. A late map commits in the cycle after the
   // next tick, so that its request leaves the queue just after the next build
   // start.
-  task automatic directed_frame(int offsets[$], onu_t onus[$], bit empty_table, bit late);
+  task automatic directed_frame(int offsets[$], onu_t onus[$], bit empty_table, bit late,
+                                commit_step_e step = STEP_NONE);
     fronthaul_model_t none[$];
     directed_tick += FRAME_CYCLES;
     wait_cycle(directed_tick);
@@ -697,6 +722,18 @@ module tb_rng;
     for (int c = -1; c <= 400; c++) begin
       build_start = (c == 0);
       ranging_request = 1'b0;
+      commit_swap = (c == -1) && (empty_table || step == STEP_SWAP);
+      if (c == -1 && step == STEP_ACCEPT) begin
+        commit_accepted = 1'b1;
+        commit_frame = directed_build + frame_t'(BOOKING_HORIZON + 1);
+        config_shadow_value = config_commit;
+        model_accept(commit_frame);
+      end
+      if (c == -1 && step == STEP_SWAP) config_value = config_commit;
+      if (c == 0 && step == STEP_SWAP) begin
+        commit_accepted = 1'b0;
+        model_swap();
+      end
       if (c == -1 && late_commit) begin
         commit_valid = 1'b1;
         commit = '{outcome: COMMIT_NORMAL, frame: late_frame};
@@ -719,7 +756,10 @@ module tb_rng;
       build_start = 1'b0;
       ranging_request = 1'b0;
       commit_valid = 1'b0;
+      commit_swap = 1'b0;
       if (c == 0 && empty_table) send_fronthaul(none);
+      if (c == 0 && step == STEP_ACCEPT) send_fronthaul(fronthaul_commit, 1'b1);
+      if (c == 0 && step == STEP_SWAP) send_fronthaul(fronthaul_commit);
     end
 
     // Commit the built frame now or after the next tick
@@ -765,6 +805,33 @@ module tb_rng;
     $display("cycle %0d: restart in the cycle after a commit of six EqD updates", cycle);
     repeat (20) @(negedge clk);
     for (int o = 0; o < 6; o++) host_access(1'b0, int'(first_onu) + o, '0);
+  endtask
+
+  // Accept a commit whose table adds a fronthaul entry under every directed
+  // ranging window and moves the window. The builds of E - 16 to E - 1 plan
+  // their windows on the committed bank, so they defer around the new entry.
+  task automatic run_committed_windows();
+    int no_offsets[$];
+    onu_t no_onus[$];
+    int deferred_before;
+    config_commit = config_value;
+    config_commit.ranging_offset = 16'd30050;
+    config_commit.ranging_length = 16'd600;
+    config_commit.max_deferral = 3'd2;
+    fronthaul_commit.delete();
+    fronthaul_commit.push_back('{offset: 30100, length: 200, head: 20, period_log2: 0, phase: 0});
+    config_value.max_deferral = 3'd2;
+    if (requests.size() <= RANGING_QUEUE_DEPTH - 4) request_ranging(4);
+    deferred_before = want_deferred;
+    $display("cycle %0d: committed windows, %0d requests queued", cycle, requests.size());
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0, STEP_ACCEPT);
+    for (int n = 1; n <= BOOKING_HORIZON; n++) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0, STEP_SWAP);
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    check(want_deferred > deferred_before + 1 && committed_plans > 0,
+          "windows at or after E defer around the committed entry");
+    $display("cycle %0d: committed windows, %0d plans on the committed bank, %0d deferred", cycle,
+             committed_plans, want_deferred - deferred_before);
   endtask
 
   task automatic run_directed();
@@ -860,7 +927,11 @@ module tb_rng;
     ranging_request = 1'b0;
     ranging_onu = '0;
     fh_valid = 1'b0;
+    fh_commit_valid = 1'b0;
     fh_entry = '0;
+    commit_accepted = 1'b0;
+    commit_frame = '0;
+    commit_swap = 1'b0;
     commit_valid = 1'b0;
     commit = '0;
     rx_valid = 1'b0;
@@ -869,6 +940,7 @@ module tb_rng;
     rx_frame = FIRST_RX_FRAME - 1;
     config_value = '0;
     config_value.filter_count = 4'd3;
+    config_shadow_value = '0;
     profile_active[0] = '0;
     profile_active[0].guard = 8'd3;
     profile_active[1] = '0;
@@ -922,7 +994,8 @@ module tb_rng;
         building = 0;
       end
       @(negedge clk);
-      frame_tick = 1'b0;
+      frame_tick  = 1'b0;
+      commit_swap = new_table;
       if (lost_due) begin
         commit_valid = 1'b1;
         commit = '{outcome: COMMIT_LOST, frame: lost_frame};
@@ -931,6 +1004,7 @@ module tb_rng;
       end
       @(negedge clk);
       commit_valid = 1'b0;
+      commit_swap  = 1'b0;
       if (building) begin
         build_start = 1'b1;
         build_frame = next_build;
@@ -940,8 +1014,9 @@ module tb_rng;
       @(negedge clk);
       build_start = 1'b0;
 
-      // The fronthaul stream of a commit at this tick runs beside the build
-      if (new_table) send_fronthaul(entries);
+      // The fronthaul stream of a swap at this tick runs beside the build, once
+      // more than 512 cycles after the build start
+      if (new_table) send_fronthaul(entries, 1'b0, (k == 30 || k == 58) ? LATE_STREAM : 0);
 
       // Receiver results for bursts of this frame and a few late ones of the last
       wait_cycle(tick + 1200);
@@ -1037,6 +1112,7 @@ module tb_rng;
     end
 
     run_directed();
+    run_committed_windows();
     repeat (FRAME_CYCLES) @(negedge clk);
 
     // Final host reads of every ONU that ever drifted
