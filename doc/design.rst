@@ -540,7 +540,12 @@ record's arming word, 20 words before its earliest strobe. When the word
 counter reaches the arming word, a three-stage pipeline looks up the ONU's
 residual, lays out the strobe and window positions and writes the record into
 one of eight slots. A record whose earliest strobe or window word has passed
-by then is dropped and counted as late.
+by then is dropped and counted as late. A record accepted while no earlier
+record waits reaches that decision 8 words after its acceptance, so it is
+late when its earliest word, taken two words before the earliest strobe for
+a burst, lies fewer than 8 words ahead. The unit bench delivers bursts and
+windows at every distance from 0 to 40 words before that word and finds the
+boundary there (``late_threshold``).
 
 Each slot compares its strobe and window positions with the word counter
 shifted back by the slot's residual, so the slot follows its ONU's tracked
@@ -555,9 +560,14 @@ window reports the count as its ranging word, and the window closes in the
 word where the count reaches its last word. Slots retire in order, so the
 bursts after a long window wait behind it while each still fires its strobes
 and takes its pulse. Only bursts whose arming word falls before the window's
-end are armed while it is open, and the eight slots hold them (at most four
-in use in ``make unit-brx``). A delimiter pulse goes to the oldest
-open window that holds it. Results leave through an eight-entry queue towards
+end are armed while it is open, and the eight slots hold them. A record that
+reaches its arming word with every slot taken fails an assertion in
+``elw_brx_arm``. At the largest demand the interface specification allows, a
+six-frame window at lead 8 with full maps of 512 records and one-word bursts
+of a profile without guard or preamble packed against its end at margin 1,
+the unit bench uses at most five slots while the window is open and seven
+over the session (``make unit-brx``, ``slots_behind_window``). A delimiter
+pulse goes to the oldest open window that holds it. Results leave through an eight-entry queue towards
 the clock-domain crossing.
 
 ====================  ==========================================================

@@ -130,6 +130,12 @@ module elw_brx_arm
     end
   end
 
+  // Flag a record that reaches its arming word with every slot taken
+  logic arm_due;
+
+  assign arm_due = head_valid_i && !precedes(now_i, head_i.arm);
+
   `ELW_ASSERT_F(slots_not_overbooked, clk_i, rst_ni, 32'(slots_used_i) + 32'(arming_count) <= SLOTS)
+  `ELW_ASSERT(free_slot_at_arming, clk_i, rst_ni, arm_due |-> arm_start)
 
 endmodule

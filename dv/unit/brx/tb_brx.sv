@@ -10,6 +10,11 @@ module tb_brx;
   localparam int LOCK_REACH = 300;
   localparam int EVENT_TIMEOUT = 3000;
 
+  // Words from a record's acceptance to its late decision while no earlier
+  // record waits in the table. A record is late when its earliest strobe or
+  // window word lies closer than this.
+  localparam int LATE_REACH = 8;
+
   // ---------------------------------------------------------------------------
   // Device and its drivers
   // ---------------------------------------------------------------------------
@@ -201,6 +206,10 @@ module tb_brx;
 
   bit small_bursts = 0;
   bit overlap_mode = 0;
+  bit worst_packing = 0;
+  int peak_slots = 0;
+  int sweep_records = 0;
+  int sweep_late = 0;
 
   // Quiet windows of a frame or more, by the frame they open in: their length,
   // the word they open at or after, and how many pulses they get (0 for silent)
@@ -283,6 +292,16 @@ module tb_brx;
     return -1;
   endfunction
 
+  // Take the strobe offsets of a burst from its profile, the largest as its lead
+  function automatic void set_offsets(item_c entry, int profile);
+    entry.rx_offset = rx_offset[profile];
+    entry.agc_offset = agc_offset[profile];
+    entry.cdr_offset = cdr_offset[profile];
+    entry.lead = entry.rx_offset;
+    if (entry.agc_offset > entry.lead) entry.lead = entry.agc_offset;
+    if (entry.cdr_offset > entry.lead) entry.lead = entry.cdr_offset;
+  endfunction
+
   // Lay out the map of frame T after everything placed so far
   // ONU of a burst that starts in the next frame, and of a burst whose
   // residual a following burst of the same ONU will have to pick up after arming
@@ -348,7 +367,7 @@ module tb_brx;
           silent_to.push_back(entry.start + entry.length - 1);
         end else begin
           add_long_pulses(entry.start, entry.length, long_pulses[frame]);
-          tight_after = 4;
+          tight_after = worst_packing ? 40 : 4;
           if (entry.start - last_burst_end < 40) cover_before_long++;
         end
         long_length.delete(frame);
@@ -387,12 +406,7 @@ module tb_brx;
           tight_after--;
           if (tight_after == 3) cover_after_long++;
         end
-        entry.rx_offset = rx_offset[profile];
-        entry.agc_offset = agc_offset[profile];
-        entry.cdr_offset = cdr_offset[profile];
-        entry.lead = entry.rx_offset;
-        if (entry.agc_offset > entry.lead) entry.lead = entry.agc_offset;
-        if (entry.cdr_offset > entry.lead) entry.lead = entry.cdr_offset;
+        set_offsets(entry, profile);
         entry.start = cursor + pre + gap;
         if (entry.start < frame_start + pre) entry.start = frame_start + pre + gap;
         if (late_map && entry.start - entry.lead - 10 >= late_at - 100 &&
@@ -418,7 +432,8 @@ module tb_brx;
         end
         entry.onu = onu;
         last_burst[onu] = entry.start;
-        if (overlap_mode || packed_burst) payload = random_range(1, 2);
+        if (worst_packing && packed_burst) payload = 1;
+        else if (overlap_mode || packed_burst) payload = random_range(1, 2);
         else if (small_bursts) payload = random_range(1, 20);
         else if (choice < 10) payload = random_range(1, 3);
         else if (choice < 80) payload = random_range(4, 300);
@@ -522,9 +537,9 @@ module tb_brx;
       return;
     end
     if (entry.kind == EXPECT_WINDOW) begin
-      entry.late = entry.start < now_abs + 20;
+      entry.late = entry.start < now_abs + LATE_REACH;
     end else begin
-      entry.late = entry.start + residual_for(entry) - entry.lead - 2 < now_abs + 20;
+      entry.late = entry.start + residual_for(entry) - entry.lead - 2 < now_abs + LATE_REACH;
     end
     if (entry.late) begin
       late_expected++;
@@ -743,6 +758,7 @@ module tb_brx;
       check(!rx_event_valid || core_up || now_abs - core_down_from < 3, "result while core down");
       if (now_abs % 64 == 0) check_events_due();
       if (int'(dut.u_table.stored_q) > peak_stored) peak_stored = int'(dut.u_table.stored_q);
+      if (int'(dut.u_slots.slots_used_q) > peak_slots) peak_slots = int'(dut.u_slots.slots_used_q);
 
       // Records armed while a long window is open
       if (now_abs >= long_from && now_abs <= long_until) begin
@@ -795,14 +811,15 @@ module tb_brx;
   // Long windows of each session as frame, length, pulses (0 for silent) and
   // the earliest word to open at. A map of 512 small bursts ends near word 15000.
   localparam int LONG_PLANS = 4;
-  localparam int LONG_PLAN[2][LONG_PLANS][4] = '{
+  localparam int LONG_PLAN[3][LONG_PLANS][4] = '{
       '{
           '{1, 48600, 8, 20000},
           '{3, 97200, 0, 5000},
           '{6, 291600, 16, 20000},
           '{13, 65536, 3, 10000}
       },
-      '{'{1, 97200, 6, 2000}, '{4, 291600, 0, 4000}, '{11, 77760, 5, 2000}, '{0, 0, 0, 0}}
+      '{'{1, 97200, 6, 2000}, '{4, 291600, 0, 4000}, '{11, 77760, 5, 2000}, '{0, 0, 0, 0}},
+      '{'{1, 291600, 6, 2000}, '{0, 0, 0, 0}, '{0, 0, 0, 0}, '{0, 0, 0, 0}}
   };
 
   // Run a session with the long windows of one plan. The bursts packed after a
@@ -825,6 +842,38 @@ module tb_brx;
     long_length.delete();
     long_offset.delete();
     long_pulses.delete();
+  endtask
+
+  // Deliver bursts and then quiet windows one at a time, each accepted d words
+  // before its earliest strobe or window word, for every d from 0 to 40. The
+  // late threshold and the arming decision both lie inside this range.
+  task automatic generate_sweep(longint first_frame);
+    longint position = first_frame * WORDS + 3000;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int d = 0; d <= 40; d++) begin
+        item_c entry = new();
+        int profile = d % NUM_PROFILES;
+        entry.index = item_count++;
+        entry.kind = (kind == 0) ? EXPECT_BURST : EXPECT_WINDOW;
+        entry.onu = 1 + d + 50 * kind;
+        entry.start = position;
+        entry.map_frame = position / WORDS;
+        entry.word = int'(position - entry.map_frame * WORDS);
+        if (kind == 0) begin
+          set_offsets(entry, profile);
+          entry.due = position - entry.lead - 2 - d;
+          true_residual[entry.onu] = 0;
+          add_pulse(entry.onu, position);
+        end else begin
+          entry.length = 60;
+          entry.due = position - d;
+          if (d % 2 == 0) add_pulse(-1, position + 30);
+        end
+        deliveries.push_back(entry);
+        sweep_records++;
+        position += 600;
+      end
+    end
   endtask
 
   // Run one session from a fresh word domain
@@ -863,7 +912,8 @@ module tb_brx;
       drifters.push_back(onu);
     end
 
-    // Plan every map of the session ahead of time
+    // Plan every map of the session ahead of time, or the sweep of the late threshold
+    if (frames == 0) generate_sweep(first_frame);
     for (longint frame = first_frame; frame < first_frame + frames; frame++) begin
       bit late_map = (frame == first_frame + late_frame);
       if (late_map) late_at = frame * WORDS + random_range(3000, 20000);
@@ -955,6 +1005,34 @@ module tb_brx;
     small_bursts = 0;
     end_test();
 
+    // The largest slot demand the specification allows: a six-frame window at
+    // lead 8, full maps of 512 records, and 40 one-word bursts of a profile
+    // with no guard or preamble packed against the window's end at margin 1.
+    // Every record must find a free slot when it reaches its arming word.
+    begin_test("slots_behind_window");
+    small_bursts = 1;
+    worst_packing = 1;
+    peak_slots = 0;
+    peak_slots_long = 0;
+    run_long_session(2, longint'(32'h0003_0000), 10, 8, 1, 8);
+    small_bursts = 0;
+    worst_packing = 0;
+    check(peak_slots_long >= 3, $sformatf("%0d slots used behind the window", peak_slots_long));
+    $display("[%0t] slots behind a six-frame window: peak %0d while open, %0d over the session",
+             $time, peak_slots_long, peak_slots);
+    end_test();
+
+    // Records accepted one word apart across the arming decision and the late threshold
+    begin_test("late_threshold");
+    sweep_late = late_total;
+    run_session(longint'(32'h0004_0000), 0, 2, 1, 0, 0, -1, -1, 60000);
+    sweep_late = late_total - sweep_late;
+    check(sweep_records == 82 && sweep_late >= 10 && sweep_late <= sweep_records - 10, $sformatf(
+          "%0d of %0d swept records late", sweep_late, sweep_records));
+    $display("[%0t] late threshold: %0d of %0d swept records late", $time, sweep_late,
+             sweep_records);
+    end_test();
+
     // Cases the random sessions must have reached
     begin_test("coverage");
     check(cover_saturated > 0, "saturated residual");
@@ -967,7 +1045,7 @@ module tb_brx;
     check(cover_overlap > 0, "delimiter in two windows");
     check(cover_pairs > 0, "burst armed before its ONU's previous match");
     check(cover_spanning_kept > 0, "burst of an earlier map in the effective frame");
-    check(cover_long_windows == 7, $sformatf("%0d long windows placed", cover_long_windows));
+    check(cover_long_windows == 8, $sformatf("%0d long windows placed", cover_long_windows));
     check(cover_long_ranging >= 30, $sformatf("%0d pulses in long windows", cover_long_ranging));
     check(cover_long_silent == 2, $sformatf("%0d silent long windows", cover_long_silent));
     check(longest_ranging_word == 291599, $sformatf("longest ranging word %0d", longest_ranging_word
