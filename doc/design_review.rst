@@ -206,11 +206,11 @@ yet says so.
      - Every shadowed table and register takes effect at frame ``E``
        together. The committed bank stays locked to host writes until the
        tick that builds ``E``, and admission stays closed from ``E`` until
-       the swap at that tick. The
-       window planner still plans ``E`` to ``E + 15`` with the old banks, a
-       known difference given under Quiet window planning in the design
-       guide.
-     - unit-regs (writes while a commit is pending); unit-cts; top
+       the swap at that tick. The window planner plans ``E`` to ``E + 15``
+       on the committed fronthaul entries and register values.
+     - unit-regs (writes while a commit is pending); unit-cts; unit-rng
+       (windows of ``E`` to ``E + 15`` deferred around an entry that the
+       commit adds); top
        ``commit_profile`` (a preamble raised under open bookings, fixed and
        maximum rate lowered with their fixed entry in one commit, credit
        checked); top ``commit_region`` (a booked region moved)
