@@ -183,8 +183,9 @@ State               Work and exit
                     to ``SEQ_SWAP``, the acceptance tick to ``SEQ_ACCEPTED``
                     and any other tick to ``SEQ_START``.
 ``SEQ_ACCEPTED``    Drives ``commit_accepted_o`` and holds ``E`` on
-                    ``commit_frame_o``. A tick that builds ``E`` or a later
-                    frame, or stops building, moves to ``SEQ_SWAP``.
+                    ``commit_frame_o`` until a timeline restart. A tick that
+                    builds ``E`` or a later frame, or stops building, moves
+                    to ``SEQ_SWAP``.
 ``SEQ_SWAP``        Drives ``commit_swap_o`` and raises ``EVT_COMMIT_DONE``
                     for one cycle, then returns to ``SEQ_IDLE``.
 ==================  ==========================================================
@@ -205,15 +206,17 @@ The units follow ``commit_accepted_o``, ``commit_frame_o`` and
 Unit            From the acceptance to the swap     At the swap and after it
 ==============  ==================================  ====================================
 ``elw_regs``    Sends the acceptance and ``E`` to   Loads the shadow ONU and profile
-                ``elw_plc`` and ``elw_cts``.        flops and the shadowed register
-                                                    fields into the active set. The
+                ``elw_plc``, ``elw_cts`` and        flops and the shadowed register
+                ``elw_rng``.                        fields into the active set. The
                                                     shadow flops keep their values, so
                                                     they need no copy-back.
-``elw_plc``     Builds from the active bank. The    Swaps the banks. The walk of the
-                build of ``E - 1`` walks the        build of ``E`` copies the new active
-                shadow bank for the head items of   bank into the shadow bank and
-                ``E`` and costs them with the       streams the fronthaul entries to
-                shadow ONU and profile tables,      ``elw_cts`` and ``elw_rng``.
+``elw_plc``     Builds from the active bank, and    Swaps the banks. The walk of the
+                streams the committed fronthaul     build of ``E`` copies the new active
+                entries to ``elw_rng`` once. The    bank into the shadow bank and
+                build of ``E - 1`` walks the        streams the fronthaul entries to
+                shadow bank for the head items of   ``elw_cts`` and ``elw_rng``.
+                ``E`` and costs them with the
+                shadow ONU and profile tables,
                 while its reserved-list scan
                 reads ``E - 1`` from the active
                 bank.
@@ -224,9 +227,10 @@ Unit            From the acceptance to the swap     At the swap and after it
                 or after ``E``.                     its regions from the stream, then
                                                     lifts the limit at ``E`` (see
                                                     Cooperative path).
-``elw_rng``     Plans with the old fronthaul        Takes the new entries into its spare
-                entries and the old values of the   bank and plans with them from the
-                shadowed registers.                 build of ``E`` on.
+``elw_rng``     Keeps the committed entries in its  Rewrites its spare bank from the
+                spare bank and plans every frame    stream and makes it active.
+                at or after ``E`` with them and
+                the shadow register values.
 ==============  ==================================  ====================================
 
 The sequencer returns to ``SEQ_IDLE`` in the cycle after the swap, so
@@ -245,10 +249,12 @@ A tick that stops building swaps a commit from ``SEQ_PASSED`` or
 Without this, a commit checked while building is disabled would wait for an
 acceptance tick that never comes. The units swap as at any other swap, and a
 build at that tick, which is the first after the counter restarts, reads the
-new banks. ``elw_cts`` takes ``E`` from ``commit_frame_o`` as the limit
-between its old and new entry maps in this case too. After a timeline
-restart it drops every booking anyway and forgets the old map when its
-restart sweeps end.
+new banks. Such a swap, and a timeline restart, clear ``E``:
+``commit_accepted_o`` is high in the swap cycle only for the swap at the tick
+that builds ``E``, and it falls in the cycle after a restart. ``elw_cts``
+then clears its limit and splits its entry maps at the frame after the seal
+pointer, as at a swap without an acceptance, so a frame count that restarts
+below ``E`` books every frame on the new entry map.
 
 Quiet slices in placement
 -------------------------
@@ -356,14 +362,18 @@ Quiet window planning
 table, indexed by the low frame bits and tagged with the whole frame number,
 so a stale entry reads as empty. At a build start the planner reads the
 slices of T - 1, T and T + 1 in three cycles and hands them to placement five
-cycles after the start. The plan of T + 16 then runs beside the build. It
-waits 512 cycles first, and longer while a fronthaul stream is still open,
-because a commit swapped at this tick streams its entries in that time and
-the plan must use them. As a known difference from the Tables and events
-section of the Elwha-DBA architecture, which asks the planner to use the new
-bank for frames at or after ``E``, the planner plans frame T + 16 at the build
-of T with the banks of that build, so the windows of ``E`` to ``E + 15``
-follow the old tables and registers.
+cycles after the start. The plan of T + 16 then runs beside the build.
+
+A plan of a frame at or after the ``E`` of an accepted commit uses the
+committed fronthaul entries and the shadow register values, and any other
+plan uses the active ones. ``elw_plc_table`` streams the committed entries
+once after the acceptance, on a walk of the shadow bank that waits for the
+build walk of that tick, with heads from the shadow ONU and profile tables.
+The planner waits for a stream by handshake rather than by time. A swap owes
+its stream from the swap pulse to the stream's last beat, and a plan on the
+committed entries waits until their stream has ended. Otherwise a plan waits
+three cycles, so that its frame distances and the register values of its
+bank have settled.
 
 ``elw_rng_fronthaul`` keeps the channel's fronthaul entries in two banks of a
 256-entry RAM. A stream writes the bank that the walk does not use, and the
@@ -374,8 +384,10 @@ a footprint that crosses a frame boundary is compared in the frame it
 reaches. Each step compares 21-bit positions once, and the walk stops at the
 first occurrence that meets the window. A planned window's slices are written
 and broadcast one frame per cycle from P to the frame in which it ends. A
-plan takes ``520 + 14 n + f`` core cycles for ``n`` stored entries and ``f``
-written frames, at most 2,319 (``make unit-rng``).
+plan takes about ``8 + 14 n + f`` core cycles after its stream for ``n``
+stored entries and ``f`` written frames. The longest plan in the unit bench,
+behind a stream of 128 entries, ends 2,039 cycles after its build start
+(``make unit-rng``).
 
 ``elw_rng_requests`` keeps the 16 directed ranging requests in flops in write
 order, each with its planned mark and frame. A committed frame is matched
@@ -586,7 +598,12 @@ record's arming word, 20 words before its earliest strobe. When the word
 counter reaches the arming word, a three-stage pipeline looks up the ONU's
 residual, lays out the strobe and window positions and writes the record into
 one of eight slots. A record whose earliest strobe or window word has passed
-by then is dropped and counted as late.
+by then is dropped and counted as late. A record accepted while no earlier
+record waits reaches that decision 8 words after its acceptance, so it is
+late when its earliest word, taken two words before the earliest strobe for
+a burst, lies fewer than 8 words ahead. The unit bench delivers bursts and
+windows at every distance from 0 to 40 words before that word and finds the
+boundary there (``late_threshold``).
 
 Each slot compares its strobe and window positions with the word counter
 shifted back by the slot's residual, so the slot follows its ONU's tracked
@@ -601,9 +618,14 @@ window reports the count as its ranging word, and the window closes in the
 word where the count reaches its last word. Slots retire in order, so the
 bursts after a long window wait behind it while each still fires its strobes
 and takes its pulse. Only bursts whose arming word falls before the window's
-end are armed while it is open, and the eight slots hold them (at most four
-in use in ``make unit-brx``). A delimiter pulse goes to the oldest
-open window that holds it. Results leave through an eight-entry queue towards
+end are armed while it is open, and the eight slots hold them. A record that
+reaches its arming word with every slot taken fails an assertion in
+``elw_brx_arm``. At the largest demand the interface specification allows, a
+six-frame window at lead 8 with full maps of 512 records and one-word bursts
+of a profile without guard or preamble packed against its end at margin 1,
+the unit bench uses at most five slots while the window is open and seven
+over the session (``make unit-brx``, ``slots_behind_window``). A delimiter
+pulse goes to the oldest open window that holds it. Results leave through an eight-entry queue towards
 the clock-domain crossing.
 
 ====================  ==========================================================
