@@ -511,14 +511,43 @@ Status                Check on the shadow banks
                       queue indices. Entries that are not valid may lie inside it.
 ``PROFILE_OFFSET``    Every strobe offset is at most ``guard + preamble + delimiter``
                       of its profile.
-``WINDOW_CAPACITY``   With discovery enabled, on every channel ``c`` the assured words
-                      of 8 frames fit beside the discovery windows of any 8-frame span:
-                      ``8 * S(c) + n * DISCOVERY_LENGTH <= 8 * 48600``, where ``S(c)``
-                      is the sum of ``fixed_rate`` and the integer part of
-                      ``assured_rate`` over the valid entries whose home channel is
-                      ``c``, and ``n`` is 9, 5, 4, 3 and 2 for a period of 1, 2, 3, 4
-                      to 7, and 8 or more frames (a period of 0 counts as 1).
+``WINDOW_CAPACITY``   With discovery enabled and a non-zero ``DISCOVERY_LENGTH``, every
+                      discovery window leaves the assured service of its channel
+                      whole. The conditions are listed below.
 ====================  =============================================================
+
+``WINDOW_CAPACITY`` is judged with the service interval ``k`` of the shadow
+tables, the discovery period ``P`` (0 counts as 1), the discovery offset
+``o`` and length ``L``. Let ``w = floor((o + L - 1) / 48600) + 1`` be the
+number of frames a discovery window touches, and ``J = ceil(w / k)`` the
+number of services of one queue it can cover. An assured queue is a valid
+entry with a non-zero ``assured_rate`` whose tier is not
+``TIER_FRONTHAUL``. The check fails when any of these holds:
+
+* ``P`` is below ``w + k``, so some queue would find no frame to be served in
+  between two windows;
+* ``(J + 1) * k`` is above 8, so an 8-frame span could lie between two
+  services of a queue;
+* an assured queue has ``max_rate - 256 * fixed_rate`` below ``(J + 1) *
+  assured_rate`` (in 1/256 words), so its credit cannot refill the words
+  served in advance;
+* an assured queue has ``256 * burst_size`` below ``(2 * J + 1) *
+  assured_rate``, so its caps cannot hold the words of a window on each
+  side of one service;
+* on some channel ``c`` and for some phase ``p``, ``k * (2 * J + 1) *
+  S(c, p) + X(c)`` is above 48,600, where ``S(c, p)`` is the sum of the
+  integer part of ``assured_rate`` over the assured queues in phase ``p``
+  whose home channel is ``c``, and ``X(c)`` the sum of ``fixed_rate`` over
+  the valid entries whose home channel is ``c``.
+
+The last condition counts payload words only. Burst overheads, the
+footprints of periodic entries and the slices of partly quiet frames are not
+counted, so a configuration close to the capacity of a frame can pass the
+check and still leave a served queue short. Directed ranging windows are
+planned on request and are not covered by the check. A queue whose
+``max_rate`` and ``burst_size`` equal its ``assured_rate`` has no room for
+the words served on both sides of a window, so any discovery window refuses
+it.
 
 Events and interrupts
 ---------------------
@@ -654,7 +683,9 @@ The budget handed to the allocator for channel ``c`` is:
   the four profiles;
 * slots: ``MAX_GRANTS`` less the reserved items that become grant records
   (the window that opens in ``T``, the fixed entries, the fronthaul entries)
-  less ``n``, floored at 0.
+  less ``n - 1``, floored at 0. Gap filling splits a record only to move on
+  to the next gap, so the last gap needs no slot of its own, and a map with
+  one gap and no reserved record holds ``MAX_GRANTS`` grant records.
 
 The fixed preload gives the allocator the queue and length of every fixed
 entry kept in the list, in table order.
@@ -665,10 +696,28 @@ Allocation
 The allocator keeps, per queue, its deficit, the last frame it was granted
 and the grants of the current build. Its buckets hold, per queue, the general
 credit, the fixed credit and the assured allowance, each a word count with an
-8-bit fraction capped at ``burst_size``. After every commit, each service
+8-bit fraction. The fixed credit is capped at ``burst_size``. The general
+credit and the allowance are capped at ``min(k * burst_size, 65535)`` words,
+where ``k`` is the service interval below. After every commit, each service
 entry that became valid or changed has its bucket set to zero general credit,
 zero allowance and a fixed credit of ``burst_size``. Deficits and last grant
 frames start at zero and "never".
+
+Service interval
+  The refill and assured pass serves each queue once every ``k`` frames,
+  where ``k`` is 1, 2, 4 or 8. Queue ``q`` is in phase in frame ``T`` when
+  ``T mod k`` equals ``q mod k``. ``k`` is worked out by the commit checks
+  from the shadow tables and takes effect with them at the swap, and it is 1
+  after a core reset. Let ``N(c, k, p)`` be the number of valid service
+  entries whose tier is not ``TIER_FRONTHAUL``, whose policy allows channel
+  ``c`` and whose queue index is ``p`` modulo ``k``, and ``U(c)`` the number
+  of used entries (fixed or fronthaul) of the periodic table of channel
+  ``c``. ``k`` is the smallest of 1, 2, 4 and 8 for which ``N(c, k, p) + 2 *
+  U(c)`` is at most ``MAX_GRANTS`` on every channel ``c`` and for every
+  ``p``. The term ``2 * U(c)`` covers the records of the periodic entries
+  and the splits at the gaps between them, so the queues of one phase always
+  find a slot. With 1,024 valid queues on one channel and no periodic entry,
+  ``k`` is 2.
 
 A queue is eligible on channel ``c`` when its entry is valid, its ONU is
 active, on channel ``c`` and not blocked for ``T`` on ``c``, and its policy
@@ -692,16 +741,30 @@ Refill and assured pass
   (0 after reset) and wrapping. Every valid entry is refilled: the general
   credit gains ``max_rate - fixed_rate``, the fixed credit gains
   ``fixed_rate`` and the allowance gains ``assured_rate``, each then capped.
-  Let ``C`` and ``A`` be the integer words of the credit and the allowance,
-  ``D`` the demand from report ingest and ``F`` the queue's preloaded fixed
-  words. The dynamic demand is ``max(D - F, 0)``. The assured request is
-  ``min(dynamic demand, A)``. When ``REPORT_POLL`` is enabled and the last
-  grant of the queue lies ``interval`` or more frames before ``T`` (or never
-  happened), the request is raised to at least the poll words. The request is
-  then capped at ``C`` and granted. The allowance loses the granted words up to
-  ``A``. If a queue's request is not fully granted because capacity or slots
-  ran out, the next build's assured start pointer is the first such queue
-whose home channel has no quiet slice in ``T``.
+  A queue is served in the build of ``T`` when it is in phase and ``T`` holds
+  no quiet slice on its home channel. A queue that is not served gets no
+  grant from this pass, and its allowance and credit keep what they gained.
+
+  For a served queue, let ``C`` be the integer words of the credit, ``D``
+  the demand from report ingest and ``F`` the queue's preloaded fixed words.
+  ``J`` is the number of frames ``T + k``, ``T + 2k``, and so on that hold a
+  quiet slice on the queue's home channel, counted from ``T + k`` up to the
+  first that holds none and at most ``8 / k - 1``. ``A`` is the integer part
+  of the sum of the allowance and ``J * k * assured_rate``, so a queue whose
+  next services fall under a window is served their assured words in
+  advance. The
+  dynamic demand is ``max(D - F, 0)``. The assured request is ``min(dynamic
+  demand, A)``. When ``REPORT_POLL`` is enabled and the last grant of the
+  queue lies ``interval`` or more frames before ``T`` (or never happened),
+  the request is raised to at least the poll words. The request is then
+  capped at ``C`` and granted. The allowance loses the granted words, but at
+  most its own integer words, so its fraction stays. If a served queue's
+  request is not fully granted because capacity or slots ran out, the next
+  build's assured start pointer is the first such queue.
+
+  The words a queue was not served under a window stay in its allowance and
+  credit, which keep refilling, and its first service after the window pays
+  them. The commit checks make the caps hold them (see ``WINDOW_CAPACITY``).
 
 Rounds
   Then up to ``ROUND_LIMIT`` rounds over ``TIER_NON_ASSURED`` queues, then up to
@@ -915,17 +978,11 @@ Directed ranging requests
   carry the low 16 bits of ``P`` as their frame. The window counters are
   cleared only by a core reset.
 
-A queue that loses assured service to a slice keeps it. When the refill and
-assured pass of a build with a quiet slice in ``T`` on the queue's home
-channel grants an eligible queue fewer words than ``min(dynamic demand, A)``,
-its assured words before the poll raise and the credit cap, the words missing
-raise the queue's carry, and the carry lasts for the builds of ``T + 1`` to
-``T + 8``. While a carry lasts, the allowance and the general credit are
-capped at ``burst_size`` plus the carry instead of ``burst_size``. A new
-shortfall adds its words to the carry, saturating at ``2^16 - 1``, and
-restarts the eight builds. A shortfall under a slice leaves the assured
-start pointer where it is, so the same queues wait at every window and the
-carry repays them.
+A queue loses no assured service to a slice. The refill and assured pass
+does not serve a queue in a frame that holds a slice on its home channel.
+It serves the words of those frames in advance at the queue's last service
+before the window and again, from the allowance kept, at its first service
+after it (see Allocation).
 
 Cooperative requests
 --------------------
