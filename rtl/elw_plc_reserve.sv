@@ -219,6 +219,7 @@ module elw_plc_reserve
   logic budget_valid_q;
   channel_budget_t budget_q;
   logic [GRANT_COUNT_W:0] slots_used;
+  logic [GRANT_COUNT_W:0] slots_limit;
   logic done_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -274,8 +275,7 @@ module elw_plc_reserve
             state_q <= RESERVE_BUDGET;
             budget_q.capacity <= (gap_words > gap_overhead) ?
                 DEMAND_W'(gap_words - gap_overhead) : '0;
-            budget_q.slots <= (slots_used < (GRANT_COUNT_W + 1)'(MAX_GRANTS)) ?
-                (GRANT_COUNT_W + 1)'(MAX_GRANTS) - slots_used : '0;
+            budget_q.slots <= (slots_used < slots_limit) ? slots_limit - slots_used : '0;
           end
         end
         RESERVE_BUDGET: begin
@@ -307,6 +307,11 @@ module elw_plc_reserve
   end
 
   assign slots_used = (GRANT_COUNT_W + 1)'(record_count_q) + (GRANT_COUNT_W + 1)'(gap_count);
+
+  // Keep one slot per gap but the last, which never splits, by raising the limit instead of
+  // counting the gaps less one
+  assign slots_limit = (gap_count != '0) ? (GRANT_COUNT_W + 1)'(MAX_GRANTS + 1) :
+      (GRANT_COUNT_W + 1)'(MAX_GRANTS);
 
   // End the build at word 0 of T + 1 when T + 1 holds a slice. A window opening later in T + 1
   // still takes the spill room, since bursts of T there would push the opening frame's assured

@@ -310,7 +310,7 @@ class plc_model;
     foreach (gaps[k]) total += gaps[k].stop - gaps[k].start;
     total -= gaps.size() * ovh_max();
     budget.capacity = (total > 0) ? total : 0;
-    total = MAX_GRANTS - reserved_records - gaps.size();
+    total = MAX_GRANTS - reserved_records - ((gaps.size() > 0) ? gaps.size() - 1 : 0);
     budget.slots = (total > 0) ? total : 0;
   endfunction
 

@@ -1549,6 +1549,32 @@ module tb_plc;
     random_onus(90, 85);
   endtask
 
+  // One gap and no reserved record: the budget gives every slot and the map holds MAX_GRANTS
+  task automatic full_map();
+    $display("test: map of exactly MAX_GRANTS grant records");
+    new_phase();
+    window_rate = 0;
+    for (int o = 0; o < MAX_GRANTS / QUEUES_PER_ONU; o++) begin
+      onu_active[o] = '{active: 1'b1, channels: 2'b01, profile: profile_t'(o)};
+      onu_shadow[o] = onu_active[o];
+      model.onu[o]  = onu_active[o];
+    end
+    sweep_override.delete();
+    for (int k = 0; k < MAX_GRANTS; k++) begin
+      sweep_override.push_back('{queue: queue_t'(k), onu: onu_t'(k / QUEUES_PER_ONU), words: 2});
+    end
+    use_override = 1;
+    run_build(9000);
+    use_override = 0;
+    score(seen_budget.slots == MAX_GRANTS, $sformatf(
+          "one gap gives %0d slots", seen_budget.slots));
+    score(seen_records.size() == MAX_GRANTS && model.refunds.size() == 0, $sformatf(
+          "map of %0d records with %0d refunds", seen_records.size(), model.refunds.size()));
+    window_rate = 30;
+    new_phase();
+    random_onus(90, 85);
+  endtask
+
   // Empty the active table before the configuration changes under it
   task automatic new_phase();
     periodic_entry_t t[PERIODIC_ENTRIES];
@@ -1722,6 +1748,7 @@ module tb_plc;
     boundary_cases();
     slice_cases();
     sweep_overflow();
+    full_map();
     measure_cycles();
 
     $display("coverage: %0d builds, %0d with refunds, %0d split pieces, %0d appended records",
