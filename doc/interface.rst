@@ -749,10 +749,11 @@ Refill and assured pass
   the demand from report ingest and ``F`` the queue's preloaded fixed words.
   ``J`` is the number of frames ``T + k``, ``T + 2k``, and so on that hold a
   quiet slice on the queue's home channel, counted from ``T + k`` up to the
-  first that holds none and at most ``8 / k - 1``. ``A`` is the integer part
-  of the sum of the allowance and ``J * k * assured_rate``, so a queue whose
-  next services fall under a window is served their assured words in
-  advance. The
+  first that holds none and at most ``8 / k - 1``. ``A`` is the integer words
+  of the allowance plus the integer part of ``J * k * assured_rate``, at most
+  65,535, so a queue whose next services fall under a window is served their
+  assured words in advance. A frame holds a slice when a window planned
+  before the build start of ``T`` covers any of its words. The
   dynamic demand is ``max(D - F, 0)``. The assured request is ``min(dynamic
   demand, A)``. When ``REPORT_POLL`` is enabled and the last grant of the
   queue lies ``interval`` or more frames before ``T`` (or never happened),
