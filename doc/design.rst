@@ -149,7 +149,8 @@ copying its banks stalls the walk and loses nothing.
 In the placement unit test a full new table checked against a full old table
 takes 16,681 core cycles, most of them in the pair pass, and 16,990 cycles
 while a build runs beside it (``make unit-plc``). The service checker needs
-1,024 cycles plus one per fixed entry, so it does not lengthen a commit. A
+1,024 cycles plus one per fixed entry and 16 to settle its sums, so it does
+not lengthen a commit. A
 check run therefore stays well inside the time that the Commit section of the
 interface specification allows.
 
@@ -290,7 +291,6 @@ deficits                           1,024       1R1W       dba
 last grant frames                  1,024       1R1W       dba
 fixed words of the build           1,024       1R1W       dba
 refund accumulator                 1,024       1R1W       dba
-assured carries                    1,024       1R1W       dba
 periodic table, two banks          128         1RW        plc
 reserved list                      130         1R1W       plc
 gap list                           131         1R1W       plc
@@ -322,7 +322,6 @@ Storage                Unit    Read to write    Writes forwarded
 token buckets          sla     4 cycles         3
 queue state            rpt     3 cycles         3
 fixed words, refunds   dba     3 cycles         3
-assured carries        dba     4 cycles         3
 queue counters         evt     4 cycles         4
 =====================  ======  ===============  ================
 
@@ -561,11 +560,9 @@ Module                Job
 Allocator pipeline
 ------------------
 
-The refill front end reads a queue's assured carry as it issues the queue and
-requests the bucket refill five stages later, with the carry in force on
-``sla_carry_o``. It places its other reads so that each answer is registered
-before it is used.
-The last grant frame is read ``SLA_LATENCY - 4`` stages after the issue, the
+The refill front end requests the bucket refill one stage after it issues a
+queue and places its other reads so that each answer is registered before it
+is used. The last grant frame is read ``SLA_LATENCY - 4`` stages after the issue, the
 fixed words ``SLA_LATENCY - 3`` stages after it and the demand
 ``SLA_LATENCY - 1 - RPT_LATENCY`` stages after it, so the demand arrives one
 stage before the bucket response. The deficit quantum, ``weight * QUANTUM``,
@@ -577,24 +574,77 @@ register both reads and then compute the demand and credit limit and the new
 deficit side by side. The final sweep registers the state, fixed-word and
 refund reads before they fan out to the placement FIFOs and the debit adders.
 
-The assured carry of each queue lives in ``elw_dba_carry``, a two-port RAM of
-1,024 entries that holds the carried words and the frame of the last
-shortfall. A carry is in force when the build frame lies one to eight frames
-after its stored frame. The pass records in the queue state the words missing
-from a queue's assured request when frame T is quiet on the queue's home
-channel, and the final sweep raises the carry by those words in the same
-read-modify-write that reads the cap for its debit, so the debit of frame T
-still sees the carry from before. A reset or a timeline restart clears every
-carry. In ``elw_sla`` the cap of the general credit and of the allowance is
-the burst size plus the carry, formed one stage ahead of the clamp and held
-within the bucket width. The service checker in ``elw_sla_check`` adds each
-valid entry's fixed rate and integer assured rate to the sum of its home
-channel during its sweep and compares the sums when the sweep ends, so
-``WINDOW_CAPACITY`` adds no cycle to a commit.
+After the bucket response the front end takes four more stages, each with
+one adder or compare. It decides whether the queue is served, which needs
+its phase, ``T mod k`` against the low queue bits, and the quiet slice of
+``T`` on its home channel, and forms the rate times the advance ``J * k``
+from two partial sums. It then adds the sum, the words of the advance, to
+the allowance, saturating at 65,535, takes the smaller of that and the
+dynamic demand, and finally applies the poll raise. The credit cap follows
+as before.
+
+``elw_dba_ahead`` keeps, per channel, one bit for each of the 32 frames from
+the frame being built, set by the planned slices that ``elw_rng`` broadcasts
+for ``elw_cts``. Each build start moves the bits on by one frame when it
+builds the frame after the previous build, and clears them otherwise, as a
+timeline restart does, so the bits forget the plans exactly when the planner
+does. At the start of the pass it counts, per channel, the frames ``T + k``,
+``T + 2k`` and on that hold a slice and hands ``J * k`` to the front end. A
+plan broadcast never falls within two cycles of a build start, because the
+planner waits 512 cycles after it, and an assertion checks this.
+
+The service interval comes from ``elw_sla``. Its checker counts, during the
+sweep, the served queues of each of the eight phases of ``q mod 8`` per
+channel and the assured words of each phase per home channel. After the
+sweep, adder stages form the counts and sums of the phases of 4, 2 and 1,
+compare the counts with ``MAX_GRANTS`` less twice the used periodic entries
+that each ``elw_plc_check`` reports, and pick ``k``. The per-queue
+conditions of ``WINDOW_CAPACITY`` do not know ``J`` during the sweep, so the
+checker keeps, for every ``J`` from 1 to 7, whether every assured queue so
+far meets them, from the odd and even multiples of its assured rate formed
+with one adder each. The checker holds its idle output low for 16 cycles
+after the last change of a sum or of a periodic count, so the commit status
+waits for these stages. ``elw_sla`` takes the new ``k`` at the swap and
+scales the cap of the general credit and the allowance by shifting the burst
+size, saturating at the bucket width.
 
 The capacity and slot recurrences of the grant unit are one subtract and a
 select per cycle. Capacity is held in 18 bits, the width of the largest gap
 total that placement can offer.
+
+Assured service over every 8-frame span
+---------------------------------------
+
+The Allocation section of the interface specification serves each queue
+every ``k`` frames, where ``k`` divides 8, so a span of 8 frames holds
+exactly ``8 / k`` of its service frames, and a queue with backlog is served
+the ``k`` frames of allowance gathered since its last service. The caps of
+``k * burst_size`` hold that allowance and the credit for it, and ``k`` is
+chosen so that every queue of a phase finds a slot beside the periodic
+entries and the gap splits, whatever fixed grants and poll grants take.
+
+A window takes the service frames of a queue that it touches on the home
+channel. Let ``f0`` be the last service before a run of ``J`` such frames
+and ``f1`` the first after it. ``f0`` serves the words of the ``J`` frames
+in advance, and ``f1`` serves them again from the allowance kept through
+the window. Since ``(J + 1) * k`` is at most 8, an 8-frame span that holds a
+lost service also holds ``f0`` or ``f1``, and either one makes up the
+``J * k`` frames of allowance that the run took. A span that holds both is
+served a window's words more, which is the price of serving both sides. The
+period condition of ``WINDOW_CAPACITY`` leaves at least ``k`` frames
+without a slice between two windows, so every gap holds a service of every
+phase and the runs stay at most ``J`` long.
+
+The credit for these services is the part of the bucket that the checks
+size. Between ``f0`` and its previous service the credit gains ``k`` frames
+of ``max_rate - fixed_rate``, at least ``(J + 1) * k`` assured rates, which
+covers the advance. A frame that is both the ``f1`` of one run and the
+``f0`` of the next serves at most ``(2J + 1) * k`` rates, which the cap of
+``k * burst_size`` holds and ``(J + 1) * k`` frames of refill cover. Words
+that the rounds grant from this credit in between are served inside the
+same span. Burst overheads and the capacity of partly quiet frames are not
+part of this argument, and the words condition of ``WINDOW_CAPACITY`` counts
+payload only.
 
 Clock-domain crossings
 ----------------------

@@ -12,7 +12,7 @@ rtl/elw_rpt.sv
 rtl/elw_sla_check.sv
 rtl/elw_sla.sv
 rtl/elw_dba_accum.sv
-rtl/elw_dba_carry.sv
+rtl/elw_dba_ahead.sv
 rtl/elw_dba_ctrl.sv
 rtl/elw_dba_grant.sv
 rtl/elw_dba_pass.sv

@@ -32,8 +32,10 @@ module elw_dba
     input  channel_budget_t                    budget_i       [NUM_CHANNELS],
     input  logic            [    NUM_ONUS-1:0] blocked_onus_i [NUM_CHANNELS],
 
-    // Quiet slices in frame T, per channel
-    input logic [NUM_CHANNELS-1:0] quiet_frame_i,
+    // Quiet slices in frame T, and the planned slices of later frames, per channel
+    input logic         [NUM_CHANNELS-1:0] quiet_frame_i,
+    input logic         [NUM_CHANNELS-1:0] window_plan_valid_i,
+    input window_plan_t                    window_plan_i      [NUM_CHANNELS],
 
     // Report ingest
     output logic                         rpt_lock_o,
@@ -47,7 +49,7 @@ module elw_dba
     input  logic                   sla_busy_i,
     output logic                   sla_request_o,
     output sla_req_t               sla_request_data_o,
-    output logic     [BURST_W-1:0] sla_carry_o,
+    input  logic     [        1:0] sla_interval_log2_i,
     input  logic                   sla_response_i,
     input  sla_rsp_t               sla_response_data_i,
 
@@ -100,8 +102,6 @@ module elw_dba
   // Refill and assured pass
   logic assured_start;
   logic [INDEX_W-1:0] assured_first;
-  logic pass_carry_read;
-  logic [INDEX_W-1:0] pass_carry_queue;
   logic pass_fixed_read;
   logic [INDEX_W-1:0] pass_fixed_queue;
   logic pass_last_read;
@@ -152,15 +152,12 @@ module elw_dba
   logic [BURST_W-1:0] sweep_assured;
   onu_t sweep_onu;
   logic sweep_fronthaul;
-  len_t sweep_missing;
   logic [LEN_W:0] refund_words;
   logic sweep_sla_request;
   sla_req_t sweep_sla_request_data;
 
-  // Assured carry
-  logic carry_read;
-  logic [INDEX_W-1:0] carry_queue;
-  logic carry_valid;
+  // Quiet frames ahead
+  logic [NUM_CHANNELS-1:0][2:0] advance;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -286,8 +283,8 @@ module elw_dba
       .quiet_frame_i      (quiet_frame_i),
       .assured_start_i    (assured_start),
       .assured_first_i    (assured_first),
-      .carry_read_o       (pass_carry_read),
-      .carry_queue_o      (pass_carry_queue),
+      .interval_log2_i    (sla_interval_log2_i),
+      .advance_i          (advance),
       .fixed_read_o       (pass_fixed_read),
       .fixed_queue_o      (pass_fixed_queue),
       .fixed_words_i      (fixed_words),
@@ -327,7 +324,6 @@ module elw_dba
       .sweep_dynamic_o    (sweep_dynamic),
       .sweep_assured_o    (sweep_assured),
       .sweep_onu_o        (sweep_onu),
-      .sweep_missing_o    (sweep_missing),
       .sweep_fronthaul_o  (sweep_fronthaul),
       .clear_i            (clear),
       .clear_queue_i      (clear_queue),
@@ -417,27 +413,22 @@ module elw_dba
   );
 
   // ---------------------------------------------------------------------------
-  // Assured carry
+  // Quiet frames ahead
   // ---------------------------------------------------------------------------
 
-  // Read the carry five cycles ahead of each bucket request, and raise it in the final sweep
-  assign carry_read  = pass_carry_read || sweep_read;
-  assign carry_queue = sweep_read ? sweep_queue : pass_carry_queue;
-
-  elw_dba_carry #(
-      .NUM_QUEUES_P(NUM_QUEUES_P)
-  ) u_carry (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .frame_i      (frame),
-      .read_i       (carry_read),
-      .read_raise_i (sweep_read),
-      .read_queue_i (carry_queue),
-      .raise_words_i(sweep_missing),
-      .extra_valid_o(carry_valid),
-      .extra_o      (sla_carry_o),
-      .clear_i      (clear_last),
-      .clear_queue_i(clear_queue)
+  elw_dba_ahead #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_ahead (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .build_start_i      (build_start_i),
+      .build_frame_i      (build_frame_i),
+      .timeline_restart_i (timeline_restart_i),
+      .window_plan_valid_i(window_plan_valid_i),
+      .window_plan_i      (window_plan_i),
+      .sample_i           (assured_start),
+      .interval_log2_i    (sla_interval_log2_i),
+      .advance_o          (advance)
   );
 
   // Share the bucket port between refill and debit
@@ -448,8 +439,6 @@ module elw_dba
 
   // Neighbour contracts
   `ELW_ASSERT(bucket_port_shared, clk_i, rst_ni, !(pass_sla_request && sweep_sla_request))
-  `ELW_ASSERT(carry_with_request, clk_i, rst_ni, sla_request_o == carry_valid)
-  `ELW_ASSERT(carry_read_shared, clk_i, rst_ni, !(pass_carry_read && sweep_read))
   `ELW_ASSERT(bucket_queue_alternates, clk_i, rst_ni, (sla_request_o && $past(sla_request_o)
                                                       ) |-> (sla_request_data_o.queue != $past
                                                       (sla_request_data_o.queue)))

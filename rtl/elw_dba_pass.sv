@@ -22,10 +22,10 @@ module elw_dba_pass
     input logic       [NUM_CHANNELS-1:0] quiet_frame_i,
 
     // Refill and assured pass
-    input  logic                    assured_start_i,
-    input  logic     [ INDEX_W-1:0] assured_first_i,
-    output logic                    carry_read_o,
-    output logic     [ INDEX_W-1:0] carry_queue_o,
+    input  logic                                assured_start_i,
+    input  logic     [             INDEX_W-1:0] assured_first_i,
+    input  logic     [                     1:0] interval_log2_i,
+    input  logic     [NUM_CHANNELS-1:0][   2:0] advance_i,
     output logic                    fixed_read_o,
     output logic     [ INDEX_W-1:0] fixed_queue_o,
     input  logic     [     LEN_W:0] fixed_words_i,
@@ -76,7 +76,6 @@ module elw_dba_pass
     output logic [NUM_CHANNELS-1:0][LEN_W-1:0] sweep_dynamic_o,
     output logic [     BURST_W-1:0]            sweep_assured_o,
     output onu_t                               sweep_onu_o,
-    output len_t                               sweep_missing_o,
     output logic                               sweep_fronthaul_o,
 
     // Reset clear of the deficits
@@ -94,7 +93,6 @@ module elw_dba_pass
   // Per-queue build state
   typedef struct packed {
     logic [NUM_CHANNELS-1:0][LEN_W-1:0] dynamic;
-    len_t missing;
     logic [DEMAND_W-1:0] demand;
     logic [BURST_W-1:0] credit;
     logic [BURST_W-1:0] assured;
@@ -110,17 +108,19 @@ module elw_dba_pass
   // Refill and assured pass front end
   // ---------------------------------------------------------------------------
 
-  // The bucket request waits for the carry read issued with the queue. The refill
-  // response lands SLA_LATENCY stages later and the demand one stage earlier.
-  // Each table read is issued so that its data is registered before it is used.
-  localparam int unsigned CARRY_LATENCY = 5;
-  localparam int unsigned REQUEST_STAGE = CARRY_LATENCY;
+  // The refill response lands SLA_LATENCY stages after the bucket request and the demand
+  // one stage earlier. Each table read is issued so that its data is registered before it
+  // is used. The advance, the assured request, the poll raise and the credit cap take one
+  // stage each after the response.
+  localparam int unsigned REQUEST_STAGE = 1;
   localparam int unsigned RESPONSE_STAGE = REQUEST_STAGE + SLA_LATENCY;
   localparam int unsigned DEMAND_STAGE = RESPONSE_STAGE - 1;
   localparam int unsigned DEMAND_ISSUE_STAGE = DEMAND_STAGE - RPT_LATENCY;
   localparam int unsigned FIXED_READ_STAGE = DEMAND_STAGE - 2;
   localparam int unsigned LAST_READ_STAGE = DEMAND_STAGE - 3;
-  localparam int unsigned FRONT_STAGES = RESPONSE_STAGE + 2;
+  localparam int unsigned FRONT_STAGES = RESPONSE_STAGE + 6;
+  localparam int unsigned ADVANCE_W = RATE_W + 3;
+  localparam int unsigned ALLOWANCE_W = ADVANCE_W - RATE_FRAC_W + 1;
 
   logic issue_q;
   logic [INDEX_W-1:0] issue_queue_q;
@@ -141,7 +141,8 @@ module elw_dba_pass
   logic a3_poll_q;
   logic [DEMAND_W-1:0] a4_demand_q;
   logic a4_poll_q;
-  len_t a4_request_q;
+  logic a4_in_phase_q;
+  logic [RATE_W-1:0] a4_rate_q;
   logic [BURST_W-1:0] a4_credit_q;
   logic [BURST_W-1:0] a4_allowance_q;
   logic a4_entry_valid_q;
@@ -152,6 +153,26 @@ module elw_dba_pass
   logic [15:0] a4_product_high_q;
   onu_entry_t a4_onu_q;
   logic [NUM_CHANNELS-1:0] a4_blocked_q;
+  logic b_served_q;
+  logic b_poll_q;
+  logic [DEMAND_W-1:0] b_demand_q;
+  queue_state_t b_state_q;
+  logic [ADVANCE_W-1:0] b_part_low_q;
+  logic [ADVANCE_W-1:0] b_part_high_q;
+  logic c_served_q;
+  logic c_poll_q;
+  logic [DEMAND_W-1:0] c_demand_q;
+  queue_state_t c_state_q;
+  logic [ADVANCE_W-RATE_FRAC_W-1:0] c_advance_q;
+  logic d_served_q;
+  logic d_poll_q;
+  logic [DEMAND_W-1:0] d_demand_q;
+  queue_state_t d_state_q;
+  len_t d_allowance_q;
+  logic e_served_q;
+  logic e_poll_q;
+  queue_state_t e_state_q;
+  len_t e_request_q;
   logic a5_valid;
   logic [INDEX_W-1:0] a5_queue;
   len_t a5_request_q;
@@ -159,10 +180,20 @@ module elw_dba_pass
   queue_state_t a5_state_q;
 
   logic [DEMAND_W:0] demand_less_fixed;
+  logic response_in_phase;
+  logic served;
+  logic [2:0] advance_step;
+  logic [ALLOWANCE_W-1:0] advanced_allowance;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the whole words of the advance count
+  logic [ADVANCE_W-1:0] advance_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] phase_mask_q;
+  logic [NUM_CHANNELS-1:0] quiet_q;
+  logic [NUM_CHANNELS-1:0][2:0] advance_q;
   logic [BURST_W-1:0] response_credit;
   logic [BURST_W-1:0] response_allowance;
   onu_entry_t response_onu;
-  len_t assured_request;
   len_t poll_request;
   logic [NUM_CHANNELS-1:0] allowed;
   logic home;
@@ -212,9 +243,7 @@ module elw_dba_pass
     end
   end
 
-  // Read the carry at issue, and request the bucket and the other reads in their own stages
-  assign carry_read_o = stage_valid[0];
-  assign carry_queue_o = stage_queue[0];
+  // Request the bucket and the other reads in their own stages
   assign sla_request_o = stage_valid[REQUEST_STAGE];
   assign last_read_o = stage_valid[LAST_READ_STAGE];
   assign last_queue_o = stage_queue[LAST_READ_STAGE];
@@ -250,17 +279,17 @@ module elw_dba_pass
     a3_poll_q   <= (poll_interval_i != '0) && (never_q || (age_q >= frame_t'(poll_interval_i)));
   end
 
-  // Assured request, ONU lookup and the two halves of the quantum product
+  // Phase test, ONU lookup and the two halves of the quantum product
   assign response_credit = sla_response_data_i.credit;
   assign response_allowance = sla_response_data_i.allowance;
   assign response_onu = onu_active_i[sla_response_data_i.entry.onu];
-  assign assured_request = (a3_demand_q < DEMAND_W'(response_allowance)) ? LEN_W'(a3_demand_q) :
-      response_allowance;
+  assign response_in_phase = ((3'(frame_i) ^ 3'(stage_queue[RESPONSE_STAGE])) & phase_mask_q) == '0;
 
   always_ff @(posedge clk_i) begin
     a4_demand_q <= a3_demand_q;
     a4_poll_q <= a3_poll_q;
-    a4_request_q <= assured_request;
+    a4_in_phase_q <= response_in_phase;
+    a4_rate_q <= sla_response_data_i.entry.assured_rate;
     a4_credit_q <= response_credit;
     a4_allowance_q <= response_allowance;
     a4_entry_valid_q <= sla_response_data_i.entry.valid;
@@ -275,9 +304,7 @@ module elw_dba_pass
     end
   end
 
-  // Poll grant and channel eligibility
-  assign poll_request = (a4_poll_q && poll_words_i > a4_request_q) ? poll_words_i : a4_request_q;
-
+  // Channel eligibility, and service in phase outside the home channel's slices
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       allowed[c] = a4_entry_valid_q && a4_onu_q.active && a4_onu_q.channels[c] && !a4_blocked_q[c];
@@ -290,13 +317,14 @@ module elw_dba_pass
       end
     end
     home = (NUM_CHANNELS > 1) && (a4_policy_q == POLICY_CH1 || a4_policy_q == POLICY_BOTH_CH1);
+    served = a4_entry_valid_q && (a4_tier_q != TIER_FRONTHAUL) && a4_in_phase_q &&
+        !(home ? quiet_q[NUM_CHANNELS-1] : quiet_q[0]);
+    advance_step = !served ? '0 : home ? advance_q[NUM_CHANNELS-1] : advance_q[0];
   end
 
-  // Carry the assured request of a served queue to the write-back
+  // Gather the refill state of the queue for the write-back
   always_comb begin
     refill_state = '0;
-    refill_state.missing = (a4_entry_valid_q && (a4_tier_q != TIER_FRONTHAUL) && (|allowed)) ?
-        a4_request_q : '0;
     refill_state.demand = a4_demand_q;
     refill_state.credit = a4_credit_q;
     refill_state.assured = a4_allowance_q;
@@ -308,14 +336,59 @@ module elw_dba_pass
     refill_state.allowed = allowed;
   end
 
+  // Multiply the assured rate by the advance in frames, from two partial sums
   always_ff @(posedge clk_i) begin
-    a5_request_q <= poll_request;
-    a5_serve_q   <= a4_entry_valid_q && (a4_tier_q != TIER_FRONTHAUL);
-    a5_state_q   <= refill_state;
+    b_served_q <= served;
+    b_poll_q <= a4_poll_q && served;
+    b_demand_q <= a4_demand_q;
+    b_state_q <= refill_state;
+    b_part_low_q <= (advance_step[0] ? ADVANCE_W'(a4_rate_q) : '0) +
+        (advance_step[1] ? ADVANCE_W'(a4_rate_q) << 1 : '0);
+    b_part_high_q <= advance_step[2] ? ADVANCE_W'(a4_rate_q) << 2 : '0;
   end
 
-  assign a5_valid = stage_valid[RESPONSE_STAGE+2];
-  assign a5_queue = stage_queue[RESPONSE_STAGE+2];
+  assign advance_sum = b_part_low_q + b_part_high_q;
+
+  always_ff @(posedge clk_i) begin
+    c_served_q <= b_served_q;
+    c_poll_q <= b_poll_q;
+    c_demand_q <= b_demand_q;
+    c_state_q <= b_state_q;
+    c_advance_q <= advance_sum[ADVANCE_W-1:RATE_FRAC_W];
+  end
+
+  // Add the whole words of the advance to the whole words of the allowance, saturating
+  assign advanced_allowance = (ALLOWANCE_W)'(c_state_q.assured) +
+      (ALLOWANCE_W)'(c_advance_q);
+
+  always_ff @(posedge clk_i) begin
+    d_served_q <= c_served_q;
+    d_poll_q <= c_poll_q;
+    d_demand_q <= c_demand_q;
+    d_state_q <= c_state_q;
+    d_allowance_q <= (advanced_allowance[ALLOWANCE_W-1:LEN_W] != '0) ? '1 :
+        advanced_allowance[LEN_W-1:0];
+  end
+
+  // Assured request
+  always_ff @(posedge clk_i) begin
+    e_served_q <= d_served_q;
+    e_poll_q <= d_poll_q;
+    e_state_q <= d_state_q;
+    e_request_q <= (d_demand_q < DEMAND_W'(d_allowance_q)) ? LEN_W'(d_demand_q) : d_allowance_q;
+  end
+
+  // Poll grant
+  assign poll_request = (e_poll_q && poll_words_i > e_request_q) ? poll_words_i : e_request_q;
+
+  always_ff @(posedge clk_i) begin
+    a5_request_q <= poll_request;
+    a5_serve_q   <= e_served_q;
+    a5_state_q   <= e_state_q;
+  end
+
+  assign a5_valid = stage_valid[FRONT_STAGES];
+  assign a5_queue = stage_queue[FRONT_STAGES];
 
   // Cap the request at the credit
   assign refill_want = !a5_serve_q ? '0 :
@@ -485,7 +558,6 @@ module elw_dba_pass
   logic b2_granted_q;
 
   logic [INDEX_W-1:0] last_queue;
-  logic [NUM_CHANNELS-1:0] quiet_q;
   logic quiet_home;
   logic [SUM_W-1:0] total;
   queue_state_t summed_state;
@@ -494,12 +566,22 @@ module elw_dba_pass
 
   assign last_queue = delay_queue_q[DELAY-1];
 
-  // Hold the quiet channels of frame T for the pass
+  // Hold the quiet channels of frame T, the phase mask and the advances for the pass. The
+  // advances come from a register that loads with the same start pulse, so they are read a
+  // cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_q <= '0;
-    end else if (assured_start_i) begin
-      quiet_q <= quiet_frame_i;
+      phase_mask_q <= '0;
+      advance_q <= '0;
+    end else begin
+      if (assured_start_i) begin
+        quiet_q <= quiet_frame_i;
+        phase_mask_q <= ~(3'b111 << interval_log2_i);
+      end
+      if (issue_q) begin
+        advance_q <= advance_i;
+      end
     end
   end
 
@@ -543,8 +625,6 @@ module elw_dba_pass
     if (!b1_round_q) begin
       remaining_state.assured = (b1_total_q < SUM_W'(b1_state_q.assured)) ?
           BURST_W'(b1_total_q) : b1_state_q.assured;
-      remaining_state.missing = (!quiet_home || (SUM_W'(b1_state_q.missing) <= b1_total_q)) ? '0 :
-          b1_state_q.missing - LEN_W'(b1_total_q);
     end
   end
 
@@ -640,7 +720,6 @@ module elw_dba_pass
   assign sweep_dynamic_o = state_read.dynamic;
   assign sweep_assured_o = state_read.assured;
   assign sweep_onu_o = state_read.onu;
-  assign sweep_missing_o = state_read.missing;
   assign sweep_fronthaul_o = state_read.tier == TIER_FRONTHAUL;
 
   assign busy_o = issue_q || (|stage_valid_q) ||

@@ -35,6 +35,9 @@ module elw_plc
     output len_t   fixed_length_o,
     output logic   fixed_done_o,
 
+    // Used entries of the shadow table, for the service interval
+    output logic [ENTRY_W:0] periodic_used_o,
+
     // Frame schedule
     input logic   build_start_i,
     input frame_t build_frame_i,
@@ -323,7 +326,8 @@ module elw_plc
       .fixed_ready_i   (fixed_ready_i),
       .fixed_queue_o   (fixed_queue_o),
       .fixed_length_o  (fixed_length_o),
-      .fixed_done_o    (fixed_done_o)
+      .fixed_done_o    (fixed_done_o),
+      .used_count_o    (periodic_used_o)
   );
 
   // Reserved list, gaps and budget

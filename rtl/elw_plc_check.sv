@@ -37,7 +37,10 @@ module elw_plc_check
     input  logic   fixed_ready_i,
     output queue_t fixed_queue_o,
     output len_t   fixed_length_o,
-    output logic   fixed_done_o
+    output logic   fixed_done_o,
+
+    // Used entries of the shadow table, final once the lengths are done
+    output logic [ENTRY_W:0] used_count_o
 );
 
   `include "elw_assert.svh"
@@ -384,6 +387,7 @@ module elw_plc_check
   end
 
   assign fixed_done_o = walk_done_q && !fixed_valid_o;
+  assign used_count_o = used_count_q;
 
   // Compare and record findings
   always_ff @(posedge clk_i or negedge rst_ni) begin

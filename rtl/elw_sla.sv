@@ -32,11 +32,12 @@ module elw_sla
     input  queue_t fixed_queue_i,
     input  len_t   fixed_length_i,
     input  logic   fixed_done_i,
+    input  logic   [$clog2(PERIODIC_ENTRIES):0] periodic_used_i[NUM_CHANNELS],
 
     // Bucket operations from the allocator
     input  logic                   request_i,
     input  sla_req_t               request_data_i,
-    input  logic     [BURST_W-1:0] request_carry_i,
+    output logic     [        1:0] interval_log2_o,
     output logic                   response_o,
     output sla_rsp_t               response_data_o,
 
@@ -50,6 +51,10 @@ module elw_sla
 );
 
   `include "elw_assert.svh"
+
+  // Service interval of the active tables and of the last check
+  logic [1:0] interval_log2_q;
+  logic [1:0] check_interval_log2;
 
   localparam int unsigned SERVICE_W = $bits(service_entry_t);
   localparam int unsigned BUCKET_W = $bits(bucket_t);
@@ -180,6 +185,17 @@ module elw_sla
       endcase
     end
   end
+
+  // Take the service interval of the checked tables at the swap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_log2_q <= '0;
+    end else if (commit_swap_i) begin
+      interval_log2_q <= check_interval_log2;
+    end
+  end
+
+  assign interval_log2_o = interval_log2_q;
 
   // Hold commit requests until the current access finishes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -365,8 +381,10 @@ module elw_sla
       .finish_i       ((mode_q == MODE_CHECK) && check_drained),
       .entry_i        (shadow_entry),
       .fixed_length_i (fixed_length_i),
+      .periodic_used_i(periodic_used_i),
       .done_o         (check_done_o),
       .status_o       (check_status_o),
+      .interval_log2_o(check_interval_log2),
       .idle_o         (check_idle)
   );
 
@@ -425,10 +443,7 @@ module elw_sla
 
   logic                          q1_valid_q;
   sla_req_t                      q1_request_q;
-  logic           [ BURST_W-1:0] q1_carry_q;
-  logic           [ BURST_W-1:0] q2_carry_q;
-  logic           [ BURST_W-1:0] q3_carry_q;
-  logic           [CREDIT_W-1:0] q4_carry_cap_q;
+  logic           [CREDIT_W-1:0] q4_interval_cap_q;
   logic                          q2_valid_q;
   sla_req_t                      q2_request_q;
   service_entry_t                q2_entry_q;
@@ -460,7 +475,7 @@ module elw_sla
   bucket_t                       bucket;
   bucket_t                       updated;
   logic           [CREDIT_W-1:0] cap;
-  logic           [  CREDIT_W:0] carry_cap;
+  logic           [BURST_W+2:0]  interval_cap;
   logic                          refill_skipped;
 
   logic                          response_q;
@@ -487,9 +502,7 @@ module elw_sla
   // Register the bucket and the entry read
   always_ff @(posedge clk_i) begin
     q1_request_q <= request_data_i;
-    q1_carry_q   <= request_carry_i;
     q2_request_q <= q1_request_q;
-    q2_carry_q   <= q1_carry_q;
     q2_entry_q   <= active_entry;
     q2_bucket_q  <= bucket_t'(bucket_rdata);
   end
@@ -522,7 +535,6 @@ module elw_sla
     q3_entry_q <= q2_entry_q;
     q3_bucket_q <= q2_bucket_q;
     q3_delta_q <= delta;
-    q3_carry_q <= q2_carry_q;
     q3_match_q[0] <= request_write && (q4_queue_q == q2_request_q.queue);
     for (int k = 1; k < FORWARDS; k++) begin
       q3_match_q[k] <= written_valid_q[k-1] && (written_queue_q[k-1] == q2_request_q.queue);
@@ -538,13 +550,14 @@ module elw_sla
     end
   end
 
-  // Raise the cap of the general credit and the allowance by the carry, within the bucket width
-  assign carry_cap = {1'b0, q3_entry_q.burst_size, RATE_FRAC_W'(0)} +
-      {1'b0, q3_carry_q, RATE_FRAC_W'(0)};
+  // Scale the cap of the general credit and the allowance by the service interval, within the
+  // bucket width
+  assign interval_cap = (BURST_W + 3)'(q3_entry_q.burst_size) << interval_log2_q;
 
   // Add the change to the newest bucket
   always_ff @(posedge clk_i) begin
-    q4_carry_cap_q <= carry_cap[CREDIT_W] ? '1 : carry_cap[CREDIT_W-1:0];
+    q4_interval_cap_q <= (interval_cap[BURST_W+2:BURST_W] != '0) ? {{BURST_W{1'b1}}, RATE_FRAC_W'(0)} :
+        {interval_cap[BURST_W-1:0], RATE_FRAC_W'(0)};
     q4_queue_q <= q3_request_q.queue;
     q4_entry_q <= q3_entry_q;
     q4_sum_q.credit <= $signed(SUM_W'(bucket.credit)) + q3_delta_q.credit;
@@ -557,8 +570,8 @@ module elw_sla
   assign refill_skipped = (q4_op_q == SLA_REFILL) && !q4_entry_q.valid;
 
   always_comb begin
-    updated.credit = clamp(q4_sum_q.credit, q4_carry_cap_q);
-    updated.allowance = clamp(q4_sum_q.allowance, q4_carry_cap_q);
+    updated.credit = clamp(q4_sum_q.credit, q4_interval_cap_q);
+    updated.allowance = clamp(q4_sum_q.allowance, q4_interval_cap_q);
     updated.fixed_credit = (q4_op_q == SLA_DEBIT) ? floor_zero(q4_sum_q.fixed_credit) :
         clamp(q4_sum_q.fixed_credit, cap);
     if (q4_op_q == SLA_READ) begin

@@ -148,7 +148,10 @@ module elw_top
   logic [15:0] window_forced[NUM_CHANNELS];
   logic [15:0] items_suspended[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] quiet_frame;
-  logic [BURST_W-1:0] sla_carry;
+  logic [1:0] sla_interval_log2;
+  logic [NUM_CHANNELS-1:0] window_plan_valid;
+  window_plan_t window_plan[NUM_CHANNELS];
+  logic [ENTRY_W:0] channel_periodic_used[NUM_CHANNELS];
 
   table_req_t table_req;
   table_rsp_t table_rsp[TABLE_PORTS];
@@ -328,9 +331,10 @@ module elw_top
       .fixed_queue_i  (fixed_queue),
       .fixed_length_i (fixed_length),
       .fixed_done_i   (fixed_done),
+      .periodic_used_i(channel_periodic_used),
       .request_i      (sla_request),
       .request_data_i (sla_req),
-      .request_carry_i(sla_carry),
+      .interval_log2_o(sla_interval_log2),
       .response_o     (sla_response),
       .response_data_o(sla_rsp),
       .table_req_i    (table_req),
@@ -375,7 +379,9 @@ module elw_top
       .budget_i            (budget),
       .blocked_onus_i      (blocked_onus),
       .quiet_frame_i       (quiet_frame),
-      .sla_carry_o         (sla_carry),
+      .window_plan_valid_i (window_plan_valid),
+      .window_plan_i       (window_plan),
+      .sla_interval_log2_i (sla_interval_log2),
       .rpt_lock_o          (rpt_lock),
       .demand_request_o    (demand_request),
       .demand_queue_o      (demand_queue),
@@ -407,8 +413,6 @@ module elw_top
 
   logic [NUM_CHANNELS-1:0] fh_entry_valid;
   fh_entry_t fh_entry[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0] window_plan_valid;
-  window_plan_t window_plan[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] seal_valid;
   frame_t seal_frame[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] booking_request;
@@ -528,6 +532,7 @@ module elw_top
         .fixed_queue_o     (channel_fixed_queue[ch]),
         .fixed_length_o    (channel_fixed_length[ch]),
         .fixed_done_o      (channel_fixed_done[ch]),
+        .periodic_used_o   (channel_periodic_used[ch]),
         .build_start_i     (build_start),
         .build_frame_i     (build_frame),
         .timeline_restart_i(timeline_restart),

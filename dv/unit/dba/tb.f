@@ -4,7 +4,7 @@ rtl/elw_ram_1r1w.sv
 rtl/elw_ram_1rw.sv
 rtl/elw_fifo_sync.sv
 rtl/elw_dba_accum.sv
-rtl/elw_dba_carry.sv
+rtl/elw_dba_ahead.sv
 rtl/elw_dba_ctrl.sv
 rtl/elw_dba_grant.sv
 rtl/elw_dba_pass.sv

@@ -56,7 +56,9 @@ module tb_dba_env
   logic sla_busy;
   logic sla_request;
   sla_req_t sla_request_data;
-  logic [BURST_W-1:0] sla_carry;
+  logic [1:0] sla_interval_log2;
+  logic [NUM_CHANNELS-1:0] window_plan_valid;
+  window_plan_t window_plan[NUM_CHANNELS];
   logic sla_response;
   sla_rsp_t sla_response_data;
   logic fh_query;
@@ -92,6 +94,8 @@ module tb_dba_env
       .budget_i            (budget),
       .blocked_onus_i      (blocked_onus),
       .quiet_frame_i       (quiet_frame),
+      .window_plan_valid_i (window_plan_valid),
+      .window_plan_i       (window_plan),
       .rpt_lock_o          (rpt_lock),
       .demand_request_o    (demand_request),
       .demand_queue_o      (demand_queue),
@@ -101,7 +105,7 @@ module tb_dba_env
       .sla_busy_i          (sla_busy),
       .sla_request_o       (sla_request),
       .sla_request_data_o  (sla_request_data),
-      .sla_carry_o         (sla_carry),
+      .sla_interval_log2_i (sla_interval_log2),
       .sla_response_i      (sla_response),
       .sla_response_data_i (sla_response_data),
       .fh_query_o          (fh_query),
@@ -132,9 +136,9 @@ module tb_dba_env
   channel_budget_t budget_value[2];
   logic [NUM_ONUS-1:0] blocked_value[2];
   bit quiet_value[2];
-  int got_refill_carry[NUM_QUEUES_P];
-  int got_debit_carry[NUM_QUEUES_P];
-  int carried_refills;
+  int interval_value;
+  int plan_percent;
+  int advanced_builds;
   frame_t frame_next;
 
   // Traffic knobs
@@ -345,18 +349,8 @@ module tb_dba_env
           mismatch($sformatf("refill of queue %0d out of order", q));
         end
         refill_index++;
-        got_refill_carry[q] = int'(sla_carry);
-        if (sla_carry != '0) begin
-          carried_refills++;
-        end
-        if (in_order && int'(sla_carry) != model.refill_extra[q]) begin
-          mismatch(
-              $sformatf(
-              "refill of queue %0d with carry %0d expected %0d", q, sla_carry, model.refill_extra[q]
-              ));
-        end
         if (entry[q].valid) begin
-          bucket_refill(bucket[q], entry[q], int'(sla_carry));
+          bucket_refill(bucket[q], entry[q], int'(sla_interval_log2));
           rsp.entry = entry[q];
           rsp.credit = BURST_W'(bucket[q].credit >> 8);
           rsp.allowance = BURST_W'(bucket[q].allowance >> 8);
@@ -401,14 +395,7 @@ module tb_dba_env
         d.assured = int'(sla_request_data.assured_words);
         d.fixed = int'(sla_request_data.fixed_words);
         d.refund = int'(sla_request_data.refund_words);
-        got_debit_carry[q] = int'(sla_carry);
-        if (int'(sla_carry) != model.debit_extra[q]) begin
-          mismatch(
-              $sformatf(
-              "debit of queue %0d with carry %0d expected %0d", q, sla_carry, model.debit_extra[q]
-              ));
-        end
-        bucket_debit(bucket[q], entry[q], d, int'(sla_carry));
+        bucket_debit(bucket[q], entry[q], d, int'(sla_interval_log2));
         rsp.entry = entry[q];
         rsp.credit = BURST_W'(bucket[q].credit >> 8);
         rsp.allowance = BURST_W'(bucket[q].allowance >> 8);
@@ -578,6 +565,8 @@ module tb_dba_env
 
   // Draw the configuration, demand, preloads, budgets and sealed words of one build
   task automatic random_build(int kind);
+    interval_value = (kind == KIND_WORST) ? 0 : $urandom_range(3);
+    plan_percent = (kind == KIND_WORST) ? 0 : 40;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.drift_margin = 3'($urandom_range(1, 7));
@@ -671,6 +660,7 @@ module tb_dba_env
   task automatic prepare_model();
     model.frame = frame_next;
     model.cfg = cfg;
+    model.interval_log2 = interval_value;
     model.onu = onu_table;
     model.profile = profile_table;
     for (int q = 0; q < NUM_QUEUES_P; q++) begin
@@ -687,6 +677,9 @@ module tb_dba_env
       end
     end
     model.run_passes(preloads);
+    if (model.advance[0] != 0 || model.advance[1] != 0) begin
+      advanced_builds++;
+    end
   endtask
 
   task automatic open_build();
@@ -719,6 +712,7 @@ module tb_dba_env
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       quiet_frame[c] <= quiet_value[c];
     end
+    sla_interval_log2 <= 2'(interval_value);
     build_start <= 1'b1;
     build_frame <= frame_next;
     plc_request++;
@@ -733,6 +727,37 @@ module tb_dba_env
         end
       join_none
     end
+    fork
+      send_plans(frame_next);
+    join_none
+  endtask
+
+  // Plan windows 16 frames ahead while the build runs, as the window planner does
+  task automatic send_plans(frame_t build);
+    repeat ((NUM_QUEUES_P < 64) ? $urandom_range(5, 15) : $urandom_range(20, 300)) @(posedge clk);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      int frames;
+      if ($urandom_range(99) >= plan_percent) continue;
+      frames = $urandom_range(1, 3);
+      for (int j = 0; j < frames; j++) begin
+        send_plan(c, build + frame_t'(16 + j), j == 0);
+      end
+    end
+  endtask
+
+  task automatic send_plan(int c, frame_t f, bit opening);
+    window_plan_t beat;
+    beat = '0;
+    beat.frame = f;
+    beat.slices.open.valid = opening;
+    beat.slices.open_end = opening ? word_t'(WORDS_PER_FRAME) : '0;
+    beat.slices.tail_end = opening ? '0 : word_t'(WORDS_PER_FRAME);
+    @(posedge clk);
+    window_plan_valid[c] <= 1'b1;
+    window_plan[c] <= beat;
+    model.plan(c, f);
+    @(posedge clk);
+    window_plan_valid[c] <= 1'b0;
   endtask
 
   // Wait for the terminators and check that nothing is left over
@@ -866,72 +891,44 @@ module tb_dba_env
   endtask
 
   // ---------------------------------------------------------------------------
-  // Carry story, with the expected values worked out by hand from the specification
+  // Window story, with the expected values worked out by hand from the specification
   // ---------------------------------------------------------------------------
 
-  // Queue 0 is served in the last build of its carry, queue 1 in the first build after it.
-  // Queue 2 has home channel 0 while only channel 1 is quiet, so it gets no carry (dual only).
-  // Queue 3 is starved twice and its carry restarts. Queue 4 saturates its carry.
-  localparam int STORY_BUILDS = 14;
-  localparam int STORY_QUEUES = 5;
-  localparam int QUEUE_SERVED_LAST = 0;
-  localparam int QUEUE_SERVED_AFTER = 1;
-  localparam int QUEUE_OTHER_HOME = 2;
-  localparam int QUEUE_STARVED_TWICE = 3;
-  localparam int QUEUE_SATURATED = 4;
-  localparam int STORY_DEMAND = 5000;
-  localparam int STORY_CAPACITY = 56000;
+  // Queues 0 and 1 have an assured rate of 1,000 words, a maximum rate of 3,000 and a burst
+  // size of 3,000. A window planned at the first build quiets frame F + 16 on their home
+  // channel. With k = 1 both are served 2,000 words at F + 15, none at F + 16 and 2,000 at
+  // F + 17. With k = 2 and F even, queue 0 is served 4,000 words at F + 14 and F + 18 and
+  // none at F + 16, while queue 1 keeps its 2,000 words at every odd frame.
+  localparam int STORY_BUILDS = 20;
+  localparam int STORY_QUEUES = 2;
+  localparam int STORY_RATE = 1000;
+  localparam int STORY_FIRST = 2000;
 
-  int story_demand[STORY_QUEUES][STORY_BUILDS];
-  int story_carry [STORY_QUEUES][STORY_BUILDS];
-  int story_words [STORY_QUEUES][STORY_BUILDS];
-
-  // Fill the demand and the expected carries and grants of every build
-  function automatic void story_plan();
-    for (int b = 0; b < STORY_BUILDS; b++) begin
-      story_demand[QUEUE_SERVED_LAST][b] = (b == 4 || b > 8) ? 0 : STORY_DEMAND;
-      story_demand[QUEUE_SERVED_AFTER][b] = (b == 4 || b == 8 || b > 9) ? 0 : STORY_DEMAND;
-      story_demand[QUEUE_OTHER_HOME][b] = (b > 8) ? 0 : STORY_DEMAND;
-      story_demand[QUEUE_STARVED_TWICE][b] = (b <= 4) ? STORY_DEMAND :
-          (b == 9 || b == 13) ? 6000 : 0;
-      story_demand[QUEUE_SATURATED][b] = (b == 0 || b == 4) ? (1 << DEMAND_W) - 1 : 0;
-
-      story_carry[QUEUE_SERVED_LAST][b] = (b >= 1 && b <= 8) ? 1000 : 0;
-      story_carry[QUEUE_SERVED_AFTER][b] = (b >= 1 && b <= 8) ? 1000 : 0;
-      story_carry[QUEUE_OTHER_HOME][b] = 0;
-      story_carry[QUEUE_STARVED_TWICE][b] = (b >= 1 && b <= 4) ? 1000 :
-          (b >= 5 && b <= 12) ? 3500 : 0;
-      story_carry[QUEUE_SATURATED][b] = (b >= 1 && b <= 12) ? CARRY_MAX : 0;
-
-      for (int q = 0; q < STORY_QUEUES; q++) begin
-        story_words[q][b] = 0;
-      end
-    end
-    story_words[QUEUE_SERVED_LAST][8] = 2500;
-    story_words[QUEUE_OTHER_HOME][8] = 1500;
-    story_words[QUEUE_SERVED_AFTER][9] = 1500;
-    story_words[QUEUE_STARVED_TWICE][9] = 5000;
-    story_words[QUEUE_STARVED_TWICE][13] = 1500;
+  function automatic int story_words(int interval_log2, int q, int b);
+    int k;
+    k = 1 << interval_log2;
+    if (((b - q) % k) != 0) return 0;
+    if (b == 16) return 0;
+    if (b < k) return STORY_RATE * (b + 1);
+    if (b == 16 - k || b == 16 + k) return 2 * k * STORY_RATE;
+    return k * STORY_RATE;
   endfunction
 
-  function automatic service_entry_t story_entry(onu_t o, channel_policy_e policy);
+  function automatic service_entry_t story_entry(channel_policy_e policy);
     service_entry_t e;
     e = '0;
     e.valid = 1'b1;
-    e.onu = o;
-    e.tier = TIER_NON_ASSURED;
+    e.tier = TIER_NONE;
     e.policy = policy;
     e.weight = 8'd1;
-    e.assured_rate = 24'(1000 * 256);
-    e.max_rate = 24'(3000 * 256);
-    e.burst_size = 16'd1500;
+    e.assured_rate = 24'(STORY_RATE * 256);
+    e.max_rate = 24'(3 * STORY_RATE * 256);
+    e.burst_size = 16'(3 * STORY_RATE);
     return e;
   endfunction
 
-  // Two ONUs with every story queue, all other entries invalid
+  // One ONU with both story queues, all other entries invalid
   task automatic story_tables();
-    channel_policy_e home_policy;
-    home_policy = (NUM_CHANNELS == 1) ? POLICY_CH0 : POLICY_CH1;
     for (int p = 0; p < NUM_PROFILES; p++) begin
       profile_table[p] = '0;
       profile_table[p].guard = 8'd4;
@@ -941,23 +938,14 @@ module tb_dba_env
     for (int k = 0; k < NUM_ONUS; k++) begin
       onu_table[k] = '0;
     end
-    for (int k = 0; k < 2; k++) begin
-      onu_table[k].active   = 1'b1;
-      onu_table[k].channels = (NUM_CHANNELS == 1) ? 2'b01 : 2'b11;
-    end
+    onu_table[0].active   = 1'b1;
+    onu_table[0].channels = (NUM_CHANNELS == 1) ? 2'b01 : 2'b11;
     for (int q = 0; q < NUM_QUEUES_P; q++) begin
       entry[q] = '0;
     end
-    entry[QUEUE_SERVED_LAST]  = story_entry(8'd0, home_policy);
-    entry[QUEUE_SERVED_AFTER] = story_entry(8'd0, POLICY_BOTH_CH1);
-    if (NUM_CHANNELS > 1) begin
-      entry[QUEUE_OTHER_HOME] = story_entry(8'd0, POLICY_BOTH_CH0);
+    for (int q = 0; q < STORY_QUEUES; q++) begin
+      entry[q] = story_entry((NUM_CHANNELS == 1) ? POLICY_CH0 : POLICY_CH1);
     end
-    entry[QUEUE_STARVED_TWICE] = story_entry(8'd0, home_policy);
-    entry[QUEUE_SATURATED] = story_entry(8'd1, POLICY_BOTH_CH1);
-    entry[QUEUE_SATURATED].assured_rate = 24'hFFFF00;
-    entry[QUEUE_SATURATED].max_rate = 24'hFFFF00;
-    entry[QUEUE_SATURATED].burst_size = 16'hFFFF;
     for (int q = 0; q < NUM_QUEUES_P; q++) begin
       bucket_reset(bucket[q], entry[q]);
     end
@@ -971,27 +959,24 @@ module tb_dba_env
     cfg.quantum = 16'd1;
     cfg.round_limit = 4'd1;
     for (int q = 0; q < NUM_QUEUES_P; q++) begin
-      demand[q] = (q < STORY_QUEUES) ? story_demand[q][b] : 0;
+      demand[q] = (q < STORY_QUEUES) ? 50000 : 0;
       sealed[q] = 0;
     end
     for (int c = 0; c < 2; c++) begin
       preloads[c].delete();
       blocked_value[c] = '0;
-      budget_value[c].capacity = (b == 8 || b == 9 || b == 13) ? DEMAND_W'(STORY_CAPACITY) : '0;
+      budget_value[c].capacity = DEMAND_W'(56000);
       budget_value[c].slots = 11'(MAX_GRANTS);
-      quiet_value[c] = (b == 0 || b == 4) && (c == NUM_CHANNELS - 1);
+      quiet_value[c] = (b == 16) && (c == NUM_CHANNELS - 1);
     end
   endtask
 
-  // Compare the carries sent with the buckets and the words granted with the hand-worked values
-  task automatic story_check(int b);
+  // Compare the words granted with the hand-worked values
+  task automatic story_check(int interval_log2, int b);
     int errors;
     errors = 0;
     for (int q = 0; q < STORY_QUEUES; q++) begin
       int words;
-      if (!entry[q].valid) begin
-        continue;
-      end
       words = 0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         foreach (got_beats[c][k]) begin
@@ -1000,38 +985,39 @@ module tb_dba_env
           end
         end
       end
-      if (got_refill_carry[q] != story_carry[q][b] || got_debit_carry[q] != story_carry[q][b] ||
-          words != story_words[q][b]) begin
+      if (words != story_words(interval_log2, q, b)) begin
         errors++;
-        $display(
-            "%s: story build %0d queue %0d got carry %0d and %0d, %0d words, %s %0d, %0d words",
-            NAME, b, q, got_refill_carry[q], got_debit_carry[q], words, "expected",
-            story_carry[q][b], story_words[q][b]);
+        $display("%s: story of k = %0d build %0d queue %0d got %0d words, expected %0d", NAME,
+                 1 << interval_log2, b, q, words, story_words(interval_log2, q, b));
       end
     end
     if (errors == 0) begin
       passed++;
-      $display("%s: carry story build %0d passed", NAME, b);
     end else begin
       failed++;
-      $display("%s: carry story build %0d failed", NAME, b);
+      $display("%s: window story of k = %0d build %0d failed", NAME, 1 << interval_log2, b);
     end
   endtask
 
-  // Starve the queues in a quiet frame and follow their carries to the end
-  task automatic run_carry_story();
-    $display("%s: carry story from frame %0d", NAME, frame_next);
+  // Serve two queues around a one-frame window, from reset
+  task automatic run_window_story(int interval_log2);
+    $display("%s: window story of k = %0d from frame %0d", NAME, 1 << interval_log2, STORY_FIRST);
     apply_reset();
     repeat (NUM_QUEUES_P + 20) @(posedge clk);
-    story_plan();
     story_tables();
     ready_percent  = 100;
     refund_percent = 0;
+    plan_percent   = 0;
+    interval_value = interval_log2;
+    frame_next     = frame_t'(STORY_FIRST);
     for (int b = 0; b < STORY_BUILDS; b++) begin
       story_build(b);
       start_build(1'b0);
-      finish_build("carry story");
-      story_check(b);
+      if (b == 0) begin
+        send_plan(NUM_CHANNELS - 1, frame_t'(STORY_FIRST + 16), 1'b1);
+      end
+      finish_build("window story");
+      story_check(interval_log2, b);
       repeat (10) @(posedge clk);
     end
   endtask
@@ -1122,7 +1108,12 @@ module tb_dba_env
     cycle = 0;
     lock_rise_cycle = -1;
     worst_cycles = 0;
-    carried_refills = 0;
+    advanced_builds = 0;
+    interval_value = 0;
+    plan_percent = 40;
+    window_plan_valid = '0;
+    sla_interval_log2 = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) window_plan[c] = '0;
     rst_n = 1'b0;
     build_start = 1'b0;
     build_frame = '0;
@@ -1191,8 +1182,9 @@ module tb_dba_env
       run_step(plan[k], k);
     end
 
-    $display("%s: %0d refills of the random builds carried a raised cap", NAME, carried_refills);
-    run_carry_story();
+    $display("%s: %0d random builds served queues in advance of a window", NAME, advanced_builds);
+    run_window_story(0);
+    run_window_story(1);
 
     $display("%s: longest worst-case build %0d cycles against %0d", NAME, worst_cycles,
              BUDGET_CYCLES);

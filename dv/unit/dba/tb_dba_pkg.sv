@@ -6,9 +6,7 @@ package tb_dba_pkg;
   localparam int WORDS_MAX = (1 << (LEN_W + 1)) - 1;
   localparam int DEFICIT_MAX = (1 << DEFICIT_W) - 1;
   localparam int DELTA_MAX = (1 << (LEN_W + 1)) - 1;
-  localparam int CARRY_MAX = (1 << 16) - 1;
-  localparam int CARRY_BUILDS = 8;
-  localparam int BUCKET_MAX = (1 << CREDIT_W) - 1;
+  localparam int CAP_WORDS_MAX = (1 << BURST_W) - 1;
 
   // Token bucket in words with an 8-bit fraction
   typedef struct {
@@ -49,26 +47,27 @@ package tb_dba_pkg;
     return (a > b) ? a : b;
   endfunction
 
-  // Cap of the general credit and the allowance, raised by a lasting carry within the bucket width
-  function automatic int carry_cap(service_entry_t e, int carry);
-    return min2((int'(e.burst_size) + carry) * 256, BUCKET_MAX);
+  // Cap of the general credit and the allowance, k times the burst size within the bucket width
+  function automatic int interval_cap(service_entry_t e, int interval_log2);
+    return min2(int'(e.burst_size) << interval_log2, CAP_WORDS_MAX) * 256;
   endfunction
 
-  // Refill a valid entry's bucket, each part capped at the burst size or the carry cap
+  // Refill a valid entry's bucket, each part capped
   function automatic void bucket_refill(ref word_bucket_t b, input service_entry_t e,
-                                        input int carry);
+                                        input int interval_log2);
     int cap;
     cap = int'(e.burst_size) * 256;
-    b.credit = min2(b.credit + int'(e.max_rate) - int'(e.fixed_rate) * 256, carry_cap(e, carry));
+    b.credit = min2(b.credit + int'(e.max_rate) - int'(e.fixed_rate) * 256,
+                    interval_cap(e, interval_log2));
     b.fixed_credit = min2(b.fixed_credit + int'(e.fixed_rate) * 256, cap);
-    b.allowance = min2(b.allowance + int'(e.assured_rate), carry_cap(e, carry));
+    b.allowance = min2(b.allowance + int'(e.assured_rate), interval_cap(e, interval_log2));
   endfunction
 
   // Apply the one debit of the final sweep
   function automatic void bucket_debit(ref word_bucket_t b, input service_entry_t e,
-                                       input debit_t d, input int carry);
+                                       input debit_t d, input int interval_log2);
     int cap;
-    cap = carry_cap(e, carry);
+    cap = interval_cap(e, interval_log2);
     b.credit = min2(max2(b.credit - d.general * 256 + d.refund * 256, 0), cap);
     b.allowance = min2(max2(b.allowance - d.assured * 256 + d.refund * 256, 0), cap);
     b.fixed_credit = max2(b.fixed_credit - d.fixed * 256, 0);
@@ -91,8 +90,9 @@ package tb_dba_pkg;
     bit never[];
     int assured_start;
     int round_start[2];
-    int carry[];
-    frame_t carry_frame[];
+    bit planned[2][frame_t];
+    bit have_build;
+    frame_t last_build;
 
     // Inputs of the build
     frame_t frame;
@@ -106,6 +106,7 @@ package tb_dba_pkg;
     int capacity[2];
     int slots[2];
     bit quiet[2];
+    int interval_log2;
 
     // State of the build
     bit opened[2][NUM_ONUS];
@@ -115,15 +116,13 @@ package tb_dba_pkg;
     int remaining_credit[];
     int assured_words[];
     bit fronthaul[];
-    int missing[];
+    int advance[2];
 
     // Expected outputs
     int rounds_run[2];
     int refill_order[$];
     int query_order[$];
     debit_t debit[];
-    int refill_extra[];
-    int debit_extra[];
     inflight_t inflight[$];
     mirror_t mirror[$];
     sweep_grant_t beats[2][$];
@@ -142,11 +141,6 @@ package tb_dba_pkg;
       remaining_credit = new[queues];
       assured_words = new[queues];
       fronthaul = new[queues];
-      missing = new[queues];
-      carry = new[queues];
-      carry_frame = new[queues];
-      refill_extra = new[queues];
-      debit_extra = new[queues];
       debit = new[queues];
       for (int c = 0; c < 2; c++) begin
         dynamic[c] = new[queues];
@@ -164,29 +158,39 @@ package tb_dba_pkg;
       assured_start  = 0;
       round_start[0] = 0;
       round_start[1] = 0;
-      forget_carries();
+      forget_plans();
     endfunction
 
-    function void forget_carries();
-      foreach (carry[q]) begin
-        carry[q] = 0;
-        carry_frame[q] = '0;
-      end
+    function void forget_plans();
+      planned[0].delete();
+      planned[1].delete();
+      have_build = 1'b0;
     endfunction
 
-    // Forget every last grant frame and carry on a new timeline
+    // Forget every last grant frame and planned window on a new timeline
     function void restart();
       foreach (never[q]) begin
         never[q] = 1'b1;
       end
-      forget_carries();
+      forget_plans();
     endfunction
 
-    // A carry lasts for the eight builds after its last shortfall
-    function int lasting_carry(int q);
-      frame_t age;
-      age = frame - carry_frame[q];
-      return (age >= 1 && age <= CARRY_BUILDS) ? carry[q] : 0;
+    // Note a planned slice of a later frame
+    function void plan(int c, frame_t f);
+      planned[c][f] = 1'b1;
+    endfunction
+
+    // Count the quiet frames T + k, T + 2k and on, up to 8 / k - 1, in frames
+    function int advance_frames(int c);
+      int k;
+      int count;
+      k = 1 << interval_log2;
+      count = 0;
+      for (int j = 1; j < 8 / k; j++) begin
+        if (!planned[c].exists(frame + frame_t'(j * k))) break;
+        count = j * k;
+      end
+      return count;
     endfunction
 
     // Home channel of a queue, channel 0 for every policy in the single build
@@ -304,6 +308,17 @@ package tb_dba_pkg;
       end
       refill_order.delete();
 
+      // Follow the frame count, and forget the plans when it starts again
+      if (!have_build || frame != last_build + 1'b1) begin
+        planned[0].delete();
+        planned[1].delete();
+      end
+      have_build = 1'b1;
+      last_build = frame;
+      for (int c = 0; c < 2; c++) begin
+        advance[c] = advance_frames(c);
+      end
+
       shortfall_queue = -1;
       for (int i = 0; i < num_queues; i++) begin
         int q;
@@ -311,41 +326,38 @@ package tb_dba_pkg;
         int allowance;
         int dynamic_demand;
         int request;
-        int assured_request;
         int granted;
+        bit served;
         service_entry_t e;
         q = (assured_start + i) % num_queues;
         e = entry[q];
         refill_order.push_back(q);
         credit = 0;
         allowance = 0;
-        refill_extra[q] = lasting_carry(q);
         if (e.valid) begin
-          bucket_refill(bucket[q], e, refill_extra[q]);
+          bucket_refill(bucket[q], e, interval_log2);
           credit = bucket[q].credit >> 8;
           allowance = bucket[q].allowance >> 8;
         end
         fronthaul[q] = e.valid && e.tier == TIER_FRONTHAUL;
+        served = e.valid && e.tier != TIER_FRONTHAUL &&
+            ((int'(frame[2:0]) ^ q) & ((1 << interval_log2) - 1)) == 0 && !quiet[home_of(q)];
         dynamic_demand = max2(demand[q] - fixed_words[q], 0);
-        request = min2(dynamic_demand, allowance);
-        assured_request = request;
-        if (cfg.report_interval != 0 &&
+        request = min2(dynamic_demand, min2(allowance +
+                       ((advance[home_of(q)] * int'(e.assured_rate)) >> 8), CAP_WORDS_MAX));
+        if (served && cfg.report_interval != 0 &&
             (never[q] || (frame - frame_t'(last_frame[q])) >= frame_t'(cfg.report_interval))) begin
           request = max2(request, int'(cfg.report_grant_words));
         end
         request = min2(request, credit);
-        if (!e.valid || e.tier == TIER_FRONTHAUL) begin
+        if (!served) begin
           request = 0;
         end
         granted = grant(q, request);
         assured_words[q] = min2(granted, allowance);
         remaining_demand[q] = max2(dynamic_demand - granted, 0);
         remaining_credit[q] = credit - granted;
-        missing[q] = 0;
-        if (e.valid && e.tier != TIER_FRONTHAUL && eligible_any(q) && quiet[home_of(q)]) begin
-          missing[q] = max2(assured_request - granted, 0);
-        end
-        if (request > 0 && eligible_any(q) && !quiet[home_of(q)] && granted < request &&
+        if (request > 0 && eligible_any(q) && granted < request &&
             shortfall_queue < 0) begin
           shortfall_queue = q;
         end
@@ -425,12 +437,7 @@ package tb_dba_pkg;
         d.fixed = fixed_words[q];
         d.refund = refunds[q];
         debit[q] = d;
-        debit_extra[q] = lasting_carry(q);
-        bucket_debit(bucket[q], entry[q], d, debit_extra[q]);
-        if (missing[q] > 0) begin
-          carry[q] = min2(debit_extra[q] + missing[q], CARRY_MAX);
-          carry_frame[q] = frame;
-        end
+        bucket_debit(bucket[q], entry[q], d, interval_log2);
         if (fronthaul[q]) begin
           mirror.push_back('{queue: q, credit: bucket[q].credit >> 8});
         end

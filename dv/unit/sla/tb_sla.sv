@@ -6,7 +6,6 @@ module tb_sla;
   localparam int unsigned CLEAR_CYCLES = NUM_QUEUES;
   localparam int unsigned COPY_CYCLES = 2 * NUM_QUEUES;
   localparam int unsigned SUM_LIMIT = 1 << CREDIT_W;
-  localparam int unsigned WINDOW_WORDS = 8 * WORDS_PER_FRAME;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -29,7 +28,8 @@ module tb_sla;
   logic                            fixed_done;
   logic                            request;
   sla_req_t                        request_data;
-  logic           [   BURST_W-1:0] request_carry;
+  logic           [           7:0] periodic_used       [       2];
+  logic           [           1:0] build_interval_log2 [       2];
   config_t                         config_shadow;
   logic                            response;
   sla_rsp_t                        response_data;
@@ -52,6 +52,12 @@ module tb_sla;
 
   // Both builds see the same stimulus, and the single build counts every policy on channel 0
   for (genvar b = 0; b < 2; b++) begin : g_build
+    logic [7:0] used_ports[b+1];
+
+    always_comb begin
+      for (int c = 0; c <= b; c++) used_ports[c] = periodic_used[c];
+    end
+
     elw_sla #(
         .NUM_CHANNELS(b + 1)
     ) u_dut (
@@ -71,9 +77,10 @@ module tb_sla;
         .fixed_queue_i  (fixed_queue),
         .fixed_length_i (fixed_length),
         .fixed_done_i   (fixed_done),
+        .periodic_used_i(used_ports),
         .request_i      (request),
         .request_data_i (request_data),
-        .request_carry_i(request_carry),
+        .interval_log2_o(build_interval_log2[b]),
         .response_o     (build_response[b]),
         .response_data_o(build_response_data[b]),
         .table_req_i    (table_req),
@@ -123,6 +130,7 @@ module tb_sla;
   bucket_t                         m_bucket       [NUM_QUEUES];
   logic           [NUM_QUEUES-1:0] m_queue_active;
   bit                              m_first_commit;
+  int                              m_interval;
 
   // Fixed periodic entries that the periodic checkers stream during a check
   typedef struct packed {
@@ -141,42 +149,97 @@ module tb_sla;
     end
     m_queue_active = '0;
     m_first_commit = 1'b1;
+    m_interval = 0;
   endfunction
 
   function automatic logic [CREDIT_W-1:0] words_to_credit(int words);
     return CREDIT_W'(words * 256);
   endfunction
 
-  // Number of discovery windows that any 8-frame span can hold
-  function automatic int windows_in_span(int period);
-    if (period <= 1) return 9;
-    if (period == 2) return 5;
-    if (period == 3) return 4;
-    if (period < 8) return 3;
-    return 2;
+  // Channels a valid entry's policy allows, channel 0 for every policy in the single build
+  function automatic bit model_allows(service_entry_t entry, int channels, int c);
+    if (channels == 1) return 1'b1;
+    if (entry.policy == POLICY_CH0) return c == 0;
+    if (entry.policy == POLICY_CH1) return c == 1;
+    return 1'b1;
   endfunction
 
+  function automatic int model_home(service_entry_t entry, int channels);
+    return (channels > 1 && (entry.policy == POLICY_CH1 || entry.policy == POLICY_BOTH_CH1)) ? 1 :
+        0;
+  endfunction
+
+  // Service interval: the smallest k whose phases fit the records on every channel
+  function automatic int model_interval(int channels);
+    for (int log2k = 0; log2k < 3; log2k++) begin
+      bit fits;
+      int served[2][8];
+      fits = 1'b1;
+      foreach (served[c, p]) served[c][p] = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        service_entry_t entry;
+        entry = m_shadow[q];
+        if (!entry.valid || entry.tier == TIER_FRONTHAUL) continue;
+        for (int c = 0; c < channels; c++) begin
+          if (model_allows(entry, channels, c)) served[c][q%(1<<log2k)]++;
+        end
+      end
+      for (int c = 0; c < channels; c++) begin
+        for (int p = 0; p < (1 << log2k); p++) begin
+          if (served[c][p] + 2 * int'(periodic_used[c]) > MAX_GRANTS) fits = 1'b0;
+        end
+      end
+      if (fits) return log2k;
+    end
+    return 3;
+  endfunction
+
+  // Window capacity as the Commit section lists its conditions
   function automatic bit model_window_fail(int channels);
-    longint sum[2];
-    if (!config_shadow.discovery_enable) begin
+    int log2k;
+    int k;
+    int touched;
+    int period;
+    int advance;
+    longint assured[2][8];
+    longint fixed[2];
+    if (!config_shadow.discovery_enable || config_shadow.discovery_length == 0) begin
       return 1'b0;
     end
-    sum[0] = 0;
-    sum[1] = 0;
+    log2k = model_interval(channels);
+    k = 1 << log2k;
+    touched = (int'(config_shadow.discovery_offset) + int'(config_shadow.discovery_length) - 1) /
+        WORDS_PER_FRAME + 1;
+    period = (config_shadow.discovery_period == 0) ? 1 : int'(config_shadow.discovery_period);
+    advance = (touched + k - 1) / k;
+    if (period < touched + k) return 1'b1;
+    if ((advance + 1) * k > 8) return 1'b1;
+    foreach (assured[c, p]) assured[c][p] = 0;
+    fixed[0] = 0;
+    fixed[1] = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       service_entry_t entry;
       int home;
       entry = m_shadow[q];
-      home  = (channels > 1 && (entry.policy == POLICY_CH1 || entry.policy == POLICY_BOTH_CH1));
-      if (entry.valid) begin
-        sum[home] += longint'(entry.fixed_rate) + longint'(entry.assured_rate >> RATE_FRAC_W);
+      if (!entry.valid) continue;
+      home = model_home(entry, channels);
+      fixed[home] += longint'(entry.fixed_rate);
+      if (entry.tier == TIER_FRONTHAUL || entry.assured_rate == 0) continue;
+      if (longint'(entry.max_rate) - longint'(entry.fixed_rate) * 256 <
+          longint'(advance + 1) * longint'(entry.assured_rate)) begin
+        return 1'b1;
       end
+      if (longint'(entry.burst_size) * 256 < longint'(2 * advance + 1) * longint'(entry.assured_rate))
+      begin
+        return 1'b1;
+      end
+      assured[home][q%k] += longint'(entry.assured_rate >> RATE_FRAC_W);
     end
     for (int c = 0; c < channels; c++) begin
-      if (8 * sum[c] + longint'(windows_in_span(
-              int'(config_shadow.discovery_period)
-          )) * longint'(config_shadow.discovery_length) > longint'(WINDOW_WORDS)) begin
-        return 1'b1;
+      for (int p = 0; p < k; p++) begin
+        if (longint'(k * (2 * advance + 1)) * assured[c][p] + fixed[c] > WORDS_PER_FRAME) begin
+          return 1'b1;
+        end
       end
     end
     return 1'b0;
@@ -227,6 +290,7 @@ module tb_sla;
   endfunction
 
   function automatic void model_swap();
+    m_interval = model_interval(2);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       service_entry_t old_entry;
       old_entry   = m_active[q];
@@ -247,8 +311,9 @@ module tb_sla;
     return CREDIT_W'(sum);
   endfunction
 
-  // The carry raises the cap of the general credit and the allowance, within the bucket width
-  function automatic sla_rsp_t model_request(sla_req_t op, int carry);
+  // The service interval scales the cap of the general credit and the allowance, within the
+  // bucket width
+  function automatic sla_rsp_t model_request(sla_req_t op);
     service_entry_t entry;
     bucket_t bucket;
     longint cap;
@@ -257,10 +322,11 @@ module tb_sla;
     entry = m_active[op.queue];
     bucket = m_bucket[op.queue];
     fixed_cap = longint'(entry.burst_size) * 256;
-    cap = (longint'(entry.burst_size) + longint'(carry)) * 256;
-    if (cap > SUM_LIMIT - 1) begin
-      cap = SUM_LIMIT - 1;
+    cap = longint'(entry.burst_size) << m_interval;
+    if (cap > 65535) begin
+      cap = 65535;
     end
+    cap = cap * 256;
     case (op.op)
       SLA_REFILL: begin
         if (!entry.valid) begin
@@ -345,7 +411,7 @@ module tb_sla;
         if (busy) begin
           check(1'b0, "stimulus sent a request while busy");
         end
-        response_expected[0] = model_request(request_data, int'(request_carry));
+        response_expected[0] = model_request(request_data);
       end
       last_request_valid = request;
       last_request_queue = request_data.queue;
@@ -447,8 +513,10 @@ module tb_sla;
   // Run the commit check as the register block does, then swap on success
   task automatic commit(output commit_status_e status, input bit swap);
     int unsigned guard;
+    int single_interval;
     commit_status_e expected;
     expected = model_check();
+    single_interval = model_interval(1);
     check_start <= 1'b1;
     fixed_done  <= 1'b0;
     @(posedge clk);
@@ -483,6 +551,10 @@ module tb_sla;
       model_swap();
       @(posedge clk);
       check(busy, "busy after the swap");
+      check(int'(build_interval_log2[1]) == m_interval &&
+            int'(build_interval_log2[0]) == single_interval, $sformatf(
+            "service interval 2^%0d and 2^%0d, expected 2^%0d and 2^%0d",
+            build_interval_log2[1], build_interval_log2[0], m_interval, single_interval));
       wait_idle();
       check(queue_active == m_queue_active, "queue_active recomputed");
     end
@@ -816,20 +888,12 @@ module tb_sla;
       end else begin
         request_data <= make_request(SLA_READ, q);
       end
-      case ($urandom_range(
-          19
-      ))
-        0: request_carry <= '1;
-        1, 2, 3, 4, 5: request_carry <= BURST_W'($urandom_range(3000));
-        default: request_carry <= '0;
-      endcase
       request <= ($urandom_range(9) != 0);
       @(posedge clk);
       if (!request) begin
         previous = '1;
       end
     end
-    request_carry <= '0;
     flush_requests();
   endtask
 
@@ -848,15 +912,12 @@ module tb_sla;
     commit_ok();
   endtask
 
-  // Refill one queue with a carry, interleaved with reads of the next queue, then read it
-  task automatic refill_and_read(queue_t q, int count, logic [BURST_W-1:0] carry,
-                                 output sla_rsp_t value);
-    request_carry <= carry;
+  // Refill one queue, interleaved with reads of the next queue, then read it
+  task automatic refill_and_read(queue_t q, int count, output sla_rsp_t value);
     for (int k = 0; k < count; k++) begin
       send_request(make_request(SLA_REFILL, q));
       send_request(make_request(SLA_READ, q + 1'b1));
     end
-    request_carry <= '0;
     flush_requests();
     read_bucket(q, value);
   endtask
@@ -881,7 +942,7 @@ module tb_sla;
     sla_rsp_t value;
     $display("test caps_floors: caps at the burst size and floors at zero");
     commit_entry(10'd600, TIER_FRONTHAUL, 10, 5, 50, 50);
-    refill_and_read(10'd600, 12, '0, value);
+    refill_and_read(10'd600, 12, value);
     check_bucket(value, 50, 50, 50, "refills capped at 50 words");
 
     // Take more than the bucket holds, with a refund so the invariant allows it
@@ -915,64 +976,70 @@ module tb_sla;
     check(value.credit == 0 && value.allowance == 30, "debit of the whole credit");
   endtask
 
-  // Raise the cap of one queue by a carry, let it end, and saturate it at the bucket width
-  task automatic test_carry_cap();
-    sla_req_t item;
+  // Scale the cap of one queue by the service interval, and saturate it at the bucket width
+  task automatic test_interval_cap();
+    service_entry_t entry;
     sla_rsp_t value;
-    $display("test carry_cap: credit and allowance capped at the burst size plus the carry");
+    $display("test interval_cap: credit and allowance capped at k times the burst size");
+
+    // Give 600 valid queues to channel 0, so two phases of 300 fit the records and k is 2
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.tier = TIER_BEST_EFFORT;
+    for (int q = 0; q < 600; q++) begin
+      if (m_shadow[q] != entry) host_write_entry(q, entry);
+    end
     commit_entry(10'd610, TIER_NON_ASSURED, 10, 20, 40, 50);
+    check(m_interval == 1, $sformatf("600 queues give k = %0d", 1 << m_interval));
+    refill_and_read(10'd610, 10, value);
+    check_bucket(value, 100, 100, 50, "refills capped at twice the burst size");
 
-    // Refill with a carry of 30 words until every part stops at its cap
-    refill_and_read(10'd610, 10, 16'd30, value);
-    check_bucket(value, 80, 80, 50, "refills with a carry of 30");
-
-    // Keep the raised cap through a refunding debit while the carry lasts
-    item = make_request(SLA_DEBIT, 10'd610);
-    item.general_words = 17'd10;
-    item.assured_words = 17'd10;
-    item.refund_words = 17'd5;
-    request_carry <= 16'd30;
-    send_request(item);
-    request_carry <= '0;
-    flush_requests();
-    read_bucket(10'd610, value);
-    check_bucket(value, 75, 75, 50, "debit with the carry");
-
-    // Refill once without a carry, which brings both back to the burst size
-    refill_and_read(10'd610, 1, '0, value);
-    check_bucket(value, 50, 50, 50, "refill after the carry ended");
-
-    // Saturate the cap at the bucket width with the largest burst and carry
+    // Saturate the cap at the bucket width with the largest burst
     commit_entry(10'd610, TIER_NON_ASSURED, 0, 65535, 65535, 65535);
-    refill_and_read(10'd610, 3, '1, value);
-    check_bucket(value, 65535, 65535, 65535, "refills with the largest carry");
-    check(m_bucket[610].allowance == 24'hFFFFFF, "model allowance saturates at the bucket width");
+    refill_and_read(10'd610, 3, value);
+    check_bucket(value, 65535, 65535, 65535, "refills with the largest burst");
+
+    // Take 200 periodic entries per channel, so only k = 4 leaves room for 150 queues a phase
+    periodic_used[0] = 8'd100;
+    periodic_used[1] = 8'd100;
+    entry.policy = POLICY_BOTH_CH0;
+    for (int q = 600; q < 900; q++) begin
+      if (m_shadow[q] != entry) host_write_entry(q, entry);
+    end
+    commit_entry(10'd610, TIER_NON_ASSURED, 10, 20, 40, 50);
+    check(m_interval == 2, $sformatf("900 queues beside 100 entries give k = %0d", 1 << m_interval));
+    refill_and_read(10'd610, 12, value);
+    check_bucket(value, 200, 200, 50, "refills capped at four times the burst size");
+
+    // Return to an empty table and k = 1
+    periodic_used[0] = '0;
+    periodic_used[1] = '0;
+    for (int q = 0; q < 900; q++) begin
+      if (q != 610) host_write_entry(q, '0);
+    end
+    commit_entry(10'd610, TIER_NON_ASSURED, 10, 20, 40, 50);
+    check(m_interval == 0, "an almost empty table gives k = 1");
   endtask
 
-  // Write the five window test entries of ONU 0, all other entries invalid
-  task automatic window_entries(int home0, int home1, int fraction);
+  // Write the window test entries of ONU 0: queue 0 assured on channel 0 and queue 1 assured on
+  // channel 1 in the dual build, with rates in words
+  task automatic window_entries(int assured, int maximum, int burst, int assured1, int fixed0);
     service_entry_t entry;
-    channel_policy_e policy[4];
-    int words[4];
-    policy = '{POLICY_CH0, POLICY_BOTH_CH0, POLICY_CH1, POLICY_BOTH_CH1};
-    words  = '{home0 / 2, home0 - home0 / 2, home1 / 2, home1 - home1 / 2};
-    for (int k = 0; k < 4; k++) begin
-      entry = '0;
-      entry.valid = 1'b1;
-      entry.tier = TIER_NON_ASSURED;
-      entry.policy = policy[k];
-      if (k % 2 == 0) begin
-        entry.fixed_rate = RATE_INT_W'(words[k]);
-        entry.max_rate   = RATE_W'(words[k] * 256);
-      end else begin
-        entry.assured_rate = RATE_W'(words[k] * 256 + fraction);
-        entry.max_rate = RATE_W'(words[k] * 256 + fraction);
-      end
-      entry.burst_size = BURST_W'((int'(entry.max_rate) + 255) / 256);
-      if (m_shadow[k] != entry) begin
-        host_write_entry(k, entry);
-      end
-    end
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.tier = TIER_NON_ASSURED;
+    entry.policy = POLICY_BOTH_CH0;
+    entry.fixed_rate = RATE_INT_W'(fixed0);
+    entry.assured_rate = RATE_W'(assured * 256);
+    entry.max_rate = RATE_W'((maximum + fixed0) * 256);
+    entry.burst_size = BURST_W'(burst);
+    if (m_shadow[0] != entry) host_write_entry(0, entry);
+    entry.policy = POLICY_BOTH_CH1;
+    entry.fixed_rate = '0;
+    entry.assured_rate = RATE_W'(assured1 * 256);
+    entry.max_rate = RATE_W'(maximum * 256);
+    entry.valid = assured1 != 0;
+    if (m_shadow[1] != entry) host_write_entry(1, entry);
   endtask
 
   // Commit and compare both builds with the status the specification gives
@@ -984,19 +1051,22 @@ module tb_sla;
           "single build: %s gives %s", what, single_check_status.name()));
   endtask
 
-  task automatic window_discovery(bit enable, int period, int length);
+  task automatic window_discovery(bit enable, int period, int offset, int length);
     config_shadow.discovery_enable = enable;
     config_shadow.discovery_period = 8'(period);
+    config_shadow.discovery_offset = word_t'(offset);
     config_shadow.discovery_length = window_len_t'(length);
   endtask
 
   typedef struct {
-    bit enable;
     int period;
+    int offset;
     int length;
-    int home0;
-    int home1;
-    int fraction;
+    int assured;
+    int maximum;
+    int burst;
+    int assured1;
+    int fixed0;
     commit_status_e dual;
     commit_status_e single;
     string what;
@@ -1004,89 +1074,107 @@ module tb_sla;
 
   window_case_t window_cases[$];
 
-  function automatic void window_case(bit enable, int period, int length, int home0, int home1,
-                                      int fraction, commit_status_e dual, commit_status_e single,
-                                      string what);
+  function automatic void window_case(int period, int offset, int length, int assured,
+                                      int maximum, int burst, int assured1, int fixed0,
+                                      commit_status_e dual, commit_status_e single, string what);
     window_case_t item;
-    item = '{enable, period, length, home0, home1, fraction, dual, single, what};
+    item = '{period, offset, length, assured, maximum, burst, assured1, fixed0, dual, single, what};
     window_cases.push_back(item);
   endfunction
 
-  // List the cases with the status the specification gives for each build
+  // List the cases with the status the specification gives for each build. With two queues
+  // k is 1, so a window touching w frames covers J = w services.
   function automatic void window_boundaries();
     commit_status_e full;
+    commit_status_e ok;
     full = COMMIT_WINDOW_CAPACITY;
+    ok   = COMMIT_OK;
     window_cases.delete();
 
-    // Periods 1 and 0 hold 9 windows of 1 word, so 8 * 48598 + 9 passes and one word more fails
-    window_case(1, 1, 1, 48598, 0, 255, COMMIT_OK, COMMIT_OK, "period 1 at 388793 words");
-    window_case(1, 1, 1, 48599, 0, 0, full, full, "period 1 at 388801 words");
-    window_case(1, 0, 1, 48599, 0, 0, full, full, "period 0 at 388801 words");
-    window_case(0, 1, 1, 48599, 0, 0, COMMIT_OK, COMMIT_OK, "discovery disabled");
+    // One frame, J = 1: the credit needs 2 rates and the cap 3 rates
+    window_case(16, 0, 48600, 1000, 2000, 3000, 0, 0, ok, ok, "one frame with room");
+    window_case(16, 0, 48600, 1000, 1999, 3000, 0, 0, full, full, "maximum rate one word short");
+    window_case(16, 0, 48600, 1000, 2000, 2999, 0, 0, full, full, "burst size one word short");
+    window_case(16, 0, 48600, 1000, 1000, 1000, 0, 0, full, full, "rates equal to the assured");
 
-    // Home channel 1 on its own, and both channels together in the single build
-    window_case(1, 1, 1, 0, 48599, 0, full, full, "channel 1 at 388801 words");
-    window_case(1, 1, 1, 30000, 30000, 0, COMMIT_OK, full, "30000 words on each channel");
+    // A window one word longer, or one word later, touches two frames, J = 2
+    window_case(16, 0, 48601, 1000, 2000, 3000, 0, 0, full, full, "two frames, one frame room");
+    window_case(16, 1, 48600, 1000, 3000, 5000, 0, 0, ok, ok, "two frames with room");
+    window_case(16, 1, 48600, 1000, 3000, 4999, 0, 0, full, full, "two frames, cap short");
 
-    // Periods 2, 3, 4 to 7 and 8 or more hold 5, 4, 3 and 2 windows of 1000 words
-    window_case(1, 2, 1000, 47975, 0, 0, COMMIT_OK, COMMIT_OK, "period 2 at 388800 words");
-    window_case(1, 2, 1000, 47976, 0, 0, full, full, "period 2 at 388808 words");
-    window_case(1, 3, 1000, 0, 48100, 0, COMMIT_OK, COMMIT_OK, "period 3 at 388800 words");
-    window_case(1, 3, 1000, 0, 48101, 0, full, full, "period 3 at 388808 words");
-    window_case(1, 4, 1000, 48225, 0, 0, COMMIT_OK, COMMIT_OK, "period 4 at 388800 words");
-    window_case(1, 7, 1000, 48226, 0, 0, full, full, "period 7 at 388808 words");
-    window_case(1, 8, 1000, 48350, 0, 0, COMMIT_OK, COMMIT_OK, "period 8 at 388800 words");
-    window_case(1, 255, 1000, 48351, 0, 0, full, full, "period 255 at 388808 words");
+    // Six frames need a period of 7, and J = 6 needs 7 rates of credit and 13 of cap
+    window_case(7, 0, 291600, 100, 700, 1300, 0, 0, ok, ok, "six frames every 7");
+    window_case(6, 0, 291600, 100, 700, 1300, 0, 0, full, full, "six frames every 6");
+    window_case(7, 1, 291600, 100, 800, 1500, 0, 0, full, full, "seven frames every 7");
 
-    // The longest window refuses an empty table
-    window_case(1, 1, (1 << WINDOW_LEN_W) - 1, 0, 0, 0, full, full, "the longest window");
+    // The period must leave one frame between windows, and 0 counts as 1
+    window_case(2, 0, 48600, 1000, 2000, 3000, 0, 0, ok, ok, "one frame every 2");
+    window_case(1, 0, 48600, 1000, 2000, 3000, 0, 0, full, full, "one frame every frame");
+    window_case(0, 0, 1, 1000, 2000, 3000, 0, 0, full, full, "period 0");
+
+    // Words: 3 * S + X of a channel within 48,600
+    window_case(16, 0, 1000, 16200, 32400, 48600, 0, 0, ok, ok, "48600 words of a phase");
+    window_case(16, 0, 1000, 16000, 32000, 48000, 0, 600, ok, ok, "48000 words and 600 fixed");
+    window_case(16, 0, 1000, 16000, 32000, 48000, 0, 601, full, full, "one fixed word over");
+    window_case(16, 0, 1000, 10000, 20000, 30000, 10000, 0, ok, full, "10000 words on each channel");
+
+    // Nothing is checked without discovery or without a length
+    window_case(16, 0, 0, 1000, 1000, 1000, 0, 0, ok, ok, "zero length");
   endfunction
 
   task automatic test_window_capacity();
     service_entry_t entry;
-    $display("test window_capacity: assured words of 8 frames beside the discovery windows");
+    $display("test window_capacity: assured service on both sides of the discovery windows");
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (m_shadow[q] != '0) begin
         host_write_entry(q, '0);
       end
     end
 
-    // Run the boundary cases, each a word under or over the limit
+    // Run the boundary cases
     window_boundaries();
     foreach (window_cases[k]) begin
-      window_discovery(window_cases[k].enable, window_cases[k].period, window_cases[k].length);
-      window_entries(window_cases[k].home0, window_cases[k].home1, window_cases[k].fraction);
+      window_discovery(1'b1, window_cases[k].period, window_cases[k].offset,
+                       window_cases[k].length);
+      window_entries(window_cases[k].assured, window_cases[k].maximum, window_cases[k].burst,
+                     window_cases[k].assured1, window_cases[k].fixed0);
       window_commit(window_cases[k].dual, window_cases[k].single, window_cases[k].what);
     end
+    window_discovery(1'b0, 16, 0, 48600);
+    window_entries(1000, 1000, 1000, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "discovery disabled");
 
-    // Count nothing of an invalid entry
-    window_discovery(1'b1, 8, 1000);
+    // With 600 queues k is 2, so a one-frame window covers J = 1 service of a queue
     entry = '0;
-    entry.fixed_rate = 16'd60000;
-    entry.max_rate = RATE_W'(60000 * 256);
-    entry.burst_size = 16'd60000;
-    host_write_entry(10, entry);
-    window_commit(COMMIT_OK, COMMIT_OK, "an invalid entry of 60000 words");
-
-    // Report the rate and range checks ahead of the window check
-    window_entries(48351, 0, 0);
     entry.valid = 1'b1;
-    entry.max_rate = RATE_W'(59999 * 256);
-    host_write_entry(10, entry);
+    entry.tier = TIER_BEST_EFFORT;
+    for (int q = 2; q < 600; q++) begin
+      host_write_entry(q, entry);
+    end
+    window_discovery(1'b1, 3, 0, 48600);
+    window_entries(1000, 2000, 3000, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "one frame every 3 at k = 2");
+    window_discovery(1'b1, 2, 0, 48600);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY, "one frame every 2 at k = 2");
+    window_discovery(1'b1, 8, 0, 291600);
+    window_entries(1000, 4000, 7000, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "six frames every 8 at k = 2");
+    window_discovery(1'b1, 8, 0, 48600);
+    window_entries(8200, 16400, 24600, 0, 0);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY, "2 * 3 * 8200 words at k = 2");
+
+    // Report the rate check ahead of the window check
+    window_entries(1000, 1000, 1000, 0, 0);
+    entry = m_shadow[0];
+    entry.max_rate = RATE_W'(999 * 256);
+    host_write_entry(0, entry);
     window_commit(COMMIT_SERVICE_RATE, COMMIT_SERVICE_RATE, "a rate failure beside the window");
-    entry.max_rate = RATE_W'(60000 * 256);
-    entry.onu = 8'd1;
-    host_write_entry(10, entry);
-    entry = '0;
-    entry.valid = 1'b1;
-    host_write_entry(11, entry);
-    window_commit(COMMIT_ONU_RANGE, COMMIT_ONU_RANGE, "a range failure beside the window");
 
     // Leave the table empty and discovery disabled for the tests that follow
-    for (int q = 0; q < 12; q++) begin
+    for (int q = 0; q < 600; q++) begin
       host_write_entry(q, '0);
     end
-    window_discovery(1'b0, 0, 0);
+    window_discovery(1'b0, 0, 0, 0);
   endtask
 
   task automatic test_invalid_refill();
@@ -1266,6 +1354,8 @@ module tb_sla;
     $display("tb_sla: seed %0d", seed);
 
     rst_n = 1'b0;
+    periodic_used[0] = '0;
+    periodic_used[1] = '0;
     for (int o = 0; o < NUM_ONUS; o++) begin
       onu_active[o] = '0;
       onu_shadow[o] = '0;
@@ -1279,7 +1369,6 @@ module tb_sla;
     commit_swap = 1'b0;
     request = 1'b0;
     request_data = '0;
-    request_carry = '0;
     config_shadow = '0;
     table_req = '0;
     model_reset();
@@ -1293,7 +1382,7 @@ module tb_sla;
     test_bucket_init();
     test_random_buckets(5000);
     test_caps_floors();
-    test_carry_cap();
+    test_interval_cap();
     test_invalid_refill();
     test_window_capacity();
     load_table();
