@@ -683,7 +683,7 @@ The budget handed to the allocator for channel ``c`` is:
   the four profiles;
 * slots: ``MAX_GRANTS`` less the reserved items that become grant records
   (the window that opens in ``T``, the fixed entries, the fronthaul entries)
-  less ``n - 1``, floored at 0. Gap filling splits a record only to move on
+  less ``max(n - 1, 0)``, floored at 0. Gap filling splits a record only to move on
   to the next gap, so the last gap needs no slot of its own, and a map with
   one gap and no reserved record holds ``MAX_GRANTS`` grant records.
 
