@@ -237,6 +237,7 @@ package elw_model_pkg;
     elw_model_window_t windows[2][$];
     elw_model_request_t ranging_queue[2][$];
     bit discovery_anchor[2];
+    bit committed_anchor[2];
     int unsigned discovery_next[2];
     int unsigned deferrals[2];
     bit last_window_valid[2];
@@ -518,15 +519,7 @@ package elw_model_pkg;
         end
       end
 
-      // A new timeline forgets every planned window and restarts the discovery cadence.
-      for (int c = 0; c < 2; c++) begin
-        windows[c].delete();
-        discovery_anchor[c] = 1;
-        discovery_next[c] = 0;
-        deferrals[c] = 0;
-        last_window_valid[c] = 0;
-        last_window_end[c] = 0;
-      end
+      forget_windows();
       updates_waiting.delete();
       updates_queued.delete();
       maps.delete();
@@ -535,6 +528,30 @@ package elw_model_pkg;
       for (int c = 0; c < 2; c++) begin
         seal_valid[c] = 0;
         seal_frame[c] = 0;
+      end
+    endfunction
+
+    // Forget every planned window and restart the discovery cadence
+    function void forget_windows();
+      for (int c = 0; c < 2; c++) begin
+        windows[c].delete();
+        discovery_anchor[c] = 1;
+        committed_anchor[c] = 0;
+        discovery_next[c] = 0;
+        deferrals[c] = 0;
+        last_window_valid[c] = 0;
+        last_window_end[c] = 0;
+      end
+    endfunction
+
+    // Return every planned ranging request to its queue
+    function void requeue_planned();
+      for (int c = 0; c < 2; c++) begin
+        foreach (ranging_queue[c][i]) begin
+          if (!ranging_queue[c][i].planned) continue;
+          ranging_queue[c][i].planned = 0;
+          note_event(EVT_RANGING_REQUEUED, ranging_queue[c][i].onu);
+        end
       end
     endfunction
 
@@ -687,6 +704,9 @@ package elw_model_pkg;
         commit_state = COMMIT_ACCEPTED;
         commit_status_q = COMMIT_OK;
         commit_frame_q = commit_effective;
+        if (!active_config.discovery_enable && host_config.discovery_enable) begin
+          committed_anchor = '{1, 1};
+        end
         return;
       end
       if (frame == commit_effective) apply_commit();
@@ -719,7 +739,7 @@ package elw_model_pkg;
 
     // True while an accepted commit keeps frame E and later from the cooperative path
     function bit admission_closed(int unsigned frame);
-      return commit_state == COMMIT_ACCEPTED && frame_diff32(frame, commit_effective) >= 0;
+      return committed_at(frame);
     endfunction
 
     // Profile head of an ONU in the shadow banks, with the active drift margin
@@ -887,6 +907,7 @@ package elw_model_pkg;
     // Swap the shadow banks into the active banks
     function void apply_commit();
       bit discovery_was_enabled;
+      bit accepted;
 
       // Drop bookings on fronthaul entries the swap changes
       drop_changed_bookings();
@@ -906,6 +927,7 @@ package elw_model_pkg;
       end
 
       // Take the shadowed discovery registers, which swap with the tables
+      accepted = commit_state == COMMIT_ACCEPTED;
       discovery_was_enabled = active_config.discovery_enable;
       active_config.discovery_enable = host_config.discovery_enable;
       active_config.discovery_period = host_config.discovery_period;
@@ -914,9 +936,14 @@ package elw_model_pkg;
       active_config.discovery_length = host_config.discovery_length;
       active_config.ranging_offset = host_config.ranging_offset;
       active_config.ranging_length = host_config.ranging_length;
-      if (!discovery_was_enabled && active_config.discovery_enable) begin
+      // An accepted commit has planned its frames with the new registers since the build of
+      // E - 16, so only an anchor it has not used yet carries over.
+      if (accepted) begin
+        for (int c = 0; c < 2; c++) discovery_anchor[c] |= committed_anchor[c];
+      end else if (!discovery_was_enabled && active_config.discovery_enable) begin
         discovery_anchor = '{1, 1};
       end
+      committed_anchor = '{0, 0};
 
       commit_state = COMMIT_IDLE;
       commit_swaps++;
@@ -964,7 +991,8 @@ package elw_model_pkg;
       commit_tick(first ? rx_frame + int'(active_config.map_lead) : next_frame_q, 1, first);
       if (first) begin
         frame = rx_frame + int'(active_config.map_lead);
-        discovery_anchor = '{1, 1};
+        requeue_planned();
+        forget_windows();
       end else begin
         frame = next_frame_q;
       end
@@ -987,15 +1015,10 @@ package elw_model_pkg;
       foreach (bookings[key]) keys.push_back(key);
       foreach (keys[i]) drop_booking(keys[i], EVT_DEADLINE_MISS);
 
-      // Return every planned request to the queue
-      for (int c = 0; c < 2; c++) begin
-        foreach (ranging_queue[c][i]) begin
-          if (!ranging_queue[c][i].planned) continue;
-          ranging_queue[c][i].planned = 0;
-          note_event(EVT_RANGING_REQUEUED, ranging_queue[c][i].onu);
-        end
-      end
+      // End the acceptance of a commit, which then swaps at the first tick as a checked one
+      if (commit_state == COMMIT_ACCEPTED) commit_state = COMMIT_CHECKED;
 
+      requeue_planned();
       clear_timeline();
       clear_receiver();
       restart_pending = 1;
@@ -1102,8 +1125,14 @@ package elw_model_pkg;
       return ranging_queue[channel].size();
     endfunction
 
-    // Return whether a fronthaul occurrence of the channel meets the absolute range [first, stop)
-    function bit fronthaul_meets(int channel, longint first, longint stop);
+    // True when an accepted commit puts its banks in force at the frame
+    function bit committed_at(int unsigned frame);
+      return commit_state == COMMIT_ACCEPTED && frame_diff32(frame, commit_effective) >= 0;
+    endfunction
+
+    // Return whether a fronthaul occurrence of the channel meets the absolute range [first, stop),
+    // with the committed banks when fresh is set
+    function bit fronthaul_meets(int channel, longint first, longint stop, bit fresh);
       periodic_entry_t entry;
       longint base;
       longint head;
@@ -1112,13 +1141,12 @@ package elw_model_pkg;
       int unsigned high;
       low  = max2(int'(first / FRAME_WORDS) - 1, 0);
       high = int'((stop - 1) / FRAME_WORDS) + 1;
-      for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
-        entry = periodic_active[channel][e];
-        if (entry.kind != PERIODIC_FRONTHAUL) continue;
-        for (int unsigned g = low; g <= high; g++) begin
-          if (!occurs(entry, g)) continue;
+      for (int unsigned g = low; g <= high; g++) begin
+        for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+          entry = fresh ? periodic_shadow[channel][e] : periodic_active[channel][e];
+          if (entry.kind != PERIODIC_FRONTHAUL || !occurs(entry, g)) continue;
           base = longint'(g) * FRAME_WORDS + longint'(entry.offset);
-          head = base - longint'(onu_pre(int'(entry.onu)));
+          head = base - longint'(fresh ? shadow_pre(int'(entry.onu)) : onu_pre(int'(entry.onu)));
           tail = base + longint'(entry.length) + longint'(margin());
           if (head < stop && first < tail) return 1;
         end
@@ -1127,20 +1155,26 @@ package elw_model_pkg;
     endfunction
 
     // Plan at most one window opening in frame P of one channel. Offset and length are those
-    // active at planning.
+    // in force at P, which are the committed ones from E on.
     function void plan_window(int channel, int unsigned frame);
       elw_model_window_t window;
+      config_t settings;
+      bit anchor;
       int request;
       int period;
 
+      // Take the registers and tables in force at P
+      settings = committed_at(frame) ? host_config : active_config;
+      anchor = discovery_anchor[channel] || (committed_at(frame) && committed_anchor[channel]);
+
       // Choose the candidate
       request = -1;
-      window.discovery = active_config.discovery_enable &&
-          (discovery_anchor[channel] || frame_diff32(frame, discovery_next[channel]) >= 0);
+      window.discovery = settings.discovery_enable &&
+          (anchor || frame_diff32(frame, discovery_next[channel]) >= 0);
       if (window.discovery) begin
         window.onu = 0;
-        window.start = int'(active_config.discovery_offset);
-        window.length = int'(active_config.discovery_length);
+        window.start = int'(settings.discovery_offset);
+        window.length = int'(settings.discovery_length);
       end else begin
         foreach (ranging_queue[channel][i]) begin
           if (!ranging_queue[channel][i].planned) begin
@@ -1150,8 +1184,8 @@ package elw_model_pkg;
         end
         if (request < 0) return;
         window.onu = ranging_queue[channel][request].onu;
-        window.start = int'(active_config.ranging_offset);
-        window.length = int'(active_config.ranging_length);
+        window.start = int'(settings.ranging_offset);
+        window.length = int'(settings.ranging_length);
       end
       if (window.length == 0) return;
       window.frame = frame;
@@ -1162,8 +1196,8 @@ package elw_model_pkg;
       if (last_window_valid[channel] && window.first_word < last_window_end[channel]) return;
 
       // Defer one frame, or force at the maximum deferral
-      if (fronthaul_meets(channel, window.first_word, window.end_word)) begin
-        if (deferrals[channel] < int'(active_config.max_deferral)) begin
+      if (fronthaul_meets(channel, window.first_word, window.end_word, committed_at(frame))) begin
+        if (deferrals[channel] < int'(settings.max_deferral)) begin
           deferrals[channel]++;
           deferred_count[channel] = saturate16(deferred_count[channel] + 1);
           note_event(EVT_WINDOW_DEFERRED, channel);
@@ -1180,8 +1214,9 @@ package elw_model_pkg;
       windows[channel].push_back(window);
       if (window.discovery) begin
         // A period of 0 is taken as 1, so discovery then falls in every frame.
-        period = max2(int'(active_config.discovery_period), 1);
+        period = max2(int'(settings.discovery_period), 1);
         discovery_anchor[channel] = 0;
+        committed_anchor[channel] = 0;
         discovery_next[channel] = frame + period;
       end else begin
         ranging_queue[channel][request].planned = 1;
