@@ -18,6 +18,7 @@ class elw_tb_coop;
   longint unsigned verdict_latency_max;
   longint unsigned verdict_latency_sum;
   longint unsigned latency_count;
+  longint unsigned stalled_count;
   longint unsigned insertion_count;
   longint unsigned insertion_latency_max;
   longint unsigned latency_over;
@@ -54,6 +55,7 @@ class elw_tb_coop;
     verdict_latency_max = 0;
     verdict_latency_sum = 0;
     latency_count = 0;
+    stalled_count = 0;
     insertion_count = 0;
     insertion_latency_max = 0;
     latency_over = 0;
@@ -82,25 +84,28 @@ class elw_tb_coop;
     return frame;
   endfunction
 
-  // Count a verdict, measure its latency and note an admitted booking
-  // Latency is measured only while the verdict port is always ready, because a stalled verdict
-  // holds back the ones behind it. Every request the design admits is followed to its arrival,
-  // also where the model's verdict differs, which is counted once where the two are compared.
+  // Count a verdict, measure its latency and note an admitted booking. The bound leaves out the
+  // cycles in which a verdict waited on tready. Every request the design admits is followed to
+  // its arrival, also where the model's verdict differs, which is counted once where the two are
+  // compared.
   function void verdict(verdict_rec_t record, int unsigned words, longint deadline_word,
-                        longint unsigned latency, bit measured);
+                        longint unsigned latency, longint unsigned stalled);
     coop_booking_t   booking;
     longint unsigned frame;
+    longint unsigned bounded;
     verdicts++;
-    if (measured) begin
-      latency_count++;
-      verdict_latency_sum += latency;
-      if (latency > verdict_latency_max) verdict_latency_max = latency;
-      if (latency > 64) latency_over++;
-      check(
-          latency <= 64, $sformatf(
-          "verdict of tag %0d left %0d core cycles after the last request beat", record.tag, latency
+    bounded = latency - stalled;
+    latency_count++;
+    if (stalled > 0) stalled_count++;
+    verdict_latency_sum += bounded;
+    if (bounded > verdict_latency_max) verdict_latency_max = bounded;
+    if (bounded > 64) latency_over++;
+    check(bounded <= 64, $sformatf(
+          "verdict of tag %0d left %0d core cycles after the last request beat, %0d of them stalled",
+          record.tag,
+          latency,
+          stalled
           ));
-    end
     if (!record.admit) begin
       rejected[record.reason]++;
       return;
@@ -317,7 +322,7 @@ class elw_tb_coop;
          open_bookings()
          ));
     info($sformatf(
-         "measure coop rejections: unknown %0d, malformed %0d, time invalid %0d, time stepped %0d, deadline past %0d, beyond horizon %0d, no room %0d, blocked %0d, rate exceeded %0d",
+         "measure coop rejections: unknown %0d, malformed %0d, time invalid %0d, time stepped %0d, deadline past %0d, beyond horizon %0d, no room %0d, blocked %0d, rate exceeded %0d, blocking changed %0d",
          rejected[REASON_UNKNOWN_QUEUE],
          rejected[REASON_MALFORMED],
          rejected[REASON_TIME_INVALID],
@@ -326,13 +331,15 @@ class elw_tb_coop;
          rejected[REASON_BEYOND_HORIZON],
          rejected[REASON_NO_ROOM],
          rejected[REASON_BLOCKED],
-         rejected[REASON_RATE_EXCEEDED]
+         rejected[REASON_RATE_EXCEEDED],
+         rejected[VERDICT_BLOCKING_CHANGED]
          ));
     info($sformatf(
-         "measure coop latency: verdict max %0d, mean %0d core cycles over %0d verdicts (target 64, %0d over); insertion bounded by the verdict tvalid, max %0d over %0d admitted (target 2000, %0d over)",
+         "measure coop latency: verdict max %0d, mean %0d core cycles over %0d verdicts, %0d of them behind a stalled verdict port, stalled cycles left out (target 64, %0d over); insertion bounded by the verdict tvalid, max %0d over %0d admitted (target 2000, %0d over)",
          verdict_latency_max,
          (latency_count > 0) ? verdict_latency_sum / latency_count : 0,
          latency_count,
+         stalled_count,
          latency_over,
          insertion_latency_max,
          insertion_count,

@@ -53,10 +53,14 @@ module elw_tb_du
     longint deadline_word;
     int unsigned words;
     longint unsigned done_cycle;
-    bit measured;
   } pending_t;
 
   int unsigned ready_percent = 100;
+
+  // While set, a request the model judges as rejected may come back as BLOCKING_CHANGED
+  bit blocking_change_tolerated;
+  longint unsigned blocking_changed_arrivals[$];
+  longint unsigned request_stall_cycles[$];
   bit [63:0] expected[$];
   pending_t pending[$];
   verdict_rec_t verdicts[$];
@@ -65,6 +69,7 @@ module elw_tb_du
   bit [63:0] received[$];
   longint unsigned request_done_cycle;
   longint unsigned verdict_valid_cycle;
+  longint unsigned stall_cycles[$];
   bit verdict_waiting;
   bit beat_taken;
   bit hold_last;
@@ -117,6 +122,7 @@ module elw_tb_du
     hold_last        = 0;
     crossing         = 0;
     requests_sent    = 0;
+    blocking_change_tolerated = 0;
   end
 
   // ---------------------------------------------------------------------------
@@ -338,6 +344,9 @@ module elw_tb_du
   // beat carrying tlast or with its second beat. A second beat without tlast makes the request
   // malformed, and the beats after it up to the next tlast are dropped without a verdict.
   always @(posedge clk_i) begin
+    if (rst_ni && request_tvalid_o && request_tready_i !== 1'b1 && blocking_change_tolerated) begin
+      request_stall_cycles.push_back(core_cycle);
+    end
     if (rst_ni && request_tvalid_o && request_tready_i === 1'b1) begin
       beat_taken = 1;
       if (discarding) begin
@@ -358,7 +367,6 @@ module elw_tb_du
     coop_req1_t tail;
     request_done_cycle = core_cycle;
     entry.done_cycle = core_cycle;
-    entry.measured = ready_percent == 100;
     entry.deadline_word = -1;
     head = received[0];
     entry.words = int'((longint'(head.bytes) + 7) >> 3);
@@ -445,17 +453,46 @@ module elw_tb_du
     else verdict_tready_o = $urandom_range(99, 0) < ready_percent;
   end
 
+  // Note every cycle in which a verdict waits on tready, since the latency bound leaves them out
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       verdict_waiting = 0;
+      stall_cycles = {};
     end else begin
       if (verdict_tvalid_i && !verdict_waiting) begin
         verdict_waiting = 1;
         verdict_valid_cycle = core_cycle;
       end
       if (verdict_tvalid_i && verdict_tready_o) take_verdict();
+      else if (verdict_tvalid_i) stall_cycles.push_back(core_cycle);
     end
   end
+
+  // Count the stalled cycles after a request's arrival and before its verdict cycle, and forget
+  // the ones no later request can need
+  function automatic longint unsigned stalled_between(longint unsigned arrival,
+                                                      longint unsigned verdict_cycle);
+    longint unsigned held;
+    held = 0;
+    foreach (stall_cycles[i]) begin
+      if (stall_cycles[i] > arrival && stall_cycles[i] < verdict_cycle) held++;
+    end
+    while (stall_cycles.size() > 0 && pending.size() > 0 &&
+           stall_cycles[0] <= pending[0].done_cycle) begin
+      void'(stall_cycles.pop_front());
+    end
+    return held;
+  endfunction
+
+  // True for a BLOCKING_CHANGED rejection in place of a rejection the model gave, which leaves
+  // no booking to take back
+  function automatic bit blocking_changed(verdict_rec_t verdict, verdict_rec_t predicted);
+    verdict_rec_t rejected;
+    if (!blocking_change_tolerated || predicted.admit) return 0;
+    rejected = predicted;
+    rejected.reason = verdict_reason_e'(VERDICT_BLOCKING_CHANGED);
+    return verdict == rejected;
+  endfunction
 
   function automatic void take_verdict();
     verdict_rec_t verdict;
@@ -466,12 +503,17 @@ module elw_tb_du
     if (expected.size() == 0 || pending.size() == 0) begin
       check(0, $sformatf("verdict %016h without a request", verdict_tdata_i));
     end else begin
-      check(verdict_tdata_i == expected[0], $sformatf(
-            "verdict %016h, model %016h", verdict_tdata_i, expected[0]));
+      entry = pending.pop_front();
+      if (blocking_changed(verdict, expected[0])) begin
+        blocking_changed_arrivals.push_back(entry.done_cycle);
+      end else begin
+        check(verdict_tdata_i == expected[0], $sformatf(
+              "verdict %016h, model %016h", verdict_tdata_i, expected[0]));
+      end
       void'(expected.pop_front());
-      entry   = pending.pop_front();
       latency = verdict_valid_cycle - entry.done_cycle;
-      env.coop.verdict(verdict, entry.words, entry.deadline_word, latency, entry.measured);
+      env.coop.verdict(verdict, entry.words, entry.deadline_word, latency,
+                       stalled_between(entry.done_cycle, verdict_valid_cycle));
       verdicts.push_back(verdict);
       verdict_latencies.push_back(latency);
     end

@@ -19,6 +19,9 @@ package elw_tb_pkg;
   localparam int unsigned SPAN_KEEP_FRAMES = 3;
   localparam int unsigned BUILD_BUDGET = 18_000;
 
+  // Verdict reason BLOCKING_CHANGED, the code that follows the package's last reason
+  localparam bit [3:0] VERDICT_BLOCKING_CHANGED = 4'd10;
+
   // Register map
   localparam bit [15:0] REG_ID = 16'h0000;
   localparam bit [15:0] REG_BUILD = 16'h0004;

@@ -308,3 +308,123 @@ task automatic test_coop_window();
   coop_drain();
   coop_expect_targets(0);
 endtask
+
+// Requests in flight when a DRIFT_MARGIN write reaches the cooperative path. A discovery window in
+// every frame ends three words into the footprint head of region q101 under the old margin of 4
+// and where that head starts under the new margin of 1. Requests that arrive up to the change keep their old
+// verdict or are refused as BLOCKING_CHANGED, the request port then waits for the new blocked
+// bits, and the requests after it are admitted.
+task automatic test_coop_margin();
+  localparam int unsigned OLD_MARGIN = 4;
+  localparam int unsigned NEW_MARGIN = 1;
+  localparam int unsigned REGION_OFFSET = 12_000;
+  localparam int unsigned WINDOW_LENGTH = 1000;
+  localparam int unsigned STREAM_REQUESTS = 120;
+  localparam int unsigned STREAM_GAP = 16;
+  localparam int unsigned CLOSED_LIMIT = 2000;
+  localparam longint DEADLINE_NS = 17 * FRAME_NS / 2;
+  int unsigned queues[$];
+  int unsigned profile_head;
+  int unsigned window_end;
+  int unsigned blocked_before;
+  int unsigned admitted_before;
+  longint unsigned tick_cycle;
+  int unsigned starts_before;
+  longint unsigned closed_first;
+  longint unsigned closed_last;
+  bit closed_seen;
+
+  coop_setup_moderate(queues);
+  reg_write(REG_DRIFT_MARGIN, OLD_MARGIN);
+  profile_head = env.tables.overhead_shadow(3) - 2 * env.tables.drift_margin_written;
+  window_end = REGION_OFFSET - profile_head - NEW_MARGIN;
+  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd1, 7'd0, 1'b1});
+  reg_write(REG_DISCOVERY_WINDOW, 32'(window_end - WINDOW_LENGTH));
+  reg_write(REG_DISCOVERY_LENGTH, WINDOW_LENGTH);
+  start_building();
+  coop_load_time();
+  start_host_drain();
+  wait_ticks(env.tables.map_lead + BOOKING_HORIZON);
+
+  // Expect q101 blocked under the old margin
+  info("coop_margin: q101 blocked under a margin of 4");
+  blocked_before = env.coop.rejected[REASON_BLOCKED];
+  u_du.wait_safe();
+  for (int i = 0; i < 3; i++) coop_post(101, 4, DEADLINE_NS);
+  u_du.wait_all_verdicts();
+  check(env.coop.rejected[REASON_BLOCKED] == blocked_before + 3, $sformatf(
+        "%0d of 3 requests of q101 refused as blocked", env.coop.rejected[REASON_BLOCKED] -
+        blocked_before));
+
+  // Stream requests across the tick that takes the new margin
+  info("coop_margin: requests of q101 streamed across the tick that takes a margin of 1");
+  wait_word(20_000);
+  reg_write(REG_DRIFT_MARGIN, NEW_MARGIN);
+  admitted_before = env.coop.admitted;
+  u_du.request_stall_cycles = {};
+  u_du.blocking_changed_arrivals = {};
+  u_du.blocking_change_tolerated = 1;
+  wait_word(48_400);
+  starts_before = frame_starts;
+  tick_cycle = 0;
+  for (int i = 0; i < STREAM_REQUESTS; i++) begin
+    coop_post(101, 4, DEADLINE_NS);
+    wait_core(STREAM_GAP);
+    if (tick_cycle == 0 && frame_starts != starts_before) tick_cycle = frame_start_cycle;
+  end
+  u_du.wait_all_verdicts();
+  u_du.blocking_change_tolerated = 0;
+
+  // Find the closed request port after the tick
+  closed_seen = 0;
+  closed_first = 0;
+  closed_last = 0;
+  foreach (u_du.request_stall_cycles[i]) begin
+    if (tick_cycle == 0 || u_du.request_stall_cycles[i] < tick_cycle) continue;
+    if (!closed_seen) begin
+      closed_seen  = 1;
+      closed_first = u_du.request_stall_cycles[i];
+      closed_last  = closed_first;
+    end else if (u_du.request_stall_cycles[i] == closed_last + 1) begin
+      closed_last = u_du.request_stall_cycles[i];
+    end
+  end
+  info($sformatf(
+       "coop_margin: request port closed in core cycles %0d to %0d, %0d refused as BLOCKING_CHANGED, %0d admitted",
+       closed_first,
+       closed_last,
+       u_du.blocking_changed_arrivals.size(),
+       env.coop.admitted - admitted_before
+       ));
+  check(closed_seen && closed_last - closed_first < CLOSED_LIMIT, $sformatf(
+        "request port closed for %0d cycles after the change, at most %0d allowed",
+        closed_seen ? closed_last - closed_first + 1 : 0,
+        CLOSED_LIMIT
+        ));
+  check(u_du.blocking_changed_arrivals.size() > 0,
+        "requests in flight at the change refused as BLOCKING_CHANGED");
+  foreach (u_du.blocking_changed_arrivals[i]) begin
+    check(u_du.blocking_changed_arrivals[i] < closed_first, $sformatf(
+          "request refused as BLOCKING_CHANGED arrived in cycle %0d, the port closed in cycle %0d",
+          u_du.blocking_changed_arrivals[i],
+          closed_first
+          ));
+  end
+  check(env.coop.admitted > admitted_before, "requests of q101 admitted under a margin of 1");
+
+  // Expect no change from a write of the margin already in force
+  info("coop_margin: the margin in force written again");
+  wait_ticks(1);
+  wait_word(20_000);
+  reg_write(REG_DRIFT_MARGIN, NEW_MARGIN);
+  wait_word(48_400);
+  for (int i = 0; i < STREAM_REQUESTS / 4; i++) begin
+    coop_post(101, 4, DEADLINE_NS);
+    wait_core(STREAM_GAP);
+  end
+  u_du.wait_all_verdicts();
+
+  coop_drain();
+  expect_strobes();
+  coop_expect_targets(4);
+endtask
