@@ -38,6 +38,9 @@ module elw_tb_axil_host
   int unsigned writes_done;
   int unsigned reads_done;
 
+  // Set while one process owns the bus, so a background event drain can share it with a test
+  bit bus_busy;
+
   initial begin
     awvalid_o = 0;
     awaddr_o  = '0;
@@ -50,7 +53,17 @@ module elw_tb_axil_host
     araddr_o  = '0;
     arprot_o  = '0;
     rready_o  = 0;
+    bus_busy  = 0;
   end
+
+  task automatic acquire();
+    while (bus_busy) @(negedge clk_i);
+    bus_busy = 1;
+  endtask
+
+  function automatic void release_bus();
+    bus_busy = 0;
+  endfunction
 
   function automatic int unsigned pick_delay();
     return (delay_max == 0) ? 0 : $urandom_range(delay_max, 0);
@@ -205,12 +218,14 @@ module elw_tb_axil_host
     bit timed_out;
     bit data_timed_out;
     bit response_timed_out;
+    acquire();
     wait_clear_of_tick();
     fork
       send_address(address, timed_out);
       send_data(data, strobe, data_timed_out);
       take_response(response, response_timed_out);
     join
+    release_bus();
     check(!timed_out && !data_timed_out && !response_timed_out, $sformatf(
           "write of 0x%04h completed", address));
     record_write(address, data, response);
@@ -220,6 +235,13 @@ module elw_tb_axil_host
 
   // Read one word
   task automatic read(input bit [15:0] address, output bit [31:0] data, output bit [1:0] response);
+    acquire();
+    read_owned(address, data, response);
+    release_bus();
+  endtask
+
+  task automatic read_owned(input bit [15:0] address, output bit [31:0] data,
+                            output bit [1:0] response);
     bit timed_out;
     bit data_timed_out;
     fork
@@ -229,6 +251,20 @@ module elw_tb_axil_host
     check(!timed_out && !data_timed_out, $sformatf("read of 0x%04h completed", address));
     reads_done++;
     progress();
+  endtask
+
+  // Pop the event FIFO head and, when it is valid, read its data, with no access between the two
+  task automatic read_event(output bit [31:0] event_word, output bit [31:0] data);
+    bit [1:0] response;
+    acquire();
+    read_owned(REG_EVENT_LO, event_word, response);
+    check(response == RESP_OKAY, $sformatf("read of EVENT_LO returned response %0d", response));
+    data = '0;
+    if (event_word[31]) begin
+      read_owned(REG_EVENT_DATA, data, response);
+      check(response == RESP_OKAY, $sformatf("read of EVENT_DATA returned response %0d", response));
+    end
+    release_bus();
   endtask
 
   // Present a write and a read in the same cycle
@@ -241,6 +277,7 @@ module elw_tb_axil_host
     bit response_timeout;
     bit read_timeout;
     bit read_data_timeout;
+    acquire();
     saved_delay = delay_max;
     delay_max   = 0;
     wait_clear_of_tick();
@@ -252,6 +289,7 @@ module elw_tb_axil_host
       take_read(read_data, read_response, read_data_timeout);
     join
     delay_max = saved_delay;
+    release_bus();
     check(
         !(address_timeout || data_timeout || response_timeout || read_timeout || read_data_timeout),
         "simultaneous write and read completed");

@@ -253,7 +253,14 @@ class elw_tb_env;
     end
   endfunction
 
-  function void word_restart(longint unsigned last_frame);
+  // A map whose last beat the framer took before the reset has committed, so with
+  // settle_committed set its build is settled before the model restarts
+  function void word_restart(longint unsigned last_frame, bit settle_committed = 0);
+    longint unsigned keys[$];
+    if (settle_committed) begin
+      foreach (builds[f]) if (!builds[f].finalized && committed_everywhere(builds[f])) keys.push_back(f);
+      foreach (keys[i]) finalize(builds[keys[i]]);
+    end
     model.word_restart();
     coop.word_restart();
     onus.word_restart(last_frame);
@@ -264,6 +271,15 @@ class elw_tb_env;
       sinks[c].tolerate_truncation = sinks[c].assembling;
     end
     frame_seen = 0;
+  endfunction
+
+  function bit committed_everywhere(elw_tb_build build);
+    for (int c = 0; c < num_channels; c++) begin
+      if (!build.channel_built[c]) continue;
+      if (!sinks[c].frames.exists(build.frame)) return 0;
+      if (!sinks[c].frames[build.frame].normal_complete) return 0;
+    end
+    return 1;
   endfunction
 
   // Settle what the framer holds, then return the model to reset

@@ -87,13 +87,13 @@ function automatic void check_bucket_bound(string what, int unsigned queue, bit 
 endfunction
 
 // Reset the word domain alone for a number of word cycles
-task automatic word_reset(int unsigned words);
+task automatic word_reset(int unsigned words, bit settle_committed = 0);
   @(negedge clk_word);
   #100;
   info("word reset");
   rst_word_n   = 0;
   tick_pending = 0;
-  env.word_restart(current_frame);
+  env.word_restart(current_frame, settle_committed);
   repeat (words) @(negedge clk_word);
   #100;
   rst_word_n = 1;

@@ -201,6 +201,45 @@ task automatic set_enable(bit enable);
   reg_write(REG_CONTROL, 32'(enable));
 endtask
 
+// Event FIFO entries as a host reads them
+typedef struct {
+  bit [7:0]  kind;
+  bit [15:0] id;
+  bit [19:0] data;
+} host_event_t;
+
+host_event_t host_events[$];
+bit host_drain_running;
+
+// Pop every event with its data into host_events
+task automatic host_drain_once();
+  bit [31:0] event_word;
+  bit [31:0] data;
+  host_event_t item;
+  for (int i = 0; i < 200; i++) begin
+    u_host.read_event(event_word, data);
+    if (!event_word[31]) break;
+    item.kind = event_word[23:16];
+    item.id   = event_word[15:0];
+    item.data = data[19:0];
+    host_events.push_back(item);
+  end
+endtask
+
+// Drain the event FIFO in the background every few thousand core cycles, as an interrupt
+// handler would, until the test ends
+task automatic start_host_drain(int unsigned interval = 4000);
+  if (host_drain_running) return;
+  host_drain_running = 1;
+  info($sformatf("host drains the event FIFO every %0d core cycles", interval));
+  fork
+    while (!ending) begin
+      wait_core(interval);
+      if (rst_core_n) host_drain_once();
+    end
+  join_none
+endtask
+
 // Pop the event FIFO until it is empty
 task automatic drain_events(output bit [7:0] types[$], output bit [15:0] ids[$]);
   bit [31:0] event_word;

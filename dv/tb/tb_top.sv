@@ -570,6 +570,7 @@ module tb_top
   `include "test_ranging.svh"
   `include "test_commit_frame.svh"
   `include "test_commit_wrap.svh"
+  `include "test_commit_restart.svh"
 
   task automatic end_test();
     ending = 1;
@@ -650,6 +651,7 @@ module tb_top
       "coop_load": test_coop_load();
       "coop_step": test_coop_step();
       "coop_reset": test_coop_reset();
+      "coop_margin": test_coop_margin();
 `endif
 `ifdef ELW_TESTS_WINDOW
       "window_forced": test_window_forced();
@@ -663,6 +665,10 @@ module tb_top
       "commit_crossing": test_commit_crossing();
       "commit_profile": test_commit_profile();
       "commit_wrap": test_commit_wrap();
+      "ranging_reenable": test_ranging_reenable();
+      "window_slots": test_window_slots();
+      "commit_early_swap": test_commit_early_swap();
+      "commit_eqd_restart": test_commit_eqd_restart();
 `endif
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase

@@ -70,23 +70,31 @@ function automatic longint unsigned commit_verdict_frame(verdict_rec_t verdict);
   return elw_tb_coop::full_frame(int'(verdict.frame));
 endfunction
 
-// Population of the commit tests: the window population, region q100 and a fixed entry
+// Population of the commit tests: the window population, region q100 on every channel and a
+// fixed entry on channel 0
 task automatic commit_population();
   window_population();
-  add_periodic(0, 0, PERIODIC_FRONTHAUL, 100, 19, COMMIT_REGION_OFFSET, COMMIT_REGION_LENGTH);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    add_periodic(c, 0, PERIODIC_FRONTHAUL, 100, 19, COMMIT_REGION_OFFSET, COMMIT_REGION_LENGTH);
+  end
   add_periodic(0, 1, PERIODIC_FIXED, 0, 0, COMMIT_FIXED_OFFSET, 200);
 endtask
 
-// A commit adds region q101 under planned discovery windows, then a second commit moves the booked
-// region q100
+// A commit adds region q101 in every other frame under the discovery windows due from E on, which
+// are planned on the new table and deferred one frame around it. A second commit then moves the
+// booked region q100.
 task automatic test_commit_region();
   localparam int unsigned NEW_REGION_OFFSET = COMMIT_WINDOW_OFFSET + 500;
   longint unsigned effective;
+  longint unsigned due_frame;
   longint unsigned window_frame;
   longint unsigned frame;
+  int unsigned deferred_before[TB_CHANNELS];
+  int unsigned admitted_before;
   int unsigned blocked_before;
   int unsigned old_offset_seen;
   int unsigned new_offset_seen;
+  int unsigned parity;
   verdict_rec_t verdicts[$];
   int unsigned both_regions[$];
 
@@ -99,45 +107,67 @@ task automatic test_commit_region();
   coop_load_time();
   window_run(4);
 
-  // Add ONU 23 with region q101 inside every discovery window
-  info("commit_region: region q101 added under planned discovery windows");
+  // Add ONU 23 with region q101 inside the discovery windows, in the frames of their cadence
+  info("commit_region: region q101 added in the frames of the discovery cadence");
+  parity = model.discovery_next[0] % 2;
   add_onu(23, 3, channels_of(23), $urandom_range(40_000, 500), $urandom_range(999_999, 0), 0);
   coop_add_queue(101, 23, 4000, 32_000);
-  add_periodic(0, 1, PERIODIC_FRONTHAUL, 101, 23, NEW_REGION_OFFSET, 600);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    check(model.discovery_next[c] % 2 == parity, $sformatf(
+          "channel %0d discovery cadence on frames of parity %0d", c, parity));
+    add_periodic(c, 1, PERIODIC_FRONTHAUL, 101, 23, NEW_REGION_OFFSET, 600, 1, parity);
+    deferred_before[c] = model.deferred_count[c];
+  end
   add_periodic(0, 2, PERIODIC_FIXED, 0, 0, COMMIT_FIXED_OFFSET, 200);
   commit();
   effective = model.commit_frame();
 
-  // Book q100 while the commit waits, then q101 once it is in force
+  // Expect the first window due at or after E deferred by one frame on every channel
+  due_frame = model.discovery_next[0];
+  while (due_frame < effective) due_frame += 4;
   for (int f = 0; f < 3; f++) begin
     coop_random_requests(window_queues, 6, 20, 200);
     window_run(1);
   end
   wait_commit_done();
+  window_run_until(due_frame - BOOKING_HORIZON + 1);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    window_frame = window_planned_frame(c, effective);
+    check(window_frame == due_frame + 1, $sformatf(
+          "channel %0d window due in frame %0d, from E = %0d on, planned into frame %0d",
+          c,
+          due_frame,
+          effective,
+          window_frame
+          ));
+    check(model.deferred_count[c] == deferred_before[c] + 1, $sformatf(
+          "model deferred %0d windows of channel %0d around q101",
+          model.deferred_count[c] - deferred_before[c],
+          c
+          ));
+  end
 
-  // Windows up to E + 15 were planned before the swap, against the old table
-  window_frame = window_planned_frame(0, effective + 1);
-  check(window_frame != 0 && window_frame < effective + BOOKING_HORIZON, $sformatf(
-        "model planned a discovery window in frame %0d before the swap at E = %0d",
-        window_frame,
-        effective
-        ));
+  // Book the occurrence of q101 that the window left free, and q101 is never suspended
+  admitted_before = env.coop.admitted;
   blocked_before = env.coop.rejected[REASON_BLOCKED];
-  if (window_frame != 0) window_requests_for(101, window_frame, NEW_REGION_OFFSET, 3);
-  check(env.coop.rejected[REASON_BLOCKED] > blocked_before, $sformatf(
-        "%0d requests for q101 under the window of frame %0d refused as blocked",
-        env.coop.rejected[REASON_BLOCKED] - blocked_before,
-        window_frame
+  window_requests_for(101, due_frame, NEW_REGION_OFFSET, 3);
+  check(env.coop.admitted == admitted_before + 3 && env.coop.rejected[REASON_BLOCKED] ==
+        blocked_before, $sformatf(
+        "%0d of 3 requests for q101 in frame %0d admitted beside the deferred window",
+        env.coop.admitted - admitted_before,
+        due_frame
         ));
   coop_random_requests(both_regions, 8, 20, 200);
-  window_run_until(window_frame + 1);
-  check(model.event_count(EVT_ITEM_SUSPENDED, 101) > 0, $sformatf(
+  window_run_until(due_frame + 2);
+  check(model.event_count(EVT_ITEM_SUSPENDED, 101) == 0, $sformatf(
         "model suspended %0d occurrences of q101", model.event_count(EVT_ITEM_SUSPENDED, 101)));
 
   // Move the booked region q100 and book it on both sides of E
   info("commit_region: booked region q100 moved");
   coop_random_requests(window_queues, 12, 20, 100);
-  add_periodic(0, 0, PERIODIC_FRONTHAUL, 100, 19, COMMIT_MOVED_OFFSET, COMMIT_REGION_LENGTH);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    add_periodic(c, 0, PERIODIC_FRONTHAUL, 100, 19, COMMIT_MOVED_OFFSET, COMMIT_REGION_LENGTH);
+  end
   commit();
   effective = model.commit_frame();
   old_offset_seen = 0;

@@ -4,8 +4,6 @@
 // Helpers on the window lists of the quiet-window tests
 // ---------------------------------------------------------------------------
 
-localparam int unsigned RANGING_CHANNEL_BIT = 19;
-
 // Windows of one channel and kind in start order, of one ONU when onu is not negative
 function automatic void ranging_list(int unsigned channel, bit discovery, int onu,
                                      output window_span_t list[$]);
@@ -153,6 +151,7 @@ task automatic test_ranging_requeue();
   // Plan each request at the next build and stall the framer on its map
   info("ranging_requeue: request of onu 2 planned into a map that falls back");
   ranging_request(2, 0, 0);
+  if (NUM_CHANNELS > 1) ranging_request(5, 1, 0);
   fallback_frame = latest_build() + 1 + BOOKING_HORIZON;
   env.sinks[0].ready_mode = READY_STALL;
   env.sinks[0].stall_frame = fallback_frame;
@@ -198,6 +197,7 @@ task automatic test_ranging_requeue();
   end
   check(ranging_count(0, 0, 2) == 1 && ranging_count(0, 0, 3) == 1,
         "each request sent in exactly one committed window");
+  if (NUM_CHANNELS > 1) check(ranging_count(1, 0, 5) == 1, "channel 1 window of onu 5 sent once");
   if (list.size() > 0) ranging_run_to(list[list.size()-1].stop / FRAME_WORDS + 2);
   ranging_expect_windows(ANSWER);
   check(window_event_count(EVT_RANGING_REQUEUED) == 2, "EVT_RANGING_REQUEUED raised twice in all");
@@ -217,8 +217,10 @@ task automatic test_ranging_queue();
   window_span_t list[$];
   bit in_order;
   bit consecutive;
+  longint unsigned late_frame;
 
   setup_basic();
+  start_host_drain();
   reg_write(REG_RANGING_WINDOW, {16'(LENGTH), 16'(OFFSET)});
 
   info("ranging_queue: sixteen requests fill the queue of channel 0, the seventeenth is refused");
@@ -240,22 +242,23 @@ task automatic test_ranging_queue();
   info("ranging_queue: planned requests stay queued until their maps commit");
   ranging_request(6, 0, 1);
 
-  // One place frees when the first window's map commits, and the next map commits about
-  // 12,000 core cycles after the following tick
+  // One place frees when the first window's map commits. A plan sees only the requests written
+  // before its build start, so the new request opens a window in the frame the next build plans.
   ranging_wait_windows(0, 0, -1, 1, BOOKING_HORIZON + env.tables.map_lead + 4);
   info("ranging_queue: the first committed window frees one place");
   ranging_request(5, 0, 0);
+  late_frame = model.next_frame() + BOOKING_HORIZON;
   requested.push_back(5);
   ranging_request(4, 0, 1);
 
-  // Check the windows follow the requests in order, one per frame
+  // Check the windows follow the requests in order, the queued ones one per frame
   ranging_wait_windows(0, 0, -1, RANGING_QUEUE_DEPTH + 1, RANGING_QUEUE_DEPTH + 4);
   ranging_list(0, 0, -1, list);
   in_order = (list.size() == requested.size());
   consecutive = 1;
   foreach (list[i]) begin
     if (i < requested.size() && list[i].onu != requested[i]) in_order = 0;
-    if (i > 0 && list[i].frame != list[i-1].frame + 1) consecutive = 0;
+    if (i > 0 && i < RANGING_QUEUE_DEPTH && list[i].frame != list[i-1].frame + 1) consecutive = 0;
     check(list[i].first % FRAME_WORDS == OFFSET && list[i].stop - list[i].first == LENGTH,
           $sformatf(
           "window of frame %0d at word %0d, %0d words",
@@ -267,6 +270,13 @@ task automatic test_ranging_queue();
   check(in_order, $sformatf(
         "%0d windows follow the %0d requests in order", list.size(), requested.size()));
   check(consecutive, "the queued requests planned in consecutive frames");
+  if (list.size() > RANGING_QUEUE_DEPTH) begin
+    check(list[RANGING_QUEUE_DEPTH].frame == late_frame, $sformatf(
+          "request written after the first commit planned into frame %0d, expected %0d",
+          list[RANGING_QUEUE_DEPTH].frame,
+          late_frame
+          ));
+  end
   if (NUM_CHANNELS > 1) check(ranging_count(1, 0, 3) == 1, "channel 1 window of onu 3 sent");
 
   // With every earlier request committed the queue is empty and takes sixteen again
@@ -279,6 +289,79 @@ task automatic test_ranging_queue();
 
   window_expect_model();
   expect_outcomes(30 * NUM_CHANNELS);
+  expect_strobes();
+endtask
+
+// A planned request loses its mark when building is disabled for a tick and enabled again, and
+// is planned again by the first build of the new count
+task automatic test_ranging_reenable();
+  localparam int unsigned OFFSET = 30_000;
+  localparam int unsigned LENGTH = 2_000;
+  localparam int unsigned ANSWER = 150;
+  longint unsigned planned_frame[TB_CHANNELS];
+  longint unsigned replanned_frame[TB_CHANNELS];
+  longint unsigned restart_build;
+  window_span_t list[$];
+
+  setup_basic();
+  reg_write(REG_RANGING_WINDOW, {16'(LENGTH), 16'(OFFSET)});
+  window_answer_offsets = {ANSWER};
+  start_building();
+  window_run(env.tables.map_lead + 2);
+
+  // Plan one request per channel at the next build
+  info("ranging_reenable: one request per channel planned 16 frames ahead");
+  for (int c = 0; c < NUM_CHANNELS; c++) ranging_request(2 + c, c, 0);
+  window_run(1);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    planned_frame[c] = window_planned_frame(c, model.last_built_frame() + 1);
+    check(planned_frame[c] == model.last_built_frame() + BOOKING_HORIZON, $sformatf(
+          "model planned the request of channel %0d into frame %0d", c, planned_frame[c]));
+  end
+
+  // Skip one tick, so the count restarts and every mark is cleared
+  info("ranging_reenable: building disabled for one tick and enabled again");
+  set_enable(0);
+  wait_ticks(1);
+  set_enable(1);
+  window_run(1);
+  restart_build = model.last_built_frame();
+  check(restart_build == current_frame + env.tables.map_lead, $sformatf(
+        "first build after the enable builds frame %0d in receiver frame %0d",
+        restart_build,
+        current_frame
+        ));
+  check(model.event_count(EVT_RANGING_REQUEUED) == NUM_CHANNELS, $sformatf(
+        "model returned %0d planned requests to their queues", model.event_count(EVT_RANGING_REQUEUED)
+        ));
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    replanned_frame[c] = window_planned_frame(c, restart_build);
+    check(replanned_frame[c] == restart_build + BOOKING_HORIZON, $sformatf(
+          "model planned the request of channel %0d again into frame %0d, the first build of the new count plans %0d",
+          c,
+          replanned_frame[c],
+          restart_build + BOOKING_HORIZON
+          ));
+  end
+
+  // Expect one window per request, in the frame planned after the enable, and its result
+  ranging_run_to(replanned_frame[0] + 3);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    ranging_list(c, 0, -1, list);
+    check(list.size() == 1 && list[0].onu == 2 + c && list[0].frame == replanned_frame[c],
+          $sformatf(
+          "channel %0d sent %0d ranging windows, the first in frame %0d, one expected in frame %0d",
+          c,
+          list.size(),
+          (list.size() > 0) ? list[0].frame : 0,
+          replanned_frame[c]
+          ));
+    check(window_event_count(EVT_RANGING_REQUEUED, 2 + c) == 1, $sformatf(
+          "EVT_RANGING_REQUEUED raised once for onu %0d", 2 + c));
+  end
+  ranging_expect_windows(ANSWER);
+
+  window_expect_model();
   expect_strobes();
 endtask
 
@@ -444,23 +527,23 @@ task automatic test_window_sequence();
           ));
   end
 
-  // Commit a new offset while the first window is open at the receiver. It takes effect at E, so
-  // the windows planned before the build of E keep the old offset.
+  // Commit a new offset while the first window is open at the receiver. The builds of E - 16 on
+  // plan their windows with the committed registers, so the windows move from frame E.
   ranging_run_to(first + 1);
-  info("window_sequence: a commit during the open window moves the windows planned from E on");
+  info("window_sequence: a commit during the open window moves the windows of E and later");
   reg_write(REG_DISCOVERY_WINDOW, MOVED_OFFSET);
   ranging_commit(1);
   check(current_frame == first + 2, $sformatf(
         "commit requested in the window of frame %0d accepted in frame %0d", first, current_frame));
-  moved_from = model.commit_frame() + BOOKING_HORIZON;
+  moved_from = model.commit_frame();
   wait_commit_done();
 
-  // Disable discovery while a window is open, with the windows up to E + 15 already planned
+  // Disable discovery while a window is open, so the windows stop from E
   ranging_run_to(first + 3 * PERIOD + 1);
   info("window_sequence: discovery disabled under planned windows");
   reg_write(REG_DISCOVERY, ranging_discovery_word(0, PERIOD, 0));
   ranging_commit(1);
-  stopped_from = model.commit_frame() + BOOKING_HORIZON;
+  stopped_from = model.commit_frame();
   expected_windows = (stopped_from - first + PERIOD - 1) / PERIOD;
   info($sformatf(
        "window_sequence: windows move from frame %0d and stop from frame %0d",

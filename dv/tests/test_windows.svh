@@ -9,11 +9,9 @@ typedef struct {
   longint unsigned stop;
 } window_span_t;
 
-typedef struct {
-  bit [7:0]  kind;
-  bit [15:0] id;
-  bit [19:0] data;
-} window_event_t;
+typedef host_event_t window_event_t;
+
+localparam int unsigned RANGING_CHANNEL_BIT = 19;
 
 window_span_t window_spans[$];
 bit window_maps_seen[longint unsigned];
@@ -33,20 +31,10 @@ event_type_e window_event_kinds[] = '{
 };
 bit [15:0] window_counters[] = '{REG_WINDOW_DEFERRED, REG_WINDOW_FORCED, REG_ITEMS_SUSPENDED};
 
-// Pop every event with its data
+// Pop every event with its data, and take the ones a background drain has read
 task automatic window_drain_events();
-  bit [31:0] event_word;
-  bit [31:0] data;
-  window_event_t item;
-  for (int i = 0; i < 200; i++) begin
-    reg_read(REG_EVENT_LO, event_word);
-    if (!event_word[31]) break;
-    reg_read(REG_EVENT_DATA, data);
-    item.kind = event_word[23:16];
-    item.id   = event_word[15:0];
-    item.data = data[19:0];
-    window_events.push_back(item);
-  end
+  host_drain_once();
+  while (host_events.size() > 0) window_events.push_back(host_events.pop_front());
 endtask
 
 function automatic int unsigned window_event_count(event_type_e kind, int id = -1);
@@ -296,7 +284,9 @@ task automatic test_window_forced();
   int unsigned blocked_before;
 
   window_population();
-  add_periodic(0, 0, PERIODIC_FRONTHAUL, 100, 19, 20_000, 1000);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    add_periodic(c, 0, PERIODIC_FRONTHAUL, 100, 19, 20_000, 1000);
+  end
   add_periodic(0, 1, PERIODIC_FIXED, 0, 0, 35_000, 200);
   reg_write(REG_DISCOVERY, {13'd0, 3'd3, 8'd0, 7'd0, 1'b0});
   reg_write(REG_RANGING_WINDOW, {16'd4000, 16'd19_000});
@@ -312,9 +302,14 @@ task automatic test_window_forced();
   u_host.write_expect(REG_RANGING, request, model.ranging_refused(request
                       ) ? RESP_SLVERR : RESP_OKAY);
   window_run(6);
-  check(model.forced_count[0] == 1 && model.deferred_count[0] == 3, $sformatf(
-        "model deferred %0d and forced %0d windows", model.deferred_count[0], model.forced_count[0]
-        ));
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    check(model.forced_count[c] == 1 && model.deferred_count[c] == 3, $sformatf(
+          "model deferred %0d and forced %0d windows on channel %0d",
+          model.deferred_count[c],
+          model.forced_count[c],
+          c
+          ));
+  end
 
   forced_frame = window_planned_frame(0, model.last_built_frame() + 1);
   check(forced_frame != 0, "model planned the forced window");
@@ -333,7 +328,10 @@ task automatic test_window_forced();
   window_run_until(forced_frame + 2);
   window_run(env.tables.map_lead + 2);
   check(window_answers_sent > 0, "onu 5 answered inside the forced window");
-  check(model.has_event_data(EVT_RANGING_RESULT, 5, 600), "model measured onu 5 at word 600");
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    check(model.has_event_data(EVT_RANGING_RESULT, 5, (c << RANGING_CHANNEL_BIT) | 600), $sformatf(
+          "model measured onu 5 at word 600 on channel %0d", c));
+  end
 
   coop_drain();
   window_expect_model();
@@ -345,7 +343,7 @@ endtask
 task automatic test_discovery_spread();
   longint unsigned first_frame;
   window_population();
-  add_periodic(0, 0, PERIODIC_FRONTHAUL, 100, 19, 4000, 800);
+  for (int c = 0; c < NUM_CHANNELS; c++) add_periodic(c, 0, PERIODIC_FRONTHAUL, 100, 19, 4000, 800);
   add_periodic(0, 1, PERIODIC_FIXED, 0, 0, 35_000, 200);
   reg_write(REG_DISCOVERY, {13'd0, 3'd2, 8'd8, 7'd0, 1'b1});
   reg_write(REG_DISCOVERY_WINDOW, 32'd10_000);
@@ -367,11 +365,17 @@ task automatic test_discovery_spread();
 
   window_run_until(first_frame + 3);
   window_run(env.tables.map_lead + 3);
-  check(window_answers_sent >= 2, $sformatf("%0d answers sent", window_answers_sent));
-  check(model.has_event_data(EVT_RANGING_RESULT, 0, 1500), "model measured the near ONU");
-  check(model.has_event_data(EVT_RANGING_RESULT, 0, 1500 + 77_760), "model measured the far ONU");
-  check(window_event_seen(EVT_RANGING_RESULT, 0, 1500), "near ONU measured at word 1,500");
-  check(window_event_seen(EVT_RANGING_RESULT, 0, 1500 + 77_760), "far ONU measured at word 79,260");
+  check(window_answers_sent >= 2 * NUM_CHANNELS, $sformatf("%0d answers sent", window_answers_sent));
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    check(model.has_event_data(EVT_RANGING_RESULT, 0, (c << RANGING_CHANNEL_BIT) | 1500), $sformatf(
+          "model measured the near ONU on channel %0d", c));
+    check(model.has_event_data(EVT_RANGING_RESULT, 0, (c << RANGING_CHANNEL_BIT) | (1500 + 77_760)
+          ), $sformatf("model measured the far ONU on channel %0d", c));
+    check(window_event_seen(EVT_RANGING_RESULT, 0, (c << RANGING_CHANNEL_BIT) | 1500), $sformatf(
+          "near ONU measured at word 1,500 on channel %0d", c));
+    check(window_event_seen(EVT_RANGING_RESULT, 0, (c << RANGING_CHANNEL_BIT) | (1500 + 77_760)),
+          $sformatf("far ONU measured at word 79,260 on channel %0d", c));
+  end
 
   coop_drain();
   window_expect_model();
@@ -387,6 +391,7 @@ task automatic test_window_boundary();
   window_population();
   add_periodic(0, 0, PERIODIC_FIXED, 0, 0, 35_000, 200);
   add_periodic(0, 1, PERIODIC_FRONTHAUL, 100, 19, 48_100, 1200, 1, 1);
+  if (NUM_CHANNELS > 1) add_periodic(1, 0, PERIODIC_FRONTHAUL, 100, 19, 48_100, 1200, 1, 1);
   reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd3, 7'd0, 1'b1});
   reg_write(REG_DISCOVERY_WINDOW, 32'd200);
   reg_write(REG_DISCOVERY_LENGTH, 32'd2000);
@@ -424,11 +429,72 @@ task automatic test_window_boundary();
 
   window_run_until(even_frame + 4);
   window_run(env.tables.map_lead + 2);
-  check(model.suspended_count[0] > 0, $sformatf(
-        "model suspended %0d occurrences", model.suspended_count[0]));
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    check(model.suspended_count[c] > 0, $sformatf(
+          "model suspended %0d occurrences on channel %0d", model.suspended_count[c], c));
+  end
 
   coop_drain();
   window_expect_model();
   expect_strobes();
   coop_expect_targets(1);
+endtask
+
+// Receiver slots behind the longest discovery window the capacity check allows, with the map lead
+// at 8 and the maps after the window at the slot budget. The window covers four frames from word
+// 40,000, so it touches five frames while the maps of the eight frames after it are loaded.
+task automatic test_window_slots();
+  localparam int unsigned ONUS = 64;
+  localparam int unsigned QUEUES_PER_ONU = NUM_QUEUES / ONUS;
+  localparam int unsigned OFFSET = 40_000;
+  localparam int unsigned LENGTH = 4 * WORDS_PER_FRAME;
+  localparam int unsigned PERIOD = 8;
+  localparam int unsigned SLOT_LIMIT = MAX_GRANTS - 1;
+  bit [1:0] channels;
+  int unsigned queue;
+  longint unsigned window_frame;
+  int unsigned full_maps;
+
+  // Backlogged queues without assured or fixed words, which the capacity check of a window of
+  // four frames every eighth frame requires
+  setup_profiles();
+  reg_write(REG_MAP_LEAD, 32'(MAX_LEAD));
+  reg_write(REG_ROUND_LIMIT, 32'd8);
+  reg_write(REG_QUANTUM, 32'd1);
+  reg_write(REG_REPORT_POLL, {16'd8, 8'd0, 8'd4});
+  for (int o = 0; o < ONUS; o++) begin
+    channels = (NUM_CHANNELS == 1 || o % 2 == 0) ? 2'b01 : 2'b10;
+    add_random_onu(o, o % 4, channels);
+    for (int k = 0; k < QUEUES_PER_ONU; k++) begin
+      queue = QUEUES_PER_ONU * o + k;
+      add_queue(queue, o, (k % 2 == 0) ? TIER_NON_ASSURED : TIER_BEST_EFFORT, policy_of(
+                channels, queue), 1, 0, 512, 0, 64, 0, 1);
+    end
+  end
+  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'(PERIOD), 7'd0, 1'b1});
+  reg_write(REG_DISCOVERY_WINDOW, OFFSET);
+  reg_write(REG_DISCOVERY_LENGTH, LENGTH);
+  check(model.window_capacity_ok(), "model takes four-frame windows every eighth frame");
+  commit();
+  set_enable(1);
+
+  // Run through the first window and the eight maps behind it
+  window_run(env.tables.map_lead + 2);
+  window_frame = window_planned_frame(0, model.last_built_frame() + 1);
+  check(window_frame != 0, "model planned a discovery window");
+  info($sformatf("window_slots: window opens in frame %0d, lead %0d", window_frame,
+                 env.tables.map_lead));
+  window_run_until(window_frame + 4 + env.tables.map_lead);
+  while (current_frame < window_frame + 6) window_run(1);
+
+  // Count the maps loaded behind the window that hold the slot budget
+  full_maps = 0;
+  for (longint unsigned f = window_frame + 5; f <= window_frame + 4 + env.tables.map_lead; f++) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) if (grant_records(c, f) == SLOT_LIMIT) full_maps++;
+  end
+  check(full_maps > 0, $sformatf(
+        "%0d maps behind the window hold %0d grant records", full_maps, SLOT_LIMIT));
+
+  window_expect_model();
+  expect_strobes();
 endtask
