@@ -600,6 +600,7 @@ module tb_top
   `include "test_ranging.svh"
   `include "test_commit_frame.svh"
   `include "test_commit_wrap.svh"
+  `include "test_commit_restart.svh"
   `include "test_map_lead.svh"
 
   // Run one test by name
@@ -637,6 +638,11 @@ module tb_top
       "commit_crossing": test_commit_crossing();
       "commit_profile": test_commit_profile();
       "commit_wrap": test_commit_wrap();
+      "coop_margin": test_coop_margin();
+      "ranging_reenable": test_ranging_reenable();
+      "window_slots": test_window_slots();
+      "commit_early_swap": test_commit_early_swap();
+      "commit_eqd_restart": test_commit_eqd_restart();
       "map_lead": test_map_lead();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
