@@ -96,14 +96,6 @@ package elw_model_pkg;
     int unsigned frame;
   } elw_model_request_t;
 
-  // Assured words lost to slices, lasting for the builds first to last
-  typedef struct {
-    bit valid;
-    int unsigned words;
-    int unsigned first;
-    int unsigned last;
-  } elw_model_carry_t;
-
   // Quiet window expected at the receiver
   typedef struct {
     int onu;
@@ -133,6 +125,16 @@ package elw_model_pkg;
     COMMIT_CHECKED,
     COMMIT_ACCEPTED
   } elw_model_commit_e;
+
+  // WINDOW_CAPACITY conditions in the order of the specification
+  typedef enum int {
+    WINDOW_FITS,
+    WINDOW_LIMIT_PERIOD,
+    WINDOW_LIMIT_SPAN,
+    WINDOW_LIMIT_MAX_RATE,
+    WINDOW_LIMIT_BURST,
+    WINDOW_LIMIT_CAPACITY
+  } window_limit_e;
 
   // Report counter indices
   localparam int COUNT_MALFORMED = 0;
@@ -245,9 +247,8 @@ package elw_model_pkg;
     int unsigned forced_count[2];
     int unsigned suspended_count[2];
 
-    // Assured words lost to slices, carried past the cap
-    elw_model_carry_t carry[NUM_QUEUES];
-    int cap_extra[NUM_QUEUES];
+    // Service interval of the assured pass, from the commit checks
+    int unsigned service_interval;
 
     // Equalization
     elw_model_update_t updates_waiting[$];
@@ -454,11 +455,10 @@ package elw_model_pkg;
         fh_outstanding[q] = 0;
         fh_sealed[q] = 0;
         deadline_misses[q] = 0;
-        carry[q] = '{0, 0, 0, 0};
-        cap_extra[q] = 0;
       end
       for (int i = 0; i < 6; i++) report_counters[i] = 0;
       assured_start  = 0;
+      service_interval = 1;
       round_start[0] = 0;
       round_start[1] = 0;
       build_refunds.delete();
@@ -891,6 +891,7 @@ package elw_model_pkg;
       // Drop bookings on fronthaul entries the swap changes
       drop_changed_bookings();
 
+      service_interval = shadow_interval();
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (service_shadow[q].valid && service_shadow[q] != service_active[q]) begin
           credit[q] = 0;
@@ -1026,7 +1027,6 @@ package elw_model_pkg;
         plan_window(c, frame + BOOKING_HORIZON);
         take_updates(c, frame, built[c]);
       end
-      take_carry(frame);
 
       form_demand(rx_frame);
 
@@ -1533,7 +1533,7 @@ package elw_model_pkg;
       foreach (items[i])
       if (items[i].kind != ITEM_TAIL && items[i].kind != ITEM_SLICE) reserved_records++;
       capacity[channel] = max2(gap_total - budget_gaps[channel].size() * overhead_max(), 0);
-      slots[channel] = max2(MAX_GRANTS - reserved_records - budget_gaps[channel].size(), 0);
+      slots[channel] = max2(MAX_GRANTS - reserved_records - (budget_gaps[channel].size() - 1), 0);
       budget_capacity[channel] = capacity[channel];
       budget_slots[channel] = slots[channel];
     endfunction
@@ -1653,31 +1653,59 @@ package elw_model_pkg;
       return max2(int'(demand_words[queue]) - int'(fixed_words[queue]), 0);
     endfunction
 
-    // Fix the carry that raises the caps of this build
-    function void take_carry(int unsigned frame);
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        cap_extra[q] = carry_lasts(q, frame) ? int'(carry[q].words) : 0;
+    // Cap of the general credit and the allowance
+    function int bucket_cap(int queue);
+      return min2(int'(service_interval) * int'(service_active[queue].burst_size), 16'hFFFF)
+          << CAP_SHIFT;
+    endfunction
+
+    // Service interval of the shadow tables: the smallest k whose phases fit the records
+    function int unsigned shadow_interval();
+      service_entry_t entry;
+      int phase_queues[8];
+      int used;
+      bit fits;
+      for (int k = 1; k < 8; k = 2 * k) begin
+        fits = 1;
+        for (int c = 0; c < int'(num_channels); c++) begin
+          used = 0;
+          for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+            if (periodic_shadow[c][e].kind != PERIODIC_UNUSED) used++;
+          end
+          for (int p = 0; p < k; p++) phase_queues[p] = 0;
+          for (int q = 0; q < NUM_QUEUES; q++) begin
+            entry = service_shadow[q];
+            if (!entry.valid || entry.tier == TIER_FRONTHAUL || !policy_allows(entry.policy, c)) begin
+              continue;
+            end
+            phase_queues[q%k]++;
+          end
+          for (int p = 0; p < k; p++) if (phase_queues[p] + 2 * used > MAX_GRANTS) fits = 0;
+        end
+        if (fits) return k;
       end
+      return 8;
     endfunction
 
-    function bit carry_lasts(int queue, int unsigned frame);
-      return carry[queue].valid && frame_diff32(frame, carry[queue].first) >= 0 &&
-          frame_diff32(frame, carry[queue].last) <= 0;
+    // A queue is served in phase, and never in a frame with a slice on its home channel
+    function bit served(int queue, int unsigned frame);
+      int unsigned mask;
+      mask = service_interval - 1;
+      return (frame & mask) == (queue & mask) &&
+          !has_slice(home_channel(service_active[queue].policy), frame);
     endfunction
 
-    // Raise the carry by the assured words a slice cost, for the builds of T + 1 to T + 8
-    function void raise_carry(int queue, int unsigned frame, int words);
-      int unsigned base;
-      base = carry_lasts(queue, frame) ? carry[queue].words : 0;
-      carry[queue] = '{1, saturate16(base + words), frame + 1, frame + 8};
-    endfunction
-
-    function int unsigned queue_carry(int unsigned queue);
-      return carry[queue].valid ? carry[queue].words : 0;
-    endfunction
-
-    function int carry_cap(int queue);
-      return (int'(service_active[queue].burst_size) + cap_extra[queue]) << CAP_SHIFT;
+    // Count the coming services of a queue that fall under slices, up to the first that does not
+    function int services_under_slices(int queue, int unsigned frame);
+      int home;
+      int count;
+      home  = home_channel(service_active[queue].policy);
+      count = 0;
+      while (count < 8 / int'(service_interval) - 1 &&
+             has_slice(home, frame + (count + 1) * service_interval)) begin
+        count++;
+      end
+      return count;
     endfunction
 
     function void assured_pass(int unsigned frame);
@@ -1685,8 +1713,8 @@ package elw_model_pkg;
       int queue;
       int cap;
       int whole_allowance;
+      int ahead;
       int request;
-      int assured_words;
       int words;
       bit pointer_moved;
       int unsigned next_pointer;
@@ -1705,45 +1733,36 @@ package elw_model_pkg;
         cap = int'(entry.burst_size) << CAP_SHIFT;
         credit[queue] = clamp(
             credit[queue] + int'(entry.max_rate) - (int'(entry.fixed_rate) << CAP_SHIFT),
-            carry_cap(
+            bucket_cap(
                 queue)
         );
         fixed_credit[queue] =
             clamp(fixed_credit[queue] + (int'(entry.fixed_rate) << CAP_SHIFT), cap);
-        allowance[queue] = clamp(allowance[queue] + int'(entry.assured_rate), carry_cap(queue));
+        allowance[queue] = clamp(allowance[queue] + int'(entry.assured_rate), bucket_cap(queue));
         credit_after_refill[queue] = credit[queue] >> CAP_SHIFT;
-        whole_allowance = allowance[queue] >> CAP_SHIFT;
+        if (!served(queue, frame)) continue;
 
-        // Form the assured request, with the poll age as a plain 32-bit frame distance
-        request = min2(dynamic_demand(queue), whole_allowance);
-        assured_words = request;
-        words = 0;
+        // Serve the services under the coming slices in advance, in whole words of each part
+        whole_allowance = allowance[queue] >> CAP_SHIFT;
+        ahead = (services_under_slices(queue, frame) * int'(service_interval) *
+                 int'(entry.assured_rate)) >> CAP_SHIFT;
+        request = min2(dynamic_demand(queue), min2(whole_allowance + ahead, 16'hFFFF));
+
+        // Raise to the poll words, with the poll age as a plain 32-bit frame distance
         if (active_config.report_interval != 0 && (!grant_seen[queue] || frame_diff32(
                 frame, last_grant[queue]
             ) >= int'(active_config.report_interval))) begin
           request = max2(request, int'(active_config.report_grant_words));
         end
         request = min2(request, int'(credit_after_refill[queue]));
+        if (request <= 0 || entry.tier == TIER_FRONTHAUL) continue;
 
-        if (request > 0 && entry.tier != TIER_FRONTHAUL) begin
-          words = grant(queue, request);
-          allowance[queue] -= min2(words, whole_allowance) << CAP_SHIFT;
-          // Only a shortfall from capacity or slots moves the pointer, not an ineligible queue.
-          // Without a shortfall the pointer stays.
-          if (words < request && !pointer_moved && eligible_any(queue) &&
-              !has_slice(home_channel(entry.policy), frame)) begin
-            pointer_moved = 1;
-            next_pointer  = queue;
-          end
-        end
-
-        // Count assured words only, before the poll raise and the credit cap
-        if (entry.tier != TIER_FRONTHAUL && words < assured_words && eligible_any(
-                queue
-            ) && has_slice(
-                home_channel(entry.policy), frame
-            )) begin
-          raise_carry(queue, frame, assured_words - words);
+        // Only a shortfall from capacity or slots moves the pointer, not an ineligible queue
+        words = grant(queue, request);
+        allowance[queue] -= min2(words, whole_allowance) << CAP_SHIFT;
+        if (words < request && !pointer_moved && eligible_any(queue)) begin
+          pointer_moved = 1;
+          next_pointer  = queue;
         end
       end
       assured_start = next_pointer;
@@ -1808,9 +1827,9 @@ package elw_model_pkg;
 
         // Debit the bucket once, flooring and capping the net change
         credit[q] = clamp(credit[q] - ((dynamic + sealed) << CAP_SHIFT) + (refund << CAP_SHIFT),
-                          carry_cap(q));
+                          bucket_cap(q));
         fixed_credit[q] = clamp(fixed_credit[q] - (int'(fixed_words[q]) << CAP_SHIFT), cap);
-        allowance[q] = clamp(allowance[q] + (refund << CAP_SHIFT), carry_cap(q));
+        allowance[q] = clamp(allowance[q] + (refund << CAP_SHIFT), bucket_cap(q));
 
         // Move the words in flight
         added = dynamic + int'(fixed_words[q]) + sealed;
@@ -2726,36 +2745,64 @@ package elw_model_pkg;
       return {16'(counts[1]), 16'(counts[0])};
     endfunction
 
-    // Check WINDOW_CAPACITY on the shadow banks and the shadowed discovery registers
-    function bit window_capacity_ok();
+    // First WINDOW_CAPACITY condition that fails on the shadow banks and the shadowed discovery
+    // registers, in the order of the specification, or WINDOW_FITS
+    function window_limit_e window_capacity_limit();
       service_entry_t entry;
-      longint assured[2];
+      longint fixed_words[2];
+      longint phase_words[2][8];
+      longint rate;
+      window_limit_e limit;
+      int interval;
       int period;
-      int spans;
-      if (!host_config.discovery_enable) return 1;
+      int touched;
+      int covered;
+      int home;
+      if (!host_config.discovery_enable || host_config.discovery_length == 0) return WINDOW_FITS;
+
+      // Frames a window touches and the services of one queue it covers
+      interval = int'(shadow_interval());
       period = max2(int'(host_config.discovery_period), 1);
-      case (period)
-        1: spans = 9;
-        2: spans = 5;
-        3: spans = 4;
-        4, 5, 6, 7: spans = 3;
-        default: spans = 2;
-      endcase
-      assured = '{0, 0};
+      touched = (int'(host_config.discovery_offset) + int'(host_config.discovery_length) - 1) /
+          FRAME_WORDS + 1;
+      covered = (touched + interval - 1) / interval;
+      if (period < touched + interval) return WINDOW_LIMIT_PERIOD;
+      if ((covered + 1) * interval > 8) return WINDOW_LIMIT_SPAN;
+
+      // Credit and caps of every assured queue, and the words of each phase
+      limit = WINDOW_FITS;
+      fixed_words = '{0, 0};
+      for (int c = 0; c < 2; c++) for (int p = 0; p < 8; p++) phase_words[c][p] = 0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         entry = service_shadow[q];
         if (!entry.valid) continue;
-        assured[home_channel(
-            entry.policy
-        )] += longint'(entry.fixed_rate) + longint'(entry.assured_rate >> RATE_FRAC_W);
+        home = home_channel(entry.policy);
+        fixed_words[home] += longint'(entry.fixed_rate);
+        if (entry.assured_rate == 0 || entry.tier == TIER_FRONTHAUL) continue;
+        rate = longint'(entry.assured_rate);
+        if (longint'(entry.max_rate) - (longint'(entry.fixed_rate) << RATE_FRAC_W) <
+            (covered + 1) * rate) begin
+          limit = WINDOW_LIMIT_MAX_RATE;
+        end
+        if ((longint'(entry.burst_size) << RATE_FRAC_W) < (2 * covered + 1) * rate &&
+            limit == WINDOW_FITS) begin
+          limit = WINDOW_LIMIT_BURST;
+        end
+        phase_words[home][q%interval] += rate >> RATE_FRAC_W;
       end
+      if (limit != WINDOW_FITS) return limit;
       for (int c = 0; c < int'(num_channels); c++) begin
-        if (8 * assured[c] + longint'(spans) * longint'(host_config.discovery_length) >
-            8 * longint'(FRAME_WORDS)) begin
-          return 0;
+        for (int p = 0; p < interval; p++) begin
+          if (interval * (2 * covered + 1) * phase_words[c][p] + fixed_words[c] > FRAME_WORDS) begin
+            return WINDOW_LIMIT_CAPACITY;
+          end
         end
       end
-      return 1;
+      return WINDOW_FITS;
+    endfunction
+
+    function bit window_capacity_ok();
+      return window_capacity_limit() == WINDOW_FITS;
     endfunction
   endclass
 

@@ -292,7 +292,7 @@ module tb_model;
     check("gaps", model.budget_gaps[0].size(), 3);
     check("first gap start", model.budget_gaps[0][0].start, 101);
     check("capacity", model.budget_capacity[0], 46977 - 3 * 22);
-    check("slots", model.budget_slots[0], 512 - 2 - 3);
+    check("slots", model.budget_slots[0], 512 - 2 - 2);
 
     model.get_map(0, 118, records);
     expected = '{
@@ -1480,47 +1480,116 @@ module tb_model;
     check("silent window", model.has_event_data(EVT_RANGING_SILENT, 0, 0), 1);
   endtask
 
-  // A window over all of 118 leaves queue 5 short of its 2,000 assured words, which raise the
-  // caps of 119 to 126
-  task automatic case_carry();
+  // A window over all of 118 makes queue 5 take the assured words of 118 in 117 and again, from
+  // the allowance kept, in 119
+  task automatic case_window_service();
     elw_model model;
 
-    $display("case carry: assured words lost to a slice");
-    model = discovery_setup(32'h0000_4001, 0, 55000);
+    $display("case window service: assured words on both sides of a quiet frame");
+    model = discovery_setup(32'h0000_4001, 0, 48600);
     write_onu(model, 2, 1, 0);
-    write_service(model, 5, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 2000, 2000 << 8, 2000 << 8);
+    write_service(model, 5, 2, TIER_NON_ASSURED, POLICY_CH0, 0, 0, 6000, 2000 << 8, 4000 << 8);
     model.commit_accepted();
     model.frame_tick(99);
     model.upstream_record(0, report(5, 99, 32'h4000_0000));
     model.host_write(CONTROL, 1);
-    tick_range(model, 100, 116);
+    tick_range(model, 100, 114);
+    check("service interval", model.service_interval, 1);
+    check("granted 2000 in 116", model.granted_dynamic(5), 2000);
+    check("credit of 116 at the cap", model.credit_words(5), 6000);
+    model.frame_tick(115);
+    check("granted 4000 in 117, ahead of the window", model.granted_dynamic(5), 4000);
+    check("allowance after 117", model.allowance[5], 0);
+    model.frame_tick(116);
     check("nothing granted in 118", model.granted_dynamic(5), 0);
-    check("carry of 2000", model.queue_carry(5), 2000);
+    check("allowance kept in 118", model.allowance[5], 2000 << 8);
     model.frame_tick(117);
-    check("credit of 119 above the cap", model.credit_words(5), 4000);
-    check("granted 4000 in 119", model.granted_dynamic(5), 4000);
-    tick_range(model, 118, 124);
-    check("cap of 126 still raised", model.carry_cap(5), 4000 << 8);
-    model.frame_tick(125);
-    check("cap of 127 back at burst_size", model.carry_cap(5), 2000 << 8);
+    check("granted 4000 in 119, after the window", model.granted_dynamic(5), 4000);
+    check("allowance after 119", model.allowance[5], 0);
+    model.frame_tick(118);
+    check("granted 2000 in 120", model.granted_dynamic(5), 2000);
   endtask
 
-  // WINDOW_CAPACITY at a period of 8 allows 23,600 assured words beside two 100,000-word windows
+  // With 600 queues on one channel each queue is served every other frame, in its phase
+  task automatic case_service_interval();
+    elw_model model;
+    int served_even;
+    int served_odd;
+
+    $display("case service interval: 600 queues share 512 records");
+    model = setup(1);
+    for (int o = 0; o < 60; o++) begin
+      write_onu(model, o, 1, 0);
+      for (int k = 0; k < 10; k++) begin
+        write_service(model, 10 * o + k, o, TIER_NON_ASSURED, POLICY_CH0, 0, 0, 8, 8 << 8, 8 << 8);
+      end
+    end
+    check("interval of the shadow tables", model.shadow_interval(), 2);
+    model.commit_accepted();
+    model.frame_tick(99);
+    for (int q = 0; q < 600; q++) model.upstream_record(0, report(q, 99, 32'h0010_0000));
+    model.host_write(CONTROL, 1);
+    tick_range(model, 100, 103);
+    check("service interval", model.service_interval, 2);
+    check("cap of twice the burst size", model.bucket_cap(7), 16 << 8);
+
+    // Frame 105 serves the odd queues with the allowance of two frames
+    served_even = 0;
+    served_odd  = 0;
+    for (int q = 0; q < 600; q++) begin
+      if (model.granted_dynamic(q) == 0) continue;
+      if (q % 2 == 0) served_even++;
+      else served_odd++;
+    end
+    check("even queues served in 105", served_even, 0);
+    check("odd queues served in 105", served_odd, 300);
+    check("queue 7 granted 16 in 105", model.granted_dynamic(7), 16);
+    model.frame_tick(104);
+    check("queue 8 granted 16 in 106", model.granted_dynamic(8), 16);
+    check("queue 7 granted nothing in 106", model.granted_dynamic(7), 0);
+  endtask
+
+  // WINDOW_CAPACITY with a window over two frames: k = 1, J = 2, so the period must reach 3,
+  // each assured queue needs a maximum rate of 3 and a burst size of 5 frames of its assured rate,
+  // and 5 times the assured words plus the fixed words must fit one frame. Queue 2's fraction
+  // counts in its rates and not in the frame.
   task automatic case_window_capacity();
     elw_model model;
 
     $display("case window capacity: the commit check on the shadow banks");
     model = setup(1);
-    write_service(model, 1, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 30000, (23600 << 8) + 128,
-                  30000 << 8);
-    model.host_write(DISCOVERY_LENGTH, 100000);
-    check("discovery disabled", model.window_capacity_ok(), 1);
-    model.host_write(DISCOVERY, 32'h0000_0801);
-    check("exact fit", model.window_capacity_ok(), 1);
-    write_service(model, 2, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 1, 30000, 0, 30000 << 8);
-    check("one word over", model.window_capacity_ok(), 0);
+    write_service(model, 1, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 5000, 1000 << 8, 3000 << 8);
+    write_service(model, 2, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 43605, (8720 << 8) + 255,
+                  26163 << 8);
+    model.host_write(DISCOVERY_WINDOW, 10000);
+    model.host_write(DISCOVERY_LENGTH, 48600);
+    check("discovery disabled", model.window_capacity_limit(), WINDOW_FITS);
+    model.host_write(DISCOVERY, 32'h0000_0301);
+    check("exact fit", model.window_capacity_limit(), WINDOW_FITS);
+    model.host_write(DISCOVERY, 32'h0000_0201);
+    check("period 2", model.window_capacity_limit(), WINDOW_LIMIT_PERIOD);
     model.host_write(DISCOVERY, 32'h0000_0001);
-    check("period 0 counts nine windows", model.window_capacity_ok(), 0);
+    check("period 0 counts as 1", model.window_capacity_limit(), WINDOW_LIMIT_PERIOD);
+    model.host_write(DISCOVERY, 32'h0000_0301);
+    write_service(model, 1, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 5000, 1000 << 8,
+                  (3000 << 8) - 1);
+    check("maximum rate one step short", model.window_capacity_limit(), WINDOW_LIMIT_MAX_RATE);
+    write_service(model, 1, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 4999, 1000 << 8, 3000 << 8);
+    check("burst size one word short", model.window_capacity_limit(), WINDOW_LIMIT_BURST);
+    write_service(model, 1, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 5000, 1000 << 8, 3000 << 8);
+    write_service(model, 3, 2, TIER_BEST_EFFORT, POLICY_CH0, 1, 1, 1, 0, 1 << 8);
+    check("one fixed word over", model.window_capacity_limit(), WINDOW_LIMIT_CAPACITY);
+    model.host_write(DISCOVERY_LENGTH, 0);
+    check("no window", model.window_capacity_limit(), WINDOW_FITS);
+
+    // Six frames of window at word 10,000 touch seven, which two phases cannot span
+    for (int q = 10; q < 610; q++) begin
+      write_service(model, q, 3, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 8, 0, 0);
+    end
+    model.host_write(DISCOVERY_LENGTH, 291600);
+    model.host_write(DISCOVERY, 32'h0000_1001);
+    check("interval with 603 queues", model.shadow_interval(), 2);
+    check("seven frames at k = 2", model.window_capacity_limit(), WINDOW_LIMIT_SPAN);
   endtask
 
   // Put ONUs 1 and 2 on channel 0 with profile 0
@@ -1604,7 +1673,8 @@ module tb_model;
     case_deferral();
     case_requeue();
     case_ranging_result();
-    case_carry();
+    case_window_service();
+    case_service_interval();
     case_window_capacity();
     case_periodic_wrap();
     $finish;
