@@ -40,62 +40,109 @@ class elw_tb_measure;
     received_words[queue][frame] += words;
   endfunction
 
-  // Register a queue for the assured-rate target over every 8 frames
+  // Register a queue for the assured-rate target over every 8 frames. The rate is in words per
+  // frame with an 8-bit fraction, and the slack is one burst's overhead plus one word.
   function void add_assured(int unsigned queue, int unsigned words_per_frame,
-                            int unsigned overhead_words);
-    assured_target[queue] = words_per_frame;
+                            int unsigned overhead_words, int unsigned fraction = 0);
+    assured_target[queue] = (words_per_frame << 8) | (fraction & 8'hFF);
     assured_slack[queue]  = overhead_words + 1;
   endfunction
 
-  // Check every 8-frame window between two frames, both included
+  // Words a queue must receive over any 8 frames
+  function longint assured_need(int unsigned queue);
+    return ((8 * longint'(assured_target[queue]) + 255) >> 8) - longint'(assured_slack[queue]);
+  endfunction
+
+  function longint unsigned span_words(int unsigned queue, longint unsigned first);
+    longint unsigned sum;
+    sum = 0;
+    for (longint unsigned k = first; k < first + 8; k++) begin
+      if (received_words[queue].exists(k)) sum += received_words[queue][k];
+    end
+    return sum;
+  endfunction
+
+  // Check every 8-frame span of every assured queue between two frames, both included
   function void check_assured(longint unsigned first, longint unsigned last);
     int unsigned worst_queue;
+    longint unsigned worst_span;
     longint worst_margin;
-    int unsigned windows;
+    int unsigned spans;
+    int unsigned short_spans;
+    int unsigned short_queues;
     worst_margin = 64'h7FFF_FFFF_FFFF_FFFF;
-    windows = 0;
+    worst_queue = 0;
+    worst_span = first;
+    spans = 0;
+    short_spans = 0;
+    short_queues = 0;
     foreach (assured_target[q]) begin
       longint unsigned least;
+      longint unsigned least_span;
+      longint need;
+      int unsigned queue_spans;
+      int unsigned queue_short;
       least = '1;
+      least_span = first;
+      queue_spans = 0;
+      queue_short = 0;
+      need = assured_need(q);
+
+      // Sum each span and keep the least
       for (longint unsigned f = first; f + 7 <= last; f++) begin
         longint unsigned sum;
-        longint need;
-        sum = 0;
-        for (longint unsigned k = f; k < f + 8; k++) begin
-          if (received_words[q].exists(k)) sum += received_words[q][k];
+        sum = span_words(q, f);
+        queue_spans++;
+        if (longint'(sum) < need) queue_short++;
+        if (sum < least) begin
+          least = sum;
+          least_span = f;
         end
-        need = 8 * longint'(assured_target[q]) - longint'(assured_slack[q]);
-        windows++;
-        check(longint'(sum) >= need, $sformatf(
-              "assured queue %0d received %0d words in frames %0d to %0d, target %0d",
-              q,
-              sum,
-              f,
-              f + 7,
-              need
-              ));
-        if (longint'(sum) - need < worst_margin) begin
-          worst_margin = longint'(sum) - need;
-          worst_queue  = q;
-        end
-        if (sum < least) least = sum;
       end
+      if (queue_spans == 0) continue;
+      spans += queue_spans;
+      short_spans += queue_short;
+      if (queue_short > 0) short_queues++;
+      check(queue_short == 0, $sformatf(
+            "assured queue %0d: %0d of %0d spans short, least %0d words in frames %0d to %0d, target %0d",
+            q,
+            queue_short,
+            queue_spans,
+            least,
+            least_span,
+            least_span + 7,
+            need
+            ));
       if (!assured_quiet) begin
         info($sformatf(
-             "measure assured queue %0d: least %0d words in 8 frames, target %0d",
+             "measure assured queue %0d: least %0d words in frames %0d to %0d, target %0d",
              q,
              least,
-             8 * longint'(assured_target[q]) - longint'(assured_slack[q])
+             least_span,
+             least_span + 7,
+             need
              ));
       end
+      if (longint'(least) - need < worst_margin) begin
+        worst_margin = longint'(least) - need;
+        worst_queue  = q;
+        worst_span   = least_span;
+      end
     end
-    check(windows > 0, "assured rate measured over at least one 8-frame window");
-    if (windows > 0) begin
+    check(spans > 0, "assured rate measured over at least one 8-frame span");
+    if (spans > 0) begin
       info($sformatf(
-           "measure assured rate: %0d windows of 8 frames, smallest margin %0d words (queue %0d)",
-           windows,
+           "measure assured rate: %0d queues, %0d spans of 8 frames in frames %0d to %0d, %0d short in %0d queues, smallest margin %0d words (queue %0d, frames %0d to %0d)",
+           assured_target.size(),
+           spans,
+           first,
+           last,
+           short_spans,
+           short_queues,
            worst_margin,
-           worst_queue
+           worst_queue,
+           worst_span,
+           worst_span + 7
            ));
     end
   endfunction

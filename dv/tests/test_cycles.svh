@@ -6,13 +6,9 @@
 // frame_start_o is seen high to the first edge at which m_grant_tvalid_o shows the header of the
 // normal map built at that tick. It includes the tick synchronizer, the table swap cycle and the
 // seal, so it bounds DBA plus placement from above.
-//
-// Each map holds at most 511 grant records here, not 512. The budget sets one slot aside per gap
-// for a split, and a frame with one gap and no reserved items leaves 511 slots, while the last gap
-// never splits.
 task automatic test_cycles();
   localparam int unsigned MEASURED_FRAMES = 12;
-  localparam int unsigned SLOT_LIMIT = MAX_GRANTS - 1;
+  localparam int unsigned SLOT_LIMIT = MAX_GRANTS;
   localparam int unsigned ONUS = 64;
   localparam int unsigned QUEUES_PER_ONU = NUM_QUEUES / ONUS;
   bit [1:0] channels;
@@ -30,7 +26,7 @@ task automatic test_cycles();
   reg_write(REG_REPORT_POLL, {16'd8, 8'd0, 8'd4});
 
   // Sixty-four ONUs of 16 queues, half of them on each channel, so each channel has 512 queues
-  // for its 511 slots. Host EqD writes take effect eight per frame and block each ONU for its
+  // for its 512 slots. Host EqD writes take effect eight per frame and block each ONU for its
   // frame, so few ONUs let the maps reach the slot limit once the writes are through.
   for (int o = 0; o < ONUS; o++) begin
     channels = (NUM_CHANNELS == 1 || o % 2 == 0) ? 2'b01 : 2'b10;
