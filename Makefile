@@ -93,12 +93,24 @@ top-test: $(TOP_DIR)/sim
 test:
 	@BUILD_DIR=$(BUILD_DIR) dv/bin/regress
 
-# Measure the assured-rate target over more than 64 frames on both builds
+# Measure the assured-rate target over 64 frames on both builds: mixed queues, all 1,024 queues at
+# their least burst size, and discovery windows of every cadence, as period:frames:offset
+ASSURED_SEED ?= 11
+ASSURED_FRAMES ?= 64
+ASSURED_WINDOWS ?= 3:1:10000 5:2:10000 7:6:0 9:6:10000 16:2:0 16:1:0
+assured_run = $(MAKE) --no-print-directory top-test TEST=$(1) BUILD=$$build SEED=$(ASSURED_SEED) \
+	PLUSARGS="$(2) +verilator+rand+reset+2 +verilator+seed+$(ASSURED_SEED)" > /dev/null || status=1; \
+	echo "assured $$build $(1) $(2): $$(grep -h 'measure assured rate' $(BUILD_DIR)/top_$${build}_$(call test_group,$(1))/$(1).log \
+	  | sed 's/^\[[0-9]*\] //'; grep -hE '^[0-9]+ passed' $(BUILD_DIR)/top_$${build}_$(call test_group,$(1))/$(1).log)"
 assured:
 	@status=0; \
 	for build in $(BUILDS); do \
-	  $(MAKE) --no-print-directory top-test TEST=assured BUILD=$$build SEED=11 \
-	    PLUSARGS="+verilator+rand+reset+2 +verilator+seed+11" || status=1; \
+	  $(call assured_run,assured,); \
+	  $(call assured_run,assured_all,+frames=$(ASSURED_FRAMES)); \
+	  for window in $(ASSURED_WINDOWS); do \
+	    set -- $$(echo $$window | tr ':' ' '); \
+	    $(call assured_run,window_assured,+window_period=$$1 +window_frames=$$2 +window_offset=$$3 +window_after=$(ASSURED_FRAMES)); \
+	  done; \
 	done; \
 	exit $$status
 

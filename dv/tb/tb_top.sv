@@ -566,8 +566,10 @@ module tb_top
   `include "test_fixed_credit.svh"
   `include "test_cycles.svh"
   `include "test_service_burst.svh"
+  `include "test_map_full.svh"
   `include "test_windows.svh"
   `include "test_ranging.svh"
+  `include "test_window_assured.svh"
   `include "test_commit_frame.svh"
   `include "test_commit_wrap.svh"
 
@@ -641,6 +643,7 @@ module tb_top
       "fixed_credit": test_fixed_credit();
       "cycles": test_cycles();
       "service_burst": test_service_burst();
+      "map_full": test_map_full();
 `endif
 `ifdef ELW_TESTS_COOP
       "coop": test_coop();
