@@ -42,8 +42,9 @@ task automatic test_load();
     next_entry[home]++;
   end
 
-  // Discovery windows every fourth frame, clear of the fixed entries
-  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd4, 7'd0, 1'b1});
+  // Discovery windows every fifth frame, clear of the fixed entries. The single build serves its
+  // 1,024 queues every fourth frame, and the capacity check then refuses a shorter period.
+  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd5, 7'd0, 1'b1});
   reg_write(REG_DISCOVERY_WINDOW, 32'd46_000);
   reg_write(REG_DISCOVERY_LENGTH, 32'd1500);
 

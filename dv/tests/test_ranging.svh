@@ -298,6 +298,13 @@ task automatic test_window_sequence();
   int unsigned expected_windows;
 
   setup_basic();
+
+  // Give the assured queues of ONUs 4 to 7 the maximum rate and burst size that windows over three
+  // frames need
+  for (int o = 4; o < 8; o++) begin
+    add_queue(2 * o, o, TIER_NON_ASSURED, policy_of(channels_of(o), 2 * o), 16, 0, 2100, 300, 1200,
+              3000);
+  end
   reg_write(REG_DISCOVERY_WINDOW, OFFSET);
   reg_write(REG_DISCOVERY_LENGTH, LENGTH);
   reg_write(REG_RANGING_WINDOW, {16'(WORDS_PER_FRAME), 16'(OFFSET)});

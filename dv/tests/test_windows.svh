@@ -345,6 +345,12 @@ endtask
 task automatic test_discovery_spread();
   longint unsigned first_frame;
   window_population();
+
+  // Give the assured queues the maximum rate and burst size that windows over two frames need
+  for (int o = 0; o < 6; o++) begin
+    add_queue(2 * o, o, TIER_NON_ASSURED, policy_of(channels_of(o), 2 * o), 16, (o == 0) ? 200 : 0,
+              1500, 300, (o == 0) ? 1100 : 900, 3000);
+  end
   add_periodic(0, 0, PERIODIC_FRONTHAUL, 100, 19, 4000, 800);
   add_periodic(0, 1, PERIODIC_FIXED, 0, 0, 35_000, 200);
   reg_write(REG_DISCOVERY, {13'd0, 3'd2, 8'd8, 7'd0, 1'b1});
