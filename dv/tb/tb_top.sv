@@ -596,8 +596,10 @@ module tb_top
   `include "test_fixed_credit.svh"
   `include "test_cycles.svh"
   `include "test_service_burst.svh"
+  `include "test_map_full.svh"
   `include "test_windows.svh"
   `include "test_ranging.svh"
+  `include "test_window_assured.svh"
   `include "test_commit_frame.svh"
   `include "test_commit_wrap.svh"
   `include "test_commit_restart.svh"
@@ -620,6 +622,7 @@ module tb_top
       "fixed_credit": test_fixed_credit();
       "cycles": test_cycles();
       "service_burst": test_service_burst();
+      "map_full": test_map_full();
       "coop": test_coop();
       "coop_latency": test_coop_latency();
       "coop_rate": test_coop_rate();

@@ -365,111 +365,6 @@ task automatic test_ranging_reenable();
   expect_strobes();
 endtask
 
-// Assured queues near the capacity check, under two-frame discovery windows every fourth frame
-task automatic test_window_assured();
-  localparam int unsigned OFFSET = 10_000;
-  localparam int unsigned LENGTH = 2 * WORDS_PER_FRAME;
-  localparam int unsigned PERIOD = 4;
-  localparam int unsigned ASSURED = 3_900;
-  localparam int unsigned FIXED = 400;
-  localparam int unsigned FIXED_OFFSET = 5_000;
-  localparam int unsigned MEASURED_FRAMES = 48;
-  localparam int unsigned LONGEST_FITTING = 97_333;
-  int unsigned onu;
-  int unsigned fixed_queue[TB_CHANNELS];
-  channel_policy_e policy;
-  longint unsigned first;
-  longint unsigned last;
-  window_span_t list[$];
-  bit spaced;
-
-  setup_profiles();
-  reg_write(REG_REPORT_POLL, {16'd16, 8'd0, 8'd2});
-
-  // Per channel, S = 3 * 3,900 + 400 = 12,100 words and 8 * S + 3 * 97,200 = 388,400, which
-  // leaves 400 words under the 388,800 of the capacity check
-  for (int c = 0; c < NUM_CHANNELS; c++) begin
-    policy = (c == 0) ? POLICY_CH0 : POLICY_CH1;
-    for (int k = 0; k < 3; k++) begin
-      onu = 8 * c + k;
-      add_random_onu(onu, k, 2'(1 << c));
-      add_queue(4 * onu, onu, TIER_NON_ASSURED, policy, 16, 0, ASSURED, ASSURED, ASSURED, 0, 1);
-      env.measure.add_assured(4 * onu, ASSURED, env.tables.overhead_shadow(k));
-    end
-    onu = 8 * c + 3;
-    fixed_queue[c] = 4 * onu;
-    add_random_onu(onu, 3, 2'(1 << c));
-    add_queue(4 * onu, onu, TIER_NON_ASSURED, policy, 16, FIXED, FIXED, 0, FIXED, 0, 1);
-    add_periodic(c, 0, PERIODIC_FIXED, 4 * onu, onu, FIXED_OFFSET, FIXED);
-    for (int k = 4; k < 6; k++) begin
-      onu = 8 * c + k;
-      add_random_onu(onu, k % 4, 2'(1 << c));
-      add_queue(4 * onu, onu, TIER_BEST_EFFORT, policy, 50, 0, 20_000, 0, 20_000, 0, 1);
-    end
-  end
-  reg_write(REG_DISCOVERY, ranging_discovery_word(1, PERIOD, 0));
-  reg_write(REG_DISCOVERY_WINDOW, OFFSET);
-  reg_write(REG_DISCOVERY_LENGTH, LENGTH);
-  ranging_commit(1);
-  set_enable(1);
-
-  // Measure from the first window on
-  ranging_wait_windows(0, 1, -1, 1, BOOKING_HORIZON + env.tables.map_lead + 4);
-  ranging_list(0, 1, -1, list);
-  if (list.size() == 0) return;
-  first = list[0].frame;
-  info($sformatf(
-       "window_assured: windows in service from frame %0d, measuring %0d frames",
-       first,
-       MEASURED_FRAMES
-       ));
-  ranging_run_to(first + MEASURED_FRAMES + 1);
-  last = current_frame - 2;
-  env.measure.check_assured(first, last);
-  check(last + 1 >= first + MEASURED_FRAMES, $sformatf(
-        "assured rate measured over frames %0d to %0d", first, last));
-
-  // Check the cadence and shape of the windows and the suspended fixed entry on every channel
-  for (int c = 0; c < NUM_CHANNELS; c++) begin
-    ranging_list(c, 1, -1, list);
-    spaced = 1;
-    foreach (list[i]) begin
-      if (i > 0 && list[i].frame != list[i-1].frame + PERIOD) spaced = 0;
-      check(list[i].first % FRAME_WORDS == OFFSET && list[i].stop - list[i].first == LENGTH,
-            $sformatf(
-            "channel %0d window of frame %0d at word %0d, %0d words",
-            c,
-            list[i].frame,
-            list[i].first % FRAME_WORDS,
-            list[i].stop - list[i].first
-            ));
-    end
-    check(spaced, $sformatf("channel %0d windows every %0d frames", c, PERIOD));
-    check(list.size() >= MEASURED_FRAMES / PERIOD, $sformatf(
-          "channel %0d sent %0d discovery windows", c, list.size()));
-    check(window_event_seen(EVT_ITEM_SUSPENDED, fixed_queue[c], c), $sformatf(
-          "EVT_ITEM_SUSPENDED for the fixed queue %0d on channel %0d", fixed_queue[c], c));
-  end
-
-  // Refuse a cadence and a length just past the capacity check, then take the longest that fits
-  info("window_assured: commits past the capacity check are refused");
-  reg_write(REG_DISCOVERY, ranging_discovery_word(1, 3, 0));
-  ranging_commit(0);
-  reg_write(REG_DISCOVERY, ranging_discovery_word(1, PERIOD, 0));
-  reg_write(REG_DISCOVERY_LENGTH, LONGEST_FITTING + 1);
-  ranging_commit(0);
-  window_run(1);
-  check(window_event_count(EVT_COMMIT_REFUSED, COMMIT_WINDOW_CAPACITY) == 2,
-        "EVT_COMMIT_REFUSED raised twice with WINDOW_CAPACITY");
-  reg_write(REG_DISCOVERY_LENGTH, LONGEST_FITTING);
-  ranging_commit(1);
-  window_run(env.tables.map_lead + 2);
-
-  window_expect_model();
-  expect_outcomes(MEASURED_FRAMES * NUM_CHANNELS);
-  expect_strobes();
-endtask
-
 // Windows back to back, a commit during a window, and discovery disabled under planned windows
 task automatic test_window_sequence();
   localparam int unsigned OFFSET = 30_000;
@@ -486,6 +381,13 @@ task automatic test_window_sequence();
   int unsigned expected_windows;
 
   setup_basic();
+
+  // Give the assured queues of ONUs 4 to 7 the maximum rate and burst size that windows over three
+  // frames need
+  for (int o = 4; o < 8; o++) begin
+    add_queue(2 * o, o, TIER_NON_ASSURED, policy_of(channels_of(o), 2 * o), 16, 0, 2100, 300, 1200,
+              3000);
+  end
   reg_write(REG_DISCOVERY_WINDOW, OFFSET);
   reg_write(REG_DISCOVERY_LENGTH, LENGTH);
   reg_write(REG_RANGING_WINDOW, {16'(WORDS_PER_FRAME), 16'(OFFSET)});
