@@ -125,11 +125,15 @@ yet says so.
        starts at queue 0.
      - high
      - The assured pass starts where the previous one ran out of capacity
-       or slots, and refunds return assured allowance.
-     - unit-dba (tight slots move the assured start pointer); top
-       ``assured_all`` (1,024 backlogged assured queues on both builds). No
-       queue is starved, but the uneven spacing of the rotating pointer
-       misses the assured-rate target by up to 27 words, a listed known issue
+       or slots, and refunds return assured allowance. The rotating start
+       pointer alone served queues every 2 or 3 frames, which missed the
+       assured-rate target by up to 27 words. Queues are now served on a
+       constant service interval chosen by the commit checks, so that every
+       queue of a phase finds a grant record.
+     - unit-dba (tight slots move the assured start pointer, service
+       interval); top ``assured_all`` (1,024 backlogged assured queues whose
+       maximum rate and burst size equal their assured rate, every 8-frame
+       span measured, on both builds)
    * - S3
      - A map declared lost has its last beat accepted after the tick. The
        framer holds a complete map, but the receiver control has no records
@@ -228,10 +232,17 @@ yet says so.
      - A 77,760-word discovery window quiets a whole frame, and a queue with a
        4,000-word cap gets 28,000 of 32,000 assured words over 8 frames.
      - high
-     - Assured words lost under a slice carry past the cap for 8 frames, and
-       the commit check refuses a discovery length and cadence that leaves
-       too little capacity. A shortfall under a slice does not move the
-       assured start pointer, and no build spills into a frame with a slice,
-       so the same queues wait at every window and are repaid in time.
-     - unit-dba and unit-sla (carry, ``WINDOW_CAPACITY``); top
-       ``window_assured`` on both builds
+     - Assured queues are served on a service interval of 1, 2, 4 or 8
+       frames, each in the frames of its phase, with caps of the interval
+       times the burst size. A queue whose service frames fall under a
+       slice is served their words in advance at its last service before
+       the window and pays them again at its first service after it, so
+       every 8-frame span holds its services. The commit check refuses a
+       discovery length and cadence, or an assured queue's rate and burst
+       size, for which this cannot hold. The first fix, a carry of the
+       words lost under a slice, met the target only when the window period
+       divided 8 and let the carry climb, and was replaced.
+     - unit-dba and unit-sla (service interval, advance service,
+       ``WINDOW_CAPACITY``); top ``window_assured`` with window periods of
+       3, 5, 7, 9 and 16 frames, and ``assured_all``
+       at 1,024 queues

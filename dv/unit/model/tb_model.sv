@@ -1015,8 +1015,8 @@ module tb_model;
     end
   endtask
 
-  // Toggling enable between ticks keeps building 103, while a disabled tick restarts at R + L and
-  // restarts the discovery cadence
+  // Toggling enable between ticks keeps building 103, while a disabled tick restarts at R + L,
+  // forgets the planned windows and restarts the discovery cadence
   task automatic case_enable_toggle();
     elw_model model;
     window_t  window;
@@ -1039,7 +1039,7 @@ module tb_model;
     model.frame_tick(103);
     check("built after a disabled tick", model.last_built_frame(), 105);
     model.planned_window(0, 118, window);
-    check("window of 118 kept, since only a restart forgets plans", window.valid, 1);
+    check("window of 118 forgotten by the build that restarts the count", window.valid, 0);
     model.planned_window(0, 121, window);
     check("121 is a discovery frame", window.valid && window.discovery, 1);
   endtask

@@ -34,26 +34,31 @@ arrives. The core runs at 575 MHz and the PHY word clock at 388.8 MHz
 
 - Single build (one channel) and dual build (two channels with bonded
   accounting), chosen by `NUM_CHANNELS`.
-- Tiered allocation: fixed grants from a periodic table, assured service
-  with fractional allowance, weighted deficit round robin over non-assured and
-  best-effort tiers, token buckets with a separate fixed credit, poll grants
-  for idle queues.
+- Tiered allocation: fixed grants from a periodic table, assured service on
+  a service interval of 1, 2, 4 or 8 frames chosen at commit so that every
+  queue of a phase finds a grant record, weighted deficit round robin over
+  non-assured and best-effort tiers, token buckets with a separate fixed
+  credit, poll grants for idle queues.
 - Placement on the receiver timeline with guard, preamble, delimiter and
   drift margin from four burst profiles, appends to fixed grants, splits at
-  any word, bursts that span frame boundaries.
+  any word, bursts that span frame boundaries, and up to 512 grant records
+  per map and channel.
 - Map emission with a deadline, an abort record and a fallback map, and
   refunds of dropped grants.
 - Word-exact receiver strobes, delimiter windows, residual tracking and EqD
   updates.
 - Ranging in service: discovery and directed ranging windows of up to six
-  frames, planned 16 frames ahead, deferred around fronthaul regions up to a
-  maximum and then forced, kept as quiet slices of every frame they cover.
-  Periodic occurrences under a slice are suspended and blocked at admission,
-  a directed ranging request is re-queued after a fallback or lost map, and
-  assured service lost under a slice is carried for 8 frames.
+  frames, planned 16 frames ahead on the tables in force at each planned
+  frame, deferred around fronthaul regions up to a maximum and then forced,
+  kept as quiet slices of every frame they cover. Periodic occurrences under
+  a slice are suspended and blocked at admission, and a directed ranging
+  request is re-queued after a fallback or lost map. Assured queues whose
+  service frames fall under a slice are served those words in advance and
+  repaid after the window.
 - Cooperative fronthaul admission: deadline conversion from time of day,
   bookings in periodic fronthaul regions within a 16-frame horizon, a credit
-  mirror per fronthaul queue, and a verdict with its reason.
+  mirror per fronthaul queue, and a verdict with its reason. Requests in
+  flight when the blocked bits change are refused with `BLOCKING_CHANGED`.
 - Shadow and active tables checked on commit and put in force together at
   frame `E`, the first frame that is neither planned nor open for booking,
   with the build before `E` taking its head items of `E` from the new tables.
@@ -68,41 +73,52 @@ cover them. Software uses `include/elw_regs.h`.
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL, one module per file, with `elw_single.f` and `elw_dual.f` file lists |
-| `dv/tb/` | top-level testbench, behavioral models of the outside devices, reference model |
+| `dv/tb/` | top-level testbench, behavioral models of the outside devices, reference model, cover points |
 | `dv/unit/` | unit testbenches |
-| `dv/tests/` | top-level test list |
-| `doc/` | specification and design documents |
-| `include/` | register header |
+| `dv/tests/` | top-level tests, the test list and the known-issue list |
+| `dv/formal/` | SymbiYosys proofs, property checkers bound into the simulations, planted faults of the proofs |
+| `dv/gate/` | gate-level bench of the synthesized netlist |
 | `dv/mutants/` | table of deliberate test bugs and the scripts that draw and run them |
 | `dv/macro/` | behavioral models of the ASAP7 fake macros |
+| `doc/` | specification and design documents |
+| `include/` | register header |
 | `syn/` | synthesis, timing and layout scripts, described in `syn/README.md` |
 
 ## Build and test
 
-You need Verilator 5.052, slang and Yosys with `read_slang`. The test command
-is
+You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with
+`read_slang`, SymbiYosys and eqy. The test command is
 
 ```
-make lint test elab
+bash .ci/run
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds. `make test`
-runs every unit testbench and every top-level test in `dv/tests/tests.txt` and
-ends with a `N passed, N failed` line. A top-level test listed in
-`dv/tests/known.txt` is a known issue, reported but not counted as a failure.
-The top-level tests fall into three groups, base, `coop*` and the window,
-ranging and commit tests, and each build has one simulation per group in
-`build/top_<build>_<group>`, because the compile time of the testbench grows
-faster than the number of tests in it. `make top-test TEST=<name>
-BUILD=<build>` picks the group from the test name.
-`make elab` elaborates both builds in Yosys and fails on a latch, a
-combinational loop, an undriven or a multiply driven net. CI also runs
-`make mutants`, which needs eqy.
+It runs `make lint test coverage elab formal mutants`, and stops at the
+first target that fails.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make test` | every unit testbench and every top-level test in `dv/tests/tests.txt`, ending with a `N passed, N failed` line |
+| `make coverage` | merges the line, branch and cover-point data of the runs of `make test`, and fails below 90% of the RTL's lines or branches or on a missed cover point |
+| `make elab` | elaborates both builds in Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make formal` | the bounded SymbiYosys proofs of `dv/formal` at 8 queues and 16 grants |
+| `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its unit test |
+
+A top-level test listed in `dv/tests/known.txt` is a known issue, reported
+but not counted as a failure, and a cover point listed there with its reason
+is reported as known. Each build has one top-level simulation,
+`build/top_single` and `build/top_dual`, that holds every test as a method of
+one testbench class. Every simulation is built with coverage on, so
+`make coverage` reads the runs that `make test` made. `make top-test
+TEST=<name> BUILD=<build>` runs one test.
 
 Longer runs sit behind their own targets: `make assured`, `make cycles`,
-`make coop` and `make proof` for the targets below, and `make synth`,
-`make synth-unit UNIT=<module>` and `make synth-check` for synthesis and
-timing on ASAP7.
+`make coop` and `make proof` for the targets below, `make formal-faults` for
+the planted faults of the proofs, and `make synth`, `make synth-unit
+UNIT=<module>`, `make synth-check`, `make synth-reduced`, `make
+reduced-test`, `make gate-reset`, `make gate-smoke` and `make pnr` for
+synthesis, timing, layout and the gate-level checks on ASAP7.
 
 ## Results
 

@@ -43,21 +43,27 @@ earlier table entry. Unused columns of the last macro are written as zero.
 | 1R1W 36 x 256 | 1 / 2 | ONU totals (plc) | `fakeregfile_128x64` | 2 x 1 |
 | 1R1W 32 x 256 | 1 / 1 | ONU counters (evt) | `fakeregfile_128x64` | 2 x 1 |
 | 1R1W 26 x 256, 18 x 256 | 2 / 4 | filter state and EqD table (rng) | `fakeregfile_128x64` | 2 x 1 |
-| 1R1W 64 x 64, 40 x 64, 42 x 32 | 6 / 11 | region descriptors (cts), event FIFO (evt), plans (rng) | flops | |
+| 1R1W 60 x 64 | 4 / 8 | region descriptors (cts), on macros through `ON_MACROS` although under 4,096 bits | `fakeregfile_64x64` | 1 x 1 |
+| 1R1W 40 x 64, 42 x 32 | 2 / 3 | event FIFO (evt), plans (rng) | flops | |
 
 The macro view reproduces the plain view exactly. Read data appears one cycle
 after the request and holds until the next read, although the macro output is
 only defined in the cycle after a read. A two-port read of the word written in
 the same cycle returns the old word. To get this without relying on the
 register file's behaviour when a read and a write meet on one word, each write
-is held in a one-word buffer for a cycle before it reaches the macros. A read
-of the buffered word is answered from the buffer and never reaches a macro.
-This address compare sits on the macro read enable.
+is held in a one-word buffer for a cycle before it reaches the macros. Every
+macro is enabled in every cycle, so no read enable waits on the request or on
+the buffer's address compare. The compare, the read flag and a copy of the
+buffered word are registered, and the output select picks the buffered word
+or the macro's word from those registers. A one-port tile steers a write to
+its row through the write enable alone. The read address still reaches every
+macro of a tiled RAM on one net from the user's logic, because a registered
+address per macro row would add a read cycle for every user.
 
 The behavioral models of the macros are in `dv/macro/`. The platform's Verilog
 views are not simulation models. The models drive read data for one cycle
-only, make it unknown otherwise, and flag a read and a write of one word on the
-same edge of a register file.
+only and make it unknown otherwise, also when a read and a write of a
+register file meet on one word, which the tiles never use.
 
 ## Targets
 
