@@ -21,10 +21,13 @@ task automatic test_load();
     for (int k = 0; k < 4; k++) begin
       queue = 4 * o + k;
       tier  = (k < 2) ? TIER_NON_ASSURED : TIER_BEST_EFFORT;
-      if (k == 0 && o < fixed_onus) begin
+
+      // Rotate the assured queue within each ONU, so the assured words spread over the phases
+      // of the service interval, which follow the queue index
+      if (k == o % 4 && o < fixed_onus) begin
         add_queue(queue, o, tier, policy_of(channels, queue), 1 + $urandom_range(254, 0), 120, 1024,
                   20, 400, 0, 1);
-      end else if (k == 0) begin
+      end else if (k == o % 4) begin
         add_queue(queue, o, tier, policy_of(channels, queue), 1 + $urandom_range(254, 0), 0, 1024,
                   30, 400, 0, 1);
       end else begin
@@ -38,7 +41,7 @@ task automatic test_load();
   for (int o = 0; o < fixed_onus; o++) begin
     channels = channels_of(o);
     home = (channels == 2'b10) ? 1 : 0;
-    add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o, o, 1000 + 1900 * o, 120);
+    add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o + o % 4, o, 1000 + 1900 * o, 120);
     next_entry[home]++;
   end
 

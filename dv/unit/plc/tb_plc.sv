@@ -1513,6 +1513,9 @@ module tb_plc;
     $display("test: sweep longer than MAX_GRANTS records");
     new_phase();
     window_rate = 0;
+
+    // Block no ONU, because the hand-made sweep does not skip blocked ONUs as the allocator does
+    blocked_per_mille = 0;
     for (int o = 0; o < 140; o++) begin
       onu_active[o] = '{active: 1'b1, channels: 2'b01, profile: profile_t'(o)};
       onu_shadow[o] = onu_active[o];
@@ -1545,6 +1548,7 @@ module tb_plc;
     refunds_any_order = 0;
     score(model.refunds.size() == 18, "records past MAX_GRANTS are refunded");
     window_rate = 30;
+    blocked_per_mille = 10;
     new_phase();
     random_onus(90, 85);
   endtask
@@ -1554,6 +1558,7 @@ module tb_plc;
     $display("test: map of exactly MAX_GRANTS grant records");
     new_phase();
     window_rate = 0;
+    blocked_per_mille = 0;
     for (int o = 0; o < MAX_GRANTS / QUEUES_PER_ONU; o++) begin
       onu_active[o] = '{active: 1'b1, channels: 2'b01, profile: profile_t'(o)};
       onu_shadow[o] = onu_active[o];
@@ -1571,6 +1576,7 @@ module tb_plc;
     score(seen_records.size() == MAX_GRANTS && model.refunds.size() == 0, $sformatf(
           "map of %0d records with %0d refunds", seen_records.size(), model.refunds.size()));
     window_rate = 30;
+    blocked_per_mille = 10;
     new_phase();
     random_onus(90, 85);
   endtask
