@@ -455,7 +455,7 @@ task automatic test_window_slots();
   localparam int unsigned OFFSET = 40_000;
   localparam int unsigned LENGTH = 4 * WORDS_PER_FRAME;
   localparam int unsigned PERIOD = 8;
-  localparam int unsigned SLOT_LIMIT = MAX_GRANTS - 1;
+  localparam int unsigned SLOT_LIMIT = MAX_GRANTS;
   bit [1:0] channels;
   int unsigned queue;
   longint unsigned window_frame;
