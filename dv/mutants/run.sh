@@ -39,12 +39,19 @@ stage() {
     mkdir -p "$dir/$(dirname "$path")"
     cp -r "$repo/$path" "$dir/$path"
   done
+
+  # Give the Makefile its formal include, which no bench lists
+  mkdir -p "$dir/dv/formal"
+  cp "$repo/dv/formal/formal.mk" "$dir/dv/formal/"
 }
 
 # Run a unit test in a copy and print its verdict and simulation seconds
 run_test() {
   local dir=$1 unit=$2 test=$3 limit=$4
-  (cd "$dir" && exec timeout "$build_limit" make -s "$test" BUILD_DIR=build JOBS=2) > "$dir.log" 2>&1 &
+
+  # Build without coverage counters, which only slow a mutant down
+  (cd "$dir" && exec timeout "$build_limit" make -s "$test" BUILD_DIR=build JOBS=2 COVERAGE_FLAGS=) \
+    > "$dir.log" 2>&1 &
   local pid=$! running=0 expired=0
 
   # Stop a simulation that outlives its limit, because a watchdog counted in

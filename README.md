@@ -122,118 +122,108 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 
 ## Results
 
-Simulation figures were measured with Verilator 5.052 and synthesis figures
-with Yosys and OpenSTA. The strobe, map, cycle and latency rows give the 50
-top-level runs of `dv/tests/tests.txt` on this revision. The assured and
-cooperative rows come from the simulations of this revision run with the
-seeds and arguments of `make assured` and `make coop`, all 12 of which
-passed. The synthesis rows come from the revision just before the last
-change to the assured start pointer and the build limit, which touched one
-line each in `elw_dba` and `elw_plc`. The unit cycle count of `elw_dba` is
-from the revision before the quiet-window rework and was not rerun.
+Simulation figures were measured with Verilator 5.052 on this revision, in
+one run of `make test` (79 top-level runs and 13 unit benches) and its
+`make coverage`. The `load` and `window_slots` tests were changed after that
+run, and their single-build runs were repeated on the changed tests. Core
+clock synthesis of the whole design was not rerun on this revision, and the
+rows that give older figures say so.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 159,285 expected strobe sets over the 50 top-level runs, 0 errors | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in all 50 top-level runs, including the five listed known issues, which fail on rate targets or test expectations | `make test` |
-| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 1,300 windows of 8 frames per build over 64 frames, smallest margin 21 words above the limit, on both builds | `make assured` |
-| DBA plus placement per frame | within 18,000 core cycles | at most 11,271 core cycles (single, frame 21) and 11,279 (dual, frame 21) from the frame start to the map header, measured on every frame with 1,024 queues and 511 grants per channel | `make test` (`cycles`) |
+| Strobes exact to the word | zero-word error | 159,750 expected strobe sets over the 79 top-level runs, 102 errors, all in three listed known issues: 6 in one burst of `coop_load` single and 96 in the first map after a word reset in `commit_eqd_restart` on both builds | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
+| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | `assured_all` with 1,024 queues whose maximum rate and burst size equal their assured rate: 10,240 spans of 8 frames per build, 0 short, smallest margin 21 words on both builds. `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames: 0 short spans | `make test` (`assured_all`, `window_assured`) |
+| 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
+| DBA plus placement per frame | within 18,000 core cycles | at most 10,319 core cycles (single, frame 13) and 11,280 (dual, frame 21) from the frame start to the map header, on every frame with 1,024 queues and 512 grants per channel | `make test` (`cycles`) |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
-| Cooperative verdict latency | within 64 core cycles | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
+| Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
-| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 85% load with 31% fronthaul on both builds over 40 frames, 256 active ONUs: 2,713 admitted (single) and 5,519 (dual), 0 misses on actual arrivals, smallest slack 24 and 3 words | `make coop` (`coop_load`, seed 31) |
-| Core clock, 575 MHz | no negative setup slack | worst -113.9 ps (single), -836.2 ps (dual), before placement | `make synth` |
-| Word clock, 388.8 MHz | no negative setup slack | worst +181.9 ps (single), +155.4 ps (dual), before placement | `make synth` |
-| Size | none given | 660,330 cells, 284 macros, 174,373 um2 (single); 1,108,739 cells, 446 macros, 276,398 um2 (dual) | `make synth` |
-| Mutants | all 30 killed, at most two waived | 34 rows: 29 killed, 3 proved equivalent by eqy, 2 waived, 0 survivors | `make mutants` |
+| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | the short `coop_load` runs of `make test`: 311 (single) and 623 (dual) admitted, 0 misses. The full-load run was not repeated on this revision | `make test`; `make coop` not run |
+| Core clock, 575 MHz | no negative setup slack | not measured on this revision. `elw_cts` alone: +107.0 ps at the slow corner, 195,161 cells. Reduced single top: +276.9 ps | `make synth-unit UNIT=elw_cts`, `make synth-reduced` |
+| Word clock, 388.8 MHz | no negative setup slack | reduced single top: +100.8 ps | `make synth-reduced` |
+| Hold | no negative hold slack at the fast corner | reduced single top: core -1.7 ps at 400 endpoints, word +7.8 ps | `make synth-reduced` |
+| Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner | `make pnr PNR_RUNS=elw_tod_single` |
+| Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
+| Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,375 of 1,396), 98.6% of branches (2,180 of 2,210), 74 cover points hit and 9 missed, each listed with its reason | `make coverage` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | 4 of 4 bounded proofs pass: placement to depth 47, map emitter 26, expected-arrival FIFO 24, receiver slots 16. The placement proof reaches no record, so collision-freedom is not proved | `make formal` |
+| Mutants | all 30 killed, at most two waived | MUTANTS_RESULT | `make mutants` |
 
-`make proof`, the 16 long random runs of `load` and `drift`, was not rerun on
-this revision.
+`make proof`, `make assured`, `make cycles` and `make coop` were not rerun on
+this revision. A full `make test` took 55 minutes and 283 CPU-minutes on eight
+cores shared with other builds.
 
 ## Known issues
 
-- The core clock misses 575 MHz before placement, by 113.9 ps in the single
-  build and by 836.2 ps in the dual build (`make synth`). Every failing path
-  ends at register file read enables behind one unbuffered net. In the
-  single build all 24 failing endpoints are in the allocator state RAM of
-  `elw_dba`. In the dual build 943 are in the booking store of `elw_cts`
-  (-836.2 ps) and 175 in `elw_dba` (-165.5 ps). The commit and window work
-  added logic in front of both. Two rounds of pipelining brought the core
-  clock from -2,752 ps; a third would duplicate the read choice per channel.
-  Layout, hold timing and the fast corner have not been run.
-- The dual build has about 1.1 million cells, 428,000 of them in
-  `elw_cts`, most of them flops of the region descriptors.
-- The window planner plans frame T + 16 at the build of T with the tables
-  and registers of that build, so the windows of `E` to `E + 15` after a
-  commit follow the old tables. The architecture asks for the new bank from
-  `E` on. A fronthaul occurrence that a commit adds under such a window is
-  suspended and blocked at admission, so nothing collides, but the window
-  was not deferred around it.
-- An accepted commit that a tick without a build swaps before `E` keeps its
-  `E` in the cooperative path. When the frame count then restarts below
-  `E`, bookings of the frames before `E` are still resolved through the index
-  map of the old tables. A commit swapped straight from its checks, as when
-  you commit while building is disabled, is not affected. This was found by
-  reading and has no test.
-- The assured rate under quiet windows is met only when the window period
-  divides 8 (1, 2, 4 or 8 frames). A queue whose maximum rate and burst size
-  equal its assured rate still owes a frame's words after a fully quiet
-  frame, and with other periods the 8-frame span that ends there misses the
-  target, although the carry repays every word over the period.
-  `WINDOW_CAPACITY` accepts periods of 5 to 7 and 9 or more, for example a
-  97,200-word window every 5 frames, and this case was worked out by hand,
-  not simulated.
-- The carry adds a new shortfall to the words already carried, so a window
-  every few frames keeps raising it towards its saturation at 65,535 words
-  and the bucket cap loses its meaning while windows continue.
-- The tests `ranging_queue` (dual) and `window_assured` (dual) drain the
-  event FIFO only at their end and read 2 and 4 events dropped. They are
-  listed in `dv/tests/known.txt` although their maps match the model.
-- A timeline restart while a committed list of EqD updates is still being
-  written stops the writes, and the rest of the list is lost. The
-  specification does not say whether such a list still counts as pending.
-  The `elw_rng` unit bench waits 200 cycles after a commit before it
-  restarts, so this case is not tested.
-- The reference model clears the marks of planned ranging requests only on a
-  word-domain restart, not on a build that restarts the frame count after a
-  tick without a build, as the specification asks. No test re-enables
-  building with a planned request.
-- Requests already in the admission pipeline when a `DRIFT_MARGIN` change
-  or a plan inside the booking horizon lands are judged against the blocked
-  bits from before it. Plans normally lie beyond the horizon, so only a
-  margin change can do this.
-- The window planner waits 512 cycles after each build start for the
-  fronthaul stream of a commit swapped at that tick, which assumes the
-  periodic copy-back starts at the swap.
-- That the receiver control's eight slots suffice behind a six-frame window
-  is argued, not proved. The unit bench used at most four.
-- With 1,024 backlogged assured queues, the rotating assured start pointer
-  serves each queue every 2 or 3 frames, so some 8-frame windows hold only 6
-  or 7 frames of allowance. The assured-rate target is missed by up to 27
-  words in the single build and 3 words in the dual build (`assured_all`,
-  listed in `dv/tests/known.txt`). Maps match the reference model, so the
-  scheduling rule itself needs to change.
-- A map holds at most 511 grant records, not 512, because the slot budget
-  keeps one slot per gap and the last gap is never split.
+Design:
+
+- In the dual build, events are lost while the event FIFO is not full. Every
+  dual window, ranging and commit test reads 2 to 8 events dropped, and in
+  `window_sequence` the lost events are `EVT_ITEM_SUSPENDED`. The cause was
+  not found. The tests are listed in `dv/tests/known.txt`.
+- In `coop_load` (single, seed 33) the three strobes of one burst in frame 8
+  fire one word after the words that the testbench derives from the model.
+  Maps and verdicts match. The cause was not found.
+- After a word-domain reset that follows a committed map by a few cycles, the
+  first map of the new timeline gets no strobes (`commit_eqd_restart`, both
+  builds).
+- The phase of an assured queue is its index modulo the service interval, so
+  a host that numbers four queues per ONU with the assured queue first puts
+  every assured queue into one phase, and `WINDOW_CAPACITY` then refuses
+  windows that would fit if the queues were spread. The `load` test rotates
+  its assured queues for this reason.
+- `WINDOW_CAPACITY` refuses a discovery period below the frames a window
+  touches plus the service interval, also where only a few assured queues
+  exist. `coop_window` and `coop_margin` plan a window in every frame and are
+  refused, so both are listed until they use a cadence the check accepts.
+- `WINDOW_CAPACITY` counts payload words only. Burst overheads, periodic
+  footprints and partly quiet frames are not counted, and directed ranging
+  windows are not covered. A queue's service frame is skipped for a slice of
+  any size.
+- The core clock was last measured at full size before this revision's RAM,
+  allocator and planner changes (-113.9 ps single, -836.2 ps dual, before
+  placement), so whether it now closes is not known. The RAM tiles enable
+  every macro in every cycle, which takes the read enables off the wide nets
+  at the cost of a read of every macro in every cycle, and the read address
+  still reaches every macro of a tiled RAM on one net.
+- Hold misses by up to 1.7 ps before placement at the write pins of the
+  `fakeregfile_64x64` macros in the reduced single build.
+- `elw_cts` keeps its slot table, credit counts, entry maps and window slices
+  in flops, for the reasons given in the design guide. `elw_plc` and
+  `elw_brx` flop arrays were not moved to RAM.
+- The Equalization section says that a blocked ONU gets no burst, but
+  placement drops only its fixed entries, so a fronthaul placeholder of a
+  blocked ONU stays in the map.
 - Host EqD writes take effect at most 8 per frame and block each ONU for the
   frame its EqD moves, so bringing up 256 ONUs takes 32 frames.
-- The cooperative verdict latency is checked only while the verdict port is
-  ready. Under backpressure it is recorded but not checked.
-- The receiver control's unit bench never delivers a record in the 12 words
-  between the arming decision and its own late threshold, so the late
-  boundary is not checked to the word.
-- Formal proofs and coverage are not part of `make` yet. The collision and
-  progress properties are written as single-expression assertions but were
-  not run in SymbiYosys.
-- Rows m06 and m08 left the mutant table because their lines were rewritten
-  when the allocator and bucket pipelines were rebuilt, and row m23 when the
-  retire step of the cooperative sequencer was rewritten. Row m38 was drawn
-  in its place.
-- Verilator inlines every top-level test task into the testbench's initial
-  block. With every test in one simulation this block became one function
-  of about 234,000 lines, which took Verilator 24 minutes and the C++
-  compiler most of an hour at -O1. The tests are therefore split into three
-  groups per build, and `dv/bin/build-top` compiles that one file at -O0,
-  which makes the simulation about a quarter slower.
-- `elw_top.sv` holds about 605 lines, all of them instance wiring, and is
+
+Verification and sign-off:
+
+- The placement proof of `make formal` reaches one build up to just before
+  its first record, so collision-freedom and record order at 8 queues and 16
+  grants are checked only as assertions in simulation. Map progress is proved
+  to depth 26. Carried tails, EqD changes and periodic entries are in no
+  proof. 8 of the 15 planted faults are caught (`make formal-faults`).
+- The sizes of the reduced builds for formal and layout are set by writing a
+  copy of `rtl/elw_pkg.sv` with smaller values into the build folder, because
+  the block sizes are package constants and not parameters.
+- No layout of the whole top has been run. At the reduced sizes of
+  `syn/syn.mk` the single top is still 452,951 cells (`make synth-reduced`),
+  because arrays under 4,096 bits leave the macros and several buffers do not
+  scale, and the full-size `elw_cts` of the dual build is about 420,000
+  cells. Only `elw_tod` was laid out. `make gate-smoke` was not run.
+- `make coverage` runs with coverage on in every simulation, which makes a
+  top-level test about 46% slower. `make test` now takes 283 CPU-minutes, so
+  on a two-core machine the CI run would take longer than its 120-minute
+  limit. The two-core time was not measured.
+- No mutant rows were drawn for the RTL written since the table was last
+  drawn (window planner on the committed bank, commits at `E`, assured
+  service interval, slot budget).
+- `window_slots` shows the receiver slots behind a window that touches five
+  frames. A six-frame discovery window cannot pass `WINDOW_CAPACITY` beside
+  assured queues, so the worst case is covered only by the `elw_brx` unit
+  bench (at most 7 of 8 slots in use).
+- The reference model raises `EVT_EQD_UPDATE` at the build, while the
+  specification raises it at the table write.
+- `elw_top.sv` holds about 780 lines, all of them instance wiring, and is
   kept as one file.
