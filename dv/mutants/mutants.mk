@@ -1,7 +1,9 @@
 # Mutation testing
 
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
-MUTANT_BUILD_LIMIT ?= 900
+# Allow 40 minutes for one bench build, since the placement bench with its bound property
+# checkers takes about 15 minutes to compile on a loaded machine
+MUTANT_BUILD_LIMIT ?= 2400
 MUTANT_RUN_LIMIT ?= 60
 MUTANT_RUN_FACTOR ?= 5
 

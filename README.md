@@ -147,7 +147,7 @@ rows that give older figures say so.
 | Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,375 of 1,396), 98.6% of branches (2,180 of 2,210), 74 cover points hit and 9 missed, each listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 4 of 4 bounded proofs pass: placement to depth 47, map emitter 26, expected-arrival FIFO 24, receiver slots 16. The placement proof reaches no record, so collision-freedom is not proved | `make formal` |
-| Mutants | all 30 killed, at most two waived | MUTANTS_RESULT | `make mutants` |
+| Mutants | all 30 killed, at most two waived | not run on this revision | `make mutants` |
 
 `make proof`, `make assured`, `make cycles` and `make coop` were not rerun on
 this revision. A full `make test` took 55 minutes and 283 CPU-minutes on eight
@@ -211,7 +211,10 @@ Verification and sign-off:
   `syn/syn.mk` the single top is still 452,951 cells (`make synth-reduced`),
   because arrays under 4,096 bits leave the macros and several buffers do not
   scale, and the full-size `elw_cts` of the dual build is about 420,000
-  cells. Only `elw_tod` was laid out. `make gate-smoke` was not run.
+  cells. Only `elw_tod` was laid out. The layout of `elw_evt` (single build,
+  full size, 37,211 cells after the flow's synthesis) stopped at clock-tree
+  synthesis when repair reached the flow's maximum buffer count (RSZ-0060).
+  `make gate-smoke` was not run.
 - `make coverage` runs with coverage on in every simulation, which makes a
   top-level test about 46% slower. `make test` now takes 283 CPU-minutes, so
   on a two-core machine the CI run would take longer than its 120-minute
