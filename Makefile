@@ -11,9 +11,10 @@ VERILATOR ?= verilator
 # The run-once construction code is compiled at -O0, because at -O1 the C++ compiler spends
 # minutes on it in the dual build for no gain in run time.
 COVERAGE_FLAGS := --coverage-line --coverage-user rtl/elw_coverage.vlt
-VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -j $(JOBS) $(COVERAGE_FLAGS) \
+VERILATOR_BASE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 -j $(JOBS) \
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+VERILATOR_SIM_FLAGS = $(VERILATOR_BASE_FLAGS) $(COVERAGE_FLAGS)
 
 # Share compiled objects between builds when ccache is installed
 CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
@@ -109,8 +110,8 @@ ASSURED_FRAMES ?= 64
 ASSURED_WINDOWS ?= 3:1:10000 5:2:10000 7:6:0 9:6:10000 16:2:0 16:1:0
 assured_run = $(MAKE) --no-print-directory top-test TEST=$(1) BUILD=$$build SEED=$(ASSURED_SEED) \
 	PLUSARGS="$(2) +verilator+rand+reset+2 +verilator+seed+$(ASSURED_SEED)" > /dev/null || status=1; \
-	echo "assured $$build $(1) $(2): $$(grep -h 'measure assured rate' $(BUILD_DIR)/top_$${build}_$(call test_group,$(1))/$(1).log \
-	  | sed 's/^\[[0-9]*\] //'; grep -hE '^[0-9]+ passed' $(BUILD_DIR)/top_$${build}_$(call test_group,$(1))/$(1).log)"
+	echo "assured $$build $(1) $(2): $$(grep -h 'measure assured rate' $(BUILD_DIR)/top_$${build}/$(1).log \
+	  | sed 's/^\[[0-9]*\] //'; grep -hE '^[0-9]+ passed' $(BUILD_DIR)/top_$${build}/$(1).log)"
 assured:
 	@status=0; \
 	for build in $(BUILDS); do \

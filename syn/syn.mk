@@ -202,16 +202,13 @@ synth-reduced: $(foreach build,$(SYN_BUILDS),$(SYN_DIR)/elw_top_$(build)_reduced
 
 # Build the top-level testbench on the RTL at the reduced sizes, for example
 # make reduced-test TEST=smoke BUILD=single
-REDUCED_TOP_DIR = $(REDUCED_DIR)/top_$(BUILD)_$(call test_group,$(TEST))
-$(REDUCED_DIR)/top_%/sim: $(REDUCED_DIR)/rtl_$$(firstword $$(subst _, ,$$*)).f $(TOP_SOURCES)
+REDUCED_TOP_DIR = $(REDUCED_DIR)/top_$(BUILD)
+$(REDUCED_DIR)/top_%/sim: $(REDUCED_DIR)/rtl_%.f $(TOP_SOURCES)
 	@echo "reduced top $*: building"
 	@mkdir -p $(REDUCED_DIR)/top_$*
-	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(REDUCED_DIR)/top_$* \
-		-DELW_TESTS_$(shell echo $(lastword $(subst _, ,$*)) | tr a-z A-Z) \
+	@$(VERILATOR) $(VERILATOR_BASE_FLAGS) -Mdir $(REDUCED_DIR)/top_$* \
 		-f $< -f dv/tb/tb.f --top-module tb_top -o sim \
 		> $(REDUCED_DIR)/top_$*/build.log 2>&1 || (tail -40 $(REDUCED_DIR)/top_$*/build.log; exit 1)
-	@dv/bin/build-top $(REDUCED_DIR)/top_$* $(JOBS) >> $(REDUCED_DIR)/top_$*/build.log 2>&1 \
-		|| (tail -40 $(REDUCED_DIR)/top_$*/build.log; exit 1)
 
 # Run one top-level test on the RTL at the reduced sizes
 reduced-test: $(REDUCED_TOP_DIR)/sim
@@ -232,12 +229,10 @@ $(GATE_DIR)/smoke/sim: $(SYN_DIR)/elw_top_single_reduced.v $(wildcard dv/tb/* dv
 		$< > $(GATE_DIR)/elw_top_single_reduced.v
 	@grep -q "^module elw_top #(parameter" $(GATE_DIR)/elw_top_single_reduced.v \
 		|| { echo "gate smoke: no module elw_top in $<"; exit 1; }
-	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(GATE_DIR)/smoke -DELW_TESTS_BASE \
+	@$(VERILATOR) $(VERILATOR_BASE_FLAGS) -Mdir $(GATE_DIR)/smoke \
 		+incdir+rtl $(REDUCED_DIR)/elw_pkg.sv $(GATE_DIR)/elw_top_single_reduced.v \
 		$(GATE_CELLS) -y dv/macro -f dv/tb/tb.f --top-module tb_top -o sim \
 		> $(GATE_DIR)/smoke/build.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
-	@dv/bin/build-top $(GATE_DIR)/smoke $(JOBS) >> $(GATE_DIR)/smoke/build.log 2>&1 \
-		|| (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
 
 # Run the top-level test smoke on the netlist of the reduced single build
 gate-smoke: $(GATE_DIR)/smoke/sim

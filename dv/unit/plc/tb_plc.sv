@@ -486,9 +486,37 @@ module tb_plc;
     model.profile_new = profile_shadow;
   endfunction
 
-  // Check the shadow table for effective frame e against the model, and accept it when it passes
+  // Commit server
+  periodic_entry_t commit_server_table[PERIODIC_ENTRIES];
+  int unsigned commit_server_frame;
+  bit commit_server_swap;
+  commit_status_e commit_server_status;
+  bit commit_server_busy;
+
+  // Hand every commit to one process, for the reason given at the build server
   task automatic commit_table(input periodic_entry_t t[PERIODIC_ENTRIES], input int unsigned e,
                               input bit swap, output commit_status_e status);
+    commit_server_table = t;
+    commit_server_frame = e;
+    commit_server_swap = swap;
+    commit_server_busy = 1'b1;
+    wait (!commit_server_busy);
+    status = commit_server_status;
+  endtask
+
+  initial begin
+    commit_server_busy = 1'b0;
+    forever begin
+      wait (commit_server_busy);
+      check_and_accept(commit_server_table, commit_server_frame, commit_server_swap,
+                       commit_server_status);
+      commit_server_busy = 1'b0;
+    end
+  end
+
+  // Check the shadow table for effective frame e against the model, and accept it when it passes
+  task automatic check_and_accept(input periodic_entry_t t[PERIODIC_ENTRIES], input int unsigned e,
+                                  input bit swap, output commit_status_e status);
     commit_status_e expected;
     write_shadow(t);
     mirror_tables();
@@ -529,9 +557,27 @@ module tb_plc;
     end
   endtask
 
+  // Stream server
+  bit stream_server_busy;
+
+  // Hand every stream check to one process, for the reason given at the build server
+  task automatic check_fh_stream();
+    stream_server_busy = 1'b1;
+    wait (!stream_server_busy);
+  endtask
+
+  initial begin
+    stream_server_busy = 1'b0;
+    forever begin
+      wait (stream_server_busy);
+      expect_fh_stream();
+      stream_server_busy = 1'b0;
+    end
+  end
+
   // The cooperative path gets every fronthaul entry of the new table with the head of its ONU's
   // profile, or one empty last beat
-  task automatic check_fh_stream();
+  task automatic expect_fh_stream();
     fh_entry_t expected[$];
     int waited = 0;
     for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
@@ -705,7 +751,29 @@ module tb_plc;
     score(recs.size() <= MAX_GRANTS, $sformatf("frame %0d at most MAX_GRANTS records", t));
   endfunction
 
+  // Build server
+  int unsigned build_server_frame;
+  bit build_server_busy;
+
+  // Hand every build to one process. Verilator copies a module task into each call site, and
+  // with builds called from some 25 places the bench compiled for a quarter of an hour.
   task automatic run_build(input int unsigned t);
+    build_server_frame = t;
+    build_server_busy = 1'b1;
+    wait (!build_server_busy);
+  endtask
+
+  initial begin
+    build_server_busy = 1'b0;
+    forever begin
+      wait (build_server_busy);
+      place_build(build_server_frame);
+      build_server_busy = 1'b0;
+    end
+  end
+
+  // Drive one build and check its records against the model
+  task automatic place_build(input int unsigned t);
     frame_slices_t prev = slices_of(t - 1);
     frame_slices_t this_frame = slices_of(t);
     frame_slices_t next = slices_of(t + 1);
