@@ -1,8 +1,8 @@
 # Mutation testing
 
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
-# Allow 40 minutes for one bench build, since the placement bench with its bound property
-# checkers takes about 15 minutes to compile on a loaded machine
+# Allow 40 minutes for one bench build, because the builds share the machine and a build
+# cut off by the limit fails the target
 MUTANT_BUILD_LIMIT ?= 2400
 MUTANT_RUN_LIMIT ?= 60
 MUTANT_RUN_FACTOR ?= 5
