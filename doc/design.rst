@@ -747,6 +747,13 @@ record behind. The bundle and toggle synchronizers flush the same way, and a
 transfer in flight at a reset is dropped. The time base holds a frame tick
 that falls in a core reset and delivers it afterwards.
 
+The FIFO cannot drop a record that its writer still holds. The replay
+therefore offers expected arrivals only while ``elw_tod`` reports the
+timeline live, which is from the second cycle after a timeline restart
+until the next word reset reaches the core, and it drops its held record at
+the restart. Otherwise the first record offered after a word reset would belong
+to the old timeline and hold up the whole table until its frame came round.
+
 Receiver results carry these fields.
 
 ==================  =================  ==============================  =========

@@ -21,6 +21,7 @@ module elw_map
     input frame_t         rx_frame_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           timeline_restart_i,
+    input logic           timeline_live_i,
     input logic           build_start_i,
     input frame_t         build_frame_i,
 
@@ -333,6 +334,7 @@ module elw_map
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .timeline_restart_i  (timeline_restart_i),
+      .timeline_live_i     (timeline_live_i),
       .onu_active_i        (onu_active_i),
       .profile_active_i    (profile_active_i),
       .scan_valid_i        (scan_valid),

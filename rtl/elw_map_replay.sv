@@ -11,6 +11,7 @@ module elw_map_replay
     input logic           clk_i,
     input logic           rst_ni,
     input logic           timeline_restart_i,
+    input logic           timeline_live_i,
     input onu_entry_t     onu_active_i      [    NUM_ONUS],
     input profile_entry_t profile_active_i  [NUM_PROFILES],
 
@@ -94,6 +95,8 @@ module elw_map_replay
   logic burst_start;
   logic continuation;
   logic need_flush;
+  logic expect_valid_q;
+  logic expect_taken;
   logic expect_free;
   logic granted_free;
   logic refund_free;
@@ -251,7 +254,11 @@ module elw_map_replay
   assign continuation = kept && !window && !current_q.grant.flags.first;
   assign need_flush = burst_valid_q && kept && (window || current_q.grant.flags.first);
 
-  assign expect_free = !expect_valid_o || expect_ready_i;
+  // Offer expected arrivals only while the timeline is live. A record held
+  // across a word reset belongs to the old timeline, so the restart drops it.
+  assign expect_valid_o = expect_valid_q && timeline_live_i;
+  assign expect_taken = expect_valid_o && expect_ready_i;
+  assign expect_free = !expect_valid_q || expect_taken;
   assign granted_free = !granted_valid_o || granted_ready_i;
   assign refund_free = !refund_valid_o || refund_ready_i;
   assign fits = (!(kept && window) || expect_free) && (!(kept && !window) || granted_free) &&
@@ -356,15 +363,17 @@ module elw_map_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expect_valid_o <= 1'b0;
+      expect_valid_q <= 1'b0;
       granted_valid_o <= 1'b0;
       refund_valid_o <= 1'b0;
       booking_lost_valid_o <= 1'b0;
     end else begin
-      if (load_eqd || load_burst || load_window) begin
-        expect_valid_o <= 1'b1;
-      end else if (expect_ready_i) begin
-        expect_valid_o <= 1'b0;
+      if (timeline_restart_i) begin
+        expect_valid_q <= 1'b0;
+      end else if (load_eqd || load_burst || load_window) begin
+        expect_valid_q <= 1'b1;
+      end else if (expect_taken) begin
+        expect_valid_q <= 1'b0;
       end
 
       if (load_granted) begin
@@ -432,7 +441,8 @@ module elw_map_replay
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `ELW_ASSERT_STREAM(expect_stream, clk_i, rst_ni, expect_valid_o, expect_ready_i, expect_o)
+  `ELW_ASSERT_STREAM(expect_stream, clk_i, rst_ni && !timeline_restart_i, expect_valid_q,
+                     expect_taken, expect_o)
   `ELW_ASSERT_STREAM(granted_stream, clk_i, rst_ni, granted_valid_o, granted_ready_i, granted_o)
   `ELW_ASSERT_STREAM(refund_stream, clk_i, rst_ni, refund_valid_o, refund_ready_i, refund_o)
 

@@ -27,6 +27,7 @@ module elw_tod
     output logic                    step_pending_o,
     output logic                    word_up_o,
     output logic                    timeline_restart_o,
+    output logic                    timeline_live_o,
     output event_t                  event_o
 );
 
@@ -508,6 +509,7 @@ module elw_tod
   logic core_settled;
   logic word_up_seen_q;
   logic restart_q;
+  logic live_q;
   rframe_t current_frame_q;
   logic [STEP_COUNT_W-1:0] last_step_q;
   logic step_primed_q;
@@ -524,6 +526,7 @@ module elw_tod
       core_settle_q <= '0;
       word_up_seen_q <= 1'b0;
       restart_q <= 1'b0;
+      live_q <= 1'b0;
       current_frame_q <= '0;
       last_step_q <= '0;
       step_primed_q <= 1'b0;
@@ -536,6 +539,11 @@ module elw_tod
       end
       word_up_seen_q <= word_up_o;
       restart_q <= core_settled && word_up_o && !word_up_seen_q;
+
+      // Open the timeline only after the restart of a rising word_up_o. The
+      // clock-crossing FIFOs leave reset through their own synchronizers, a
+      // cycle before word_up_o at worst, so nothing gated by this crosses early.
+      live_q <= word_up_o && word_up_seen_q && !restart_q;
 
       // Track the frame and the step count seen by the core
       if (restart_q) begin
@@ -571,6 +579,7 @@ module elw_tod
   end
 
   assign timeline_restart_o = restart_q;
+  assign timeline_live_o = live_q;
   assign event_o = event_q;
 
   // ---------------------------------------------------------------------------

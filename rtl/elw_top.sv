@@ -131,6 +131,7 @@ module elw_top
   logic step_pending;
   logic word_up;
   logic timeline_restart;
+  logic timeline_live;
   logic commit_swap;
   logic check_start;
   frame_t check_frame;
@@ -261,6 +262,7 @@ module elw_top
       .step_pending_o        (step_pending),
       .word_up_o             (word_up),
       .timeline_restart_o    (timeline_restart),
+      .timeline_live_o       (timeline_live),
       .event_o               (event_bus[EVENT_TOD])
   );
 
@@ -623,6 +625,7 @@ module elw_top
         .frame_tick_i        (frame_tick),
         .rx_frame_i          (rx_frame),
         .timeline_restart_i  (timeline_restart),
+        .timeline_live_i     (timeline_live),
         .build_start_i       (build_start),
         .build_frame_i       (build_frame),
         .build_valid_i       (build_valid),

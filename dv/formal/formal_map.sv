@@ -21,6 +21,7 @@ module formal_map
     input logic                              eqd_last_i,
     input len_t                              booking_words_i,
     input logic                              grant_ready_i,
+    input logic                              timeline_live_i,
     input logic                              expect_ready_i,
     input logic                              granted_ready_i,
     input logic                              refund_ready_i
@@ -183,6 +184,7 @@ module formal_map
       .frame_tick_i        (frame_tick),
       .rx_frame_i          ('0),
       .timeline_restart_i  (timeline_restart),
+      .timeline_live_i     (timeline_live_i),
       .build_start_i       (build_start),
       .build_frame_i       (build_frame),
       .build_valid_i       (build_valid_q),

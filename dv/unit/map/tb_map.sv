@@ -18,7 +18,8 @@ module tb_map;
     MODE_OVERRUN,
     MODE_RESTART,
     MODE_EDGE_IN,
-    MODE_EDGE_OUT
+    MODE_EDGE_OUT,
+    MODE_REPLAY_CUT
   } frame_mode_e;
 
   typedef struct {
@@ -38,6 +39,8 @@ module tb_map;
   profile_entry_t profile_active[NUM_PROFILES];
   logic frame_tick;
   logic timeline_restart;
+  logic replay_restart;
+  logic timeline_live;
   logic build_start;
   frame_t build_frame;
   logic build_valid;
@@ -62,6 +65,7 @@ module tb_map;
   booking_ref_t booking_lost;
   logic expect_valid;
   logic expect_ready;
+  logic expect_ready_random;
   expect_rec_t expect_data;
   logic granted_valid;
   logic granted_ready;
@@ -83,7 +87,8 @@ module tb_map;
       .profile_active_i    (profile_active),
       .frame_tick_i        (frame_tick),
       .rx_frame_i          ('0),
-      .timeline_restart_i  (timeline_restart),
+      .timeline_restart_i  (timeline_restart || replay_restart),
+      .timeline_live_i     (timeline_live),
       .build_start_i       (build_start),
       .build_frame_i       (build_frame),
       .build_valid_i       (build_valid),
@@ -136,6 +141,13 @@ module tb_map;
   longint deadline_cycle[FRAMES];
   longint next_tick_cycle[FRAMES];
   longint restart_cycle[FRAMES];
+  int cut_after[FRAMES];
+  longint cut_cycle[FRAMES];
+  int cut_expects[FRAMES];
+  int cut_granted[FRAMES];
+  int cut_refunds[FRAMES];
+  int cut_lost[FRAMES];
+  logic cut_active;
   map_entry_t entries[FRAMES][$];
   map_eqd_t eqds[FRAMES][$];
   len_t booked[logic [ENTRY_W+FRAME_W-1:0]];
@@ -186,6 +198,8 @@ module tb_map;
       end
       if (expect_valid && expect_ready) begin
         expects.push_back(expect_data);
+        check(!cut_active, $sformatf(
+              "expected arrival of frame %0d taken across a word reset", expect_data.frame));
       end
       if (granted_valid && granted_ready) begin
         granteds.push_back(granted_data);
@@ -384,9 +398,71 @@ module tb_map;
 
   // Random ready on the replay outputs
   always @(negedge clk) begin
-    expect_ready  <= ($urandom_range(99) < 60);
+    expect_ready_random <= ($urandom_range(99) < 60);
     granted_ready <= ($urandom_range(99) < 70);
-    refund_ready  <= ($urandom_range(99) < 50);
+    refund_ready <= ($urandom_range(99) < 50);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word reset during a replay
+  // ---------------------------------------------------------------------------
+
+  // The replay of a MODE_REPLAY_CUT frame is cut by a word reset once a few of
+  // its expected arrivals are taken. The port then stops, as the clock-crossing
+  // FIFO does in reset. It is ready again a cycle before the restart, as the
+  // FIFO is when its reset synchronizer resolves a cycle before the word-up
+  // one, and the timeline is live from the cycle after the restart.
+  logic cut_ready;
+
+  assign expect_ready = cut_active ? cut_ready : expect_ready_random;
+
+  initial begin
+    cut_active = 1'b0;
+    cut_ready = 1'b0;
+    replay_restart = 1'b0;
+    timeline_live = 1'b1;
+    forever begin
+      int f;
+      int first;
+      longint give_up;
+      @(negedge clk);
+      if (!(rst_n && commit_valid && commit_data.outcome != COMMIT_LOST)) continue;
+      f = index_of(commit_data.frame);
+      if (f < 0 || f >= FRAMES || mode[f] != MODE_REPLAY_CUT) continue;
+
+      // Wait for the first expected arrivals of the frame
+      first   = expects.size();
+      give_up = cycle + 2000;
+      while (expects.size() < first + cut_after[f] && cycle < give_up) @(negedge clk);
+      check(expects.size() == first + cut_after[f], $sformatf(
+            "frame %0d: %0d expected arrivals taken before the word reset, %0d wanted",
+            f,
+            expects.size() - first,
+            cut_after[f]
+            ));
+
+      // Drop the word domain, then restart the timeline
+      cut_active = 1'b1;
+      timeline_live = 1'b0;
+      cut_cycle[f] = cycle;
+      cut_expects[f] = expects.size();
+      $display("frame %0d: word reset after %0d expected arrivals of its replay", f, cut_after[f]);
+      repeat (20 + $urandom_range(60)) @(negedge clk);
+      cut_ready = 1'b1;
+      @(negedge clk);
+      replay_restart = 1'b1;
+      @(negedge clk);
+      replay_restart = 1'b0;
+      cut_ready = 1'b0;
+      cut_active = 1'b0;
+      timeline_live = 1'b1;
+
+      // Count what the cut replay sent once its held beats have drained
+      repeat (40) @(negedge clk);
+      cut_granted[f] = granteds.size();
+      cut_refunds[f] = refunds.size();
+      cut_lost[f] = lost_bookings.size();
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -613,6 +689,7 @@ module tb_map;
     int lost_frames = 0;
     int long_normal = 0;
     int long_fallback = 0;
+    int cut_frames = 0;
 
     for (int f = 0; f < FRAMES; f++) begin
       map_records(f, 0, normal);
@@ -701,6 +778,17 @@ module tb_map;
       end
       want_commit.push_back('{outcome: outcome, frame: frame_of(f)});
       replay(f, outcome, want_expect, want_granted, want_refund, want_lost);
+
+      // Keep only what a cut replay sent before its word reset
+      if (mode[f] == MODE_REPLAY_CUT && cut_cycle[f] >= 0) begin
+        check(want_expect.size() > cut_expects[f], $sformatf(
+              "frame %0d: the word reset came after the last expected arrival", f));
+        while (want_expect.size() > cut_expects[f]) void'(want_expect.pop_back());
+        while (want_granted.size() > cut_granted[f]) void'(want_granted.pop_back());
+        while (want_refund.size() > cut_refunds[f]) void'(want_refund.pop_back());
+        while (want_lost.size() > cut_lost[f]) void'(want_lost.pop_back());
+        cut_frames++;
+      end
     end
 
     check(bi == beats.size(), $sformatf(
@@ -759,6 +847,8 @@ module tb_map;
     end
     $display("outcomes: %0d normal, %0d fallback, %0d lost", normal_frames, fallback_frames,
              lost_frames);
+    $display("replays cut by a word reset: %0d", cut_frames);
+    check(cut_frames > 0, "a replay was cut by a word reset");
     check(long_normal > 0, "window longer than 65535 words in a normal map");
     check(long_fallback > 0, "window longer than 65535 words in a frame that fell back");
     check_windows();
@@ -854,7 +944,8 @@ module tb_map;
       mode[f] = (pick < 40) ? MODE_NORMAL : (pick < 50) ? MODE_STALL_FALLBACK :
           (pick < 60) ? MODE_STALL_LOST : (pick < 70) ? MODE_FALLBACK_LAST :
           (pick < 78) ? MODE_OVERRUN : (pick < 84) ? MODE_RESTART :
-          (pick < 88) ? MODE_EDGE_IN : (pick < 92) ? MODE_EDGE_OUT : MODE_FULL;
+          (pick < 88) ? MODE_EDGE_IN : (pick < 92) ? MODE_EDGE_OUT :
+          (pick < 96) ? MODE_REPLAY_CUT : MODE_FULL;
       if (f < 2) mode[f] = MODE_NORMAL;
       if (f == 2) mode[f] = MODE_FULL;
       if (f == 3) mode[f] = MODE_STALL_FALLBACK;
@@ -865,9 +956,15 @@ module tb_map;
       if (f == 8) mode[f] = MODE_RESTART;
       if (f == 9) mode[f] = MODE_EDGE_IN;
       if (f == 10) mode[f] = MODE_EDGE_OUT;
+      if (f == 11) mode[f] = MODE_REPLAY_CUT;
       if (f == FRAMES - 1) mode[f] = MODE_NORMAL;
       if (mode[f] == MODE_RESTART) mode[f-1] = MODE_NORMAL;
       make_map(f, (mode[f] == MODE_FULL) ? int'(MAX_GRANTS) : $urandom_range(60));
+
+      // Give a cut replay EqD notices and bursts behind its cut
+      while (mode[f] == MODE_REPLAY_CUT && eqds[f].size() < 2) make_map(f, 30 + $urandom_range(30));
+      cut_after[f] = 1 + $urandom_range(eqds[f].size());
+      cut_cycle[f] = -1;
       stall_beat[f] = (mode[f] == MODE_RESTART) ? $urandom_range(1) :
           $urandom_range(entries[f].size() + eqds[f].size());
       stall_delay[f] = 1 + $urandom_range(mode[f] == MODE_STALL_LOST ? 1500 : 200);

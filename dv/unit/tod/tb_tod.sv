@@ -71,6 +71,7 @@ module tb_tod;
   logic step_pending;
   logic word_up;
   logic timeline_restart;
+  logic timeline_live;
   event_t event_out;
 
   elw_tod dut (
@@ -98,6 +99,7 @@ module tb_tod;
       .step_pending_o        (step_pending),
       .word_up_o             (word_up),
       .timeline_restart_o    (timeline_restart),
+      .timeline_live_o       (timeline_live),
       .event_o               (event_out)
   );
 
@@ -451,6 +453,15 @@ module tb_tod;
       word_reset_seen = rst_word_n;
       if (word_stable_cycles > 3 && core_cycles_up > 3) begin
         check(word_up == rst_word_n, "word_up_o follows the word domain");
+      end
+
+      // The timeline is live after its restart and until the next word reset
+      if (timeline_live) begin
+        check(!timeline_restart && !restart_expected, "timeline live before its restart");
+      end
+      if (word_stable_cycles > 5 && core_cycles_up > 5) begin
+        check(timeline_live == (rst_word_n && !restart_expected), $sformatf(
+              "timeline live %0d with the word domain up %0d", timeline_live, rst_word_n));
       end
 
       // One restart per word release under a running core
