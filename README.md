@@ -161,12 +161,6 @@ Design:
   dual window, ranging and commit test reads 2 to 8 events dropped, and in
   `window_sequence` the lost events are `EVT_ITEM_SUSPENDED`. The cause was
   not found. The tests are listed in `dv/tests/known.txt`.
-- In `coop_load` (single, seed 33) the three strobes of one burst in frame 8
-  fire one word after the words that the testbench derives from the model.
-  Maps and verdicts match. The cause was not found.
-- After a word-domain reset that follows a committed map by a few cycles, the
-  first map of the new timeline gets no strobes (`commit_eqd_restart`, both
-  builds).
 - The phase of an assured queue is its index modulo the service interval, so
   a host that numbers four queues per ONU with the assured queue first puts
   every assured queue into one phase, and `WINDOW_CAPACITY` then refuses
@@ -228,5 +222,12 @@ Verification and sign-off:
   bench (at most 7 of 8 slots in use).
 - The reference model raises `EVT_EQD_UPDATE` at the build, while the
   specification raises it at the table write.
+- The reference model learns a map's outcome at the next frame tick, while
+  the specification stops the residual tracking of an ONU at the commit of
+  its EqD update. In `coop_load` (single, seed 33) the map of frame 11
+  commits an update of ONU 38 early in frame 7, and the ONU's frame 7 burst
+  arrives one word early after that. The model still takes that match and
+  expects the strobes of the ONU's frame 8 burst one word early. The design
+  ignores the match as specified, and the test reports 6 strobe errors.
 - `elw_top.sv` holds about 780 lines, all of them instance wiring, and is
   kept as one file.
