@@ -11,10 +11,15 @@ VERILATOR ?= verilator
 # The run-once construction code is compiled at -O0, because at -O1 the C++ compiler spends
 # minutes on it in the dual build for no gain in run time.
 COVERAGE_FLAGS := --coverage-line --coverage-user rtl/elw_coverage.vlt
-VERILATOR_BASE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 -j $(JOBS) \
+VERILATOR_BASE_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2 -j $(JOBS) $(VERILATOR_GROUPS) \
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VERILATOR_SIM_FLAGS = $(VERILATOR_BASE_FLAGS) $(COVERAGE_FLAGS)
+
+# Concatenate the generated C++ into one file per build job unless told otherwise. The mutant
+# runner sets --output-groups 0, so that every module keeps its own file and the compiler cache
+# serves each file that a mutant leaves alone.
+VERILATOR_GROUPS ?=
 
 # Share compiled objects between builds when ccache is installed
 CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache

@@ -49,8 +49,10 @@ stage() {
 run_test() {
   local dir=$1 unit=$2 test=$3 limit=$4
 
-  # Build without coverage counters, which only slow a mutant down
-  (cd "$dir" && exec timeout "$build_limit" make -s "$test" BUILD_DIR=build JOBS=2 COVERAGE_FLAGS=) \
+  # Build without coverage counters, which only slow a mutant down, and with a C++ file per
+  # module, so that the compiler cache rebuilds only the files that the mutant changes
+  (cd "$dir" && exec timeout "$build_limit" make -s "$test" BUILD_DIR=build JOBS=2 COVERAGE_FLAGS= \
+    VERILATOR_GROUPS="--output-groups 0") \
     > "$dir.log" 2>&1 &
   local pid=$! running=0 expired=0
 
