@@ -325,7 +325,6 @@ map buffers, two                   1,024       1RW        map
 expected-arrival table, ten banks  512         1R1W       brx
 queue counters                     1,024       1R1W       evt
 ONU counters                       256         1R1W       evt
-event FIFO                         64          1R1W       evt
 =================================  ==========  =========  ======
 
 The per-queue read-modify-write pipelines of the table below register the read
@@ -725,6 +724,24 @@ that the rounds grant from this credit in between are served inside the
 same span. Burst overheads and the capacity of partly quiet frames are not
 part of this argument, and the words condition of ``WINDOW_CAPACITY`` counts
 payload only.
+
+Event FIFO
+----------
+
+A placement unit can raise an event in every cycle, and both channels build
+in the same cycles, so ``elw_evt_fifo`` writes every event of a cycle in that
+cycle instead of taking one at a time. The 64 entries are held in flops,
+spread over one bank for each event source, rounded up to a power of two.
+Both builds have 16 banks of four rows, for 10 sources in the single build
+and 14 in the dual build.
+
+Each valid source is numbered by the count of valid sources below it. The
+event numbered ``k`` is kept when ``k`` is below the free entries, and goes
+to entry ``write pointer + k``, whose bank is its low bits. The events of one
+cycle therefore always land in different banks, and each bank has one write
+port behind a select over the sources. The write pointer moves on by the
+number kept, and the rest are counted as dropped. A pop reads the bank and
+row of the read pointer into a register.
 
 Clock-domain crossings
 ----------------------

@@ -557,8 +557,8 @@ Events and interrupts
 ---------------------
 
 Every unit reports events on one event bus into a 64-entry FIFO of
-``(type, identifier, frame, data)``. A full FIFO drops the event and counts it.
-The data is zero unless the table below gives it.
+``(type, identifier, frame, data)``. The data is zero unless the table below
+gives it.
 
 ========================  ============================  =========================
 Type                      Identifier                    Cause
@@ -595,6 +595,36 @@ Type                      Identifier                    Cause
 ``EVT_TIMELINE_RESTART``  0                             word domain restarted
 ``EVT_TIME_STEP``         step count                    time of day stepped
 ========================  ============================  =========================
+
+The FIFO takes every event in the cycle it is raised, from all units and
+channels at once, so a unit may raise an event in every cycle and no event
+waits. Events leave the FIFO in the order they were raised. Events raised in
+the same cycle leave in the order of their sources in the table below,
+channel 0 before channel 1 within a row.
+
+An event is dropped only when the FIFO is full. When the FIFO fills within a
+cycle, it keeps the events of the earlier sources of that cycle and drops the
+rest. Each dropped event adds one to the drop count of ``EVENT_STATUS``, which
+stops at 65,535.
+
+=====  ==========================  ==============================================
+Order  Source                      Types
+=====  ==========================  ==============================================
+1      register block              ``EVT_COMMIT_DONE``, ``EVT_COMMIT_REFUSED``,
+                                   ``EVT_LEAD_REFUSED``
+2      time base                   ``EVT_TIMELINE_RESTART``, ``EVT_TIME_STEP``
+3      reports and arrivals        ``EVT_REPORT_DROPPED``, ``EVT_INFLIGHT_LOST``
+4      cooperative bookings        ``EVT_DEADLINE_MISS``, ``EVT_BOOKING_LOST``
+5      placement, per channel      ``EVT_FIXED_DROPPED``, ``EVT_GRANT_REFUNDED``,
+                                   ``EVT_ITEM_SUSPENDED``
+6      map emitter, per channel    ``EVT_MAP_FALLBACK``, ``EVT_MAP_LOST``,
+                                   ``EVT_BUILD_OVERRUN``
+7      equalization, per channel   ``EVT_EQD_UPDATE``, ``EVT_RANGING_RESULT``,
+                                   ``EVT_WINDOW_DEFERRED``, ``EVT_WINDOW_FORCED``,
+                                   ``EVT_RANGING_REQUEUED``, ``EVT_RANGING_SILENT``
+8      receiver results, per       ``EVT_MISSING_BURST``, ``EVT_UNEXPECTED_DELIM``
+       channel
+=====  ==========================  ==============================================
 
 Interrupt causes set a bit of ``IRQ_STATUS``. ``irq_o`` is high while any
 status bit with its mask bit set is high.

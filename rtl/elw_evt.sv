@@ -142,8 +142,7 @@ module elw_evt
   end
 
   elw_evt_fifo #(
-      .SOURCES     (ALL_SOURCES),
-      .DEEP_SOURCES(NUM_CHANNELS)
+      .SOURCES(ALL_SOURCES)
   ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -3,15 +3,14 @@
 module elw_evt_fifo
   import elw_pkg::*;
 #(
-    parameter  int unsigned SOURCES      = 4,
-    parameter  int unsigned DEEP_SOURCES = 1,
-    localparam int unsigned DEPTH        = 64,
-    localparam int unsigned LEVEL_W      = $clog2(DEPTH + 1)
+    parameter  int unsigned SOURCES = 4,
+    localparam int unsigned DEPTH   = 64,
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // One-cycle pulses, several per cycle
+    // One-cycle pulses, any number per cycle
     input event_t event_i[SOURCES],
 
     // Host pop
@@ -27,9 +26,16 @@ module elw_evt_fifo
 
   `include "elw_assert.svh"
 
+  // One bank per event a cycle can bring, so every event of a cycle has a write port of its own
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned HOLD_DEPTH = 2;
-  localparam int unsigned DEEP_DEPTH = 8;
+  localparam int unsigned BANK_W = $clog2(SOURCES);
+  localparam int unsigned BANKS = 2 ** BANK_W;
+  localparam int unsigned ROWS = DEPTH / BANKS;
+  localparam int unsigned ROW_W = PTR_W - BANK_W;
+
+  if (SOURCES < 2 || BANKS > DEPTH / 2) begin : g_size_check
+    $error("the event FIFO needs 2 to 32 sources");
+  end
 
   typedef struct packed {
     event_type_e event_type;
@@ -38,126 +44,107 @@ module elw_evt_fifo
     logic [EVENT_DATA_W-1:0] data;
   } entry_t;
 
-  // Holding FIFOs
-  logic [SOURCES-1:0] hold_push;
-  logic [SOURCES-1:0] hold_ready;
-  logic [SOURCES-1:0] hold_valid;
-  logic [SOURCES-1:0] hold_pop;
-  logic [SOURCES-1:0] overflow;
-  entry_t hold_head[SOURCES];
-  logic [SOURCES-1:0] grant;
-  entry_t chosen;
+  // Events of the cycle
+  entry_t entries[SOURCES];
+  logic [LEVEL_W-1:0] offset[SOURCES];
+  logic [LEVEL_W-1:0] arrivals;
+  logic [LEVEL_W-1:0] room;
+  logic [LEVEL_W-1:0] written;
+  logic [LEVEL_W-1:0] dropped;
+  logic [SOURCES-1:0] kept;
+  logic [SOURCES-1:0] bank_select[BANKS];
+  logic [SOURCES-1:0] taken;
+  logic [16:0] drop_sum;
 
-  // Main FIFO
+  // Banks and pointers
+  entry_t bank_head[BANKS];
+  entry_t read_entry_q;
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
   logic [LEVEL_W-1:0] level_q;
-  logic full;
-  logic take;
-  logic push;
   logic pop;
-  logic main_drop;
-  entry_t read_entry;
   logic pop_pending_q;
   logic pop_had_entry_q;
-  logic [$clog2(SOURCES+2)-1:0] drop_count;
-  logic [16:0] drop_sum;
 
   // ---------------------------------------------------------------------------
-  // Holding FIFOs, one per source
+  // Places of this cycle's events
   // ---------------------------------------------------------------------------
 
-  // The last sources carry receiver results, which can come in every cycle,
-  // so they get deeper holding FIFOs than the unit event pulses
-  for (genvar s = 0; s < SOURCES; s++) begin : g_source
-    localparam int unsigned SOURCE_DEPTH = (s >= SOURCES - DEEP_SOURCES) ? DEEP_DEPTH : HOLD_DEPTH;
-
-    logic [$clog2(SOURCE_DEPTH+1)-1:0] level;
-
-    assign hold_push[s] = event_i[s].valid;
-    assign overflow[s]  = hold_push[s] && !hold_ready[s];
-
-    elw_fifo_sync #(
-        .WIDTH($bits(entry_t)),
-        .DEPTH(SOURCE_DEPTH)
-    ) u_hold (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .flush_i(1'b0),
-        .wr_valid_i(hold_push[s]),
-        .wr_ready_o(hold_ready[s]),
-        .wr_data_i(entry_t
-'{
-            event_type: event_i[s].event_type,
-            id: event_i[s].id,
-            frame: event_i[s].frame,
-            data: event_i[s].data
-        }
-        ),
-        .rd_valid_o(hold_valid[s]),
-        .rd_ready_i(hold_pop[s]),
-        .rd_data_o(hold_head[s]),
-        .level_o(level)
-    );
-
-    `ELW_ASSERT_F(hold_level_bound, clk_i, rst_ni, 32'(level) <= SOURCE_DEPTH)
+  // Number the events in source order
+  always_comb begin
+    arrivals = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      entries[s] = entry_t'{
+          event_type: event_i[s].event_type,
+          id: event_i[s].id,
+          frame: event_i[s].frame,
+          data: event_i[s].data
+      };
+      offset[s] = arrivals;
+      arrivals = arrivals + LEVEL_W'(event_i[s].valid);
+    end
   end
 
-  elw_evt_arbiter #(
-      .WIDTH(SOURCES)
-  ) u_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(hold_valid),
-      .advance_i(1'b1),
-      .grant_o  (grant)
-  );
+  // Keep the events that fit, earlier sources first
+  assign room = LEVEL_W'(DEPTH) - level_q;
+  assign written = (arrivals < room) ? arrivals : room;
+  assign dropped = arrivals - written;
 
-  // Move one held event per cycle, and drop it when the main FIFO is full
-  assign hold_pop = grant;
-  assign take = (grant != '0);
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source
+    assign kept[s] = event_i[s].valid && (offset[s] < room);
+  end
 
-  always_comb begin
-    chosen = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      if (grant[s]) begin
-        chosen = hold_head[s];
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [BANK_W-1:0] slot;
+    logic [SOURCES-1:0] select;
+    logic [ROW_W-1:0] row;
+    entry_t data;
+    entry_t rows_q[ROWS];
+
+    // Find the event whose place lands in this bank
+    assign slot = BANK_W'(b) - write_ptr_q[BANK_W-1:0];
+
+    always_comb begin
+      data = '0;
+      for (int s = 0; s < SOURCES; s++) begin
+        select[s] = kept[s] && (offset[s] == LEVEL_W'(slot));
+        data = data | ({$bits(entry_t) {select[s]}} & entries[s]);
       end
     end
+
+    assign bank_select[b] = select;
+
+    // Write at the entry of that place
+    assign row = ROW_W'((write_ptr_q + PTR_W'(slot)) >> BANK_W);
+
+    always_ff @(posedge clk_i) begin
+      if (select != '0) begin
+        rows_q[row] <= data;
+      end
+    end
+
+    assign bank_head[b] = rows_q[read_ptr_q[PTR_W-1:BANK_W]];
+
+    `ELW_ASSERT(one_event_per_bank, clk_i, rst_ni, $onehot0(select))
   end
-
-  // ---------------------------------------------------------------------------
-  // Main FIFO
-  // ---------------------------------------------------------------------------
-
-  assign full = (level_q == LEVEL_W'(DEPTH));
-  assign push = take && !full;
-  assign main_drop = take && full;
-  assign pop = pop_i && (level_q != '0);
-
-  elw_ram_1r1w #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(DEPTH)
-  ) u_entries (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .read_i (pop),
-      .raddr_i(read_ptr_q),
-      .rdata_o(read_entry),
-      .write_i(push),
-      .waddr_i(write_ptr_q),
-      .wdata_i(chosen)
-  );
 
   always_comb begin
-    drop_count = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      drop_count = drop_count + overflow[s];
+    taken = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      taken = taken | bank_select[b];
     end
-    drop_count = drop_count + main_drop;
   end
 
-  assign drop_sum = {1'b0, drops_o} + 17'(drop_count);
+  // ---------------------------------------------------------------------------
+  // Pointers, level and drops
+  // ---------------------------------------------------------------------------
+
+  assign pop = pop_i && (level_q != '0);
+  assign drop_sum = {1'b0, drops_o} + 17'(dropped);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,19 +157,24 @@ module elw_evt_fifo
       pop_had_entry_q <= 1'b0;
       pop_done_o <= 1'b0;
     end else begin
-      if (push) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
+      write_ptr_q <= write_ptr_q + PTR_W'(written);
       if (pop) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      level_q <= level_q + LEVEL_W'(push) - LEVEL_W'(pop);
+      level_q <= level_q + written - LEVEL_W'(pop);
       drops_o <= drop_sum[16] ? '1 : drop_sum[15:0];
-      drop_o <= (drop_count != '0);
+      drop_o <= (dropped != '0);
 
       pop_pending_q <= pop_i;
       pop_had_entry_q <= pop;
       pop_done_o <= pop_pending_q;
+    end
+  end
+
+  // Read the head one cycle after the pop, and answer in the next
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      read_entry_q <= bank_head[read_ptr_q[BANK_W-1:0]];
     end
   end
 
@@ -192,10 +184,10 @@ module elw_evt_fifo
       if (pop_had_entry_q) begin
         pop_event_o <= event_t'{
             valid: 1'b1,
-            event_type: read_entry.event_type,
-            id: read_entry.id,
-            frame: read_entry.frame,
-            data: read_entry.data
+            event_type: read_entry_q.event_type,
+            id: read_entry_q.id,
+            frame: read_entry_q.frame,
+            data: read_entry_q.data
         };
       end
     end
@@ -204,5 +196,9 @@ module elw_evt_fifo
   assign level_o = level_q;
 
   `ELW_ASSERT_F(level_bound, clk_i, rst_ni, level_q <= LEVEL_W'(DEPTH))
+  `ELW_ASSERT(kept_events_written, clk_i, rst_ni, taken == kept)
+  // A pop in the cycle of a drop leaves one entry free
+  `ELW_ASSERT(drop_only_when_full, clk_i, rst_ni, drop_o |-> (level_q >= LEVEL_W'(DEPTH - 1)))
+  `ELW_COVER(fill_within_cycle, clk_i, rst_ni, (written != '0) && (dropped != '0))
 
 endmodule

@@ -5,6 +5,8 @@ module tb_evt;
 
   localparam int CHANNELS = 2;
   localparam int SOURCES = 6 + 3 * CHANNELS;
+  localparam int PLACEMENT = 6;
+  localparam int DEPTH = 64;
   localparam int STREAMS = CHANNELS + 2;
   localparam int USED = CHANNELS;
   localparam int MISS = CHANNELS + 1;
@@ -90,6 +92,7 @@ module tb_evt;
   longint unexpected_model[CHANNELS];
   event_t expected_events[SOURCES+CHANNELS][$];
   int produced = 0;
+  int drops_before = 0;
 
   // Byte and miss streams with random valid and ready held per AXI4-Stream
   bit traffic = 0;
@@ -180,16 +183,14 @@ module tb_evt;
     access (table_id, index, word, 1'b1, wdata, rdata);
   endtask
 
-  // Pop one event and match it with the head of its source
-  task automatic pop_and_match(output bit got);
+  // Pop one event, an invalid one when the FIFO is empty
+  task automatic pop_event(output event_t seen);
     logic [31:0] word0;
     logic [31:0] word1;
     logic [31:0] word3;
-    event_t seen;
-    bit found = 0;
+    seen = '0;
     read(TBL_EVENT, 0, 0, word0);
-    got = word0[31];
-    if (!got) return;
+    if (!word0[31]) return;
     read(TBL_EVENT, 0, 1, word1);
     read(TBL_EVENT, 0, 3, word3);
     check(word3[31:EVENT_DATA_W] == '0, $sformatf("EVENT_DATA reserved bits read %h", word3));
@@ -200,6 +201,15 @@ module tb_evt;
         frame: word1[15:0],
         data: word3[EVENT_DATA_W-1:0]
     };
+  endtask
+
+  // Pop one event and match it with the head of its source
+  task automatic pop_and_match(output bit got);
+    event_t seen;
+    bit found = 0;
+    pop_event(seen);
+    got = seen.valid;
+    if (!got) return;
     foreach (expected_events[s]) begin
       if (!found && expected_events[s].size() > 0 && expected_events[s][0] == seen) begin
         void'(expected_events[s].pop_front());
@@ -218,6 +228,47 @@ module tb_evt;
     end while (got);
   endtask
 
+  function automatic string describe(event_t item);
+    if (!item.valid) return "no event";
+    return $sformatf(
+        "%s id %0d frame %0d data %0h", item.event_type.name(), item.id, item.frame, item.data
+    );
+  endfunction
+
+  // Pop every event and match each with the next one in raise order
+  event_t ordered_events[$];
+
+  task automatic drain_in_order(output int count);
+    event_t seen;
+    event_t want;
+    count = 0;
+    forever begin
+      pop_event(seen);
+      if (!seen.valid) break;
+      want = (ordered_events.size() > 0) ? ordered_events.pop_front() : '0;
+      check(seen == want, $sformatf(
+            "pop %0d is %s, expected %s", count, describe(seen), describe(want)));
+      count++;
+    end
+    check(ordered_events.size() == 0, $sformatf("%0d events never popped", ordered_events.size()));
+    ordered_events.delete();
+  endtask
+
+  // Read the drop count and level a few cycles after a burst
+  task automatic check_status(int drops, int level, string what);
+    logic [31:0] value;
+    repeat (4) @(negedge clk);
+    read(TBL_EVENT, 0, 2, value);
+    check(value == {16'(drops), 16'(level)}, $sformatf(
+          "%s: drops %0d level %0d, expected %0d and %0d",
+          what,
+          value[31:16],
+          value[15:0],
+          drops,
+          level
+          ));
+  endtask
+
   function automatic int pending_events();
     int total = 0;
     foreach (expected_events[s]) total += expected_events[s].size();
@@ -228,16 +279,26 @@ module tb_evt;
   // Stimulus helpers
   // ---------------------------------------------------------------------------
 
-  task automatic pulse_bus(int source, event_type_e kind, int id, int frame, bit expect_kept);
+  task automatic raise(int source, event_type_e kind, int id, int frame, int data);
     bus[source] = '{
         valid: 1'b1,
         event_type: kind,
         id: 16'(id),
         frame: 16'(frame),
-        data: EVENT_DATA_W'($urandom)
+        data: EVENT_DATA_W'(data)
     };
-    if (expect_kept) expected_events[source].push_back(bus[source]);
     produced++;
+  endtask
+
+  task automatic pulse_bus(int source, event_type_e kind, int id, int frame, bit expect_kept);
+    raise(source, kind, id, frame, $urandom);
+    if (expect_kept) expected_events[source].push_back(bus[source]);
+  endtask
+
+  // Raise one event that the FIFO must keep in raise order
+  task automatic pulse_ordered(int source, event_type_e kind, int id, int frame, int data);
+    raise(source, kind, id, frame, data);
+    ordered_events.push_back(bus[source]);
   endtask
 
   task automatic clear_bus();
@@ -496,6 +557,62 @@ module tb_evt;
       check(value == 32'd0, $sformatf("no drops and an empty FIFO, status %h", value));
     end
 
+    // Both placement channels suspend items in the same cycles, back to back
+    $display("cycle %0d: placement events of both channels in every cycle", cycle);
+    for (int round = 0; round < 4; round++) begin
+      int cycles;
+      cycles = (round == 0) ? DEPTH / CHANNELS : $urandom_range(4, DEPTH / CHANNELS);
+      for (int t = 0; t < cycles; t++) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          pulse_ordered(PLACEMENT + c, EVT_ITEM_SUSPENDED, $urandom_range(NUM_QUEUES - 1), t, c);
+        end
+        @(negedge clk);
+        clear_bus();
+      end
+      check_status(0, cycles * CHANNELS, $sformatf("%0d suspensions on each channel", cycles));
+      drain_in_order(count);
+      check(count == cycles * CHANNELS, $sformatf(
+            "%0d suspensions popped, expected %0d", count, cycles * CHANNELS));
+    end
+
+    // Every source in every cycle, up to a full FIFO
+    $display("cycle %0d: every source in every cycle", cycle);
+    for (int t = 0; t < DEPTH / SOURCES; t++) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        pulse_ordered(s, EVT_GRANT_REFUNDED, (s << 8) | t, t, $urandom);
+      end
+      @(negedge clk);
+      clear_bus();
+    end
+    check_status(0, DEPTH / SOURCES * SOURCES, $sformatf(
+                 "every source for %0d cycles", DEPTH / SOURCES));
+    drain_in_order(count);
+
+    // A FIFO that fills within a cycle keeps the earlier sources of that cycle
+    $display("cycle %0d: FIFO filled within a cycle", cycle);
+    begin
+      int free;
+      free = $urandom_range(1, SOURCES - 1);
+      for (int t = 0; t < DEPTH - free; t++) begin
+        pulse_ordered(PLACEMENT, EVT_ITEM_SUSPENDED, t, t, 0);
+        @(negedge clk);
+        clear_bus();
+      end
+      for (int s = 0; s < SOURCES; s++) begin
+        if (s < free) begin
+          pulse_ordered(s, EVT_GRANT_REFUNDED, s, 16'hF000, s);
+        end else begin
+          pulse_bus(s, EVT_GRANT_REFUNDED, s, 16'hF000, 0);
+        end
+      end
+      @(negedge clk);
+      clear_bus();
+      check_status(SOURCES - free, DEPTH, $sformatf("%0d free entries and %0d events", free, SOURCES
+                   ));
+      drain_in_order(count);
+      drops_before = SOURCES - free;
+    end
+
     // Event data of ranging results, kept until the next valid pop
     $display("cycle %0d: event data", cycle);
     begin
@@ -540,10 +657,10 @@ module tb_evt;
     end
     repeat (10) @(negedge clk);
     read(TBL_EVENT, 0, 2, value);
-    check(value == {16'd6, 16'd64}, $sformatf(
+    check(value == {16'(drops_before + 6), 16'd64}, $sformatf(
           "70 events: drops %0d level %0d", value[31:16], value[15:0]));
 
-    // A burst from every source overflows the holding FIFOs as well
+    // A burst from every source into a full FIFO drops every event
     for (int t = 0; t < 20; t++) begin
       for (int s = 0; s < SOURCES; s++) pulse_bus(s, EVT_GRANT_REFUNDED, s, t, 0);
       @(negedge clk);
@@ -551,7 +668,7 @@ module tb_evt;
     end
     repeat (SOURCES * 4) @(negedge clk);
     read(TBL_EVENT, 0, 2, value);
-    check(value == {16'(6 + 20 * SOURCES), 16'd64}, $sformatf(
+    check(value == {16'(drops_before + 6 + 20 * SOURCES), 16'd64}, $sformatf(
           "after %0d more events: drops %0d level %0d", 20 * SOURCES, value[31:16], value[15:0]));
     for (int t = 0; t < 6000; t++) begin
       for (int s = 0; s < SOURCES; s++) pulse_bus(s, EVT_GRANT_REFUNDED, s, t, 0);
