@@ -740,8 +740,9 @@ event numbered ``k`` is kept when ``k`` is below the free entries, and goes
 to entry ``write pointer + k``, whose bank is its low bits. The events of one
 cycle therefore always land in different banks, and each bank has one write
 port behind a select over the sources. The write pointer moves on by the
-number kept, and the rest are counted as dropped. A pop reads the bank and
-row of the read pointer into a register.
+number kept. The number dropped is registered and added to the drop count in
+the next cycle, which keeps the 16-bit add off the path from the sources. A
+pop reads the bank and row of the read pointer into a register.
 
 Clock-domain crossings
 ----------------------

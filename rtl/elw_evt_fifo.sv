@@ -32,6 +32,7 @@ module elw_evt_fifo
   localparam int unsigned BANKS = 2 ** BANK_W;
   localparam int unsigned ROWS = DEPTH / BANKS;
   localparam int unsigned ROW_W = PTR_W - BANK_W;
+  localparam int unsigned COUNT_W = $clog2(SOURCES + 1);
 
   if (SOURCES < 2 || BANKS > DEPTH / 2) begin : g_size_check
     $error("the event FIFO needs 2 to 32 sources");
@@ -46,11 +47,12 @@ module elw_evt_fifo
 
   // Events of the cycle
   entry_t entries[SOURCES];
-  logic [LEVEL_W-1:0] offset[SOURCES];
-  logic [LEVEL_W-1:0] arrivals;
+  logic [COUNT_W-1:0] offset[SOURCES];
+  logic [COUNT_W-1:0] arrivals;
   logic [LEVEL_W-1:0] room;
   logic [LEVEL_W-1:0] written;
-  logic [LEVEL_W-1:0] dropped;
+  logic [COUNT_W-1:0] dropped;
+  logic [COUNT_W-1:0] dropped_q;
   logic [SOURCES-1:0] kept;
   logic [SOURCES-1:0] bank_select[BANKS];
   logic [SOURCES-1:0] taken;
@@ -81,17 +83,17 @@ module elw_evt_fifo
           data: event_i[s].data
       };
       offset[s] = arrivals;
-      arrivals = arrivals + LEVEL_W'(event_i[s].valid);
+      arrivals = arrivals + COUNT_W'(event_i[s].valid);
     end
   end
 
   // Keep the events that fit, earlier sources first
   assign room = LEVEL_W'(DEPTH) - level_q;
-  assign written = (arrivals < room) ? arrivals : room;
-  assign dropped = arrivals - written;
+  assign written = (LEVEL_W'(arrivals) < room) ? LEVEL_W'(arrivals) : room;
+  assign dropped = arrivals - COUNT_W'(written);
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
-    assign kept[s] = event_i[s].valid && (offset[s] < room);
+    assign kept[s] = event_i[s].valid && (LEVEL_W'(offset[s]) < room);
   end
 
   // ---------------------------------------------------------------------------
@@ -111,7 +113,7 @@ module elw_evt_fifo
     always_comb begin
       data = '0;
       for (int s = 0; s < SOURCES; s++) begin
-        select[s] = kept[s] && (offset[s] == LEVEL_W'(slot));
+        select[s] = kept[s] && (LEVEL_W'(offset[s]) == LEVEL_W'(slot));
         data = data | ({$bits(entry_t) {select[s]}} & entries[s]);
       end
     end
@@ -144,7 +146,8 @@ module elw_evt_fifo
   // ---------------------------------------------------------------------------
 
   assign pop = pop_i && (level_q != '0);
-  assign drop_sum = {1'b0, drops_o} + 17'(dropped);
+  // Count drops a cycle late, off the path from the sources
+  assign drop_sum = {1'b0, drops_o} + 17'(dropped_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,6 +156,7 @@ module elw_evt_fifo
       level_q <= '0;
       drops_o <= '0;
       drop_o <= 1'b0;
+      dropped_q <= '0;
       pop_pending_q <= 1'b0;
       pop_had_entry_q <= 1'b0;
       pop_done_o <= 1'b0;
@@ -162,6 +166,7 @@ module elw_evt_fifo
         read_ptr_q <= read_ptr_q + 1'b1;
       end
       level_q <= level_q + written - LEVEL_W'(pop);
+      dropped_q <= dropped;
       drops_o <= drop_sum[16] ? '1 : drop_sum[15:0];
       drop_o <= (dropped != '0);
 
