@@ -597,10 +597,10 @@ Type                      Identifier                    Cause
 ========================  ============================  =========================
 
 The FIFO takes every event in the cycle it is raised, from all units and
-channels at once, so a unit may raise an event in every cycle and no event
-waits. Events leave the FIFO in the order they were raised. Events raised in
-the same cycle leave in the order of their sources in the table below,
-channel 0 before channel 1 within a row.
+channels at once, so a unit may raise an event in every cycle and never
+waits for the FIFO. Events leave the FIFO in the order they were raised.
+Events raised in the same cycle leave in the order of their sources in the
+table below, channel 0 before channel 1 within a row.
 
 An event is dropped only when the FIFO is full. When the FIFO fills within a
 cycle, it keeps the events of the earlier sources of that cycle and drops the
