@@ -289,6 +289,12 @@ of the effective frame and later maps, and matches of bursts of earlier maps
 no longer change it. A burst always belongs to the map of its grant, even when
 its start word lies in the next frame.
 
+The receiver control learns of a committed EqD update from the replay, on the
+far side of the clock crossing. A match of a burst of an earlier map whose
+pulse comes in the word in which the map's ``tlast`` beat is accepted, or in
+the 63 words after it, may or may not change the tracked residual, so you must
+accept either outcome. A later match of such a burst leaves it unchanged.
+
 Strobes of a quiet window are not driven. The receiver may drop a record
 whose first strobe word has passed by the time it is read, and counts it as
 late.

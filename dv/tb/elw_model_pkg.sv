@@ -72,6 +72,22 @@ package elw_model_pkg;
     int words;
   } elw_model_refund_t;
 
+  // Tracking state of one ONU before a commit, kept until the commit is settled
+  typedef struct {
+    int onu;
+    bit zero_valid;
+    int unsigned zero_frame;
+    int unsigned mute_frame;
+    longint stop_word;
+  } elw_model_tracking_t;
+
+  // Match that an unsettled commit kept from the tracked residual
+  typedef struct {
+    int onu;
+    int value;
+    int unsigned map_frame;
+  } elw_model_muted_t;
+
   typedef struct {
     event_type_e kind;
     int unsigned id;
@@ -116,6 +132,9 @@ package elw_model_pkg;
   localparam int BACKLOG_MAX = (1 << DEMAND_W) - 1;
   localparam int MAP_HISTORY = 64;
 
+  // Word clock cycles after a commit in which a match may still change the tracked residual
+  localparam longint EQD_NOTICE_WORDS = 64;
+
   // Frames from NEXT_FRAME at the check start to the effective frame of a commit
   localparam int COMMIT_AHEAD = BOOKING_HORIZON + 1;
 
@@ -152,12 +171,16 @@ package elw_model_pkg;
     elw_model_record_t records[$];
     int tail_end;
     int outcome;
+    bit tracking_applied;
+    elw_model_tracking_t tracking_saved[$];
+    elw_model_muted_t muted[$];
 
     function new(int channel, int unsigned frame);
       this.channel = channel;
       this.frame = frame;
       this.tail_end = 0;
       this.outcome = -1;
+      this.tracking_applied = 0;
     endfunction
   endclass
 
@@ -266,6 +289,10 @@ package elw_model_pkg;
     bit zero_valid[2][NUM_ONUS];
     int unsigned zero_frame[2][NUM_ONUS];
     int unsigned mute_frame[2][NUM_ONUS];
+    longint stop_word[2][NUM_ONUS];
+    bit undecided_valid[2][NUM_ONUS];
+    int undecided_value[2][NUM_ONUS];
+    int unsigned undecided_frame[2][NUM_ONUS];
     elw_model_arrival_t arrivals[longint unsigned][$];
     longint unsigned arrival_keys[$];
     elw_model_quiet_t quiet[2][$];
@@ -562,9 +589,11 @@ package elw_model_pkg;
           track_value[c][o] = 0;
           track_valid[c][o] = 0;
           track_frame[c][o] = 0;
-          zero_valid[c][o]  = 0;
-          zero_frame[c][o]  = 0;
-          mute_frame[c][o]  = 0;
+          zero_valid[c][o] = 0;
+          zero_frame[c][o] = 0;
+          mute_frame[c][o] = 0;
+          stop_word[c][o] = 0;
+          undecided_valid[c][o] = 0;
         end
       end
       arrivals.delete();
@@ -2179,7 +2208,6 @@ package elw_model_pkg;
       longint unsigned key;
       int unsigned start;
       int last;
-      int onu;
 
       if (!has_map(ch, frame)) return;
       built = maps[map_key(ch, frame)];
@@ -2190,6 +2218,8 @@ package elw_model_pkg;
       settle_requests(int'(ch), frame, outcome == 0);
 
       if (outcome == 2) begin
+        if (built.tracking_applied) undo_tracking(built);
+
         // Queue the updates again ahead of every other, keeping their map order
         for (int i = built.eqd.size() - 1; i >= 0; i--) begin
           update.channel = int'(ch);
@@ -2219,19 +2249,11 @@ package elw_model_pkg;
         note_event(EVT_MAP_FALLBACK, ch);
       end
 
-      // Commit the EqD table and notify the receiver. A second notice before any burst of the
-      // first one's maps has matched keeps the zero residual from the earlier effective frame.
-      foreach (built.eqd[i]) begin
-        onu = int'(built.eqd[i].onu);
-        eqd_table[ch][onu] = built.eqd[i].eqd;
-        if (!zero_valid[ch][onu] || (track_valid[ch][onu] && frame_diff32(
-                track_frame[ch][onu], zero_frame[ch][onu]
-            ) >= 0)) begin
-          zero_frame[ch][onu] = built.frame;
-        end
-        zero_valid[ch][onu] = 1;
-        mute_frame[ch][onu] = built.frame;
-      end
+      // Commit the EqD table, and the tracking unless the commit was seen at the port
+      foreach (built.eqd[i]) eqd_table[ch][int'(built.eqd[i].onu)] = built.eqd[i].eqd;
+      if (!built.tracking_applied) apply_tracking(built, -EQD_NOTICE_WORDS);
+      built.tracking_saved.delete();
+      built.muted.delete();
 
       // Count granted bytes
       foreach (kept[i]) begin
@@ -2265,6 +2287,111 @@ package elw_model_pkg;
         arrivals.delete(arrival_keys[0]);
         void'(arrival_keys.pop_front());
       end
+    endfunction
+
+    // Apply a map's EqD records to residual tracking when its tlast beat is accepted in absolute
+    // word clock cycle word, normal or fallback. The outcome at the next tick settles the rest of
+    // the commit.
+    function void map_committed(int unsigned ch, int unsigned frame, longint word);
+      elw_model_map built;
+      if (!has_map(ch, frame)) return;
+      built = maps[map_key(ch, frame)];
+      if (built.outcome >= 0 || built.tracking_applied) return;
+      apply_tracking(built, word);
+    endfunction
+
+    // An abort after the tlast beat means the map was not committed after all
+    function void map_aborted(int unsigned ch, int unsigned frame);
+      elw_model_map built;
+      if (!has_map(ch, frame)) return;
+      built = maps[map_key(ch, frame)];
+      if (built.outcome >= 0 || !built.tracking_applied) return;
+      undo_tracking(built);
+    endfunction
+
+    // Give each EqD record's ONU a zero residual from the effective frame and stop matches of
+    // earlier maps from changing it. A second notice before any burst of the first one's maps has
+    // matched keeps the zero residual from the earlier effective frame.
+    function void apply_tracking(elw_model_map built, longint word);
+      elw_model_tracking_t saved;
+      int ch;
+      int onu;
+      ch = built.channel;
+      built.tracking_saved.delete();
+      built.muted.delete();
+      foreach (built.eqd[i]) begin
+        onu = int'(built.eqd[i].onu);
+        saved.onu = onu;
+        saved.zero_valid = zero_valid[ch][onu];
+        saved.zero_frame = zero_frame[ch][onu];
+        saved.mute_frame = mute_frame[ch][onu];
+        saved.stop_word = stop_word[ch][onu];
+        built.tracking_saved.push_back(saved);
+        if (!zero_valid[ch][onu] || (track_valid[ch][onu] && frame_diff32(
+                track_frame[ch][onu], zero_frame[ch][onu]
+            ) >= 0)) begin
+          zero_frame[ch][onu] = built.frame;
+        end
+        zero_valid[ch][onu] = 1;
+        mute_frame[ch][onu] = built.frame;
+        stop_word[ch][onu]  = word;
+      end
+      built.tracking_applied = 1;
+    endfunction
+
+    // Restore the tracking of an uncommitted map and let the matches it kept out change the
+    // residual after all
+    function void undo_tracking(elw_model_map built);
+      elw_model_tracking_t saved;
+      elw_model_muted_t match;
+      int ch;
+      ch = built.channel;
+      for (int i = built.tracking_saved.size() - 1; i >= 0; i--) begin
+        saved = built.tracking_saved[i];
+        zero_valid[ch][saved.onu] = saved.zero_valid;
+        zero_frame[ch][saved.onu] = saved.zero_frame;
+        mute_frame[ch][saved.onu] = saved.mute_frame;
+        stop_word[ch][saved.onu] = saved.stop_word;
+      end
+      foreach (built.muted[i]) begin
+        match = built.muted[i];
+        if (!tracking_stopped(ch, match.onu, match.map_frame)) begin
+          track(ch, match.onu, match.value, match.map_frame);
+        end
+      end
+      built.tracking_saved.delete();
+      built.muted.delete();
+      built.tracking_applied = 0;
+    endfunction
+
+    // A committed EqD update of an ONU stops matches of bursts of earlier maps
+    function bit tracking_stopped(int ch, int onu, int unsigned map_frame);
+      return zero_valid[ch][onu] && frame_diff32(map_frame, mute_frame[ch][onu]) < 0;
+    endfunction
+
+    function void track(int ch, int onu, int value, int unsigned map_frame);
+      track_value[ch][onu] = value;
+      track_valid[ch][onu] = 1;
+      track_frame[ch][onu] = map_frame;
+      undecided_valid[ch][onu] = 0;
+    endfunction
+
+    // Residual of a burst of a map if the undecided match of its ONU did change the tracked
+    // residual. Returns 0 when no such match is pending or both residuals agree.
+    function bit residual_other(int unsigned ch, int unsigned onu, int unsigned map_frame,
+                                output int other);
+      other = residual_at(ch, onu, map_frame);
+      if (!undecided_valid[ch][onu]) return 0;
+      other =
+          residual_from(ch, onu, map_frame, 1, undecided_value[ch][onu], undecided_frame[ch][onu]);
+      return other != residual_at(ch, onu, map_frame);
+    endfunction
+
+    // Settle the undecided match of an ONU by the strobes the receiver saw
+    function void settle_undecided(int unsigned ch, int unsigned onu, bit taken);
+      if (!undecided_valid[ch][onu]) return;
+      if (taken) track(ch, onu, undecided_value[ch][onu], undecided_frame[ch][onu]);
+      undecided_valid[ch][onu] = 0;
     endfunction
 
     // A normal commit of P removes the requests planned into it, anything else returns them.
@@ -2320,14 +2447,20 @@ package elw_model_pkg;
     endfunction
 
     function int residual_at(int unsigned ch, int unsigned onu, int unsigned map_frame);
+      return residual_from(ch, onu, map_frame, track_valid[ch][onu], track_value[ch][onu],
+                           track_frame[ch][onu]);
+    endfunction
+
+    function int residual_from(int unsigned ch, int unsigned onu, int unsigned map_frame, bit valid,
+                               int value, int unsigned frame);
       if (zero_valid[ch][onu] && frame_diff32(
               map_frame, zero_frame[ch][onu]
-          ) >= 0 && !(track_valid[ch][onu] && frame_diff32(
-              track_frame[ch][onu], zero_frame[ch][onu]
+          ) >= 0 && !(valid && frame_diff32(
+              frame, zero_frame[ch][onu]
           ) >= 0)) begin
         return 0;
       end
-      return track_valid[ch][onu] ? track_value[ch][onu] : 0;
+      return valid ? value : 0;
     endfunction
 
     // The map frame is taken as the latest receiver frame the model has seen. A burst that starts
@@ -2343,6 +2476,8 @@ package elw_model_pkg;
       longint pulse;
       longint expected;
       longint base;
+      elw_model_map muting;
+      elw_model_muted_t kept;
       int value;
       int onu;
 
@@ -2361,13 +2496,24 @@ package elw_model_pkg;
           arrivals[key][i].matched = 1;
           value = int'(pulse - base);
 
-          // Track the residual unless a committed EqD update has passed this burst
-          if (!(zero_valid[ch][onu] && frame_diff32(
-                  arrival.map_frame, mute_frame[ch][onu]
-              ) < 0)) begin
-            track_value[ch][onu] = value;
-            track_valid[ch][onu] = 1;
-            track_frame[ch][onu] = arrival.map_frame;
+          // Track the residual unless a committed EqD update has passed this burst. A match in the
+          // words after the commit may count or not, so keep it for the receiver to settle. Keep
+          // also a match that a commit not yet settled stops, in case an abort follows.
+          if (!tracking_stopped(ch, onu, arrival.map_frame)) begin
+            track(ch, onu, value, arrival.map_frame);
+          end else begin
+            if (pulse < stop_word[ch][onu] + EQD_NOTICE_WORDS) begin
+              undecided_valid[ch][onu] = 1;
+              undecided_value[ch][onu] = value;
+              undecided_frame[ch][onu] = arrival.map_frame;
+            end
+            if (has_map(ch, mute_frame[ch][onu])) begin
+              muting = maps[map_key(ch, mute_frame[ch][onu])];
+              kept.onu = onu;
+              kept.value = value;
+              kept.map_frame = arrival.map_frame;
+              if (muting.outcome < 0) muting.muted.push_back(kept);
+            end
           end
 
           // Feed the filter unless an update of the ONU waits or the burst precedes the latest one.

@@ -70,6 +70,7 @@ class elw_tb_map_sink;
 
   // Take one accepted beat
   function void beat(bit [63:0] data, bit last);
+    string kind;
     map_header_t header;
     map_abort_t abort_rec;
     elw_tb_frame_maps maps;
@@ -141,6 +142,7 @@ class elw_tb_map_sink;
                 ));
         end
         maps.aborts++;
+        model.map_aborted(channel, abort_rec.frame);
         maps.normal_discarded = 1;
         if (maps.fallback.size() > 0) maps.fallback_discarded = 1;
         assembling = 0;
@@ -176,6 +178,21 @@ class elw_tb_map_sink;
             ));
     end
     assembling = 0;
+
+    // Stop residual tracking for the map's EqD records from its commit on
+    model.map_committed(channel, assembling_frame, longint'(word_now));
+    if (verbose) begin
+      kind = "normal map";
+      if (assembling_fallback) kind = "fallback";
+      info($sformatf(
+           "channel %0d %s of frame %0d committed in word %0d of frame %0d",
+           channel,
+           kind,
+           assembling_frame,
+           word_now % FRAME_WORDS,
+           word_now / FRAME_WORDS
+           ));
+    end
   endfunction
 
   // Decide what the framer holds for a frame at the tick after its build

@@ -100,6 +100,17 @@ package elw_tb_pkg;
     bit window;
   } span_t;
 
+  // Strobes of a burst whose residual depends on a match in the words after an EqD commit.
+  // Arrival 0 leaves the match out and arrival 1 takes it.
+  typedef struct {
+    int unsigned onu;
+    longint arrival[2];
+    int unsigned lead;
+    int unsigned rx_reset_offset;
+    int unsigned agc_reset_offset;
+    int unsigned cdr_lock_offset;
+  } undecided_strobes_t;
+
   // Reference model and run state
   elw_model model;
   int unsigned num_channels = 1;
@@ -109,6 +120,7 @@ package elw_tb_pkg;
   longint unsigned last_progress;
   bit frame_seen;
   longint unsigned frame_start_cycle;
+  longint unsigned word_now;
   int unsigned current_frame;
   int unsigned frame_starts;
   int unsigned ticks_done;

@@ -5,6 +5,7 @@ class elw_tb_receiver;
   elw_expected_t pending[$];
   longint unsigned pending_start[$];
   bit [2:0] strobes[longint unsigned];
+  undecided_strobes_t undecided[$];
   longint unsigned delimiters[$];
   elw_tb_burst reporting[$];
   bit [63:0] upstream[$];
@@ -36,6 +37,7 @@ class elw_tb_receiver;
     pending = {};
     pending_start = {};
     strobes.delete();
+    undecided = {};
     delimiters = {};
     reporting = {};
     upstream = {};
@@ -64,24 +66,43 @@ class elw_tb_receiver;
     bit [2:0] seen;
     int index;
 
+    seen  = {rx_reset, agc_reset, cdr_lock};
+
     // Lock the strobe words of bursts whose earliest strobe comes next
     index = 0;
     while (index < pending.size() && pending_start[index] <= now + STROBE_LOOKAHEAD) begin
       elw_expected_t entry;
+      undecided_strobes_t choice;
       longint arrival;
+      longint other;
+      int residual;
       int unsigned lead;
       entry = pending[index];
       arrival = longint'(pending_start[index]) +
           longint'(model.residual_at(channel, entry.onu, entry.frame));
+      other = arrival;
+      if (model.residual_other(channel, entry.onu, entry.frame, residual)) begin
+        other = longint'(pending_start[index]) + longint'(residual);
+      end
       lead = entry.rx_reset_offset;
       if (entry.agc_reset_offset > lead) lead = entry.agc_reset_offset;
       if (entry.cdr_lock_offset > lead) lead = entry.cdr_lock_offset;
       // A match moves the tracked residual three words after its pulse, so the residual in
       // the word before the earliest strobe is the model's view three words earlier
-      if (arrival - longint'(lead) - 3 <= longint'(now)) begin
-        add_strobe(arrival - longint'(entry.rx_reset_offset), 3'b100);
-        add_strobe(arrival - longint'(entry.agc_reset_offset), 3'b010);
-        add_strobe(arrival - longint'(entry.cdr_lock_offset), 3'b001);
+      if ((arrival < other ? arrival : other) - longint'(lead) - 3 <= longint'(now)) begin
+        if (other != arrival) begin
+          choice.onu = entry.onu;
+          choice.arrival = '{arrival, other};
+          choice.lead = lead;
+          choice.rx_reset_offset = entry.rx_reset_offset;
+          choice.agc_reset_offset = entry.agc_reset_offset;
+          choice.cdr_lock_offset = entry.cdr_lock_offset;
+          undecided.push_back(choice);
+        end else begin
+          add_strobe(arrival - longint'(entry.rx_reset_offset), 3'b100);
+          add_strobe(arrival - longint'(entry.agc_reset_offset), 3'b010);
+          add_strobe(arrival - longint'(entry.cdr_lock_offset), 3'b001);
+        end
         measure.strobes_expected += 3;
         pending.delete(index);
         pending_start.delete(index);
@@ -90,8 +111,9 @@ class elw_tb_receiver;
       end
     end
 
+    settle_undecided(now, seen);
+
     // Compare the pins
-    seen = {rx_reset, agc_reset, cdr_lock};
     expected = strobes.exists(now) ? strobes[now] : 3'b000;
     if (strobes.exists(now)) strobes.delete(now);
     if (seen == expected) begin
@@ -109,6 +131,58 @@ class elw_tb_receiver;
           seen,
           expected
           ));
+  endfunction
+
+  // A burst whose residual is undecided follows the arrival whose first strobe shows. Look at the
+  // earlier arrival's first strobe word, and take it when its strobes are there.
+  function void settle_undecided(longint unsigned now, bit [2:0] seen);
+    int index;
+    index = 0;
+    while (index < undecided.size()) begin
+      undecided_strobes_t choice;
+      bit [2:0] first;
+      bit [2:0] others;
+      string verdict;
+      int early;
+      int taken;
+      choice = undecided[index];
+      early  = (choice.arrival[0] < choice.arrival[1]) ? 0 : 1;
+      if (choice.arrival[early] - longint'(choice.lead) > longint'(now)) begin
+        index++;
+        continue;
+      end
+
+      // Find the strobes of the earlier arrival in this word that no other burst expects
+      first = {
+        choice.arrival[early] - longint'(choice.rx_reset_offset) == longint'(now),
+        choice.arrival[early] - longint'(choice.agc_reset_offset) == longint'(now),
+        choice.arrival[early] - longint'(choice.cdr_lock_offset) == longint'(now)
+      };
+      others = strobes.exists(now) ? strobes[now] : 3'b000;
+      first &= ~others;
+      check(first != 0, $sformatf(
+            "channel %0d onu %0d: no strobe tells whether a match after its EqD commit counted",
+            channel,
+            choice.onu
+            ));
+      taken = (first != 0 && (seen & first) == first) ? early : 1 - early;
+
+      // Expect the strobes of the arrival taken, and settle the model on it
+      add_strobe(choice.arrival[taken] - longint'(choice.rx_reset_offset), 3'b100);
+      add_strobe(choice.arrival[taken] - longint'(choice.agc_reset_offset), 3'b010);
+      add_strobe(choice.arrival[taken] - longint'(choice.cdr_lock_offset), 3'b001);
+      model.settle_undecided(channel, choice.onu, taken == 1);
+      verdict = "leave out";
+      if (taken == 1) verdict = "take";
+      info($sformatf(
+           "channel %0d onu %0d: the strobes %s the match that came within %0d words of the EqD commit",
+           channel,
+           choice.onu,
+           verdict,
+           EQD_NOTICE_WORDS
+           ));
+      undecided.delete(index);
+    end
   endfunction
 
   function void add_strobe(longint word, bit [2:0] kind);

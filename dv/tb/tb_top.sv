@@ -484,6 +484,7 @@ module tb_top
       timeline_known = 0;
       words_since_release = 0;
     end else begin
+      word_now = absolute_word(word_frame, word_count);
       if (words_since_release < 1000) words_since_release++;
       if (verbose && words_since_release <= 6) begin
         info($sformatf(

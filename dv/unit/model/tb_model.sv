@@ -897,6 +897,18 @@ module tb_model;
     check_records("map of 106 floors the EqD", records, expected);
   endtask
 
+  // One ONU with a fixed burst of 50 words at 5000 in every frame, started with map 102 committed
+  function automatic elw_model fixed_onu_setup(int onu, int queue, int filter_count);
+    elw_model model;
+    model = setup(1);
+    write_onu(model, onu, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, queue, 0, 0, onu, 5000, 50);
+    model.host_write(FILTER_COUNT, filter_count);
+    start(model);
+    model.map_outcome(0, 102, 0);
+    return model;
+  endfunction
+
   // A residual of -1 before a host write and one after it reach the count of 2 together
   task automatic case_host_filter();
     elw_model model;
@@ -904,12 +916,7 @@ module tb_model;
     bit [63:0] expected[$];
 
     $display("case host filter: a host write keeps the filter");
-    model = setup(1);
-    write_onu(model, 21, 1, 0);
-    write_periodic(model, 0, 0, PERIODIC_FIXED, 111, 0, 0, 21, 5000, 50);
-    model.host_write(FILTER_COUNT, 2);
-    start(model);
-    model.map_outcome(0, 102, 0);
+    model = fixed_onu_setup(21, 111, 2);
     for (int r = 101; r <= 107; r++) begin
       model.frame_tick(r);
       model.map_outcome(0, r + 2, 0);
@@ -939,12 +946,7 @@ module tb_model;
     elw_model model;
 
     $display("case two updates: the earlier effective frame keeps its zero residual");
-    model = setup(1);
-    write_onu(model, 24, 1, 0);
-    write_periodic(model, 0, 0, PERIODIC_FIXED, 112, 0, 0, 24, 5000, 50);
-    model.host_write(FILTER_COUNT, 15);
-    start(model);
-    model.map_outcome(0, 102, 0);
+    model = fixed_onu_setup(24, 112, 15);
     for (int r = 101; r <= 103; r++) begin
       model.frame_tick(r);
       if (r >= 102) model.delimiter(0, r, 4999);
@@ -955,6 +957,64 @@ module tb_model;
     check("residual of map 104", model.residual_at(0, 24, 104), 0);
     check("residual of map 105", model.residual_at(0, 24, 105), 0);
     check("committed EqD", model.eqd(0, 24), 2);
+  endtask
+
+  // ONU 26 with an update of its EqD in the map of 104
+  function automatic elw_model commit_setup();
+    elw_model model;
+    model = fixed_onu_setup(26, 113, 15);
+    model.frame_tick(101);
+    model.map_outcome(0, 103, 0);
+    model.host_write(EQD_TABLE + 4 * 26, 7);
+    model.frame_tick(102);
+    return model;
+  endfunction
+
+  // The map of 104 commits 64 words before the burst of map 102 arrives at 4999, so that match
+  // leaves the residual of map 103 at 0. In the 64 words after the commit the match may count or
+  // not, and an abort after the tlast beat makes it count.
+  task automatic case_commit_timing();
+    elw_model model;
+    longint pulse;
+    int other;
+
+    $display("case commit timing: tracking stops when the map's tlast beat is accepted");
+    pulse = 102 * longint'(WORDS_PER_FRAME) + 4999;
+    model = commit_setup();
+    model.map_committed(0, 104, pulse - 64);
+    model.delimiter(0, 102, 4999);
+    check("residual of map 103 after the commit", model.residual_at(0, 26, 103), 0);
+    check("no other residual 64 words after the commit", model.residual_other(0, 26, 103, other),
+          0);
+    model.frame_tick(103);
+    model.map_outcome(0, 104, 0);
+    check("residual of map 103 at the outcome", model.residual_at(0, 26, 103), 0);
+    check("residual of map 104", model.residual_at(0, 26, 104), 0);
+    check("committed EqD", model.eqd(0, 26), 7);
+
+    // A match 63 words after the commit is settled by the receiver
+    model = commit_setup();
+    model.map_committed(0, 104, pulse - 63);
+    model.delimiter(0, 102, 4999);
+    check("residual of map 103 left out", model.residual_at(0, 26, 103), 0);
+    check("other residual of map 103", model.residual_other(0, 26, 103, other), 1);
+    check("other residual of map 103 value", other, -1);
+    check("no other residual of map 104", model.residual_other(0, 26, 104, other), 0);
+    model.settle_undecided(0, 26, 1);
+    check("residual of map 103 taken", model.residual_at(0, 26, 103), -1);
+    check("settled", model.residual_other(0, 26, 103, other), 0);
+
+    // Abort after the tlast beat, then commit the fallback
+    model = commit_setup();
+    model.map_committed(0, 104, pulse - 1000);
+    model.delimiter(0, 102, 4999);
+    model.map_aborted(0, 104);
+    check("residual of map 103 after the abort", model.residual_at(0, 26, 103), -1);
+    model.map_committed(0, 104, pulse + 1000);
+    model.frame_tick(103);
+    model.map_outcome(0, 104, 1);
+    check("residual of map 103 after the fallback", model.residual_at(0, 26, 103), -1);
+    check("residual of map 104 after the fallback", model.residual_at(0, 26, 104), 0);
   endtask
 
   // The fallback of 118 keeps the fixed burst and replays no window
@@ -1659,6 +1719,7 @@ module tb_model;
     case_eqd_floor();
     case_host_filter();
     case_two_updates();
+    case_commit_timing();
     case_fallback_window();
     case_discovery_restart();
     case_enable_toggle();

@@ -131,7 +131,7 @@ rows that give older figures say so.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 159,750 expected strobe sets over the 79 top-level runs, 102 errors, all in three listed known issues: 6 in one burst of `coop_load` single and 96 in the first map after a word reset in `commit_eqd_restart` on both builds | `make test` |
+| Strobes exact to the word | zero-word error | 159,750 expected strobe sets over the 79 top-level runs, 102 errors: 6 in one burst of `coop_load` single, which came from the reference model taking a map's commit only at the next frame tick and are gone in that test's rerun with the corrected model, and 96 in the first map after a word reset in `commit_eqd_restart` on both builds | `make test` |
 | Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | `assured_all` with 1,024 queues whose maximum rate and burst size equal their assured rate: 10,240 spans of 8 frames per build, 0 short, smallest margin 21 words on both builds. `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames: 0 short spans | `make test` (`assured_all`, `window_assured`) |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
@@ -222,12 +222,13 @@ Verification and sign-off:
   bench (at most 7 of 8 slots in use).
 - The reference model raises `EVT_EQD_UPDATE` at the build, while the
   specification raises it at the table write.
-- The reference model learns a map's outcome at the next frame tick, while
-  the specification stops the residual tracking of an ONU at the commit of
-  its EqD update. In `coop_load` (single, seed 33) the map of frame 11
-  commits an update of ONU 38 early in frame 7, and the ONU's frame 7 burst
-  arrives one word early after that. The model still takes that match and
-  expects the strobes of the ONU's frame 8 burst one word early. The design
-  ignores the match as specified, and the test reports 6 strobe errors.
+- The reference model stops an ONU's residual tracking when the map that
+  carries its EqD update is committed, but writes the EqD table only at the
+  next frame tick. A host read of that entry between the two would expect
+  the old value.
+- A match in the 64 words after an EqD commit may or may not change the
+  tracked residual, and the testbench then takes the residual whose strobes
+  it sees. No top-level run checked for this change put a delimiter in those
+  words, so that path has run only in the model's unit bench.
 - `elw_top.sv` holds about 780 lines, all of them instance wiring, and is
   kept as one file.
