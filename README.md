@@ -157,10 +157,6 @@ cores shared with other builds.
 
 Design:
 
-- In the dual build, events are lost while the event FIFO is not full. Every
-  dual window, ranging and commit test reads 2 to 8 events dropped, and in
-  `window_sequence` the lost events are `EVT_ITEM_SUSPENDED`. The cause was
-  not found. The tests are listed in `dv/tests/known.txt`.
 - The phase of an assured queue is its index modulo the service interval, so
   a host that numbers four queues per ONU with the assured queue first puts
   every assured queue into one phase, and `WINDOW_CAPACITY` then refuses
