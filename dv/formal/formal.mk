@@ -6,7 +6,7 @@ FORMAL_FAULTS ?= plc map fifo brx
 
 .PHONY: formal formal-faults
 
-# Prove the properties of dv/formal at the reduced sizes
+# Prove the properties of dv/formal at the reduced sizes and reach the placement covers
 formal:
 	@FORMAL_JOBS=$(FORMAL_JOBS) FORMAL_LIMIT=$(FORMAL_LIMIT) dv/formal/run.sh proofs
 

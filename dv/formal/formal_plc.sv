@@ -28,7 +28,7 @@ module formal_plc
   `include "elw_formal.svh"
 
   localparam int unsigned CHANNEL = 0;
-  localparam int unsigned MIN_FRAME_CYCLES = 2;
+  localparam int unsigned FRAME_CYCLES = 255;
 
   // Reset, tables and frame schedule
   logic rst_n;
@@ -39,10 +39,13 @@ module formal_plc
   logic build_start;
   frame_t build_frame;
   logic timeline_restart;
+  logic ticked_q;
 
+  // Let the first tick come in any cycle after reset and keep later ticks a frame apart, since a
+  // full-size build ends long before the next tick. A timeline restart still aborts a build.
   formal_frames u_frames (
       .clk_i             (clk_i),
-      .frame_cycles_i    (8'(MIN_FRAME_CYCLES)),
+      .frame_cycles_i    (ticked_q ? 8'(FRAME_CYCLES) : 8'd0),
       .config_i          (config_i),
       .onu_i             (onu_i),
       .profile_i         (profile_i),
@@ -59,6 +62,15 @@ module formal_plc
       .build_frame_o     (build_frame),
       .timeline_restart_o(timeline_restart)
   );
+
+  // Note the first tick
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      ticked_q <= 1'b0;
+    end else if (frame_tick) begin
+      ticked_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     assume (config_q.drift_margin >= MARGIN_W'(1));
@@ -207,22 +219,41 @@ module formal_plc
   );
 
 
-  // Reach a second build with records on the stream
-  logic [1:0] builds_closed_q;
+  // Note a record and a closed build
+  logic record;
+  logic window;
+  logic continued;
+  logic recorded_q;
+  logic build_closed_q;
+
+  assign record = build_valid && build_ready_i && !build_last;
+  assign window = build_entry.grant.flags.ranging;
+  assign continued = !window && !build_entry.grant.flags.first;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      builds_closed_q <= '0;
-    end else if (build_valid && build_ready_i && build_last && (builds_closed_q != '1)) begin
-      builds_closed_q <= builds_closed_q + 1'b1;
+    if (!rst_n || build_start) begin
+      recorded_q <= 1'b0;
+    end else if (record) begin
+      recorded_q <= 1'b1;
     end
   end
 
-  cover_build_start : cover property (@(posedge clk_i) rst_n && build_start);
-  cover_slices : cover property (@(posedge clk_i) rst_n && slices_valid);
-  cover_sweep : cover property (@(posedge clk_i) rst_n && sweep_valid_q && sweep_ready);
-  cover_record : cover property (@(posedge clk_i) rst_n && build_valid && build_ready_i && !build_last);
-  cover_first_build : cover property (@(posedge clk_i) rst_n && (builds_closed_q == 2'd1));
-  cover_second_build : cover property (@(posedge clk_i) rst_n && (builds_closed_q == 2'd2));
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      build_closed_q <= 1'b0;
+    end else if (build_valid && build_ready_i && build_last) begin
+      build_closed_q <= 1'b1;
+    end
+  end
+
+  // Show that records leave placement, windows among them, and that a burst continues or a
+  // second burst follows in the same build
+  cover_record : cover property (@(posedge clk_i) rst_n && record);
+  cover_window_record : cover property (@(posedge clk_i) rst_n && record && window);
+  cover_second_record : cover property (@(posedge clk_i) rst_n && record && recorded_q);
+  cover_burst_continued : cover property (@(posedge clk_i) rst_n && record && continued);
+  cover_second_burst :
+      cover property (@(posedge clk_i) rst_n && record && !window && !continued && recorded_q);
+  cover_build_closed : cover property (@(posedge clk_i) rst_n && build_closed_q);
 
 endmodule

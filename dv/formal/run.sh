@@ -7,37 +7,34 @@ mode=${1:-proofs}
 out=build/formal
 jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_LIMIT:-600}
-proofs=${FORMAL_PROOFS:-plc map fifo brx}
+proofs=${FORMAL_PROOFS:-plc plc:cover map fifo brx}
 faults=${FORMAL_FAULTS:-plc map fifo brx}
+reduce=$PWD/syn/reduce_pkg.py
 
-# Write the package at the reduced sizes and refuse a substitution that no longer matches
+# Write the package at the reduced sizes, failing on a size that the package no longer sets
 reduce_package() {
   local target=$1
   mkdir -p "$(dirname "$target")"
-  sed -e 's/\(NUM_QUEUES = \)1024;/\18;/' \
-    -e 's/\(NUM_ONUS = \)256;/\12;/' \
-    -e 's/\(MAX_GRANTS = \)512;/\116;/' \
-    -e 's/\(PERIODIC_ENTRIES = \)128;/\12;/' \
-    -e 's/\(MAP_RECORDS = \)1024;/\116;/' \
-    -e 's/\(MAX_EQD_PER_FRAME = \)8;/\12;/' \
-    -e 's/\(FH_QUEUES = \)64;/\14;/' \
-    rtl/elw_pkg.sv > "$target"
-  local count
-  count=$(diff rtl/elw_pkg.sv "$target" | grep -c '^>')
-  if [ "$count" -ne 7 ]; then
-    echo "formal: $count of 7 package sizes reduced, check rtl/elw_pkg.sv"
-    return 1
-  fi
+  python3 "$reduce" rtl/elw_pkg.sv "$target" NUM_QUEUES=8 NUM_ONUS=2 MAX_GRANTS=16 \
+    PERIODIC_ENTRIES=1 MAP_RECORDS=16 MAX_EQD_PER_FRAME=2 FH_QUEUES=4 > "${target%.sv}.log" 2>&1 ||
+    { cat "${target%.sv}.log"; return 1; }
 }
 
-# Run one proof in a tree that holds rtl/ and dv/formal/, and print its status and time
+# Run one proof, or one task of it after a colon, in a tree that holds rtl/ and dv/formal/, and
+# print its status and time
 run_proof() {
   local tree=$1 proof=$2 label=$3
+  local file=${proof%%:*} task=
+  local name=$file
   local start status
+  if [ "$proof" != "$file" ]; then
+    task=${proof#*:}
+    name=$file-$task
+  fi
   start=$(date +%s)
-  (cd "$tree/dv/formal" && timeout "$limit" sby -f -d "../../$out/$proof" "$proof.sby" \
-    > "../../$out/$proof.log" 2>&1)
-  status=$(cat "$tree/$out/$proof/status" 2>/dev/null | cut -d' ' -f1)
+  (cd "$tree/dv/formal" && timeout "$limit" sby -f -d "../../$out/$name" "$file.sby" $task \
+    > "../../$out/$name.log" 2>&1)
+  status=$(cut -d' ' -f1 "$tree/$out/$name/status" 2>/dev/null)
   [ -n "$status" ] || status=TIMEOUT
   echo "$label: $status in $(($(date +%s) - start)) s"
 }
