@@ -146,7 +146,7 @@ rows that give older figures say so.
 | Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner | `make pnr PNR_RUNS=elw_tod_single` |
 | Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,375 of 1,396), 98.6% of branches (2,180 of 2,210), 74 cover points hit and 9 missed, each listed with its reason | `make coverage` |
-| Formal | collision-freedom and map progress at 8 queues and 16 grants | 4 of 4 bounded proofs pass: placement to depth 47, map emitter 26, expected-arrival FIFO 24, receiver slots 16. The placement proof reaches no record, so collision-freedom is not proved | `make formal` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | 5 of 5 proofs pass: placement to depth 45, where the footprint and order properties are checked on the first record of a build and the second record of the fastest builds, its cover run reaching records, a window record and a second burst, map emitter 26, expected-arrival FIFO 24, receiver slots 16. Collision-freedom is proved only for the first records of one build | `make formal` |
 | Mutants | all 30 killed, at most two waived | not run on this revision | `make mutants` |
 
 `make proof`, `make assured`, `make cycles` and `make coop` were not rerun on
@@ -189,11 +189,13 @@ Design:
 
 Verification and sign-off:
 
-- The placement proof of `make formal` reaches one build up to just before
-  its first record, so collision-freedom and record order at 8 queues and 16
-  grants are checked only as assertions in simulation. Map progress is proved
-  to depth 26. Carried tails, EqD changes and periodic entries are in no
-  proof. 8 of the 15 planted faults are caught (`make formal-faults`).
+- The placement proof of `make formal` is bounded at depth 45, with one
+  periodic entry and one build per proof, so it checks collision-freedom and
+  record order only on the first records of a build. No third record, carried
+  tail, fixed entry, EqD change or second build is in a proof, and `abc pdr`
+  did not decide the placement proof within 600 seconds. Map progress is
+  proved to depth 26. 12 of the 17 planted faults are caught
+  (`make formal-faults`).
 - The sizes of the reduced builds for formal and layout are set by writing a
   copy of `rtl/elw_pkg.sv` with smaller values into the build folder, because
   the block sizes are package constants and not parameters.
