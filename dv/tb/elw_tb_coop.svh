@@ -14,6 +14,7 @@ class elw_tb_coop;
   longint unsigned rejected[16];
   longint unsigned delivered;
   longint unsigned misses;
+  longint unsigned dropped;
   longint smallest_slack;
   longint unsigned verdict_latency_max;
   longint unsigned verdict_latency_sum;
@@ -51,6 +52,7 @@ class elw_tb_coop;
     foreach (rejected[i]) rejected[i] = 0;
     delivered = 0;
     misses = 0;
+    dropped = 0;
     smallest_slack = 64'h7FFF_FFFF_FFFF_FFFF;
     verdict_latency_max = 0;
     verdict_latency_sum = 0;
@@ -206,7 +208,8 @@ class elw_tb_coop;
     end
   endfunction
 
-  // Count the bookings of a settled map that it did not deliver, and its words
+  // Count the bookings of a settled map that it did not deliver, and its words. A fallback or a
+  // lost map carries no fronthaul record, so its bookings are dropped rather than missed.
   function void map_settled(int unsigned channel, longint unsigned frame, int unsigned outcome,
                             elw_tb_frame_maps maps, elw_tb_tables tables);
     longint unsigned keys[$];
@@ -217,6 +220,10 @@ class elw_tb_coop;
     end
     foreach (keys[i]) begin
       foreach (booked[keys[i]][r]) begin
+        if (outcome != COMMIT_NORMAL) begin
+          dropped++;
+          continue;
+        end
         misses++;
         check(0, $sformatf(
               "fronthaul tag %0d of queue %0d booked in channel %0d frame %0d at %0d was not sent",
@@ -314,11 +321,12 @@ class elw_tb_coop;
   function void report();
     if (verdicts == 0) return;
     info($sformatf(
-         "measure coop: %0d verdicts, %0d admitted, %0d delivered by the deadline, %0d misses, %0d still booked",
+         "measure coop: %0d verdicts, %0d admitted, %0d delivered by the deadline, %0d misses, %0d dropped by a fallback or lost map, %0d still booked",
          verdicts,
          admitted,
          delivered,
          misses,
+         dropped,
          open_bookings()
          ));
     info($sformatf(

@@ -28,6 +28,7 @@ class elw_tb_map_sink;
   bit stall_armed;
   longint unsigned stall_frame;
   int unsigned stall_cycles;
+  int unsigned stall_before_start;
   int unsigned stall_left;
   int unsigned maps_seen;
   longint unsigned normal_headers[$];
@@ -197,17 +198,23 @@ class elw_tb_map_sink;
   // Choose tready for the coming cycle
   function bit ready(bit valid, bit [63:0] data);
     map_header_t header;
+    longint unsigned release_cycle;
     if (ready_mode == READY_STALL && stall_armed && valid && data[63:60] == MAP_HEADER) begin
       header = map_header_t'(data);
       if (header.kind == MAP_NORMAL && header.frame == stall_frame) begin
         stall_armed = 0;
         stall_left  = stall_cycles;
-        info($sformatf(
-             "framer %0d stalls %0d cycles at the map of frame %0d",
-             channel,
-             stall_cycles,
-             stall_frame
-             ));
+
+        // Release a number of cycles before the next frame start instead, when one is given
+        if (stall_before_start != 0) begin
+          release_cycle = frame_start_cycle + FRAME_CORE_CYCLES - stall_before_start;
+          stall_left = (release_cycle > core_cycle) ? int'(release_cycle - core_cycle) : 0;
+          stall_before_start = 0;
+        end
+        info(
+            $sformatf(
+            "framer %0d stalls %0d cycles at the map of frame %0d", channel, stall_left, stall_frame
+            ));
       end
     end
     if (stall_left > 0) begin

@@ -19,6 +19,9 @@ package elw_tb_pkg;
   localparam int unsigned SPAN_KEEP_FRAMES = 3;
   localparam int unsigned BUILD_BUDGET = 18_000;
 
+  // Core cycles of one frame at the testbench clocks, 48,600 words of 2,572 ps in cycles of 1,739 ps
+  localparam int unsigned FRAME_CORE_CYCLES = 71_879;
+
   // Verdict reason BLOCKING_CHANGED, the code that follows the package's last reason
   localparam bit [3:0] VERDICT_BLOCKING_CHANGED = 4'd10;
 

@@ -281,39 +281,108 @@ task automatic test_coop_rate();
   coop_expect_targets(16);
 endtask
 
-// A quiet window that meets a region's footprint head but not its payload blocks the region
+// Return whether region q101 lies under a quiet slice of the frame on every channel
+function automatic bit coop_windowed(longint unsigned frame);
+  for (int c = 0; c < NUM_CHANNELS; c++) if (!model.has_slice(c, frame)) return 0;
+  return 1;
+endfunction
+
+// Give the ns from now to a word of a frame
+function automatic longint coop_ns_until(longint unsigned frame, int unsigned word);
+  longint target;
+  target = longint'(absolute_word(frame, word)) -
+      longint'(absolute_word(current_frame, word_count));
+  return target * FRAME_NS / longint'(FRAME_WORDS);
+endfunction
+
+// A quiet window that meets a region's footprint head but not its payload blocks the region. The
+// windows come every second frame, the fewest frames WINDOW_CAPACITY allows beside the assured
+// queues. Requests due in the first open frame are refused as blocked when that frame holds a
+// window and admitted there otherwise, and requests due at the horizon are booked in the latest
+// frame between two windows.
 task automatic test_coop_window();
+  localparam int unsigned PERIOD = 2;
+  localparam int unsigned ROUNDS = 4;
+  localparam int unsigned REQUESTS = 3;
+  localparam int unsigned REGION_OFFSET = 12_000;
   int unsigned queues[$];
   int unsigned head;
+  longint unsigned frame;
+  longint unsigned booked;
+  bit windowed;
+  bit expected;
+  longint due_ns;
+  int unsigned blocked_rounds;
+  int unsigned open_rounds;
+  verdict_rec_t verdict;
+  longint unsigned latency;
   coop_setup_moderate(queues);
 
   // Queue 101 of ONU 23 starts at word 12,000, and the window ends 10 words before it, inside
   // the footprint head
   head = env.tables.overhead_shadow(3) - env.tables.drift_margin_written;
-  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd1, 7'd0, 1'b1});
-  reg_write(REG_DISCOVERY_WINDOW, 32'(12_000 - head - 100));
+  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'(PERIOD), 7'd0, 1'b1});
+  reg_write(REG_DISCOVERY_WINDOW, 32'(REGION_OFFSET - head - 100));
   reg_write(REG_DISCOVERY_LENGTH, 32'(head + 90));
+  check(model.window_capacity_ok(), $sformatf(
+        "model takes a window every %0d frames beside the assured queues", PERIOD));
   start_building();
   coop_load_time();
 
   // Wait until every candidate frame has its window planned
   wait_ticks(env.tables.map_lead + BOOKING_HORIZON);
-  for (int f = 0; f < 3; f++) begin
+  blocked_rounds = 0;
+  open_rounds = 0;
+  for (int r = 0; r < ROUNDS; r++) begin
     u_du.wait_safe();
-    for (int i = 0; i < 4; i++) coop_post(101, 50, longint'(BOOKING_HORIZON + 1) * FRAME_NS);
+    frame = model.last_built_frame() + 1;
+    windowed = coop_windowed(frame);
+    info($sformatf(
+         "coop_window: requests due in frame %0d, %0s",
+         frame,
+         windowed ? "under a window" : "between two windows"
+         ));
+    due_ns = coop_ns_until(frame, REGION_OFFSET + 400);
+    for (int i = 0; i < REQUESTS; i++) coop_post(101, 50, due_ns);
+    for (int i = 0; i < REQUESTS; i++) coop_post(101, 50, longint'(BOOKING_HORIZON) * FRAME_NS);
+
+    // Expect the first open frame only where it holds no window, and every booking beside one
+    for (int i = 0; i < 2 * REQUESTS; i++) begin
+      u_du.wait_verdict(verdict, latency);
+      if (verdict.admit) begin
+        booked = commit_verdict_frame(verdict);
+        check(!model.has_slice(verdict.channel, booked), $sformatf(
+              "tag %0d booked in channel %0d frame %0d, which holds a window",
+              verdict.tag,
+              verdict.channel,
+              booked
+              ));
+      end
+      if (i >= REQUESTS) continue;
+      if (windowed) expected = !verdict.admit && verdict.reason == REASON_BLOCKED;
+      else expected = verdict.admit && commit_verdict_frame(verdict) == frame;
+      check(expected, $sformatf(
+            "tag %0d due in frame %0d: verdict %016h", verdict.tag, frame, 64'(verdict)));
+    end
     u_du.wait_all_verdicts();
+    if (windowed) blocked_rounds++;
+    else open_rounds++;
     wait_ticks(1);
   end
-  check(env.coop.rejected[REASON_BLOCKED] > 0, "requests of a blocked region rejected as blocked");
+  check(blocked_rounds > 0 && open_rounds > 0, $sformatf(
+        "%0d rounds due under a window and %0d between windows", blocked_rounds, open_rounds));
   coop_drain();
-  coop_expect_targets(0);
+  expect_strobes();
+  coop_expect_targets(ROUNDS * REQUESTS);
 endtask
 
 // Requests in flight when a DRIFT_MARGIN write reaches the cooperative path. A discovery window in
-// every frame ends three words into the footprint head of region q101 under the old margin of 4
-// and where that head starts under the new margin of 1. Requests that arrive up to the change keep their old
-// verdict or are refused as BLOCKING_CHANGED, the request port then waits for the new blocked
-// bits, and the requests after it are admitted.
+// every second frame ends three words into the footprint head of region q101 under the old margin
+// of 4 and where that head starts under the new margin of 1. The occurrences of q101 between the
+// windows are filled first, so under the old margin only blocked occurrences are left in time.
+// Requests that arrive up to the change keep their old verdict or are refused as
+// BLOCKING_CHANGED, the request port then waits for the new blocked bits, and the requests after
+// it are admitted under the windows.
 task automatic test_coop_margin();
   localparam int unsigned OLD_MARGIN = 4;
   localparam int unsigned NEW_MARGIN = 1;
@@ -323,7 +392,13 @@ task automatic test_coop_margin();
   localparam int unsigned STREAM_GAP = 16;
   localparam int unsigned CLOSED_LIMIT = 2000;
   localparam longint DEADLINE_NS = 17 * FRAME_NS / 2;
+  localparam int unsigned PERIOD = 2;
+  localparam int unsigned REGION_WORDS = 800;
+  localparam int unsigned FILL_LIMIT = 16;
   int unsigned queues[$];
+  int unsigned filled;
+  verdict_rec_t verdict;
+  longint unsigned latency;
   int unsigned profile_head;
   int unsigned window_end;
   int unsigned blocked_before;
@@ -338,18 +413,38 @@ task automatic test_coop_margin();
   reg_write(REG_DRIFT_MARGIN, OLD_MARGIN);
   profile_head = env.tables.overhead_shadow(3) - 2 * env.tables.drift_margin_written;
   window_end = REGION_OFFSET - profile_head - NEW_MARGIN;
-  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd1, 7'd0, 1'b1});
+  reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'(PERIOD), 7'd0, 1'b1});
   reg_write(REG_DISCOVERY_WINDOW, 32'(window_end - WINDOW_LENGTH));
   reg_write(REG_DISCOVERY_LENGTH, WINDOW_LENGTH);
+  check(model.window_capacity_ok(), $sformatf(
+        "model takes a window every %0d frames beside the assured queues", PERIOD));
   start_building();
   coop_load_time();
   start_host_drain();
   wait_ticks(env.tables.map_lead + BOOKING_HORIZON);
 
+  // Fill the occurrences between the windows up to the latest the stream can reach. The stream
+  // ends early in the next frame, so its deadlines stay a frame short of these.
+  info("coop_margin: occurrences of q101 between the windows filled");
+  wait_word(20_000);
+  u_du.wait_safe();
+  filled = 0;
+  for (int i = 0; i < FILL_LIMIT; i++) begin
+    coop_post(101, REGION_WORDS, DEADLINE_NS + FRAME_NS);
+    u_du.wait_verdict(verdict, latency);
+    if (!verdict.admit) break;
+    filled++;
+  end
+  u_du.wait_all_verdicts();
+  check(filled > 0 && !verdict.admit && verdict.reason == REASON_BLOCKED, $sformatf(
+        "%0d occurrences of q101 filled before a request was refused as blocked, last verdict %016h",
+        filled,
+        64'(verdict)
+        ));
+
   // Expect q101 blocked under the old margin
   info("coop_margin: q101 blocked under a margin of 4");
   blocked_before = env.coop.rejected[REASON_BLOCKED];
-  u_du.wait_safe();
   for (int i = 0; i < 3; i++) coop_post(101, 4, DEADLINE_NS);
   u_du.wait_all_verdicts();
   check(env.coop.rejected[REASON_BLOCKED] == blocked_before + 3, $sformatf(
@@ -358,7 +453,7 @@ task automatic test_coop_margin();
 
   // Stream requests across the tick that takes the new margin
   info("coop_margin: requests of q101 streamed across the tick that takes a margin of 1");
-  wait_word(20_000);
+  check(word_count < 40_000, $sformatf("margin written in word %0d", word_count));
   reg_write(REG_DRIFT_MARGIN, NEW_MARGIN);
   admitted_before = env.coop.admitted;
   u_du.request_stall_cycles = {};

@@ -45,6 +45,34 @@ task automatic coop_request_at_step(int signed step_ns, int unsigned queue);
         "request during a time step rejected as stepped");
 endtask
 
+// Step the time of day while an admitted request's verdict waits on a stalled verdict port. The
+// verdict beat is already on the port, so the step must leave it and its booking as the model
+// gave them.
+task automatic coop_step_while_waiting(int unsigned queue);
+  int unsigned cycles;
+  verdict_rec_t verdict;
+  longint unsigned latency;
+  info($sformatf("coop step: step while the verdict of a request of queue %0d waits", queue));
+  u_du.wait_safe();
+  u_du.ready_percent = 0;
+  coop_post(queue, 100, longint'(BOOKING_HORIZON) * FRAME_NS);
+  u_du.wait_sent();
+  cycles = 0;
+  while (m_verdict_tvalid !== 1'b1 && cycles < 200) begin
+    @(negedge clk_core);
+    cycles++;
+  end
+  check(m_verdict_tvalid === 1'b1, "verdict waits on the stalled verdict port");
+  u_time.step(150_000);
+  wait_core(64);
+  u_du.ready_percent = 100;
+  u_du.wait_verdict(verdict, latency);
+  check(verdict.admit, $sformatf("request admitted across the step, verdict %016h", 64'(verdict)));
+  u_du.wait_all_verdicts();
+  u_du.wait_time_valid();
+  coop_check_snapshot_registers();
+endtask
+
 // A time step during a request, then requests converted with the stepped time
 task automatic test_coop_step();
   int unsigned queues[$];
@@ -79,6 +107,7 @@ task automatic test_coop_step();
         env.coop.rejected[REASON_TIME_STEPPED] - stepped_before,
         queues.size()
         ));
+  coop_step_while_waiting(queues[0]);
   coop_drain();
   expect_strobes();
   coop_expect_targets(queues.size());

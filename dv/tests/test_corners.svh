@@ -1,5 +1,65 @@
 // Corner-case test
 
+// Deactivate ONU 6 at a swap that lands while the fallback map holding its last grant replays.
+// Building is disabled, so the commit swaps at the next tick. The fallback of the frame built
+// before it holds about a hundred fixed grants, and the framer takes its last beat shortly before
+// that tick, so the grant of ONU 6, the last in start order, replays after the swap.
+task automatic corners_deactivate_in_replay();
+  localparam int unsigned FILLERS = 96;
+  localparam int unsigned FILLER_SPACING = 150;
+  localparam int unsigned FILLER_LENGTH = 10;
+  localparam int unsigned LAST_OFFSET = 46_000;
+  localparam int unsigned RELEASE_BEFORE = 160;
+  int unsigned entry;
+  int unsigned first_offset;
+  onu_entry_t onu;
+  longint unsigned frame;
+
+  info("corners: ONU deactivated while the fallback holding its grant replays");
+
+  // Add fixed entries of queue 0 behind the entries of channel 0, then one of queue 12 of ONU 6
+  entry = 0;
+  first_offset = 0;
+  while (entry < PERIODIC_ENTRIES && model.periodic_shadow[0][entry].kind != PERIODIC_UNUSED) begin
+    first_offset = int'(model.periodic_shadow[0][entry].offset) + 1000;
+    entry++;
+  end
+  check(entry + FILLERS < PERIODIC_ENTRIES && first_offset + FILLERS * FILLER_SPACING < LAST_OFFSET,
+        $sformatf("%0d entries from word %0d fit channel 0", FILLERS + 1, first_offset));
+  for (int i = 0; i < FILLERS; i++) begin
+    add_periodic(0, entry + i, PERIODIC_FIXED, 0, 0, first_offset + i * FILLER_SPACING,
+                 FILLER_LENGTH);
+  end
+  add_queue(12, 6, TIER_NON_ASSURED, policy_of(channels_of(6), 12), 16, 100, 1200, 300, 800, 3000);
+  add_periodic(0, entry + FILLERS, PERIODIC_FIXED, 12, 6, LAST_OFFSET, 100);
+  set_enable(0);
+  commit(COMMIT_OK, 1);
+  set_enable(1);
+  wait_ticks(1);
+
+  // Stall the next map of channel 0 past its deadline, so its fallback ends just before the tick
+  onu.active   = 0;
+  onu.channels = channels_of(6);
+  onu.profile  = 2;
+  write_onu(6, onu);
+  env.sinks[0].ready_mode = READY_STALL;
+  env.sinks[0].stall_frame = latest_build() + 1;
+  env.sinks[0].stall_before_start = RELEASE_BEFORE;
+  env.sinks[0].stall_armed = 1;
+  wait_ticks(1);
+  frame = latest_build();
+  check(frame == env.sinks[0].stall_frame, $sformatf(
+        "frame %0d built under the stall, %0d expected", frame, env.sinks[0].stall_frame));
+
+  // Disable building, so the deactivating commit swaps at the next tick
+  set_enable(0);
+  commit(COMMIT_OK, 1);
+  check(env.sinks[0].state(frame).outcome == COMMIT_FALLBACK, $sformatf(
+        "channel 0 frame %0d committed as a fallback before the swap", frame));
+  env.sinks[0].ready_mode = READY_ALWAYS;
+  wait_ticks(env.tables.map_lead + 1);
+endtask
+
 // Corner cases of the requirements: an EqD update while that ONU has bursts in flight, an ONU
 // deactivated with grants already issued, and a table swap on the frame of a missed deadline
 task automatic test_corners();
@@ -148,6 +208,7 @@ task automatic test_corners();
         "EVT_UNEXPECTED_DELIM on channel 0");
   u_host.read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_MISSING_BURST), 32'(1 << IRQ_MISSING_BURST));
 
-  expect_outcomes(10 * NUM_CHANNELS, NUM_CHANNELS, 0);
+  corners_deactivate_in_replay();
+  expect_outcomes(10 * NUM_CHANNELS, NUM_CHANNELS + 1, 0);
   expect_strobes();
 endtask

@@ -82,4 +82,59 @@ task automatic test_cycles();
         ));
   expect_outcomes(MEASURED_FRAMES * NUM_CHANNELS);
   expect_strobes();
+  cycles_overrun();
+  expect_outcomes(MEASURED_FRAMES * NUM_CHANNELS, 0, NUM_CHANNELS);
+  expect_strobes();
+endtask
+
+// Build one frame under the shortest map deadline, which these builds cannot meet. A build not
+// done by the deadline loses its map with EVT_BUILD_OVERRUN and sends nothing of it.
+task automatic cycles_overrun();
+  localparam int unsigned SHORT_DEADLINE = 1000;
+  localparam int unsigned NORMAL_DEADLINE = 60_000;
+  bit [7:0] types[$];
+  bit [15:0] ids[$];
+  longint unsigned frame;
+  elw_tb_frame_maps maps;
+  int unsigned lost;
+
+  // Empty the event FIFO just before the tick, so the overrun events find room
+  info("cycles: one build under a map deadline of 1,000 core cycles");
+  wait_word(20_000);
+  reg_write(REG_MAP_DEADLINE, SHORT_DEADLINE);
+  wait_word(47_000);
+  drain_events(types, ids);
+  wait_ticks(1);
+  frame = latest_build();
+  wait_core(2 * SHORT_DEADLINE);
+  drain_events(types, ids);
+  wait_word(20_000);
+  reg_write(REG_MAP_DEADLINE, NORMAL_DEADLINE);
+  wait_ticks(2);
+  lost = 0;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    maps = env.sinks[c].state(frame);
+    check(
+        maps.finalized && maps.outcome == COMMIT_LOST && maps.normal.size() == 0 &&
+              maps.fallback.size() == 0 && maps.aborts == 0,
+        $sformatf(
+        "channel %0d frame %0d built past the deadline: outcome %0d, %0d records, %0d fallback records, %0d aborts",
+        c,
+        frame,
+        maps.outcome,
+        maps.normal.size(),
+        maps.fallback.size(),
+        maps.aborts
+        ));
+    check(count_events(types, ids, EVT_BUILD_OVERRUN, c) == 1, $sformatf(
+          "EVT_BUILD_OVERRUN raised %0d times for channel %0d",
+          count_events(
+              types, ids, EVT_BUILD_OVERRUN, c
+          ),
+          c
+          ));
+    if (maps.outcome == COMMIT_LOST) lost++;
+  end
+  info($sformatf("cycles: %0d maps of frame %0d lost past the deadline", lost, frame));
+  wait_ticks(env.tables.map_lead);
 endtask

@@ -2,18 +2,22 @@
 
 // Thirty-two ONUs of 32 backlogged queues fill every map with grant records. In odd frames a fixed
 // entry in the middle of the frame leaves two gaps, and a map reaches MAX_GRANTS grant records
-// only when the slot budget keeps no split slot for the last gap. Every map must equal the model's,
-// none may exceed MAX_GRANTS records, and each channel must send maps of exactly MAX_GRANTS.
+// only when the slot budget keeps no split slot for the last gap. In every fourth frame a
+// fronthaul entry at word 0 that nobody books holds a slot, so its map stops one record short.
+// Every map must equal the model's, none may exceed MAX_GRANTS records, and each channel must
+// send maps of exactly MAX_GRANTS and of MAX_GRANTS - 1.
 task automatic test_map_full();
   localparam int unsigned MEASURED_FRAMES = 8;
   localparam int unsigned ONUS = 32;
   localparam int unsigned QUEUES_PER_ONU = NUM_QUEUES / ONUS;
   localparam int unsigned FIXED_OFFSET = 24_000;
   localparam int unsigned FIXED_LENGTH = 100;
+  localparam int unsigned FRONTHAUL_LENGTH = 200;
   bit [1:0] channels;
   int unsigned queue;
   int unsigned records;
   int unsigned full_maps[TB_CHANNELS];
+  int unsigned short_maps[TB_CHANNELS];
   int unsigned split_frames[TB_CHANNELS];
   int unsigned most;
   longint unsigned first_build;
@@ -36,10 +40,15 @@ task automatic test_map_full();
     end
   end
 
-  // Fixed entry of the first queue of ONU c in odd frames of channel c
+  // Fronthaul entry of the last queue of ONU c in every fourth frame, and fixed entry of its first
+  // queue in odd frames, on channel c
   for (int c = 0; c < NUM_CHANNELS; c++) begin
-    add_periodic(c, 0, PERIODIC_FIXED, QUEUES_PER_ONU * c, c, FIXED_OFFSET, FIXED_LENGTH, 1, 1);
+    queue = QUEUES_PER_ONU * c + QUEUES_PER_ONU - 1;
+    add_queue(queue, c, TIER_FRONTHAUL, policy_of(2'(1 << c), queue), 1, 0, 512, 0, 64, 0);
+    add_periodic(c, 0, PERIODIC_FRONTHAUL, queue, c, 0, FRONTHAUL_LENGTH, 2, 0);
+    add_periodic(c, 1, PERIODIC_FIXED, QUEUES_PER_ONU * c, c, FIXED_OFFSET, FIXED_LENGTH, 1, 1);
     full_maps[c] = 0;
+    short_maps[c] = 0;
     split_frames[c] = 0;
   end
 
@@ -58,8 +67,15 @@ task automatic test_map_full();
       if (records > most) most = records;
       if (records == MAX_GRANTS) full_maps[c]++;
       if (records == MAX_GRANTS && f % 2 == 1) split_frames[c]++;
-      info($sformatf("map_full: channel %0d frame %0d holds %0d grant records in %0d gaps", c, f,
-                     records, (f % 2 == 1) ? 2 : 1));
+      if (records == MAX_GRANTS - 1 && f % 4 == 0) short_maps[c]++;
+      info($sformatf(
+           "map_full: channel %0d frame %0d holds %0d grant records in %0d gaps%s",
+           c,
+           f,
+           records,
+           (f % 2 == 1) ? 2 : 1,
+           (f % 4 == 0) ? " beside a fronthaul entry" : ""
+           ));
     end
   end
   for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -71,6 +87,14 @@ task automatic test_map_full();
           last,
           MAX_GRANTS,
           split_frames[c]
+          ));
+  end
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    check(short_maps[c] >= 1, $sformatf(
+          "channel %0d: %0d maps beside an unbooked fronthaul entry with exactly %0d grant records",
+          c,
+          short_maps[c],
+          MAX_GRANTS - 1
           ));
   end
   check(most <= MAX_GRANTS, $sformatf("largest map holds %0d grant records", most));

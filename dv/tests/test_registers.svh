@@ -40,6 +40,7 @@ task automatic test_registers();
   int unsigned headers_before[TB_CHANNELS];
   verdict_rec_t verdict;
   longint unsigned latency;
+  profile_entry_t profile;
 
   info("registers: reset values");
   u_host.read_expect(REG_ID, BLOCK_ID);
@@ -186,7 +187,7 @@ task automatic test_registers();
   check(verdict.tag == 16'h1236 && !verdict.admit && verdict.reason == REASON_MALFORMED, $sformatf(
         "verdict %016h for nanoseconds out of range", 64'(verdict)));
 
-  info("registers: refused commit");
+  info("registers: refused commits");
   add_periodic(0, 0, PERIODIC_FIXED, 0, 0, 20_000, 100);
   add_periodic(0, 1, PERIODIC_FIXED, 2, 1, 10_000, 100);
   commit(COMMIT_PERIODIC_ORDER);
@@ -195,6 +196,28 @@ task automatic test_registers();
         "EVT_COMMIT_REFUSED raised with the failing check");
   add_periodic(0, 0, PERIODIC_UNUSED, 0, 0, 0, 0);
   add_periodic(0, 1, PERIODIC_UNUSED, 0, 0, 0, 0);
+
+  // Put queue 1 of ONU 1 between the two queues of ONU 0
+  add_queue(0, 0, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 100, 0, 100, 0);
+  add_queue(1, 1, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 100, 0, 100, 0);
+  add_queue(2, 0, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 100, 0, 100, 0);
+  commit(COMMIT_ONU_RANGE);
+  add_queue(1, 0, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 100, 0, 100, 0);
+
+  // Raise the rx reset offset of profile 0 one word past its overhead
+  profile = '0;
+  profile.guard = 8;
+  profile.preamble = 16;
+  profile.delimiter = 4;
+  profile.rx_reset_offset = 29;
+  write_profile(0, profile);
+  commit(COMMIT_PROFILE_OFFSET);
+  drain_events(types, ids);
+  check(count_events(types, ids, EVT_COMMIT_REFUSED, COMMIT_ONU_RANGE) == 1 && count_events(
+        types, ids, EVT_COMMIT_REFUSED, COMMIT_PROFILE_OFFSET) == 1,
+        "EVT_COMMIT_REFUSED raised for the queue ranges and the strobe offset");
+  for (int q = 0; q < 3; q++) write_service(q, '0);
+  write_profile(0, '0);
 
   info("registers: commit while pending");
   setup_basic();

@@ -483,6 +483,7 @@ task automatic test_window_slots();
   check(model.window_capacity_ok(), "model takes four-frame windows every eighth frame");
   commit();
   set_enable(1);
+  start_host_drain();
 
   // Run through the first window and the eight maps behind it
   window_run(env.tables.map_lead + 2);
