@@ -162,10 +162,6 @@ Design:
   every assured queue into one phase, and `WINDOW_CAPACITY` then refuses
   windows that would fit if the queues were spread. The `load` test rotates
   its assured queues for this reason.
-- `WINDOW_CAPACITY` refuses a discovery period below the frames a window
-  touches plus the service interval, also where only a few assured queues
-  exist. `coop_window` and `coop_margin` plan a window in every frame and are
-  refused, so both are listed until they use a cadence the check accepts.
 - `WINDOW_CAPACITY` counts payload words only. Burst overheads, periodic
   footprints and partly quiet frames are not counted, and directed ranging
   windows are not covered. A queue's service frame is skipped for a slice of
