@@ -93,8 +93,8 @@ top-test: $(TOP_DIR)/sim
 	@echo "top $(BUILD) $(TEST): running"
 	@mkdir -p $(TOP_DIR)/coverage
 	@$(TOP_DIR)/sim +test=$(TEST) +seed=$(SEED) +verilator+quiet $(PLUSARGS) \
-		+verilator+coverage+file+$(TOP_DIR)/coverage/$(TEST)-$(SEED).dat | tee $(TOP_DIR)/$(TEST).log
-	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOP_DIR)/$(TEST).log | tail -1 | grep -Eq ' 0 failed$$'
+		+verilator+coverage+file+$(TOP_DIR)/coverage/$(TEST)-$(SEED).dat | tee $(TOP_DIR)/$(TEST)-$(SEED).log
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOP_DIR)/$(TEST)-$(SEED).log | tail -1 | grep -Eq ' 0 failed$$'
 
 .PHONY: top-test
 
@@ -115,8 +115,8 @@ ASSURED_FRAMES ?= 64
 ASSURED_WINDOWS ?= 3:1:10000 5:2:10000 7:6:0 9:6:10000 16:2:0 16:1:0
 assured_run = $(MAKE) --no-print-directory top-test TEST=$(1) BUILD=$$build SEED=$(ASSURED_SEED) \
 	PLUSARGS="$(2) +verilator+rand+reset+2 +verilator+seed+$(ASSURED_SEED)" > /dev/null || status=1; \
-	echo "assured $$build $(1) $(2): $$(grep -h 'measure assured rate' $(BUILD_DIR)/top_$${build}/$(1).log \
-	  | sed 's/^\[[0-9]*\] //'; grep -hE '^[0-9]+ passed' $(BUILD_DIR)/top_$${build}/$(1).log)"
+	echo "assured $$build $(1) $(2): $$(grep -h 'measure assured rate' $(BUILD_DIR)/top_$${build}/$(1)-$(ASSURED_SEED).log \
+	  | sed 's/^\[[0-9]*\] //'; grep -hE '^[0-9]+ passed' $(BUILD_DIR)/top_$${build}/$(1)-$(ASSURED_SEED).log)"
 assured:
 	@status=0; \
 	for build in $(BUILDS); do \
@@ -140,7 +140,7 @@ cycles:
 	    PLUSARGS="+verilator+rand+reset+2 +verilator+seed+$(CYCLES_SEED)" || status=1; \
 	done; \
 	for build in $(BUILDS); do \
-	  line=$$(grep -h 'measure build cycles' $(BUILD_DIR)/top_$${build}/cycles.log) || status=1; \
+	  line=$$(grep -h 'measure build cycles' $(BUILD_DIR)/top_$${build}/cycles-$(CYCLES_SEED).log) || status=1; \
 	  echo "cycles $$build: $${line#*] }"; \
 	done; \
 	exit $$status
