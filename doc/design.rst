@@ -293,12 +293,21 @@ enable. A one-port RAM steers a write to its macro row through the write
 enable alone. A two-port RAM holds each write for a cycle and compares the
 read address with the held one. The compare result, the read flag and a copy
 of the held word are registered, and the output picks the macro word, the
-held word or the last word read with these registered selects. A read that
-meets the held write on the same edge gets undefined macro data, which the
-select discards. The read address still reaches every macro of a column
-from the user's logic. Registering it per macro row would add a cycle of
-read latency to every user of the wrappers, so users with a wide RAM keep
-the logic in front of the address short, as the booking store does below.
+held word or the last word read with these registered selects. Every group
+of 16 output bits has its own copy of the select registers, so no select
+drives the whole word. A read that meets the held write on the same edge
+gets undefined macro data, which the select discards.
+
+A two-port RAM whose user sets ``READ_AHEAD`` takes the read and its address
+one cycle before the read and registers them itself, with one copy of the
+word address for each macro row. Read data then appears two cycles after
+``read_i``. A user whose read address is already a register hands the RAM the
+input of that register instead, so its read latency stays the same and no
+address net drives more than one macro row. The expected-arrival table, the
+queue state and the queue counters work this way. In the other RAMs the read
+address still reaches every macro of a column from the user's logic, so users
+with a wide RAM keep the logic in front of the address short, as the booking
+store does below.
 
 =================================  ==========  =========  ======
 Storage                            Entries     Kind       Unit
@@ -346,8 +355,10 @@ queue counters         evt     4 cycles         4
 =====================  ======  ===============  ================
 
 Report ingest and the queue counters register each operation before it
-addresses their RAM, because the operation is chosen late, from the framer
-port or by an arbiter, and the address fans out to every tile of the RAM.
+reads their RAM, because the operation is chosen late, from the framer port
+or by an arbiter. Both hand the unregistered operation to their RAM with
+``READ_AHEAD`` set, so the RAM's own address copies, one per macro row, are
+registered in the same cycle as the operation.
 
 Two bucket requests for one queue must be at least two cycles apart, which
 the allocator meets because every pass visits each queue once. A commit swap
@@ -589,8 +600,8 @@ Receiver control
 ``elw_brx`` runs in the word domain, one instance per channel. The replay's
 records are written into the expected-arrival table in the order they arrive.
 The table is ten banks of 512 records. A read is decided one cycle before it
-reaches its bank and is addressed from a register of that bank alone, so no
-address net drives the macros of more than one bank.
+reaches its bank, and the bank registers it with ``READ_AHEAD`` set, so each
+address net drives the two macros of one row of one bank.
 
 Records are read ahead into a four-entry prefetch queue, which works out each
 record's arming word, 20 words before its earliest strobe. When the word

@@ -81,35 +81,22 @@ module elw_brx_table
   expect_rec_t bank_data[BANKS];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic bank_read_q;
-    logic [BANK_ADDR_W-1:0] bank_address_q;
+    logic bank_read;
     logic bank_write;
 
-    // Register the read and its address in the bank
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bank_read_q <= 1'b0;
-      end else begin
-        bank_read_q <= read_issue && (read_pointer_q[TABLE_ADDR_W-1:BANK_ADDR_W] == BANK_W'(b));
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (read_issue && (read_pointer_q[TABLE_ADDR_W-1:BANK_ADDR_W] == BANK_W'(b))) begin
-        bank_address_q <= read_pointer_q[BANK_ADDR_W-1:0];
-      end
-    end
-
+    assign bank_read  = read_issue && (read_pointer_q[TABLE_ADDR_W-1:BANK_ADDR_W] == BANK_W'(b));
     assign bank_write = store_i && (write_pointer_q[TABLE_ADDR_W-1:BANK_ADDR_W] == BANK_W'(b));
 
+    // Let the bank register the read and its address, one copy per macro row
     elw_ram_1r1w #(
-        .WIDTH($bits(expect_rec_t)),
-        .DEPTH(BANK_DEPTH)
+        .WIDTH     ($bits(expect_rec_t)),
+        .DEPTH     (BANK_DEPTH),
+        .READ_AHEAD(1'b1)
     ) u_bank (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .read_i (bank_read_q),
-        .raddr_i(bank_address_q),
+        .read_i (bank_read),
+        .raddr_i(read_pointer_q[BANK_ADDR_W-1:0]),
         .rdata_o(bank_data[b]),
         .write_i(bank_write),
         .waddr_i(write_pointer_q[BANK_ADDR_W-1:0]),

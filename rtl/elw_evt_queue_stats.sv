@@ -167,21 +167,24 @@ module elw_evt_queue_stats
     end
   end
 
-  // Register the request, because the arbiter decides it late and its queue addresses every tile
+  // Register the request, because the arbiter decides it late
   always_ff @(posedge clk_i) begin
     request_op_q <= issue_op;
     request_queue_q <= issue_queue;
     request_amount_q <= issue_amount;
   end
 
+  // Hand the RAM the issue itself. It registers the read in the same cycle as
+  // the request stage, with its own address copy for each macro row.
   elw_ram_1r1w #(
-      .WIDTH($bits(queue_counters_t)),
-      .DEPTH(NUM_QUEUES)
+      .WIDTH     ($bits(queue_counters_t)),
+      .DEPTH     (NUM_QUEUES),
+      .READ_AHEAD(1'b1)
   ) u_counters (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .read_i (request_valid_q),
-      .raddr_i(request_queue_q),
+      .read_i (issue),
+      .raddr_i(issue_queue),
       .rdata_o(fetch_entry),
       .write_i(write),
       .waddr_i(write_queue),

@@ -1,13 +1,16 @@
 // Two-port RAM wrapper
 
 module elw_ram_1r1w #(
-    parameter  int unsigned WIDTH     = 64,
-    parameter  int unsigned DEPTH     = 1024,
+    parameter  int unsigned WIDTH      = 64,
+    parameter  int unsigned DEPTH      = 1024,
     /* verilator lint_off UNUSEDPARAM */
     // Map onto macros whatever the size. Only the synthesis view reads it.
-    parameter  bit          ON_MACROS = 1'b0,
+    parameter  bit          ON_MACROS  = 1'b0,
     /* verilator lint_on UNUSEDPARAM */
-    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    // Take read_i and raddr_i one cycle before the read and register them
+    // here, so that read data appears two cycles after read_i
+    parameter  bit          READ_AHEAD = 1'b0,
+    localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -21,23 +24,52 @@ module elw_ram_1r1w #(
 
   `include "elw_assert.svh"
 
+  logic read;
+  logic [ADDR_W-1:0] raddr;
+
+  // Register an early read
+  if (READ_AHEAD) begin : g_ahead
+    logic request_q;
+    logic [ADDR_W-1:0] address_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        request_q <= 1'b0;
+      end else begin
+        request_q <= read_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      address_q <= raddr_i;
+    end
+
+    assign read  = request_q;
+    assign raddr = address_q;
+  end else begin : g_direct
+    assign read  = read_i;
+    assign raddr = raddr_i;
+  end
+
   // Map large arrays onto macros only in the synthesis view
 `ifdef ELW_SYNTH_MACROS
   localparam bit MACRO_MAPPED = ON_MACROS || (WIDTH * DEPTH > elw_ram_macro_pkg::FLOP_MAX_BITS);
 
   if (MACRO_MAPPED) begin : g_macro
     elw_ram_1r1w_tiles #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH     (WIDTH),
+        .DEPTH     (DEPTH),
+        .READ_AHEAD(READ_AHEAD)
     ) u_tiles (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .read_i (read_i),
-        .raddr_i(raddr_i),
-        .rdata_o(rdata_o),
-        .write_i(write_i),
-        .waddr_i(waddr_i),
-        .wdata_i(wdata_i)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .read_i       (read),
+        .raddr_i      (raddr),
+        .macro_raddr_i(raddr_i),
+        .rdata_o      (rdata_o),
+        .write_i      (write_i),
+        .waddr_i      (waddr_i),
+        .wdata_i      (wdata_i)
     );
   end
 `else
@@ -50,8 +82,8 @@ module elw_ram_1r1w #(
 
     // Return the old word when a read meets a write to the same address
     always_ff @(posedge clk_i) begin
-      if (read_i) begin
-        rdata_o <= memory_q[raddr_i];
+      if (read) begin
+        rdata_o <= memory_q[raddr];
       end
       if (write_i) begin
         memory_q[waddr_i] <= wdata_i;

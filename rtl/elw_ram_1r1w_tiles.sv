@@ -3,14 +3,21 @@
 module elw_ram_1r1w_tiles
   import elw_ram_macro_pkg::*;
 #(
-    parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned DEPTH  = 1024,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH      = 64,
+    parameter  int unsigned DEPTH      = 1024,
+    parameter  bit          READ_AHEAD = 1'b0,
+    localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              read_i,
     input  logic [ADDR_W-1:0] raddr_i,
+    // The address that the macro rows take, a cycle ahead of raddr_i when
+    // READ_AHEAD is set and raddr_i itself otherwise. Only its word bits are
+    // used, because the row select comes from raddr_i.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ADDR_W-1:0] macro_raddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [ WIDTH-1:0] rdata_o,
     input  logic              write_i,
     input  logic [ADDR_W-1:0] waddr_i,
@@ -28,26 +35,35 @@ module elw_ram_1r1w_tiles
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PADDED_W = COLUMNS * BITS;
 
+  logic [WORD_W-1:0] row_word[ROWS];
   logic pending_q;
   logic [ADDR_W-1:0] pending_addr_q;
   logic [WIDTH-1:0] pending_data_q;
-  logic [WORD_W-1:0] read_word;
   logic [ROW_W-1:0] read_row;
   logic [WORD_W-1:0] write_word;
   logic [ROW_W-1:0] write_row;
   logic [PADDED_W-1:0] wdata_padded;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The padding bits of the last column are written as zero and never read
   logic [PADDED_W-1:0] row_rdata[ROWS];
-  /* verilator lint_on UNUSEDSIGNAL */
   logic collide;
-  logic read_q;
-  logic collide_q;
   logic [WIDTH-1:0] buffered_q;
-  logic [ROW_W-1:0] row_q;
-  logic [WIDTH-1:0] hold_q;
-  logic [WIDTH-1:0] fresh_word;
-  logic [WIDTH-1:0] read_data;
+
+  // Give each macro row its own register of the early address. The keep
+  // attribute stops synthesis from merging the copies back into one flop
+  // that drives every macro.
+  for (genvar r = 0; r < ROWS; r++) begin : g_copy
+    if (READ_AHEAD) begin : g_register
+      logic [WORD_W-1:0] word_q;
+
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        word_q <= WORD_W'(macro_raddr_i);
+      end
+
+      assign row_word[r] = word_q;
+    end else begin : g_wire
+      assign row_word[r] = WORD_W'(macro_raddr_i);
+    end
+  end
 
   // Hold each write for one cycle before it reaches the macros. A read of
   // the held word takes the buffer instead. The flag is reloaded on every
@@ -65,14 +81,12 @@ module elw_ram_1r1w_tiles
     end
   end
 
-  // Split both addresses into macro row and word
+  // Split the write address into macro row and word, and find the read row
   if (ROWS > 1) begin : g_rows
-    assign read_word  = raddr_i[WORD_W-1:0];
     assign read_row   = raddr_i[ADDR_W-1:WORD_W];
     assign write_word = pending_addr_q[WORD_W-1:0];
     assign write_row  = pending_addr_q[ADDR_W-1:WORD_W];
   end else begin : g_one_row
-    assign read_word  = WORD_W'(raddr_i);
     assign read_row   = '0;
     assign write_word = WORD_W'(pending_addr_q);
     assign write_row  = '0;
@@ -93,7 +107,7 @@ module elw_ram_1r1w_tiles
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
           .read_i (1'b1),
-          .raddr_i(read_word),
+          .raddr_i(row_word[r]),
           .rdata_o(row_rdata[r][c*BITS+:BITS]),
           .write_i(pending_q && (write_row == ROW_W'(r))),
           .waddr_i(write_word),
@@ -102,30 +116,26 @@ module elw_ram_1r1w_tiles
     end
   end
 
-  // Note the read and its buffer compare, and keep the buffered word of the
-  // read cycle, all reloaded on every edge
+  // Keep the buffered word of the read cycle
   always_ff @(posedge clk_i) begin
-    read_q <= read_i;
-    collide_q <= collide;
     buffered_q <= pending_data_q;
   end
 
-  // Track the row and hold the last word
-  always_ff @(posedge clk_i) begin
-    if (read_i) begin
-      row_q <= read_row;
-    end
-    if (read_q) begin
-      hold_q <= read_data;
-    end
-  end
-
-  // Serve the word read in the cycle after the read and the held word after
-  // that, because the macro output is only defined for one cycle. Every
-  // select comes from a register.
-  assign fresh_word = row_rdata[row_q][WIDTH-1:0];
-  assign read_data = collide_q ? buffered_q : fresh_word;
-  assign rdata_o = read_q ? read_data : hold_q;
+  // Select the output word
+  elw_ram_tile_select #(
+      .WIDTH   (WIDTH),
+      .ROWS    (ROWS),
+      .PADDED_W(PADDED_W)
+  ) u_select (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (read_i),
+      .row_i      (read_row),
+      .collide_i  (collide),
+      .buffered_i (buffered_q),
+      .row_rdata_i(row_rdata),
+      .rdata_o    (rdata_o)
+  );
 
   `ELW_ASSERT_KNOWN(ReadKnown, clk_i, rst_ni, read_i)
   `ELW_ASSERT_KNOWN(WriteKnown, clk_i, rst_ni, write_i)

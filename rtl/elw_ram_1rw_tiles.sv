@@ -30,15 +30,8 @@ module elw_ram_1rw_tiles
   logic [WORD_W-1:0] word;
   logic [ROW_W-1:0] row;
   logic [PADDED_W-1:0] wdata_padded;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The padding bits of the last column are written as zero and never read
   logic [PADDED_W-1:0] row_rdata[ROWS];
-  /* verilator lint_on UNUSEDSIGNAL */
   logic read;
-  logic fresh_q;
-  logic [ROW_W-1:0] row_q;
-  logic [WIDTH-1:0] hold_q;
-  logic [WIDTH-1:0] fresh_word;
 
   // Split the address into macro row and word
   if (ROWS > 1) begin : g_rows
@@ -70,26 +63,22 @@ module elw_ram_1rw_tiles
     end
   end
 
-  // The wrapper has no reset port. The read flag is reloaded from the
-  // request on every edge, so it needs none.
-  always_ff @(posedge clk_i) begin
-    fresh_q <= read;
-  end
-
-  // Track the row and hold the last word
-  always_ff @(posedge clk_i) begin
-    if (read) begin
-      row_q <= row;
-    end
-    if (fresh_q) begin
-      hold_q <= fresh_word;
-    end
-  end
-
-  // Serve the macro output in the cycle after a read, the held word after
-  // that, because the macro output is only defined for one cycle.
-  assign fresh_word = row_rdata[row_q][WIDTH-1:0];
-  assign rdata_o = fresh_q ? fresh_word : hold_q;
+  // Select the output word
+  elw_ram_tile_select #(
+      .WIDTH   (WIDTH),
+      .ROWS    (ROWS),
+      .PADDED_W(PADDED_W),
+      .HELD    (1'b0)
+  ) u_select (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (read),
+      .row_i      (row),
+      .collide_i  (1'b0),
+      .buffered_i ('0),
+      .row_rdata_i(row_rdata),
+      .rdata_o    (rdata_o)
+  );
 
   `ELW_ASSERT_KNOWN(RequestKnown, clk_i, rst_ni, req_i)
 

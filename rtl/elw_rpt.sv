@@ -385,14 +385,16 @@ module elw_rpt
   queue_t                      written_queue_q [FORWARDS];
   queue_state_t                written_state_q [FORWARDS];
 
+  // Hand the RAM the issue itself, which it registers beside p0
   elw_ram_1r1w #(
-      .WIDTH(STATE_W),
-      .DEPTH(NUM_QUEUES)
+      .WIDTH     (STATE_W),
+      .DEPTH     (NUM_QUEUES),
+      .READ_AHEAD(1'b1)
   ) u_state_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .read_i (p0_valid_q),
-      .raddr_i(p0_q.queue),
+      .read_i (issue_valid),
+      .raddr_i(issue_operation.queue),
       .rdata_o(ram_rdata),
       .write_i(write_valid_q),
       .waddr_i(written_queue_q[0]),

@@ -26,7 +26,7 @@ earlier table entry. Unused columns of the last macro are written as zero.
 | 1RW 128 x 1024 | 2 / 2 | service table banks (sla) | `fakeram_256x128` | 4 x 1 |
 | 1RW 72 x 1024 | 2 / 4 | map buffers (map) | `fakeram_512x8` | 2 x 9 |
 | 1RW 32 x 128 | 4 / 8 | periodic table (plc) | flops | |
-| 1R1W 83 x 5120 | 1 / 2 | expected-arrival table (brx) | `fakeregfile_128x64` | 40 x 2 |
+| 1R1W 86 x 512 | 10 / 20 | expected-arrival table banks (brx) | `fakeregfile_128x64` | 4 x 2 |
 | 1R1W 118 x 1024, 135 x 1024 in dual | 1 / 1 | allocator state (dba) | `fakeregfile_128x64` | 8 x 2, 8 x 3 |
 | 1R1W 112 x 1024 | 1 / 1 | queue counters (evt) | `fakeregfile_128x64` | 8 x 2 |
 | 1R1W 82 x 1024 | 1 / 1 | queue state (rpt) | `fakeregfile_128x64` | 8 x 2 |
@@ -55,10 +55,25 @@ is held in a one-word buffer for a cycle before it reaches the macros. Every
 macro is enabled in every cycle, so no read enable waits on the request or on
 the buffer's address compare. The compare, the read flag and a copy of the
 buffered word are registered, and the output select picks the buffered word
-or the macro's word from those registers. A one-port tile steers a write to
-its row through the write enable alone. The read address still reaches every
-macro of a tiled RAM on one net from the user's logic, because a registered
-address per macro row would add a read cycle for every user.
+or the macro's word from those registers. Each group of output bits
+(`SELECT_GROUP_BITS` in `rtl/elw_ram_macro_pkg.sv`) has its own copy of the
+read flag, the compare result and the row select, so that no select register
+drives the whole word through a long buffer chain. A keep attribute on these
+registers stops Yosys from merging the copies. A one-port tile steers a write
+to its row through the write enable alone.
+
+The macros sample the read address on the same edge as a register of the
+user would, so a register in front of them adds a read cycle. A two-port user
+whose read address is already a register can set `READ_AHEAD` instead and
+hand over that register's input. The wrapper then registers `read_i` and
+`raddr_i` itself, in both views, and the macro view keeps one copy of the
+word address for each macro row, again with a keep attribute. Read data
+appears two cycles after `read_i`, so the user keeps the latency it had with
+its own register. The
+expected-arrival table (`elw_brx`), the queue state (`elw_rpt`) and the queue
+counters (`elw_evt`) work this way. Every other tiled RAM, and every one-port
+RAM, still takes its read address from the user's logic on one net that
+reaches every macro.
 
 The behavioral models of the macros are in `dv/macro/`. The platform's Verilog
 views are not simulation models. The models drive read data for one cycle
@@ -82,8 +97,11 @@ register file meet on one word, which the tiles never use.
 `make synth-check` elaborates both builds to find the RAM configurations, so a
 new wrapper instance is covered without editing the test. Each configuration
 passes when the two views agree on every cycle that follows a read of a written
-word. Use a separate `BUILD_DIR` with `SIM_MACROS=1`, because the switch is
-not part of the simulation's dependencies.
+word. The check drives every configuration without `READ_AHEAD`, so the early
+read of the macro view meets the plain view only in the unit benches of its
+users (`make unit SIM_MACROS=1`). Use a separate `BUILD_DIR` with
+`SIM_MACROS=1`, because the switch is not part of the simulation's
+dependencies.
 
 ## Synthesis
 
