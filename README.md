@@ -122,12 +122,17 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 
 ## Results
 
-Simulation figures were measured with Verilator 5.052 on this revision, in
-one run of `make test` (79 top-level runs and 13 unit benches) and its
+Simulation figures were measured with Verilator 5.052 in one run of `make
+test` (79 top-level runs and 13 unit benches) and its
 `make coverage`. The `load` and `window_slots` tests were changed after that
-run, and their single-build runs were repeated on the changed tests. Core
-clock synthesis of the whole design was not rerun on this revision, and the
-rows that give older figures say so.
+run, and their single-build runs were repeated on the changed tests. The RAM
+read change that came after that run moves the read address register of
+`elw_brx`, `elw_evt` and `elw_rpt` into their RAM wrappers. Only the unit
+benches of `elw_sla`, `elw_dba`, `elw_cts`, `elw_brx`, `elw_evt` and
+`elw_rpt` were rerun on it, on the plain and on the macro view, and all pass.
+The synthesis rows were measured with `make synth` on the RTL of this
+revision, before placement, with setup at the slow corner and hold at the
+fast corner.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -140,14 +145,47 @@ rows that give older figures say so.
 | Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
 | Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | the short `coop_load` runs of `make test`: 311 (single) and 623 (dual) admitted, 0 misses. The full-load run was not repeated on this revision | `make test`; `make coop` not run |
-| Core clock, 575 MHz | no negative setup slack | not measured on this revision. `elw_cts` alone: +107.0 ps at the slow corner, 195,161 cells. Reduced single top: +276.9 ps | `make synth-unit UNIT=elw_cts`, `make synth-reduced` |
-| Word clock, 388.8 MHz | no negative setup slack | reduced single top: +100.8 ps | `make synth-reduced` |
-| Hold | no negative hold slack at the fast corner | reduced single top: core -1.7 ps at 400 endpoints, word +7.8 ps | `make synth-reduced` |
+| Core clock, 575 MHz | no negative setup slack | single +101.1 ps, dual +52.8 ps, no failing endpoint | `make synth` |
+| Word clock, 388.8 MHz | no negative setup slack | single +138.5 ps, dual +165.2 ps, no failing endpoint | `make synth` |
+| Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner | `make pnr PNR_RUNS=elw_tod_single` |
 | Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,375 of 1,396), 98.6% of branches (2,180 of 2,210), 74 cover points hit and 9 missed, each listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 4 of 4 bounded proofs pass: placement to depth 47, map emitter 26, expected-arrival FIFO 24, receiver slots 16. The placement proof reaches no record, so collision-freedom is not proved | `make formal` |
 | Mutants | all 30 killed, at most two waived | not run on this revision | `make mutants` |
+
+The report of `make synth` lists each instance below the top as follows.
+Areas are the Liberty areas of the cells and macros, in um2. The channel 1
+rows exist in the dual build only.
+
+| Instance | Single cells | Single macros | Single area | Dual cells | Dual macros | Dual area |
+|---|---|---|---|---|---|---|
+| `g_channel[0].u_brx` | 86,658 | 80 | 33,794.2 | 86,759 | 80 | 33,785.7 |
+| `g_channel[0].u_core_up_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
+| `g_channel[0].u_expect_fifo` | 6,974 | 0 | 1,010.0 | 6,970 | 0 | 1,008.7 |
+| `g_channel[0].u_map` | 13,851 | 36 | 8,132.8 | 13,849 | 36 | 8,133.2 |
+| `g_channel[0].u_plc` | 116,177 | 16 | 21,866.0 | 114,673 | 16 | 21,729.3 |
+| `g_channel[0].u_rng` | 44,777 | 10 | 9,225.8 | 44,750 | 10 | 9,222.6 |
+| `g_channel[0].u_rx_fifo` | 4,211 | 0 | 610.6 | 4,205 | 0 | 609.7 |
+| `g_channel[1].u_brx` | | | | 86,255 | 80 | 33,767.4 |
+| `g_channel[1].u_core_up_sync` | | | | 5 | 0 | 0.9 |
+| `g_channel[1].u_expect_fifo` | | | | 6,970 | 0 | 1,008.7 |
+| `g_channel[1].u_map` | | | | 13,902 | 36 | 8,138.6 |
+| `g_channel[1].u_plc` | | | | 115,877 | 16 | 21,890.1 |
+| `g_channel[1].u_rng` | | | | 44,839 | 10 | 9,230.0 |
+| `g_channel[1].u_rx_fifo` | | | | 4,205 | 0 | 609.7 |
+| `u_core_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
+| `u_cts` | 182,680 | 24 | 29,411.9 | 277,926 | 48 | 47,185.5 |
+| `u_dba` | 42,160 | 48 | 19,164.4 | 46,028 | 56 | 21,886.7 |
+| `u_evt` | 33,846 | 18 | 10,086.1 | 38,868 | 18 | 10,826.7 |
+| `u_lengths` | 29 | 0 | 2.1 | 65 | 0 | 5.5 |
+| `u_regs` | 20,511 | 0 | 2,844.8 | 20,595 | 0 | 2,859.8 |
+| `u_rpt` | 10,290 | 16 | 5,898.3 | 10,380 | 16 | 5,907.5 |
+| `u_sla` | 31,539 | 24 | 20,028.2 | 43,452 | 24 | 21,794.4 |
+| `u_tod` | 7,896 | 0 | 1,222.9 | 7,896 | 0 | 1,222.9 |
+| `u_word_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
+| top level | 4 | 0 | 0.2 | 4 | 0 | 0.3 |
+| whole design | 601,618 | 272 | 163,301.1 | 988,488 | 446 | 260,826.6 |
 
 `make proof`, `make assured`, `make cycles` and `make coop` were not rerun on
 this revision. A full `make test` took 55 minutes and 283 CPU-minutes on eight
@@ -180,14 +218,33 @@ Design:
   footprints and partly quiet frames are not counted, and directed ranging
   windows are not covered. A queue's service frame is skipped for a slice of
   any size.
-- The core clock was last measured at full size before this revision's RAM,
-  allocator and planner changes (-113.9 ps single, -836.2 ps dual, before
-  placement), so whether it now closes is not known. The RAM tiles enable
-  every macro in every cycle, which takes the read enables off the wide nets
-  at the cost of a read of every macro in every cycle, and the read address
-  still reaches every macro of a tiled RAM on one net.
-- Hold misses by up to 1.7 ps before placement at the write pins of the
-  `fakeregfile_64x64` macros in the reduced single build.
+- Both builds meet setup before placement, but with little margin for the
+  wire delay that placement adds. The core clock's worst path in the dual
+  build runs from the region descriptor macros of `elw_cts` through the
+  store's decide logic. The worst in the single build is the map buffer
+  address (+75.8 ps in the dual build), one net from the emitter's address
+  multiplexer to the 18 `fakeram_512x8` macros of a buffer. The credit count
+  update of `elw_cts` follows with +83.9 ps in the dual build.
+- Only the expected-arrival table, the queue state and the queue counters
+  give each macro row its own read address register. Every other tiled RAM
+  takes its read address from the user's logic on one net that reaches every
+  macro, because its user forms the read or its address in the cycle of the
+  read, as the allocator state RAM of `elw_dba` and the map buffers do. The
+  tiles
+  also read every macro in every cycle, so that no read enable waits on the
+  request, at a cost in read power that no figure here includes.
+- Hold misses by 2.0 ps before placement at the fast corner with ideal
+  clocks. Every failing endpoint is a write pin of a macro in `elw_cts` that
+  a flop drives with no logic between, on the `fakeregfile_64x64` macros of
+  the booking store rows, region descriptors and block rows and on the
+  `fakeregfile_128x64` capture buffer. The flop's clock-to-output time at the
+  fast corner, 48.0 ps at the worst pin, is below the macro's hold time of
+  50 ps. The macro libraries have a single corner and the platform sets no
+  hold margin or constraint for them, so neither the flow nor `syn/elw.sdc`
+  was changed. Layout repairs hold with buffers, and no layout of the whole
+  top has been run. The word clock keeps +1.1 ps at the read address pins
+  that the row address registers drive.
+- `make synth` fails on the hold misses above.
 - `elw_cts` keeps its slot table, credit counts, entry maps and window slices
   in flops, for the reasons given in the design guide. `elw_plc` and
   `elw_brx` flop arrays were not moved to RAM.

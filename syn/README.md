@@ -169,57 +169,73 @@ is listed in the report.
 
 ## Results
 
-Every figure below was measured with `make synth` on a clean clone of commit
-2c8876b, whose RTL is the RTL of this revision, at the slow corner and before
-placement. Areas are the Liberty areas of the cells and macros.
+The README's Results table gives the cells, macros and area of every instance
+and the worst setup and hold slack of each clock in both builds. They come
+from one run of `make synth` on the RTL of this revision, before placement,
+and so does everything in this section unless a row names another target or
+revision.
 
-| Figure | Single | Dual | Make target |
-|---|---|---|---|
-| Standard cells | 608,087 | 1,019,168 | `make synth` |
-| Macros | 264 | 430 | `make synth` |
-| Area of cells and macros | 161,216 um2 | 259,013 um2 | `make synth` |
-| Area of flops | 36,640 um2 | 60,878 um2 | `make synth` |
-| Worst setup slack, `clk_core_i` | -16.8 ps | -673.2 ps | `make synth` |
-| Failing endpoints, `clk_core_i` | 5 | 1,383 | `make synth` |
-| Worst setup slack, `clk_word_i` | +218.3 ps | +157.3 ps | `make synth` |
-| Failing endpoints, `clk_word_i` | 0 | 0 | `make synth` |
-
-| Macro | Single | Dual |
+| Figure | Single | Dual |
 |---|---|---|
+| Area of flops | 36,822.7 um2 | 60,162.4 um2 |
 | `fakeram_256x128` | 8 | 8 |
 | `fakeram_512x8` | 36 | 72 |
-| `fakeregfile_128x64` | 204 | 318 |
-| `fakeregfile_64x64` | 16 | 32 |
+| `fakeregfile_128x64` | 206 | 322 |
+| `fakeregfile_64x64` | 22 | 44 |
 
-The word clock meets setup in both builds. The core clock misses in two
-units, and in both the slowest stage is one net that ends at many register
-file read enables.
+No setup endpoint fails. The paths below lead each clock and check.
 
-| Unit | Single | Dual | Worst path |
+| Clock and check | Single | Dual | Path |
 |---|---|---|---|
-| `elw_cts` | -16.8 ps, 5 endpoints | -673.2 ps, 1,236 endpoints | the control state through the store's read choice into the read enables of the booking store rows, one net of 81 fF (162 fF in the dual build, which has twice the rows) |
-| `elw_dba` | met | -167.8 ps, 147 endpoints | the scan's issue queue into the read enable of the allocator state RAM, one net of 121 fF |
+| `clk_core_i` setup | +187.0 ps | worst of the clock | region descriptor read data of `elw_cts` through the store's compare into `decide_shut_any_q`, 31 to 32 cells |
+| `clk_core_i` setup | worst of the clock | +75.8 ps | `index_q` of the map emitter through the map's address multiplexer to the 18 `fakeram_512x8` macros of one buffer, a 593 ps stage driving 90 fF |
+| `clk_core_i` setup | +182.4 ps | +83.9 ps | `debit_slot_q` into the outstanding credit counts of `elw_cts`, 31 to 33 cells |
+| `clk_word_i` setup | worst of the clock | worst of the clock | the pulse position (single) or slot state (dual) of `elw_brx` through the slot match into `matched_slot_q`, 49 to 50 cells |
+| `clk_core_i` hold | worst of the clock | worst of the clock | write pins of the `elw_cts` macros, each driven straight from a flop |
+| `clk_word_i` hold | worst of the clock | worst of the clock | a row address register of the expected-arrival table into `raddr_in` of its two macros |
 
-Synthesis does not buffer nets that end at macro pins, so part of each miss is
-the load of one unbuffered net. The report names the slowest stage of each
-path so that you can tell these from logic depth. Yosys took 18 minutes for
-the single build and 32 minutes for the dual build, run side by side. No
-endpoint in the async FIFOs, the synchronizers or `elw_tod` fails, and no
-endpoint is unconstrained.
+ABC does not see the load of macro pins, so it leaves a net that ends at
+macros unbuffered, like the map buffer address above. The known issues of the
+README describe the hold misses. No endpoint in the async FIFOs, the
+synchronizers or `elw_tod` fails, and no endpoint is unconstrained. The run
+took 73 minutes on the shared machine, 34 for the
+single build and 38 for the dual build, one after the other, next to unit
+benches, with a peak resident size of 4.3 GiB.
+
+The same run on commit 4936c52, before the output select and read address
+copies of the RAM tiles, took 61 minutes, 21 for the single build and 40 for the dual
+build. It gave the core clock +77.7 ps in the single build and -24.2 ps at 2
+endpoints in the dual build. Both led from the read flag register of a region
+descriptor RAM, which drove the output select and hold enable of all 60 bits
+through a chain of six buffers (314 ps), into `decide_shut_any_q` of the
+store.
+
+Each unit alone, on the RTL of this revision:
+
+| Design | Cells | Macros | Setup | Hold | Make target |
+|---|---|---|---|---|---|
+| `elw_cts` | 195,380 | 24 | +107.0 ps | -2.0 ps, 1,441 endpoints | `make synth-unit UNIT=elw_cts` |
+| `elw_evt` | 36,363 | 18 | +362.4 ps | +1.1 ps | `make synth-unit UNIT=elw_evt` |
+| `elw_rpt` | 10,308 | 16 | +602.7 ps | +1.1 ps | `make synth-unit UNIT=elw_rpt` |
+| `elw_brx` | 85,845 | 80 | +183.2 ps | +1.1 ps | `make synth-unit UNIT=elw_brx` |
+
+`elw_brx` is timed on the word clock and the others on the core clock. The
+worst setup path of `elw_cts` alone starts at the input `rx_frame_i`, whose
+input delay is a quarter of the period. Each run took between 27 seconds and
+7 minutes.
 
 | Check | Result | Make target |
 |---|---|---|
-| Macro view against plain view | 26 of 26 RAM configurations of both builds agree | `make synth-check` |
-| Unit tests on the macro view | 13 of 13 benches pass, 9 of them with macros | `make unit SIM_MACROS=1` |
-| Top-level test `load` on the macro view, single | 61,653 checks passed, 0 failed | `make top-test TEST=load BUILD=single SIM_MACROS=1` |
-| Top-level test `load` on the macro view, dual | 71,350 checks passed, 0 failed | `make top-test TEST=load BUILD=dual SIM_MACROS=1` |
+| Macro view against plain view | 27 of 27 RAM configurations of both builds agree | `make synth-check` |
+| Unit tests on the macro view | the benches of `elw_sla`, `elw_dba`, `elw_cts`, `elw_brx`, `elw_evt` and `elw_rpt` pass | `make unit-<name> SIM_MACROS=1` |
+| Top-level test `load` on the macro view, single | 61,653 checks passed, 0 failed, on commit 6000c60 | `make top-test TEST=load BUILD=single SIM_MACROS=1` |
+| Top-level test `load` on the macro view, dual | 71,350 checks passed, 0 failed, on commit 6000c60 | `make top-test TEST=load BUILD=dual SIM_MACROS=1` |
 
-These checks ran on commit 6000c60, before the units were pipelined for
-timing, and have not been rerun on this revision. The top-level tests ran
-with `SEED=1` and random initial state (`+verilator+rand+reset+2
-+verilator+seed+1`). The figures above are setup only. `make synth` has not
-been rerun since hold at the fast corner was added, so the full builds have no
-hold figure yet.
+The synthesis check and the unit benches ran on this revision with `SEED=1`.
+The other seven unit benches were not rerun on the macro view. The top-level
+tests ran before the units were pipelined for timing, with `SEED=1` and
+random initial state (`+verilator+rand+reset+2 +verilator+seed+1`), and have
+not been rerun.
 
 ### Fast corner and reduced build
 
