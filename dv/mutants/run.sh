@@ -150,16 +150,13 @@ prove_equivalent() {
   local top sources
   top=$(basename "$target" .sv)
   sources=$(rtl_sources < "$repo/dv/unit/$unit/tb.f" | tr '\n' ' ')
-
-  # Read the mutant with a part select past its vector as a warning, as the bench build
-  # takes it, so that eqy judges the design the bench ran. The original stays strict.
   cat > "$out/$id.eqy" << CONFIG
 [gold]
 read_slang -I $repo/rtl $(printf "$repo/%s " $sources)--top $top -DSYNTHESIS
 prep -top $top
 
 [gate]
-read_slang -I $dir/rtl $(printf "$dir/%s " $sources)--top $top -DSYNTHESIS -Wno-error=range-oob
+read_slang -I $dir/rtl $(printf "$dir/%s " $sources)--top $top -DSYNTHESIS
 prep -top $top
 
 [strategy sat]
