@@ -216,8 +216,7 @@ Design:
   takes its read address from the user's logic on one net that reaches every
   macro, because its user forms the read or its address in the cycle of the
   read, as the allocator state RAM of `elw_dba` and the map buffers do. The
-  tiles
-  also read every macro in every cycle, so that no read enable waits on the
+  tiles also read every macro in every cycle, so that no read enable waits on the
   request, at a cost in read power that no figure here includes.
 - Hold misses by 2.0 ps before placement at the fast corner with ideal
   clocks. Every failing endpoint is a write pin of a macro in `elw_cts` that
@@ -234,6 +233,14 @@ Design:
 - `elw_cts` keeps its slot table, credit counts, entry maps and window slices
   in flops, for the reasons given in the design guide. `elw_plc` and
   `elw_brx` flop arrays were not moved to RAM.
+- Writing `MAP_LEAD` from 4 to 2 with building disabled for exactly one
+  tick, in the dual build, stops the simulation on the assertion
+  `seal_moves_on` of `elw_cts_control`. The specification does not say what
+  happens to the seal pointer and the bookings of a frame that is built
+  again, so no test expects an outcome.
+- At a timeline restart the map replay drops the expected arrival it holds,
+  but not the granted-byte and refund beats it holds, which stay inside the
+  core.
 - The Equalization section says that a blocked ONU gets no burst, but
   placement drops only its fixed entries, so a fronthaul placeholder of a
   blocked ONU stays in the map.
@@ -264,13 +271,24 @@ Verification and sign-off:
   top-level test about 46% slower. `make test` now takes 283 CPU-minutes, so
   on a two-core machine the CI run would take longer than its 120-minute
   limit. The two-core time was not measured.
-- No mutant rows were drawn for the RTL written since the table was last
-  drawn (window planner on the committed bank, commits at `E`, assured
-  service interval, slot budget).
+- `dv/mutants/draw.py` draws by unit and cannot be held to a file, so of the
+  rows drawn for the RTL written since the previous draw only m41 (assured
+  service pass) lands in it. The window planner, the commit sequencer, the
+  slot budget and `elw_brx_slots` have no rows. The script also takes a
+  struct field of enum type for plain logic (row m45 did not build for this
+  reason) and skips used lines by their stored numbers, which drift as files
+  change, so m40 fell on the line of m03.
 - `window_slots` shows the receiver slots behind a window that touches five
   frames. A six-frame discovery window cannot pass `WINDOW_CAPACITY` beside
   assured queues, so the worst case is covered only by the `elw_brx` unit
   bench (at most 7 of 8 slots in use).
+- The event FIFO's source order and its fill within one cycle are checked in
+  the `elw_evt` unit bench only. Whether the reference model orders the
+  events of one cycle as the specification does was not checked, because no
+  top-level test compares event order across sources.
+- The specification lets a window run through at most five further frames,
+  but a `DISCOVERY_LENGTH` of 291,600 words at offset 10,000 touches seven
+  frames, as `window_assured` dual seed 58 does.
 - The reference model raises `EVT_EQD_UPDATE` at the build, while the
   specification raises it at the table write.
 - The reference model stops an ONU's residual tracking when the map that
