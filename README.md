@@ -122,37 +122,34 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 
 ## Results
 
-Simulation figures were measured with Verilator 5.052 in one run of `make
-test` (79 top-level runs and 13 unit benches) and its
-`make coverage`. The `load` and `window_slots` tests were changed after that
-run, and their single-build runs were repeated on the changed tests. The RAM
-read change that came after that run moves the read address register of
-`elw_brx`, `elw_evt` and `elw_rpt` into their RAM wrappers. Only the unit
-benches of `elw_sla`, `elw_dba`, `elw_cts`, `elw_brx`, `elw_evt` and
-`elw_rpt` were rerun on it, on the plain and on the macro view, and all pass.
-The synthesis rows were measured with `make synth` on the RTL of this
-revision, before placement, with setup at the slow corner and hold at the
-fast corner.
+Simulation figures were measured with Verilator 5.052 on this revision, in
+one run of `.ci/run` on a clean clone (`make test` with 82 top-level runs and
+13 unit benches, `make coverage`, `make formal` and `make mutants`), and with
+`make assured`, `make cycles` and `make proof` on the simulations that this
+run built. The synthesis rows were measured with `make synth` on this revision,
+before placement, with setup at the slow corner and hold at the fast corner.
+`make synth` took 74 minutes for both builds (30 for the single, 44 for the
+dual) on a shared machine, with a peak of 4.4 GB.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 159,750 expected strobe sets over the 79 top-level runs, 102 errors: 6 in one burst of `coop_load` single, which came from the reference model taking a map's commit only at the next frame tick and are gone in that test's rerun with the corrected model, and 96 in the first map after a word reset in `commit_eqd_restart` on both builds | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
+| Strobes exact to the word | zero-word error | 185,706 expected strobe sets over the 82 top-level runs, 0 errors | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map (4,293 normal, 10 fallback, 7 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | `assured_all` with 1,024 queues whose maximum rate and burst size equal their assured rate: 10,240 spans of 8 frames per build, 0 short, smallest margin 21 words on both builds. `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames: 0 short spans | `make test` (`assured_all`, `window_assured`) |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
-| DBA plus placement per frame | within 18,000 core cycles | at most 10,319 core cycles (single, frame 13) and 11,280 (dual, frame 21) from the frame start to the map header, on every frame with 1,024 queues and 512 grants per channel | `make test` (`cycles`) |
+| DBA plus placement per frame | within 18,000 core cycles | at most 11,280 core cycles (single) and 11,286 (dual) from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`. The `cycles` run of `make cycles` gives 10,319 (single, frame 13) and 11,280 (dual, frame 21) | `make test`, `make cycles` |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
 | Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
-| Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
-| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | the short `coop_load` runs of `make test`: 311 (single) and 623 (dual) admitted, 0 misses. The full-load run was not repeated on this revision | `make test`; `make coop` not run |
-| Core clock, 575 MHz | no negative setup slack | single +101.1 ps, dual +52.8 ps, no failing endpoint | `make synth` |
-| Word clock, 388.8 MHz | no negative setup slack | single +138.5 ps, dual +165.2 ps, no failing endpoint | `make synth` |
+| Fronthaul insertion | within 2,000 core cycles of arrival | at most 48 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
+| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 2,637 admitted over every top-level cooperative run, 0 misses, 311 (single) and 623 (dual) of them in the short `coop_load` runs. The full-load run of `make coop` was not repeated on this revision | `make test`; `make coop` not run |
+| Core clock, 575 MHz | no negative setup slack | single +116.5 ps, dual +54.0 ps, no failing endpoint | `make synth` |
+| Word clock, 388.8 MHz | no negative setup slack | single +115.8 ps, dual +93.8 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner | `make pnr PNR_RUNS=elw_tod_single` |
 | Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
-| Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,375 of 1,396), 98.6% of branches (2,180 of 2,210), 74 cover points hit and 9 missed, each listed with its reason | `make coverage` |
+| Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 5 of 5 proofs pass: placement to depth 45, where the footprint and order properties are checked on the first record of a build and the second record of the fastest builds, its cover run reaching records, a window record and a second burst, map emitter 26, expected-arrival FIFO 24, receiver slots 16. Collision-freedom is proved only for the first records of one build | `make formal` |
-| Mutants | all 30 killed, at most two waived | not run on this revision | `make mutants` |
+| Mutants | all 30 killed, at most two waived | 40 rows: 35 killed, 3 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
@@ -160,36 +157,35 @@ rows exist in the dual build only.
 
 | Instance | Single cells | Single macros | Single area | Dual cells | Dual macros | Dual area |
 |---|---|---|---|---|---|---|
-| `g_channel[0].u_brx` | 86,658 | 80 | 33,794.2 | 86,759 | 80 | 33,785.7 |
+| `g_channel[0].u_brx` | 86,578 | 80 | 33,800.2 | 86,705 | 80 | 33,803.3 |
 | `g_channel[0].u_core_up_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | `g_channel[0].u_expect_fifo` | 6,974 | 0 | 1,010.0 | 6,970 | 0 | 1,008.7 |
-| `g_channel[0].u_map` | 13,851 | 36 | 8,132.8 | 13,849 | 36 | 8,133.2 |
-| `g_channel[0].u_plc` | 116,177 | 16 | 21,866.0 | 114,673 | 16 | 21,729.3 |
-| `g_channel[0].u_rng` | 44,777 | 10 | 9,225.8 | 44,750 | 10 | 9,222.6 |
+| `g_channel[0].u_map` | 13,778 | 36 | 8,126.5 | 13,761 | 36 | 8,128.9 |
+| `g_channel[0].u_plc` | 116,171 | 16 | 21,871.7 | 115,819 | 16 | 21,857.7 |
+| `g_channel[0].u_rng` | 44,777 | 10 | 9,225.8 | 44,758 | 10 | 9,224.4 |
 | `g_channel[0].u_rx_fifo` | 4,211 | 0 | 610.6 | 4,205 | 0 | 609.7 |
-| `g_channel[1].u_brx` | | | | 86,255 | 80 | 33,767.4 |
-| `g_channel[1].u_core_up_sync` | | | | 5 | 0 | 0.9 |
-| `g_channel[1].u_expect_fifo` | | | | 6,970 | 0 | 1,008.7 |
-| `g_channel[1].u_map` | | | | 13,902 | 36 | 8,138.6 |
-| `g_channel[1].u_plc` | | | | 115,877 | 16 | 21,890.1 |
-| `g_channel[1].u_rng` | | | | 44,839 | 10 | 9,230.0 |
-| `g_channel[1].u_rx_fifo` | | | | 4,205 | 0 | 609.7 |
+| `g_channel[1].u_brx` |  |  |  | 86,311 | 80 | 33,784.7 |
+| `g_channel[1].u_core_up_sync` |  |  |  | 5 | 0 | 0.9 |
+| `g_channel[1].u_expect_fifo` |  |  |  | 6,970 | 0 | 1,008.7 |
+| `g_channel[1].u_map` |  |  |  | 13,749 | 36 | 8,127.4 |
+| `g_channel[1].u_plc` |  |  |  | 115,997 | 16 | 21,913.4 |
+| `g_channel[1].u_rng` |  |  |  | 44,808 | 10 | 9,233.0 |
+| `g_channel[1].u_rx_fifo` |  |  |  | 4,205 | 0 | 609.7 |
 | `u_core_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
-| `u_cts` | 182,680 | 24 | 29,411.9 | 277,926 | 48 | 47,185.5 |
-| `u_dba` | 42,160 | 48 | 19,164.4 | 46,028 | 56 | 21,886.7 |
-| `u_evt` | 33,846 | 18 | 10,086.1 | 38,868 | 18 | 10,826.7 |
+| `u_cts` | 183,241 | 24 | 29,456.7 | 278,122 | 48 | 47,203.0 |
+| `u_dba` | 42,147 | 48 | 19,163.5 | 46,039 | 56 | 21,888.3 |
+| `u_evt` | 33,979 | 18 | 9,864.7 | 37,816 | 18 | 10,339.1 |
 | `u_lengths` | 29 | 0 | 2.1 | 65 | 0 | 5.5 |
 | `u_regs` | 20,511 | 0 | 2,844.8 | 20,595 | 0 | 2,859.8 |
-| `u_rpt` | 10,290 | 16 | 5,898.3 | 10,380 | 16 | 5,907.5 |
-| `u_sla` | 31,539 | 24 | 20,028.2 | 43,452 | 24 | 21,794.4 |
-| `u_tod` | 7,896 | 0 | 1,222.9 | 7,896 | 0 | 1,222.9 |
+| `u_rpt` | 10,344 | 16 | 5,903.9 | 10,418 | 16 | 5,905.9 |
+| `u_sla` | 31,536 | 24 | 20,027.5 | 43,612 | 24 | 21,796.5 |
+| `u_tod` | 7,887 | 0 | 1,220.9 | 7,846 | 0 | 1,218.0 |
 | `u_word_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | top level | 4 | 0 | 0.2 | 4 | 0 | 0.3 |
-| whole design | 601,618 | 272 | 163,301.1 | 988,488 | 446 | 260,826.6 |
+| whole design | 602,182 | 272 | 163,131.7 | 988,795 | 446 | 260,529.5 |
 
-`make proof`, `make assured`, `make cycles` and `make coop` were not rerun on
-this revision. A full `make test` took 55 minutes and 283 CPU-minutes on eight
-cores shared with other builds.
+`make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
+builds). `make coop` was not rerun on this revision.
 
 ## Known issues
 
@@ -205,12 +201,13 @@ Design:
   windows are not covered. A queue's service frame is skipped for a slice of
   any size.
 - Both builds meet setup before placement, but with little margin for the
-  wire delay that placement adds. The core clock's worst path in the dual
-  build runs from the region descriptor macros of `elw_cts` through the
-  store's decide logic. The worst in the single build is the map buffer
-  address (+75.8 ps in the dual build), one net from the emitter's address
-  multiplexer to the 18 `fakeram_512x8` macros of a buffer. The credit count
-  update of `elw_cts` follows with +83.9 ps in the dual build.
+  wire delay that placement adds. The worst core clock path of the dual
+  build (+54.0 ps) runs from the region descriptor macros of `elw_cts`
+  through the store's decide logic. The worst of the single build (+116.5 ps)
+  is the map buffer address, one net from the emitter's address multiplexer
+  to the 18 `fakeram_512x8` macros of a buffer. The worst word clock path
+  (+93.8 ps, dual) runs from the receiver slots of `elw_brx` to its match
+  result.
 - Only the expected-arrival table, the queue state and the queue counters
   give each macro row its own read address register. Every other tiled RAM
   takes its read address from the user's logic on one net that reaches every
@@ -267,10 +264,13 @@ Verification and sign-off:
   full size, 37,211 cells after the flow's synthesis) stopped at clock-tree
   synthesis when repair reached the flow's maximum buffer count (RSZ-0060).
   `make gate-smoke` was not run.
-- `make coverage` runs with coverage on in every simulation, which makes a
-  top-level test about 46% slower. `make test` now takes 283 CPU-minutes, so
-  on a two-core machine the CI run would take longer than its 120-minute
-  limit. The two-core time was not measured.
+- `.ci/run` took 64 minutes on a clean clone on eight cores, which it shared
+  with a full-size synthesis and with the measurement runs named above.
+  `make test` alone took 255 CPU-minutes (top-level runs 223, unit benches
+  22, the two simulation builds 10). A top-level run simulates the
+  full-size design with coverage on for 15 frames or more, because its first
+  commit takes effect at frame 17. On a two-core machine `.ci/run` would take well over its
+  120-minute limit. The two-core time was not measured.
 - `dv/mutants/draw.py` draws by unit and cannot be held to a file, so of the
   rows drawn for the RTL written since the previous draw only m41 (assured
   service pass) lands in it. The window planner, the commit sequencer, the

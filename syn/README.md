@@ -170,10 +170,12 @@ is listed in the report.
 ## Results
 
 The README's Results table gives the cells, macros and area of every instance
-and the worst setup and hold slack of each clock in both builds. They come
-from one run of `make synth` on the RTL of this revision, before placement,
-and so does everything in this section unless a row names another target or
-revision.
+and the worst setup and hold slack of each clock in both builds, from one run
+of `make synth` on the RTL of this revision, before placement. The rest of
+this section comes from an earlier run on commit 0998912, just before the
+event FIFO was rebuilt and the map replay learned to drop its record at a
+timeline restart, unless a row names another target or revision. On this
+revision the same paths lead each clock, with the slacks of the README.
 
 | Figure | Single | Dual |
 |---|---|---|
@@ -210,7 +212,7 @@ descriptor RAM, which drove the output select and hold enable of all 60 bits
 through a chain of six buffers (314 ps), into `decide_shut_any_q` of the
 store.
 
-Each unit alone, on the RTL of this revision:
+Each unit alone, on the RTL of commit 0998912:
 
 | Design | Cells | Macros | Setup | Hold | Make target |
 |---|---|---|---|---|---|
@@ -219,6 +221,8 @@ Each unit alone, on the RTL of this revision:
 | `elw_rpt` | 10,308 | 16 | +602.7 ps | +1.1 ps | `make synth-unit UNIT=elw_rpt` |
 | `elw_brx` | 85,845 | 80 | +183.2 ps | +1.1 ps | `make synth-unit UNIT=elw_brx` |
 
+With the event FIFO rebuilt to take every event of a cycle, `elw_evt` alone
+gives +74.9 ps setup and +1.8 ps hold (`make synth-unit UNIT=elw_evt`).
 `elw_brx` is timed on the word clock and the others on the core clock. The
 worst setup path of `elw_cts` alone starts at the input `rx_frame_i`, whose
 input delay is a quarter of the period. Each run took between 27 seconds and
@@ -231,7 +235,7 @@ input delay is a quarter of the period. Each run took between 27 seconds and
 | Top-level test `load` on the macro view, single | 61,653 checks passed, 0 failed, on commit 6000c60 | `make top-test TEST=load BUILD=single SIM_MACROS=1` |
 | Top-level test `load` on the macro view, dual | 71,350 checks passed, 0 failed, on commit 6000c60 | `make top-test TEST=load BUILD=dual SIM_MACROS=1` |
 
-The synthesis check and the unit benches ran on this revision with `SEED=1`.
+The synthesis check and the unit benches ran on commit 0998912 with `SEED=1`.
 The other seven unit benches were not rerun on the macro view. The top-level
 tests ran before the units were pipelined for timing, with `SEED=1` and
 random initial state (`+verilator+rand+reset+2 +verilator+seed+1`), and have
