@@ -126,7 +126,8 @@ Simulation figures were measured with Verilator 5.052 on this revision, in
 one run of `.ci/run` on a clean clone (`make test` with 82 top-level runs and
 13 unit benches, `make coverage`, `make formal` and `make mutants`), and with
 `make assured`, `make cycles` and `make proof` on the simulations that this
-run built. The synthesis rows were measured with `make synth` on this revision,
+run built. The twelve `window_assured` runs of `make assured` were started in
+parallel by hand with the target's plusargs, to save time. The synthesis rows were measured with `make synth` on this revision,
 before placement, with setup at the slow corner and hold at the fast corner.
 `make synth` took 74 minutes for both builds (30 for the single, 44 for the
 dual) on a shared machine, with a peak of 4.4 GB.
@@ -135,7 +136,7 @@ dual) on a shared machine, with a peak of 4.4 GB.
 |---|---|---|---|
 | Strobes exact to the word | zero-word error | 185,706 expected strobe sets over the 82 top-level runs, 0 errors | `make test` |
 | Bit-exact maps and collision-freedom | every map | every map (4,293 normal, 10 fallback, 7 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
-| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | `assured_all` with 1,024 queues whose maximum rate and burst size equal their assured rate: 10,240 spans of 8 frames per build, 0 short, smallest margin 21 words on both builds. `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames: 0 short spans | `make test` (`assured_all`, `window_assured`) |
+| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run. On each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four | `make assured`, `make test` |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
 | DBA plus placement per frame | within 18,000 core cycles | at most 11,280 core cycles (single) and 11,286 (dual) from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`. The `cycles` run of `make cycles` gives 10,319 (single, frame 13) and 11,280 (dual, frame 21) | `make test`, `make cycles` |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
