@@ -127,8 +127,10 @@ one run of `.ci/run` on a clean clone (`make test` with 82 top-level runs and
 13 unit benches, `make coverage`, `make formal` and `make mutants`), and with
 `make assured`, `make cycles` and `make proof` on the simulations that this
 run built. The twelve `window_assured` runs of `make assured` were started in
-parallel by hand with the target's plusargs, to save time. The synthesis rows were measured with `make synth` on this revision,
-before placement, with setup at the slow corner and hold at the fast corner.
+parallel by hand with the target's plusargs, to save time. The synthesis rows
+were measured with `make synth` on this revision, before placement, with
+setup at the slow corner and hold at the fast corner. The layout and
+gate-level reset rows come from an earlier revision and were not rerun.
 `make synth` took 74 minutes for both builds (30 for the single, 44 for the
 dual) on a shared machine, with a peak of 4.4 GB.
 
