@@ -8,6 +8,7 @@ import re
 import subprocess
 import sys
 import tempfile
+from collections import Counter
 from pathlib import Path
 
 TABLE_COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
@@ -37,11 +38,27 @@ OPERATORS = [
     "remove_reset",
 ]
 
+# Binding strength of the binary operators, tightest highest
+PRECEDENCE = {
+    "*": 11, "/": 11, "%": 11,
+    "+": 10, "-": 10,
+    "<<": 9, ">>": 9, "<<<": 9, ">>>": 9,
+    "<": 8, "<=": 8, ">": 8, ">=": 8,
+    "==": 7, "!=": 7,
+    "&": 6,
+    "^": 5,
+    "|": 4,
+    "&&": 3,
+    "||": 2,
+}
+
 CONTROL_NAME = re.compile(
     r"state|valid|ready|busy|count|ptr|pointer|addr|index|level|round|phase|age|cycle|toggle|seen|"
     r"sweep|ack|active|enable|pend|flag|done|full|empty|lock|clear|wait|stall")
 DECLARATION = re.compile(r"^\s*(?:input|output|inout)?\s*(?:(logic|wire|bit|reg)\s*(?:signed\s*)?(\[[^;]*?\])?|"
-                         r"(\w+_e)|(\w+_t))\s+([^;(=]*)[;,]?$")
+                         r"(?:\w+::)?(\w+)\s*(?:\[[^;]*?\])?)\s+([^;(=]*)[;,]?$")
+TYPEDEF = re.compile(r"\btypedef\s+(enum|struct\s+packed|union\s+packed)\b[^{;]*\{([^{}]*)\}\s*(\w+)\s*;")
+FIELD = re.compile(r"^\s*(?:(?:\w+::)?(\w+))(?:\s+(?:signed|unsigned))?\s*(?:\[[^\]]*\]\s*)*([\w\s,\[\]:\-+*]+)$")
 RESET_IF = re.compile(r"^\s*if\s*\(\s*!\s*\w*rst\w*\s*\)\s*begin")
 CASE_ITEM = r"(?:default|[A-Z][A-Z0-9_]*|\d+'[sS]?[dDbBhH][0-9a-fA-F_]+)"
 LABEL = re.compile(rf"^(\s*{CASE_ITEM}(?:\s*,\s*{CASE_ITEM})*\s*:\s*)(?!:)")
@@ -80,29 +97,75 @@ def matching(text, start):
     return -1
 
 
-# Map each declared name to bit, vector, enum or typed
-def declarations(text):
+# Collect the enum types and the field types of packed structs
+class Types:
+    def __init__(self, paths):
+        self.enums = set()
+        self.fields = {}
+        for path in paths:
+            self.add(path.read_text())
+
+    def add(self, text):
+        code = "\n".join(strip_comment(raw) for raw in re.sub(r"/\*.*?\*/", "", text, flags=re.S).splitlines())
+        for kind, body, name in TYPEDEF.findall(code):
+            if kind == "enum":
+                self.enums.add(name)
+                continue
+            fields = {}
+            for member in body.split(";"):
+                match = FIELD.match(member)
+                if match:
+                    for item in match.group(2).split(","):
+                        field = re.match(r"\s*(\w+)", item)
+                        if field:
+                            fields[field.group(1)] = match.group(1)
+            self.fields[name] = fields
+
+    def extended(self, text):
+        wider = Types([])
+        wider.enums = set(self.enums)
+        wider.fields = dict(self.fields)
+        wider.add(text)
+        return wider
+
+    def known(self, name):
+        return name in self.enums or name in self.fields or re.fullmatch(r"\w+_[et]", name)
+
+
+# Map each declared name to bit, vector or the name of its type
+def declarations(text, types):
     kinds = {}
     for raw in text.splitlines():
         match = DECLARATION.match(strip_comment(raw))
         if not match:
             continue
-        _, packed, enum, typed, names = match.groups()
+        _, packed, typed, names = match.groups()
+        if typed and not types.known(typed):
+            continue
         items = [item.strip() for item in names.rstrip(";, ").split(",")]
         if not all(re.fullmatch(r"\w+(\s*\[[^\]]*\])*", item) for item in items):
             continue
-        kind = "enum" if enum else "typed" if typed else "vector" if packed else "bit"
+        kind = typed or ("vector" if packed else "bit")
         for item in items:
             kinds.setdefault(re.match(r"\w+", item).group(), kind)
     return kinds
 
 
+# Follow a target through its struct fields to the type it assigns
+def target_type(lhs, declared, types):
+    path = [part.strip() for part in re.sub(r"\[.*?\]", "", lhs).strip("{} ").split(".")]
+    kind = declared.get(path[0])
+    for field in path[1:]:
+        kind = types.fields.get(kind, {}).get(field)
+    return kind
+
+
 # Call state, flags, handshakes, counters and pointers control, and values datapath
-def classify(lhs, declared):
+def classify(lhs, declared, types):
     lhs = re.sub(r"\[.*?\]", "", lhs).strip("{} ")
     base = lhs.split(".")[0].strip()
     field = lhs.split(".")[-1].strip()
-    if CONTROL_NAME.search(field) or declared.get(base) in ("bit", "enum") and base == field:
+    if CONTROL_NAME.search(field) or base == field and (declared.get(base) == "bit" or declared.get(base) in types.enums):
         return "control"
     return "datapath"
 
@@ -124,7 +187,7 @@ def statement_split(code):
 
 
 # Yield each line that can carry a fault, with the columns of its expression
-def scan(path, declared):
+def scan(path, declared, types):
     lines = path.read_text().splitlines()
     in_body = False
     skip_depth = 0
@@ -193,7 +256,7 @@ def scan(path, declared):
             close = matching(code, connection.end() - 1)
             port = connection.group(1)
             if close > 0 and not re.search(r"clk|rst", port) and port.endswith("_i"):
-                kind = classify(port, {})
+                kind = classify(port, {}, types)
                 yield number, raw, connection.end(), close, kind, {"connection"}
             continue
 
@@ -227,9 +290,9 @@ def scan(path, declared):
         if split is None:
             continue
         lhs, start = split
-        kind = classify(lhs, declared)
+        kind = classify(lhs, declared, types)
         flags = {"assignment"}
-        if declared.get(re.split(r"[\[.]", lhs.strip())[0]) == "enum":
+        if target_type(lhs, declared, types) in types.enums:
             flags.add("enum")
         if in_reset:
             flags.add("reset")
@@ -270,9 +333,36 @@ def operand_end(text, j):
     return j
 
 
+# Find the end of the right operand of an operator, taking in every operator that binds tighter
+def term_end(text, j, precedence):
+    j = operand_end(text, j)
+    while j > 0:
+        following = re.match(r"\s*(<<<|>>>|<<|>>|==|!=|<=|>=|&&|\|\||[*/%+\-<>&|^])(?![=&|])", text[j:])
+        if not following or PRECEDENCE[following.group(1)] <= precedence:
+            break
+        j = operand_end(text, j + following.end())
+    return j
+
+
 def binary_at(text, j):
     before = text[:j].rstrip()
     return bool(before) and (before[-1].isalnum() or before[-1] in "_)]}'")
+
+
+# Tell whether a column lies inside a range or indexed part select
+def in_part_select(text, column):
+    depth = 0
+    for j in range(column - 1, -1, -1):
+        if text[j] in ")]}":
+            depth += 1
+        elif text[j] in "([{":
+            if depth:
+                depth -= 1
+            elif text[j] == "[":
+                close = matching(text, j)
+                inner = text[j + 1:close if close > 0 else len(text)]
+                return ":" in re.sub(r"\[[^\]]*\]|\([^)]*\)", "", inner)
+    return False
 
 
 # List every fault each operator can make on one line
@@ -283,8 +373,10 @@ def sites(text, start, stop, flags, names):
         return found
     lead = len(region) - len(region.lstrip())
 
+    # Leave the bounds of a part select alone, because a moved bound changes the width or leaves the vector
     def add(name, column, old, new):
-        found[name].append((start + column, old, new))
+        if not in_part_select(region, column):
+            found[name].append((start + column, old, new))
 
     # Swap or drop binary operators
     for match in re.finditer(r"==|!=|<<<?|>>>?|<=|>=|->|=>|<|>|\+\+|--|\+:|-:|\+|-|&&|\|\||&|\||\^", region):
@@ -303,7 +395,7 @@ def sites(text, start, stop, flags, names):
         elif token in ("&&", "||"):
             add("swap_logical_and_or", column, token, "||" if token == "&&" else "&&")
         if token in ("&&", "||", "&", "|", "+", "-", "^") and binary:
-            right = operand_end(region, column + len(token))
+            right = term_end(region, column + len(token), PRECEDENCE[token])
             if right > 0:
                 left = len(region[:column].rstrip())
                 add("drop_term", left, region[left:right], "")
@@ -328,7 +420,8 @@ def sites(text, start, stop, flags, names):
         lhs = text[:start].rstrip()
         if "reset" in flags and lhs.endswith("<="):
             add("remove_reset", lead, region.strip(), lhs[:-2].strip())
-        elif not ({"reset", "enum"} & flags or re.fullmatch(r"\s*(\d*'[sS]?[dDbBhH]?[0-9a-fA-F_]+|\d+)\s*", region)):
+        elif not ({"reset", "enum"} & flags or region.strip().startswith("'{") or
+                  re.fullmatch(r"\s*(\d*'[sS]?[dDbBhH]?[0-9a-fA-F_]+|\d+)\s*", region)):
             value = region.strip()
             value = value if re.fullmatch(r"[\w.\[\]:'$]+", value) else f"({value})"
             add("stuck_at", lead, region.strip(), f"{value} & ~1'b1")
@@ -372,18 +465,54 @@ def shares(sizes, count):
     return result
 
 
+# List the RTL files a unit bench compiles, following nested file lists
+def bench_sources(unit, listing=None):
+    listing = listing or Path("dv/unit") / unit / "tb.f"
+    found = []
+    for entry in listing.read_text().split():
+        if entry.startswith("rtl/") and entry.endswith(".sv"):
+            found.append(entry)
+        elif entry.endswith(".f") and entry != "-f":
+            found += bench_sources(unit, Path(entry))
+    return found
+
+
+# Name the unit whose bench tests a file
+def file_unit(path):
+    name = f"rtl/{path.name}"
+    for bench in sorted(Path("dv/unit").glob("*/tb.f")):
+        unit = bench.parent.name
+        if path.name in [member.name for member in unit_files(path.parent, unit)] and name in bench_sources(unit):
+            return unit
+    sys.exit(f"draw: no unit bench compiles {name}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults into the mutant table")
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--units", required=True, help="comma separated units whose unit tests pass")
+    scope = parser.add_mutually_exclusive_group(required=True)
+    scope.add_argument("--units", help="comma separated units whose unit tests pass")
+    scope.add_argument("--files", help="comma separated RTL files, each tested by its own unit bench")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--rtl", default="rtl")
     args = parser.parse_args()
 
     rtl = Path(args.rtl)
     table = Path(args.table)
-    units = args.units.split(",")
+
+    # Group the lines by unit, or by file when files are named
+    if args.units:
+        groups = {unit: (unit, unit_files(rtl, unit)) for unit in args.units.split(",")}
+        scope = f"--units {args.units}"
+    else:
+        paths = [rtl / Path(name).name for name in args.files.split(",")]
+        for path in paths:
+            if not path.exists():
+                sys.exit(f"draw: {path} does not exist")
+        groups = {f"rtl/{path.name}": (file_unit(path), [path]) for path in paths}
+        scope = f"--files {args.files}"
+    types = Types(sorted(rtl.glob("*_pkg.sv")))
 
     # Read the rows already drawn
     rows = []
@@ -394,39 +523,44 @@ def main():
                 header.append(raw)
             elif raw.strip():
                 rows.append(dict(zip(TABLE_COLUMNS, raw.split("\t"))))
-    taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
 
-    # Split the count over units by size, and each share over control and datapath
-    files = {unit: unit_files(rtl, unit) for unit in units}
-    share = shares({unit: logic_size(files[unit]) for unit in units}, args.count)
-    quota = {unit: [share[unit] // 2, share[unit] // 2] for unit in units}
-    odd = [unit for unit in sorted(units, key=lambda u: -share[u]) if share[unit] % 2]
-    for position, unit in enumerate(odd):
-        quota[unit][position % 2] += 1
-    print(f"draw: seed {args.seed}, {args.count} faults over {len(units)} units")
+    # Know a used line by its text, as the runner finds it, since line numbers move
+    taken = {(row["file"], row["old"]) for row in rows}
+
+    # Split the count over the groups by size, and each share over control and datapath
+    share = shares({group: logic_size(files) for group, (_, files) in groups.items()}, args.count)
+    quota = {group: [share[group] // 2, share[group] // 2] for group in groups}
+    odd = [group for group in sorted(groups, key=lambda g: -share[g]) if share[group] % 2]
+    for position, group in enumerate(odd):
+        quota[group][position % 2] += 1
+    print(f"draw: seed {args.seed}, {args.count} faults over {len(groups)} {'units' if args.units else 'files'}")
 
     drawn = []
-    for unit in units:
+    for group, (unit, files) in groups.items():
         pool = {}
-        for path in files[unit]:
+        for path in files:
             text = path.read_text()
             names = set(re.findall(r"\b\w+\b", text))
             lines = text.splitlines()
-            for number, raw, start, stop, kind, flags in scan(path, declarations(text)):
-                name = f"rtl/{path.name}"
-                if (name, str(number)) in taken:
+            local = types.extended(text)
+            name = f"rtl/{path.name}"
+
+            # Skip a line whose text repeats in its file, because the runner could not find it once it moves
+            repeats = {line for line, times in Counter(line.strip() for line in lines).items() if times > 1}
+            for number, raw, start, stop, kind, flags in scan(path, declarations(text, local), local):
+                if (name, raw.strip()) in taken or raw.strip() in repeats:
                     continue
                 options = sites(raw, start, stop, flags, names)
                 if any(options.values()):
                     pool[f"{name}:{number}"] = (name, number, lines[number - 1], kind, options)
 
-        # Shuffle the unit's lines with shuf on a stream seeded from the command line
-        stream = seeded_stream(args.seed, unit)
+        # Shuffle the group's lines with shuf on a stream seeded from the command line
+        stream = seeded_stream(args.seed, group)
         order = subprocess.run(["shuf", f"--random-source={stream}"], input="\n".join(sorted(pool)) + "\n",
                                capture_output=True, text=True, check=True).stdout.split()
         Path(stream).unlink()
-        wanted = {"control": quota[unit][0], "datapath": quota[unit][1]}
+        wanted = {"control": quota[group][0], "datapath": quota[group][1]}
         for key in order:
             name, number, raw, kind, options = pool[key]
             if wanted[kind] == 0:
@@ -451,21 +585,21 @@ def main():
                 "status": "new",
             })
             next_id += 1
-        print(f"draw: {unit} {quota[unit][0]} control and {quota[unit][1]} datapath from {len(pool)} lines")
+        print(f"draw: {group} {quota[group][0]} control and {quota[group][1]} datapath from {len(pool)} lines")
         if any(wanted.values()):
-            sys.exit(f"draw: {unit} ran out of lines")
+            sys.exit(f"draw: {group} ran out of lines")
 
     # Append the new rows, keeping every row already in the table
     if not header:
         header = [
             "# Every row below is a deliberate test bug, planted in a copy of rtl/ to show that the unit tests catch it.",
-            f"# Drawn with dv/mutants/draw.py --seed {args.seed} --count {args.count} --units {args.units}",
+            f"# Drawn with dv/mutants/draw.py --seed {args.seed} --count {args.count} {scope}",
             "# Status is new until the first run, then killed, survived or timeout. A survivor may become equivalent, which make mutants "
             "proves again with eqy on every run, or waived with its reason.",
             "\t".join(TABLE_COLUMNS),
         ]
     else:
-        header.insert(-1, f"# Added with dv/mutants/draw.py --seed {args.seed} --count {args.count} --units {args.units}")
+        header.insert(-1, f"# Added with dv/mutants/draw.py --seed {args.seed} --count {args.count} {scope}")
     with table.open("w") as out:
         out.write("\n".join(header) + "\n")
         for row in rows + drawn:
