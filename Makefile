@@ -16,9 +16,8 @@ VERILATOR_BASE_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VERILATOR_SIM_FLAGS = $(VERILATOR_BASE_FLAGS) $(COVERAGE_FLAGS)
 
-# Concatenate the generated C++ into one file per build job unless told otherwise. The mutant
-# runner sets --output-groups 0, so that every module keeps its own file and the compiler cache
-# serves each file that a mutant leaves alone.
+# Concatenate the generated C++ of the top-level builds into one file per build job unless told
+# otherwise
 VERILATOR_GROUPS ?=
 
 # Share compiled objects between builds when ccache is installed
@@ -57,17 +56,27 @@ elab:
 	done
 	@echo "elab: both builds clean"
 
-# Compile and run one unit testbench
-unit-%:
+# Compile one unit testbench with the watchdog bound into its top. Each module keeps its own
+# C++ file, so that the compiler cache serves a mutant build every file the mutant leaves alone.
+unit-build-%:
 	@echo "unit $*: building"
 	@mkdir -p $(BUILD_DIR)/unit/$*
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BUILD_DIR)/unit/$* \
-		-f dv/unit/$*/tb.f --top-module tb_$* -o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 \
-		|| (tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1)
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --output-groups 0 -Mdir $(BUILD_DIR)/unit/$* \
+		-f dv/unit/$*/tb.f dv/common/elw_unit_watchdog.sv +define+ELW_UNIT_TOP=tb_$* --top-module tb_$* \
+		-o sim > $(BUILD_DIR)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/unit/$*/build.log; exit 1)
+
+# Run one built unit testbench, with UNIT_PLUSARGS for example +watchdog_ns=1000000
+UNIT_PLUSARGS ?=
+unit-run-%:
 	@echo "unit $*: running"
 	@$(BUILD_DIR)/unit/$*/sim +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quiet \
-		+verilator+coverage+file+$(BUILD_DIR)/unit/$*/coverage.dat | tee $(BUILD_DIR)/unit/$*/run.log
+		+verilator+coverage+file+$(BUILD_DIR)/unit/$*/coverage.dat $(UNIT_PLUSARGS) | tee $(BUILD_DIR)/unit/$*/run.log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD_DIR)/unit/$*/run.log | tail -1 | grep -Eq ' 0 failed$$'
+
+# Compile and run one unit testbench
+unit-%:
+	@$(MAKE) --no-print-directory unit-build-$*
+	@$(MAKE) --no-print-directory unit-run-$*
 
 unit: $(addprefix unit-,$(UNITS))
 

@@ -8,22 +8,27 @@ table=$(realpath "${1:-dv/mutants/mutants.tsv}")
 build_dir=$(realpath -m "${BUILD_DIR:-build}")
 out=$build_dir/mutants
 build_limit=${MUTANT_BUILD_LIMIT:-900}
-run_floor=${MUTANT_RUN_LIMIT:-60}
-run_factor=${MUTANT_RUN_FACTOR:-5}
+run_floor=${MUTANT_RUN_LIMIT:-120}
+run_factor=${MUTANT_RUN_FACTOR:-10}
+cycle_factor=${MUTANT_CYCLE_FACTOR:-3}
 cores=$(nproc)
 parallel=${MUTANT_PARALLEL:-$((cores > 3 ? cores / 2 : 1))}
 waiver_limit=2
+
+# A line of a failed check, an assertion or the watchdog in the output of any unit bench
+failure='FAIL|ERROR|%Error|%Fatal'
 rm -rf "$out"
 mkdir -p "$out"
 started=$(date +%s)
 
-# Share compiled Verilator runtime objects between builds
+# Share the compiler cache of make test, which CI runs first in the same build folder. The
+# builds below use its flags, so a baseline compiles nothing and a mutant only the files it changes.
 if command -v ccache > /dev/null 2>&1; then
   export OBJCACHE=ccache
   export CCACHE_DIR=$build_dir/ccache
   echo "mutants: ccache in $CCACHE_DIR"
 else
-  echo "mutants: ccache not found, so every build compiles the Verilator runtime again"
+  echo "mutants: ccache not found, so every build compiles the whole bench"
 fi
 
 # Copy rtl/ and one unit bench with what its file list names
@@ -40,59 +45,77 @@ stage() {
     cp -r "$repo/$path" "$dir/$path"
   done
 
-  # Give the Makefile its formal include, which no bench lists
+  # Give the Makefile its formal include and every bench its watchdog
   mkdir -p "$dir/dv/formal"
   cp "$repo/dv/formal/formal.mk" "$dir/dv/formal/"
+  cp -r "$repo/dv/common" "$dir/dv/"
 }
 
-# Run a unit test in a copy and print its verdict and simulation seconds
+# Add the user and system seconds of a /usr/bin/time record, rounded up
+cpu_seconds() {
+  [ -s "$1" ] && tail -1 "$1" | awk '{ printf "%d\n", $1 + $2 + 0.999 }' || echo 0
+}
+
+# Build and run a unit test in a copy. Print its verdict, the wall seconds of its run, the CPU
+# seconds of its build and of its run, and the simulated nanoseconds at its end.
 run_test() {
-  local dir=$1 unit=$2 test=$3 limit=$4
+  local dir=$1 unit=$2 limit=$3 plusargs=$4
+  if ! (cd "$dir" && exec timeout "$build_limit" /usr/bin/time -f '%U %S' -o "$dir.build-time" \
+    make -s "unit-build-$unit" BUILD_DIR=build JOBS=2) > "$dir.log" 2>&1; then
+    echo "no-build 0 $(cpu_seconds "$dir.build-time") 0 0"
+    return
+  fi
 
-  # Build without coverage counters, which only slow a mutant down, and with a C++ file per
-  # module, so that the compiler cache rebuilds only the files that the mutant changes
-  (cd "$dir" && exec timeout "$build_limit" make -s "$test" BUILD_DIR=build JOBS=2 COVERAGE_FLAGS= \
-    VERILATOR_GROUPS="--output-groups 0") \
-    > "$dir.log" 2>&1 &
-  local pid=$! running=0 expired=0
+  # Run in a process group of its own with line-buffered output, so that a failed check shows
+  # at once and a stop reaches the simulator
+  setsid stdbuf -oL /usr/bin/time -f '%U %S' -o "$dir.run-time" \
+    make -s -C "$dir" "unit-run-$unit" BUILD_DIR=build UNIT_PLUSARGS="$plusargs" >> "$dir.log" 2>&1 &
+  local pid=$! begin stopped=
+  begin=$(date +%s)
 
-  # Stop a simulation that outlives its limit, because a watchdog counted in
-  # simulated time can lie far beyond it in wall-clock time. The signal to
-  # timeout reaches its whole process group, the simulator included.
+  # Stop the bench at its first failed check, which already decides the verdict. Stop it also
+  # past the wall-clock limit, which fails the row, because a hang is for the bench watchdog
+  # to catch.
   while kill -0 "$pid" 2> /dev/null; do
     sleep 1
-    if [ "$running" -eq 0 ] && grep -q "^unit $unit: running" "$dir.log"; then
-      running=$(date +%s)
-    elif [ "$running" -ne 0 ] && [ $(($(date +%s) - running)) -gt "$limit" ]; then
-      expired=1
-      kill -TERM "$pid" 2> /dev/null
+    if grep -Eq "$failure" "$dir.log"; then
+      stopped=check
+    elif [ $(($(date +%s) - begin)) -gt "$limit" ]; then
+      stopped=limit
+    else
+      continue
     fi
+    kill -TERM -- "-$pid" 2> /dev/null
+    break
   done
   wait "$pid"
-  local rc=$? seconds=0
-  [ "$running" -ne 0 ] && seconds=$(($(date +%s) - running))
-  if [ "$rc" -eq 124 ] || [ "$expired" -eq 1 ]; then
-    echo "timeout $seconds"
-  elif ! grep -q "^unit $unit: running" "$dir.log"; then
-    echo "no-build 0"
-  elif [ "$rc" -eq 0 ]; then
-    echo "pass $seconds"
-  else
-    echo "fail $seconds"
+  local rc=$? seconds ended
+  seconds=$(($(date +%s) - begin))
+  ended=$(sed -nE 's/^unit watchdog: bench ended at ([0-9]+) ns$/\1/p' "$dir.log" | tail -1)
+  local verdict=pass
+  if [ "$stopped" = limit ]; then
+    verdict=timeout
+  elif [ "$stopped" = check ] || [ "$rc" -ne 0 ] || grep -Eq "$failure" "$dir.log"; then
+    verdict=fail
   fi
+  echo "$verdict $seconds $(cpu_seconds "$dir.build-time") $(cpu_seconds "$dir.run-time") ${ended:-0}"
 }
 
-# Build and run the unmutated unit test, so that a broken bench cannot pass for a kill
+# Build and run the unmutated unit test, so that a broken bench cannot pass for a kill, and
+# measure the simulated time that sets the watchdog of its mutants
 run_baseline() {
   local unit=$1
   local dir=$out/baseline-$unit
   stage "$dir" "$unit"
-  local verdict seconds
-  read -r verdict seconds <<< "$(run_test "$dir" "$unit" "unit-$unit" "$build_limit")"
+  local verdict seconds build_cpu run_cpu ended
+  read -r verdict seconds build_cpu run_cpu ended <<< "$(run_test "$dir" "$unit" "$build_limit" "")"
   rm -rf "$dir"
-  echo "$verdict $seconds" > "$out/baseline-$unit.verdict.part"
+  if [ "$verdict" = pass ] && [ "$ended" -eq 0 ]; then
+    verdict=no-watchdog
+  fi
+  echo "$verdict $seconds $build_cpu $run_cpu $ended" > "$out/baseline-$unit.verdict.part"
   mv "$out/baseline-$unit.verdict.part" "$out/baseline-$unit.verdict"
-  echo "baseline $unit: $verdict after ${seconds} s of simulation"
+  echo "baseline $unit: $verdict, ${seconds} s and $ended ns of simulation, CPU $build_cpu s build and $run_cpu s run"
 }
 
 # Print file and line of every line whose trimmed text is OLD
@@ -144,7 +167,9 @@ rtl_sources() {
 }
 
 # Prove with eqy that the mutated module equals the original in synthesis, and print
-# proved, or refuted when the proof fails or cannot finish
+# proved, or refuted when the proof fails or cannot finish. Both sides split their
+# multi-bit cells and drop every bit that reaches no output, so that a fault confined
+# to an unread bit of a register is not refuted by the name match of that register.
 prove_equivalent() {
   local id=$1 dir=$2 target=$3 unit=$4
   local top sources
@@ -154,15 +179,20 @@ prove_equivalent() {
 [gold]
 read_slang -I $repo/rtl $(printf "$repo/%s " $sources)--top $top -DSYNTHESIS
 prep -top $top
+splitcells
+opt_clean
 
 [gate]
 read_slang -I $dir/rtl $(printf "$dir/%s " $sources)--top $top -DSYNTHESIS
 prep -top $top
+splitcells
+opt_clean
 
 [strategy sat]
 use sat
 CONFIG
-  if (cd "$out" && TMPDIR=/tmp timeout "$build_limit" eqy -j 2 -d "$id-eqy" "$id.eqy") > "$out/$id.eqy.log" 2>&1 &&
+  if (cd "$out" && TMPDIR=/tmp timeout "$build_limit" /usr/bin/time -f '%U %S' -o "$out/$id.eqy-time" \
+    eqy -j 2 -d "$id-eqy" "$id.eqy") > "$out/$id.eqy.log" 2>&1 &&
     grep -q "Successfully proved designs equivalent" "$out/$id.eqy.log"; then
     echo proved
   else
@@ -173,17 +203,18 @@ CONFIG
 # Plant one fault in a copy and run its test
 run_mutant() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 status=$8
-  local dir=$out/$id begin verdict seconds=0 where target number proof=none
+  local dir=$out/$id begin verdict seconds=0 build_cpu=0 run_cpu=0 ended where target number proof=none
   begin=$(date +%s)
-  read -r verdict seconds < "$out/baseline-$unit.verdict"
+  read -r verdict seconds build_cpu run_cpu ended < "$out/baseline-$unit.verdict"
   if [ "$verdict" != pass ]; then
-    echo "no-baseline 0 0 none" > "$out/$id.verdict"
+    echo "no-baseline 0 0 0 0 none" > "$out/$id.verdict"
     echo "$id $unit: not run, the $unit baseline gave $verdict"
     return
   fi
   local limit=$((run_factor * seconds > run_floor ? run_factor * seconds : run_floor))
+  local watchdog=$((cycle_factor * ended))
   if [ "$test" != "unit-$unit" ]; then
-    echo "bad-test 0 0 none" > "$out/$id.verdict"
+    echo "bad-test 0 0 0 0 none" > "$out/$id.verdict"
     echo "$id $unit: test $test is not the unit bench unit-$unit"
     return
   fi
@@ -191,7 +222,7 @@ run_mutant() {
   where=$(OLD=$old locate "$unit" "$file" "$line")
   case $where in
     gone | ambiguous)
-      echo "line-$where 0 0 none" > "$out/$id.verdict"
+      echo "line-$where 0 0 0 0 none" > "$out/$id.verdict"
       echo "$id $unit: line $where"
       return
       ;;
@@ -203,7 +234,7 @@ run_mutant() {
 
   # Refuse a file the bench does not compile, where the fault could never show
   if ! rtl_sources < "$repo/dv/unit/$unit/tb.f" | grep -qx "$target"; then
-    echo "line-outside 0 0 none" > "$out/$id.verdict"
+    echo "line-outside 0 0 0 0 none" > "$out/$id.verdict"
     echo "$id $unit: $target is not compiled by the $unit bench"
     return
   fi
@@ -218,11 +249,11 @@ run_mutant() {
     { print }' "$repo/$target" > "$dir/$target"
   if diff "$repo/$target" "$dir/$target" > "$out/$id.diff"; then
     rm -rf "$dir"
-    echo "no-change 0 0 none" > "$out/$id.verdict"
+    echo "no-change 0 0 0 0 none" > "$out/$id.verdict"
     echo "$id $unit: the new text leaves the line unchanged"
     return
   fi
-  read -r verdict seconds <<< "$(run_test "$dir" "$unit" "$test" "$limit")"
+  read -r verdict seconds build_cpu run_cpu _ <<< "$(run_test "$dir" "$unit" "$limit" "+watchdog_ns=$watchdog")"
   case $verdict in
     fail) verdict=killed ;;
     pass) verdict=survived ;;
@@ -232,8 +263,10 @@ run_mutant() {
     echo "$id $unit: eqy $proof the survivor equivalent"
   fi
   rm -rf "$dir"
-  echo "$verdict $seconds $(($(date +%s) - begin)) $proof" > "$out/$id.verdict"
-  echo "$id $unit: $verdict in $(($(date +%s) - begin)) s"
+  local proof_cpu
+  proof_cpu=$(cpu_seconds "$out/$id.eqy-time")
+  echo "$verdict $seconds $(($(date +%s) - begin)) $build_cpu $((run_cpu + proof_cpu)) $proof" > "$out/$id.verdict"
+  echo "$id $unit: $verdict in $(($(date +%s) - begin)) s, CPU $build_cpu s build and $((run_cpu + proof_cpu)) s run and proof"
 }
 
 # Read the table rows
@@ -298,10 +331,10 @@ passed=0
 failed=0
 waived=0
 summary=$out/summary.tsv
-printf 'id\tunit\tverdict\tsimulation_s\ttotal_s\tcounted\n' > "$summary"
+printf 'id\tunit\tverdict\tsimulation_s\ttotal_s\tcounted\tbuild_cpu_s\trun_cpu_s\n' > "$summary"
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id unit _ _ _ _ _ _ _ status <<< "$row"
-  read -r verdict seconds total proof < "$out/$id.verdict"
+  read -r verdict seconds total build_cpu run_cpu proof < "$out/$id.verdict"
   counted=failed
   reason=${status#*:}
   case $verdict:$status in
@@ -334,7 +367,8 @@ for row in "${rows[@]}"; do
   else
     passed=$((passed + 1))
   fi
-  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$verdict" "$seconds" "$total" "$counted" >> "$summary"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$verdict" "$seconds" "$total" "$counted" "$build_cpu" \
+    "$run_cpu" >> "$summary"
 done
 
 # Record the verdicts in the table's status column when asked
@@ -381,6 +415,8 @@ count() {
   echo "test not a unit bench: $(count bad-test '')"
   echo "line outside the bench: $(count line-outside '')"
   echo "line unchanged: $(count no-change '')"
+  echo "CPU of the mutants: $(awk -F '\t' 'NR > 1 { b += $7; r += $8 } END { print b " s build, " r " s run and proof" }' "$summary")"
+  echo "CPU of the baselines: $(cat "$out"/baseline-*.verdict | awk '{ b += $3; r += $4 } END { print b " s build, " r " s run" }')"
   echo "wall time: ${elapsed} s with $parallel at a time on $cores cores, load $(cut -d' ' -f1-3 /proc/loadavg) at the end"
 } > "$out/summary.txt"
 sed 's/^/mutants: /' "$out/summary.txt"
