@@ -75,6 +75,7 @@ cover them. Software uses `include/elw_regs.h`.
 | `rtl/` | RTL, one module per file, with `elw_single.f` and `elw_dual.f` file lists |
 | `dv/tb/` | top-level testbench, behavioral models of the outside devices, reference model, cover points |
 | `dv/unit/` | unit testbenches |
+| `dv/common/` | watchdog bound into every unit testbench |
 | `dv/tests/` | top-level tests, the test list and the known-issue list |
 | `dv/formal/` | SymbiYosys proofs, property checkers bound into the simulations, planted faults of the proofs |
 | `dv/gate/` | gate-level bench of the synthesized netlist |
@@ -103,7 +104,7 @@ first target that fails.
 | `make coverage` | merges the line, branch and cover-point data of the runs of `make test`, and fails below 90% of the RTL's lines or branches or on a missed cover point |
 | `make elab` | elaborates both builds in Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | the bounded SymbiYosys proofs of `dv/formal` at 8 queues and 16 grants |
-| `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its unit test |
+| `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its unit test, and proves the rows marked equivalent with eqy |
 
 A top-level test listed in `dv/tests/known.txt` is a known issue, reported
 but not counted as a failure, and a cover point listed there with its reason
@@ -127,7 +128,9 @@ one run of `.ci/run` on a clean clone (`make test` with 82 top-level runs and
 13 unit benches, `make coverage`, `make formal` and `make mutants`), and with
 `make assured`, `make cycles` and `make proof` on the simulations that this
 run built. The twelve `window_assured` runs of `make assured` were started in
-parallel by hand with the target's plusargs, to save time. The synthesis rows
+parallel by hand with the target's plusargs, to save time. The mutant row
+was measured apart from that run, with `make mutants` in a build folder where
+the unit benches of the table had run first, as in CI. The synthesis rows
 were measured with `make synth` on this revision, before placement, with
 setup at the slow corner and hold at the fast corner. The layout and
 gate-level reset rows come from an earlier revision and were not rerun.
@@ -152,7 +155,7 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 5 of 5 proofs pass: placement to depth 45, where the footprint and order properties are checked on the first record of a build and the second record of the fastest builds, its cover run reaching records, a window record and a second burst, map emitter 26, expected-arrival FIFO 24, receiver slots 16. Collision-freedom is proved only for the first records of one build | `make formal` |
-| Mutants | all 30 killed, at most two waived | 40 rows: 35 killed, 3 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
+| Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
@@ -274,13 +277,22 @@ Verification and sign-off:
   full-size design with coverage on for 15 frames or more, because its first
   commit takes effect at frame 17. On a two-core machine `.ci/run` would take well over its
   120-minute limit. The two-core time was not measured.
-- `dv/mutants/draw.py` draws by unit and cannot be held to a file, so of the
-  rows drawn for the RTL written since the previous draw only m41 (assured
-  service pass) lands in it. The window planner, the commit sequencer, the
-  slot budget and `elw_brx_slots` have no rows. The script also takes a
-  struct field of enum type for plain logic (row m45 did not build for this
-  reason) and skips used lines by their stored numbers, which drift as files
-  change, so m40 fell on the line of m03.
+- `make mutants` used 33.6 CPU-minutes (user and system) for its 52 rows and
+  22 minutes of wall time at two rows at a time, in a build folder where the
+  unit benches had run as `make test` runs them. Twelve of its rows (m48 to
+  m59) found their mutant objects in the compiler cache of an earlier run,
+  and without that the whole run would take about 40 CPU-minutes. Most rows
+  build in 6 to 50 CPU-seconds. A fault that turns a signal into a constant
+  lets Verilator fold logic far from its line, and because every RTL module
+  is inlined into the bench top, most of the bench's C++ then changes: m42
+  took 330 CPU-seconds to build, m32 228, m41 124 and, before its objects
+  were cached, m57 271. Building the unit benches with `-fno-inline`, which
+  would keep each module's C++ apart, was not tried. The eqy proof of m54
+  takes 164 CPU-seconds.
+- `make mutants` stops a bench at the first output line that holds `FAIL`,
+  `ERROR`, `%Error` or `%Fatal`. The `elw_dba` bench reports its failures in
+  lower case, so its mutants run to the end of the bench, about 7
+  CPU-seconds each.
 - `window_slots` shows the receiver slots behind a window that touches five
   frames. A six-frame discovery window cannot pass `WINDOW_CAPACITY` beside
   assured queues, so the worst case is covered only by the `elw_brx` unit
