@@ -7,16 +7,20 @@ mode=${1:-proofs}
 out=build/formal
 jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_LIMIT:-600}
-proofs=${FORMAL_PROOFS:-plc plc:cover map fifo brx}
-faults=${FORMAL_FAULTS:-plc map fifo brx}
+proofs=${FORMAL_PROOFS:-plc plc:cover cursor cursor:cover gaps gaps:cover map fifo brx}
+faults=${FORMAL_FAULTS:-plc cursor gaps map fifo brx}
 reduce=$PWD/syn/reduce_pkg.py
 
-# Write the package at the reduced sizes, failing on a size that the package no longer sets
+# Write the packages at the reduced sizes, failing on a size that the package no longer sets. The
+# second one also narrows word positions and lengths to 6 bits for the gap-filling induction.
 reduce_package() {
   local target=$1
+  local sizes="NUM_QUEUES=8 NUM_ONUS=2 MAX_GRANTS=16 PERIODIC_ENTRIES=1 MAP_RECORDS=16
+    MAX_EQD_PER_FRAME=2 FH_QUEUES=4"
   mkdir -p "$(dirname "$target")"
-  python3 "$reduce" rtl/elw_pkg.sv "$target" NUM_QUEUES=8 NUM_ONUS=2 MAX_GRANTS=16 \
-    PERIODIC_ENTRIES=1 MAP_RECORDS=16 MAX_EQD_PER_FRAME=2 FH_QUEUES=4 > "${target%.sv}.log" 2>&1 ||
+  python3 "$reduce" rtl/elw_pkg.sv "$target" $sizes > "${target%.sv}.log" 2>&1 &&
+    python3 "$reduce" rtl/elw_pkg.sv "${target%.sv}_word.sv" $sizes WORDS_PER_FRAME=40 MAX_SPAN=8 \
+      WORD_W=6 LEN_W=6 >> "${target%.sv}.log" 2>&1 ||
     { cat "${target%.sv}.log"; return 1; }
 }
 
@@ -70,7 +74,10 @@ case $mode in
         continue
       fi
       (cd "$tree" && reduce_package "$out/elw_pkg.sv") || exit 1
-      result=$(run_proof "$tree" "$proof" "fault $name")
+      # Use the proof's fault task where it has one, a bounded search that gives a trace
+      task=$proof
+      grep -q '^fault$' "dv/formal/$proof.sby" && task=$proof:fault
+      result=$(run_proof "$tree" "$task" "fault $name")
       case $result in
         *": FAIL in"*) echo "$result, caught" ;;
         *) echo "$result, not caught" ;;

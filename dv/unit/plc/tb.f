@@ -17,3 +17,5 @@ rtl/elw_plc.sv
 dv/unit/plc/tb_plc.sv
 +incdir+dv/formal
 dv/formal/elw_plc_props.sv
+dv/formal/elw_plc_gaps_props.sv
+dv/formal/elw_plc_cursor_props.sv

@@ -102,7 +102,7 @@ first target that fails.
 | `make test` | every unit testbench and every top-level test in `dv/tests/tests.txt`, ending with a `N passed, N failed` line |
 | `make coverage` | merges the line, branch and cover-point data of the runs of `make test`, and fails below 90% of the RTL's lines or branches or on a missed cover point |
 | `make elab` | elaborates both builds in Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make formal` | the bounded SymbiYosys proofs of `dv/formal` at 8 queues and 16 grants |
+| `make formal` | the SymbiYosys proofs of `dv/formal` at 8 queues and 16 grants |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its unit test |
 
 A top-level test listed in `dv/tests/known.txt` is a known issue, reported
@@ -151,7 +151,7 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner | `make pnr PNR_RUNS=elw_tod_single` |
 | Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
-| Formal | collision-freedom and map progress at 8 queues and 16 grants | 5 of 5 proofs pass: placement to depth 45, where the footprint and order properties are checked on the first record of a build and the second record of the fastest builds, its cover run reaching records, a window record and a second burst, map emitter 26, expected-arrival FIFO 24, receiver slots 16. Collision-freedom is proved only for the first records of one build | `make formal` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. One run of `make formal` on this revision, outside `.ci/run`, 7 minutes 16 seconds on a shared machine | `make formal` |
 | Mutants | all 30 killed, at most two waived | 40 rows: 35 killed, 3 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
 
 The report of `make synth` lists each instance below the top as follows.
@@ -249,13 +249,21 @@ Design:
 
 Verification and sign-off:
 
-- The placement proof of `make formal` is bounded at depth 45, with one
-  periodic entry and one build per proof, so it checks collision-freedom and
-  record order only on the first records of a build. No third record, carried
-  tail, fixed entry, EqD change or second build is in a proof, and `abc pdr`
-  did not decide the placement proof within 600 seconds. Map progress is
-  proved to depth 26. 12 of the 17 planted faults are caught
-  (`make formal-faults`).
+- Collision-freedom is proved in two parts. Gap filling places every dynamic
+  record inside a free gap and after the record before it, and the gap builder
+  keeps every free gap off the reserved footprints, both unbounded over any
+  number of builds. The links between placement's units are not proved. They
+  are that the reserved list holds the footprints of the records the merge
+  sends, that reserved items are apart, and that the merge passes records
+  unchanged and in order. Simulations check them only through the footprint
+  property on placement's output. The proof of the whole placement unit is
+  bounded at depth 45 with one periodic entry and one build, so it checks these
+  links only on the first records of a build, and `abc pdr` did not decide it
+  within 600 seconds. Map progress is proved to depth 26. 17 of the 22 planted
+  faults are caught (`make formal-faults`).
+- At the reduced sizes of the proofs the gap count of placement is 2 bits
+  wide, so a list of four gaps counts as none there. At full size the count is
+  8 bits wide and a list holds at most 131 gaps.
 - The sizes of the reduced builds for formal and layout are set by writing a
   copy of `rtl/elw_pkg.sv` with smaller values into the build folder, because
   the block sizes are package constants and not parameters.
