@@ -168,8 +168,10 @@ task automatic test_commit_wrap();
           effective + 1
           ));
 
-    // Let the maps of the following frames settle
-    wait_ticks(env.tables.map_lead + 4);
+    // Run until the maps of E to E + 4 have settled, which covers every phase of the cases
+    for (int f = 0; f < env.tables.map_lead + 4 && latest_settled() < effective + 4; f++) begin
+      wait_ticks(1);
+    end
     commit_wrap_expect_grants(cases[i], effective);
   end
 

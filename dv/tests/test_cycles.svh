@@ -5,9 +5,9 @@
 // of each map is taken at the ports: the core cycles from the core clock edge at which
 // frame_start_o is seen high to the first edge at which m_grant_tvalid_o shows the header of the
 // normal map built at that tick. It includes the tick synchronizer, the table swap cycle and the
-// seal, so it bounds DBA plus placement from above.
+// seal, so it bounds DBA plus placement from above. It measures 12 frames unless another count
+// is asked for with +frames.
 task automatic test_cycles();
-  localparam int unsigned MEASURED_FRAMES = 12;
   localparam int unsigned SLOT_LIMIT = MAX_GRANTS;
   localparam int unsigned ONUS = 64;
   localparam int unsigned QUEUES_PER_ONU = NUM_QUEUES / ONUS;
@@ -19,7 +19,9 @@ task automatic test_cycles();
   int unsigned records;
   int unsigned fewest;
   longint unsigned fewest_frame;
+  int unsigned measured_frames;
 
+  if (!$value$plusargs("frames=%d", measured_frames)) measured_frames = 12;
   setup_profiles();
   reg_write(REG_ROUND_LIMIT, 32'd8);
   reg_write(REG_QUANTUM, 32'd1);
@@ -40,7 +42,7 @@ task automatic test_cycles();
 
   start_building();
   first_build_after_tick(first_build);
-  wait_ticks(2 * env.tables.map_lead + MEASURED_FRAMES + 3);
+  wait_ticks(2 * env.tables.map_lead + measured_frames + 3);
 
   // Count grant records once every queue has reported, because before that only polls are granted
   info("cycles: grant records of every map");
@@ -68,7 +70,7 @@ task automatic test_cycles();
 
   info("cycles: build figure of every map");
   check(
-      env.measure.emission_count == env.maps_compared && env.maps_compared >= MEASURED_FRAMES *
+      env.measure.emission_count == env.maps_compared && env.maps_compared >= measured_frames *
         NUM_CHANNELS,
       $sformatf(
       "%0d build figures taken for %0d settled maps", env.measure.emission_count, env.maps_compared
@@ -80,10 +82,10 @@ task automatic test_cycles();
         env.measure.emission_max,
         env.measure.emission_max_frame
         ));
-  expect_outcomes(MEASURED_FRAMES * NUM_CHANNELS);
+  expect_outcomes(measured_frames * NUM_CHANNELS);
   expect_strobes();
   cycles_overrun();
-  expect_outcomes(MEASURED_FRAMES * NUM_CHANNELS, 0, NUM_CHANNELS);
+  expect_outcomes(measured_frames * NUM_CHANNELS, 0, NUM_CHANNELS);
   expect_strobes();
 endtask
 

@@ -1,7 +1,7 @@
 // Map lead test
 
-// Maps bit-exact and built once each, in order, at every map lead from 2 to 8, each set while
-// building is disabled
+// Maps bit-exact and built once each, in order, at every map lead from 2 to 8, each set after a
+// tick that found building disabled
 task automatic test_map_lead();
   int unsigned headers_before[TB_CHANNELS];
 
@@ -12,7 +12,7 @@ task automatic test_map_lead();
   for (int unsigned lead = MIN_LEAD; lead <= MAX_LEAD; lead++) begin
     info($sformatf("map_lead: lead %0d", lead));
     set_enable(0);
-    wait_ticks(2);
+    wait_ticks(1);
     reg_write(REG_MAP_LEAD, 32'(lead));
     for (int c = 0; c < NUM_CHANNELS; c++) headers_before[c] = env.sinks[c].normal_headers.size();
 
