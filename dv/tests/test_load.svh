@@ -1,9 +1,7 @@
 // Load test
 
-// Every ONU and queue in use with full backlog, mixed tiers and weights, for 16 frames unless
-// another count is asked for with +frames
+// Every ONU and queue in use with full backlog, mixed tiers and weights, for 16 frames
 task automatic test_load();
-  int unsigned frames;
   int unsigned next_entry[TB_CHANNELS];
   int unsigned fixed_onus;
   bit [1:0] channels;
@@ -11,7 +9,6 @@ task automatic test_load();
   int unsigned queue;
   tier_e tier;
 
-  if (!$value$plusargs("frames=%d", frames)) frames = 16;
   setup_profiles();
   reg_write(REG_REPORT_POLL, {16'd8, 8'd0, 8'd4});
   next_entry[0] = 0;
@@ -59,8 +56,8 @@ task automatic test_load();
     env.sinks[c].ready_mode = READY_RANDOM;
     env.sinks[c].ready_percent = 90;
   end
-  wait_ticks(env.tables.map_lead + frames);
-  expect_outcomes(frames * NUM_CHANNELS);
+  wait_ticks(env.tables.map_lead + 16);
+  expect_outcomes(16 * NUM_CHANNELS);
   expect_strobes();
   check(env.dynamic_grants.size() > 256, $sformatf(
         "%0d queues got dynamic grants", env.dynamic_grants.size()));

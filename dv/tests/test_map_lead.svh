@@ -1,10 +1,12 @@
 // Map lead test
 
-// Maps bit-exact and built once each, in order, at every map lead from 2 to 8, each set after a
-// tick that found building disabled
+// Maps bit-exact and built once each, in order, at every map lead from 2 to 8, each set after
+// two ticks with building disabled, or as many as +lead_disabled_ticks asks for
 task automatic test_map_lead();
   int unsigned headers_before[TB_CHANNELS];
+  int unsigned disabled_ticks;
 
+  if (!$value$plusargs("lead_disabled_ticks=%d", disabled_ticks)) disabled_ticks = 2;
   setup_basic();
   start_building();
   wait_ticks(env.tables.map_lead + 2);
@@ -12,7 +14,7 @@ task automatic test_map_lead();
   for (int unsigned lead = MIN_LEAD; lead <= MAX_LEAD; lead++) begin
     info($sformatf("map_lead: lead %0d", lead));
     set_enable(0);
-    wait_ticks(1);
+    wait_ticks(disabled_ticks);
     reg_write(REG_MAP_LEAD, 32'(lead));
     for (int c = 0; c < NUM_CHANNELS; c++) headers_before[c] = env.sinks[c].normal_headers.size();
 

@@ -113,6 +113,13 @@ one testbench class. Every simulation is built with coverage on, so
 `make coverage` reads the runs that `make test` made. `make top-test
 TEST=<name> BUILD=<build>` runs one test.
 
+`make test` starts the longest runs first, prints every run with its CPU
+seconds and fails a run whose log has no verdict line. Its measurement runs
+are short. `assured` measures 4 frames, `assured_all` 8 and `cycles` 4, and
+each `window_assured` run stops two frames past its second window. The
+full-length runs of these tests are in `make assured` (64 frames) and
+`make cycles` (12 frames).
+
 Longer runs sit behind their own targets: `make assured`, `make cycles`,
 `make coop` and `make proof` for the targets below, `make formal-faults` for
 the planted faults of the proofs, and `make synth`, `make synth-unit
@@ -270,10 +277,19 @@ Verification and sign-off:
 - `.ci/run` took 64 minutes on a clean clone on eight cores, which it shared
   with a full-size synthesis and with the measurement runs named above.
   `make test` alone took 255 CPU-minutes (top-level runs 223, unit benches
-  22, the two simulation builds 10). A top-level run simulates the
-  full-size design with coverage on for 15 frames or more, because its first
-  commit takes effect at frame 17. On a two-core machine `.ci/run` would take well over its
-  120-minute limit. The two-core time was not measured.
+  22, the two simulation builds 10). The shorter measurement runs that
+  `make test` now makes take about 7 CPU-minutes off the top-level runs,
+  counted from the frames each run simulates at that run's CPU time per
+  frame. The top-level runs stay near 215 CPU-minutes, because a commit made with
+  building enabled takes effect 17 frames after its request and a discovery
+  window comes 16 frames or more after it is enabled. `corners`,
+  `commit_wrap`, `window_sequence`, `commit_region` and `commit_profile`
+  simulate 67 to 92 frames each, and a dual run costs twice as much per
+  frame as a single one. The `cts`, `plc`, `regs`, `sla` and `dba` unit
+  benches spend more than 95% of their time in the Verilator build, so
+  shorter random phases would save little. On a two-core machine `.ci/run`
+  would take well over its 120-minute limit. The two-core time was not
+  measured.
 - `dv/mutants/draw.py` draws by unit and cannot be held to a file, so of the
   rows drawn for the RTL written since the previous draw only m41 (assured
   service pass) lands in it. The window planner, the commit sequencer, the
@@ -285,6 +301,12 @@ Verification and sign-off:
   frames. A six-frame discovery window cannot pass `WINDOW_CAPACITY` beside
   assured queues, so the worst case is covered only by the `elw_brx` unit
   bench (at most 7 of 8 slots in use).
+- When you lower `MAP_LEAD` after only one tick with building disabled, the
+  first build after enabling again builds a frame that was already built,
+  and the assertion `seal_moves_on` of `elw_cts_control` fires on both
+  builds. The specification does not forbid this sequence. The `map_lead`
+  runs with `+lead_disabled_ticks=1` show it, and the other `map_lead` runs
+  wait two disabled ticks.
 - The event FIFO's source order and its fill within one cycle are checked in
   the `elw_evt` unit bench only. Whether the reference model orders the
   events of one cycle as the specification does was not checked, because no
