@@ -275,21 +275,20 @@ Verification and sign-off:
   synthesis when repair reached the flow's maximum buffer count (RSZ-0060).
   `make gate-smoke` was not run.
 - `.ci/run` took 64 minutes on a clean clone on eight cores, which it shared
-  with a full-size synthesis and with the measurement runs named above.
-  `make test` alone took 255 CPU-minutes (top-level runs 223, unit benches
-  22, the two simulation builds 10). The shorter measurement runs that
-  `make test` now makes take about 7 CPU-minutes off the top-level runs,
-  counted from the frames each run simulates at that run's CPU time per
-  frame. The top-level runs stay near 215 CPU-minutes, because a commit made with
-  building enabled takes effect 17 frames after its request and a discovery
-  window comes 16 frames or more after it is enabled. `corners`,
-  `commit_wrap`, `window_sequence`, `commit_region` and `commit_profile`
-  simulate 67 to 92 frames each, and a dual run costs twice as much per
-  frame as a single one. The `cts`, `plc`, `regs`, `sla` and `dba` unit
-  benches spend more than 95% of their time in the Verilator build, so
-  shorter random phases would save little. On a two-core machine `.ci/run`
-  would take well over its 120-minute limit. The two-core time was not
-  measured.
+  with a full-size synthesis and with the measurement runs named above. `make
+  test` alone took 255 CPU-minutes (top-level runs 223, unit benches 22, the
+  two simulation builds 10). The shorter measurement runs that `make test` now
+  makes take about 7 CPU-minutes off the top-level runs, counted from the
+  frames each run simulates at that run's CPU time per frame. The top-level
+  runs stay near 215 CPU-minutes, because a commit made with building enabled
+  takes effect 17 frames after its request and a discovery window comes 16
+  frames or more after it is enabled. `corners`, `commit_wrap`,
+  `window_sequence`, `commit_region` and `commit_profile` simulate 67 to 92
+  frames each, and a dual run costs twice as much per frame as a single one.
+  The `cts`, `plc`, `regs`, `sla` and `dba` unit benches spend more than 95%
+  of their time in the Verilator build, so shorter random phases would save
+  little. On a two-core machine `.ci/run` would take well over its 120-minute
+  limit. The two-core time was not measured.
 - `dv/mutants/draw.py` draws by unit and cannot be held to a file, so of the
   rows drawn for the RTL written since the previous draw only m41 (assured
   service pass) lands in it. The window planner, the commit sequencer, the
