@@ -13,8 +13,21 @@ VERILATOR ?= verilator
 COVERAGE_FLAGS := --coverage-line --coverage-user rtl/elw_coverage.vlt
 VERILATOR_BASE_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2 -j $(JOBS) $(VERILATOR_GROUPS) \
-	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+	-MAKEFLAGS OPT_FAST=$(CXX_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(CXX_OPT)
 VERILATOR_SIM_FLAGS = $(VERILATOR_BASE_FLAGS) $(COVERAGE_FLAGS)
+CXX_OPT = -O1
+
+# Compile the top-level simulations for run time, because make test runs each of them about
+# forty times. Clang 14 builds them when it is installed, since its code runs faster than
+# GCC's. Clang takes the C++20 switch in place of the -fcoroutines that Verilator keeps for
+# GCC, and its own form of the precompiled header. Every delay in the testbench is at least
+# 1 ps, so the scheduler can skip its check for zero delays.
+TOP_CXX ?= $(if $(shell command -v clang++-14 2> /dev/null),clang++-14)
+TOP_CLANG_FLAGS = -MAKEFLAGS CXX=$(TOP_CXX) -MAKEFLAGS LINK=$(TOP_CXX) \
+	-MAKEFLAGS CFG_CXXFLAGS_COROUTINES=-std=gnu++20 -MAKEFLAGS CFG_CXXFLAGS_PCH_I=-include-pch \
+	-MAKEFLAGS CFG_GCH_IF_CLANG=.gch -CFLAGS -Wno-unknown-warning-option
+VERILATOR_TOP_FLAGS = $(VERILATOR_SIM_FLAGS) -O3 --no-sched-zero-delay $(if $(TOP_CXX),$(TOP_CLANG_FLAGS))
+$(BUILD_DIR)/top_%/sim: CXX_OPT = -O2
 
 # Concatenate the generated C++ into one file per build job unless told otherwise. The mutant
 # runner sets --output-groups 0, so that every module keeps its own file and the compiler cache
@@ -80,7 +93,7 @@ TOP_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.vlt dv/tb/* dv/tests/
 $(BUILD_DIR)/top_%/sim: $(TOP_SOURCES)
 	@echo "top $*: building"
 	@mkdir -p $(BUILD_DIR)/top_$*
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(BUILD_DIR)/top_$* \
+	@$(VERILATOR) $(VERILATOR_TOP_FLAGS) -Mdir $(BUILD_DIR)/top_$* \
 		-f rtl/elw_$*.f -f dv/tb/tb.f --top-module tb_top -o sim \
 		> $(BUILD_DIR)/top_$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/top_$*/build.log; exit 1)
 	@echo "top $*: built"

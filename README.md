@@ -110,7 +110,11 @@ but not counted as a failure, and a cover point listed there with its reason
 is reported as known. Each build has one top-level simulation,
 `build/top_single` and `build/top_dual`, that holds every test as a method of
 one testbench class. Every simulation is built with coverage on, so
-`make coverage` reads the runs that `make test` made. `make top-test
+`make coverage` reads the runs that `make test` made. The two top-level
+simulations are built for run time, because their runs take most of the time
+of `make test`. Verilator optimizes them at `-O3`, and Clang 14 compiles them
+at `-O2` when `clang++-14` is on the path. Set `TOP_CXX=` to compile them
+with the system compiler instead. `make top-test
 TEST=<name> BUILD=<build>` runs one test.
 
 Longer runs sit behind their own targets: `make assured`, `make cycles`,
@@ -274,6 +278,12 @@ Verification and sign-off:
   full-size design with coverage on for 15 frames or more, because its first
   commit takes effect at frame 17. On a two-core machine `.ci/run` would take well over its
   120-minute limit. The two-core time was not measured.
+- The top-level simulations were rebuilt for run time after that run. Beside
+  the previous simulations on the same shared machine, `smoke`, `corners` and
+  `coop` took 55 to 64% of the previous CPU time on both builds, with the same
+  logs, and a build took 7 to 8 CPU-minutes instead of 4 to 5. This misses
+  the aim of 60% in `smoke` dual (64%) and `corners` single (61%). `make
+  test` was not rerun, so the figures above are those of the previous build.
 - `dv/mutants/draw.py` draws by unit and cannot be held to a file, so of the
   rows drawn for the RTL written since the previous draw only m41 (assured
   service pass) lands in it. The window planner, the commit sequencer, the
