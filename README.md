@@ -111,7 +111,11 @@ but not counted as a failure, and a cover point listed there with its reason
 is reported as known. Each build has one top-level simulation,
 `build/top_single` and `build/top_dual`, that holds every test as a method of
 one testbench class. Every simulation is built with coverage on, so
-`make coverage` reads the runs that `make test` made. `make top-test
+`make coverage` reads the runs that `make test` made. The two top-level
+simulations are built for run time, because their runs take most of the time
+of `make test`. Verilator optimizes them at `-O3`, and Clang 14 compiles them
+at `-O2` when `clang++-14` is on the path. Set `TOP_CXX=` to compile them
+with the system compiler instead. `make top-test
 TEST=<name> BUILD=<build>` runs one test.
 
 `make test` starts the longest runs first, prints every run with its CPU
