@@ -21,6 +21,9 @@ package elw_pkg;
   localparam int unsigned MAX_ROUNDS = 8;
   localparam int unsigned EXPECTED_RECORDS = (MAX_LEAD + 2) * MAX_GRANTS;
 
+  // Largest array that the synthesis view of the RAM wrappers keeps in flops
+  localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
+
   // Field widths
   localparam int unsigned QUEUE_W = 10;
   localparam int unsigned ONU_W = 8;

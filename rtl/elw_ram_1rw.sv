@@ -22,7 +22,7 @@ module elw_ram_1rw #(
 
   // Map large arrays onto macros only in the synthesis view
 `ifdef ELW_SYNTH_MACROS
-  localparam bit MACRO_MAPPED = ON_MACROS || (WIDTH * DEPTH > elw_ram_macro_pkg::FLOP_MAX_BITS);
+  localparam bit MACRO_MAPPED = ON_MACROS || (WIDTH * DEPTH > elw_pkg::RAM_FLOP_MAX_BITS);
 
   if (MACRO_MAPPED) begin : g_macro
     elw_ram_1rw_tiles #(

@@ -2,15 +2,11 @@
 
 package elw_ram_macro_pkg;
 
-  // Arrays of this size or smaller stay in flops
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-
   // Give each group of this many output bits its own copy of the read
   // select registers, so that no select drives the whole word
   localparam int unsigned SELECT_GROUP_BITS = 16;
 
-  // Count the placement halo of 2 um on each side when comparing tilings,
-  // because the layout flow keeps that ring free around every macro.
+  // Count a placement halo of 2 um on each side when comparing tilings
   localparam int unsigned MACRO_HALO_NM = 2000;
 
   typedef struct packed {

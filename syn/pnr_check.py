@@ -1,41 +1,78 @@
 #!/usr/bin/env python3
-"""Check one layout run against the release criteria.
+"""Report and judge the layout runs of make pnr.
 
-Usage: pnr_check.py RUN LOG_DIR FIGURES
+Usage: pnr_check.py [--sizes SIZES] WORK_HOME RUN...
 
-LOG_DIR holds the flow's metric files, FIGURES the cell, macro and net
-counts and the slacks that syn/pnr_report.tcl wrote. The script prints the cell count, area,
-utilization, routed and unrouted nets, router DRC count and the worst setup
-and hold slack of each clock at both corners. It exits 0 when every net is
-routed, the router reports no DRC violation and no slack is negative, 1 when
-a figure misses, and 2 on a missing metric, a missing or unparsed line, or a
-clock without all four slacks.
+For each run the script reads the flow's logs and metrics under WORK_HOME
+and the figures that syn/pnr_report.tcl wrote, and prints the sizes, cell
+count, macros, area, utilization, routed and unrouted nets, router DRC count,
+the worst setup and hold slack of each clock at both corners, the run time
+and the peak memory. A run is met when every net is routed, the router
+reports no DRC violation and no slack is negative. The script exits 0 when
+every run is met, 1 when a run misses a figure, and 2 when a run stopped in
+the flow or a metric, a section or a clock is missing or a line is not
+understood.
 """
 
+import argparse
 import glob
 import json
 import os
 import re
 import sys
 
+PLATFORM = "asap7"
 METRICS = (
     ("utilization", "finish__design__instance__utilization", "{:.3f}"),
     ("drc_errors", "detailedroute__route__drc_errors", "{:d}"),
 )
 CHECKS = [(check, corner) for corner in ("WC", "BC") for check in ("setup", "hold")]
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. "
+                     r"CPU time: .* Peak memory: (\d+)KB\.$")
 
 
 class CheckError(Exception):
     pass
 
 
-def read_metrics(log_dir):
-    paths = sorted(glob.glob(os.path.join(log_dir, "*.json")))
+def log_dir(work_home, run):
+    return os.path.join(work_home, "logs", PLATFORM, run, "base")
+
+
+def read_stages(path):
+    """Return the stage logs in flow order with their seconds and peak KB."""
+    stages = []
+    for log in sorted(glob.glob(os.path.join(path, "[0-9]_*.log"))):
+        seconds = 0.0
+        peak = 0
+        finished = False
+        with open(log, errors="replace") as handle:
+            for line in handle:
+                match = ELAPSED.match(line.strip())
+                if match:
+                    hours, minutes, secs, kilobytes = match.groups()
+                    seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                    peak = max(peak, int(kilobytes))
+                    finished = True
+        stages.append((os.path.basename(log)[:-len(".log")], seconds, peak, finished))
+    return stages
+
+
+def first_error(path):
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if line.startswith("[ERROR") or line.startswith("Error:"):
+                return line.strip()
+    return "no error line in the log"
+
+
+def read_metrics(path):
+    paths = sorted(glob.glob(os.path.join(path, "*.json")))
     if not paths:
-        raise CheckError(f"no metric files in {log_dir}")
+        raise CheckError(f"no metric files in {path}")
     metrics = {}
-    for path in paths:
-        with open(path) as handle:
+    for metric_path in paths:
+        with open(metric_path) as handle:
             metrics.update(json.load(handle))
     return metrics
 
@@ -43,52 +80,77 @@ def read_metrics(log_dir):
 def read_figures(path):
     if not os.path.isfile(path):
         raise CheckError(f"missing {path}")
-    nets = None
     instances = None
+    nets = None
+    clocks = None
     slacks = {}
     with open(path) as handle:
         for number, line in enumerate(handle.read().splitlines(), 1):
-            match_nets = re.match(r"^nets routed (\d+) unrouted (\d+)$", line)
-            match_slack = re.match(r"^clock (\w+) check (setup|hold) corner (WC|BC) "
-                                   r"worst_slack (-?[\d.]+)$", line)
             match_instances = re.match(r"^instances cells (\d+) macros (\d+) "
                                        r"area_um2 ([\d.]+)$", line)
+            match_nets = re.match(r"^nets routed (\d+) unrouted (\d+)$", line)
+            match_clocks = re.match(r"^clocks( \w+)+$", line)
+            match_slack = re.match(r"^clock (\w+) check (setup|hold) corner (WC|BC) "
+                                   r"worst_slack (-?[\d.]+)$", line)
             if match_instances:
                 instances = (int(match_instances.group(1)), int(match_instances.group(2)),
                              float(match_instances.group(3)))
             elif match_nets:
                 nets = (int(match_nets.group(1)), int(match_nets.group(2)))
+            elif match_clocks:
+                clocks = line.split()[1:]
             elif match_slack:
                 key = (match_slack.group(1), match_slack.group(2), match_slack.group(3))
                 slacks[key] = float(match_slack.group(4))
             else:
                 raise CheckError(f"{path}:{number}: unrecognized line: {line}")
-    if nets is None:
-        raise CheckError(f"{path} has no net counts")
+
+    # Require every section and all four slacks of every clock
     if instances is None:
         raise CheckError(f"{path} has no cell count")
-    clocks = sorted({clock for clock, _, _ in slacks})
+    if nets is None:
+        raise CheckError(f"{path} has no net counts")
     if not clocks:
-        raise CheckError(f"{path} has no slack")
+        raise CheckError(f"{path} has no clock list")
     for clock in clocks:
         for check, corner in CHECKS:
             if (clock, check, corner) not in slacks:
                 raise CheckError(f"{path} has no {check} slack for {clock} at {corner}")
+    extra = sorted({clock for clock, _, _ in slacks} - set(clocks))
+    if extra:
+        raise CheckError(f"{path} has slacks of unlisted clocks {' '.join(extra)}")
     return instances, nets, clocks, slacks
 
 
-def main():
-    if len(sys.argv) != 4:
-        print("usage: pnr_check.py RUN LOG_DIR FIGURES", file=sys.stderr)
+def check_run(work_home, run, sizes):
+    """Print the figures of one run and return 0 (met), 1 (missed) or 2 (failed)."""
+    print(f"pnr {run}: sizes {sizes if run.endswith('_reduced') else 'full'}")
+    path = log_dir(work_home, run)
+    stages = read_stages(path)
+    if not stages:
+        print(f"pnr {run}: failed, no flow logs in {path}")
         return 2
-    run, log_dir, figures = sys.argv[1:4]
+    seconds = sum(stage[1] for stage in stages)
+    peak = max(stage[2] for stage in stages)
+    print(f"pnr {run}: run time {seconds / 60:.0f} min, peak memory {peak / 1048576:.1f} GB "
+          f"over {len(stages)} steps")
+
+    # Name the step where the flow stopped
+    stopped = [stage for stage in stages if not stage[3]]
+    if stopped or not os.path.isfile(os.path.join(path, "6_report.log")):
+        name = stopped[0][0] if stopped else stages[-1][0]
+        error = first_error(os.path.join(path, name + ".log"))
+        print(f"pnr {run}: failed, the flow stopped in {name}: {error}")
+        return 2
+
     try:
-        metrics = read_metrics(log_dir)
+        metrics = read_metrics(path)
         values = {}
         for label, key, _ in METRICS:
             if key not in metrics:
-                raise CheckError(f"metric {key} missing in {log_dir}")
+                raise CheckError(f"metric {key} missing in {path}")
             values[label] = metrics[key]
+        figures = os.path.join(work_home, f"figures_{run}.txt")
         instances, nets, clocks, slacks = read_figures(figures)
     except (CheckError, OSError, ValueError) as error:
         print(f"pnr {run}: failed, {error}")
@@ -110,14 +172,33 @@ def main():
         misses.append(f"{nets[1]} unrouted nets")
     if values["drc_errors"]:
         misses.append(f"{values['drc_errors']} router DRC violations")
-    for (clock, check, corner), slack in sorted(slacks.items()):
-        if slack < 0:
-            misses.append(f"{check} slack {slack:.1f} ps on {clock} at {corner}")
+    for clock in clocks:
+        for check, corner in CHECKS:
+            slack = slacks[(clock, check, corner)]
+            if slack < 0:
+                misses.append(f"{check} slack {slack:.1f} ps on {clock} at {corner}")
     if misses:
         print(f"pnr {run}: missed, " + ", ".join(misses))
         return 1
     print(f"pnr {run}: met")
     return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="report and judge layout runs")
+    parser.add_argument("--sizes", default="", help="sizes of the reduced runs")
+    parser.add_argument("work_home")
+    parser.add_argument("runs", nargs="+")
+    args = parser.parse_args()
+
+    results = {}
+    for run in args.runs:
+        results[run] = check_run(args.work_home, run, args.sizes or "not given")
+    met = sum(1 for status in results.values() if status == 0)
+    missed = sum(1 for status in results.values() if status == 1)
+    failed = sum(1 for status in results.values() if status == 2)
+    print(f"pnr: {met} met, {missed} missed, {failed} failed")
+    return max(results.values())
 
 
 if __name__ == "__main__":

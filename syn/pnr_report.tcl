@@ -52,7 +52,13 @@ foreach net [$block getNets] {
 }
 puts $out "nets routed $routed unrouted $unrouted"
 
-# Give the worst setup and hold slack of each clock at each corner
+# List the clocks of the constraints, then give the worst setup and hold
+# slack of each at each corner
+set clock_names {}
+foreach clock_object [all_clocks] {
+  lappend clock_names [get_name $clock_object]
+}
+puts $out "clocks [join $clock_names]"
 foreach clock_object [all_clocks] {
   set clock [get_name $clock_object]
   foreach corner {WC BC} {

@@ -39,11 +39,12 @@ PNR_RUNS ?= elw_tod_single elw_evt_single
 
 CHECK_DIR = $(SYN_DIR)/check
 
-# Block sizes of the reduced builds, chosen so that the whole top lands near
-# 30,000 cells. The expected-arrival table keeps two banks of 512, its
-# smallest legal size.
-REDUCED_SIZES ?= NUM_QUEUES=64 NUM_ONUS=16 MAX_GRANTS=32 PERIODIC_ENTRIES=16 \
-	MAP_RECORDS=64 FH_QUEUES=4 EXPECTED_RECORDS=1024
+# Block sizes of the reduced builds, as low as the RTL and the top-level
+# testbench allow. The expected-arrival table keeps two banks of 512, its
+# smallest legal size, ENTRY_W follows PERIODIC_ENTRIES, and arrays over
+# 1,024 bits go on macros.
+REDUCED_SIZES ?= NUM_QUEUES=16 NUM_ONUS=8 MAX_GRANTS=16 PERIODIC_ENTRIES=4 ENTRY_W=2 \
+	MAP_RECORDS=16 FH_QUEUES=2 BOOKING_HORIZON=4 EXPECTED_RECORDS=1024 RAM_FLOP_MAX_BITS=1024
 REDUCED_DIR = $(SYN_DIR)/reduced
 GATE_DIR = $(SYN_DIR)/gate
 
@@ -53,7 +54,7 @@ ifeq ($(SIM_MACROS),1)
 VERILATOR_SIM_FLAGS += -DELW_SYNTH_MACROS -f syn/elw_macros.f -y dv/macro
 endif
 
-.PHONY: synth synth-unit synth-check pnr syn-flow-home
+.PHONY: synth synth-unit synth-check pnr pnr-report syn-flow-home
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" && test -d "$(ASAP7_DIR)" \
@@ -124,7 +125,7 @@ synth-check: | syn-flow-home
 	done
 	@echo "synth-check: building"
 	@verilator $(VERILATOR_SIM_FLAGS) -DELW_SYNTH_MACROS -Mdir $(CHECK_DIR)/obj \
-		+incdir+$(CHECK_DIR) -f syn/elw_macros.f rtl/elw_ram_1rw.sv rtl/elw_ram_1r1w.sv \
+		+incdir+$(CHECK_DIR) rtl/elw_pkg.sv -f syn/elw_macros.f rtl/elw_ram_1rw.sv rtl/elw_ram_1r1w.sv \
 		$(CHECK_DIR)/elw_ram_1rw_plain.sv $(CHECK_DIR)/elw_ram_1r1w_plain.sv \
 		-y dv/macro dv/macro/tb_ram_pair_1rw.sv dv/macro/tb_ram_pair_1r1w.sv \
 		dv/macro/tb_ram_macros.sv --top-module tb_ram_macros -o sim \
@@ -134,44 +135,48 @@ synth-check: | syn-flow-home
 		| tee $(CHECK_DIR)/run.log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CHECK_DIR)/run.log | tail -1 | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
 
-# Lay out each run with the stock flow, one after the other, and check the
-# result. A run is named <module>_<build>, with _reduced for the reduced
-# sizes, for example elw_top_single_reduced or elw_cts_dual. The dual build
-# sets NUM_CHANNELS to 2 on the module.
+# Lay out each run with the stock flow, one after the other, and report and
+# check them all. A run is named <module>_<build>, with _reduced for the
+# reduced sizes, for example elw_top_single_reduced or elw_dba_dual. The dual
+# build sets NUM_CHANNELS to 2 on the module. A run that stops in the flow is
+# still reported, from the steps it finished.
+PNR_WORK = $(abspath $(SYN_DIR))/pnr
+
 pnr: $(REDUCED_DIR)/rtl_single.f | syn-flow-home
-	@mkdir -p $(SYN_DIR)/pnr
-	@passed=0; failed=0; for run in $(PNR_RUNS); do \
+	@mkdir -p $(PNR_WORK)
+	@for run in $(PNR_RUNS); do \
 	  design=$$(echo $$run | cut -d_ -f1-2); \
 	  build=$$(echo $$run | cut -d_ -f3); \
 	  size=$$(echo $$run | cut -d_ -f4); \
 	  case "$$build" in \
 	    single) params= ;; \
 	    dual) params="NUM_CHANNELS 2" ;; \
-	    *) echo "pnr $$run: no build in the name"; failed=$$((failed + 1)); continue ;; \
+	    *) echo "pnr $$run: no build in the name"; continue ;; \
 	  esac; \
 	  case "$$size" in \
 	    "") package=$(CURDIR)/rtl/elw_pkg.sv ;; \
 	    reduced) package=$(abspath $(REDUCED_DIR))/elw_pkg.sv ;; \
-	    *) echo "pnr $$run: unknown size $$size"; failed=$$((failed + 1)); continue ;; \
+	    *) echo "pnr $$run: unknown size $$size"; continue ;; \
 	  esac; \
 	  flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$design DESIGN_NICKNAME=$$run \
-	    ELW_PKG_FILE=$$package WORK_HOME=$(abspath $(SYN_DIR))/pnr NUM_CORES=$(SYN_CORES)"; \
+	    ELW_PKG_FILE=$$package WORK_HOME=$(PNR_WORK) NUM_CORES=$(SYN_CORES)"; \
 	  echo "pnr $$run: OpenROAD flow on $$design, log in $(SYN_DIR)/pnr_$$run.log"; \
-	  if $$flow VERILOG_TOP_PARAMS="$$params" > $(SYN_DIR)/pnr_$$run.log 2>&1 \
-	    && $$flow VERILOG_TOP_PARAMS="$$params" run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
-	      RUN_LOG_NAME_STEM=elw_figures ELW_PNR_FIGURES=$(abspath $(SYN_DIR))/pnr/figures_$$run.txt \
-	      >> $(SYN_DIR)/pnr_$$run.log 2>&1 \
-	    && python3 syn/pnr_check.py $$run $(abspath $(SYN_DIR))/pnr/logs/asap7/$$run/base \
-	      $(abspath $(SYN_DIR))/pnr/figures_$$run.txt; then \
-	    passed=$$((passed + 1)); \
+	  rm -f $(PNR_WORK)/figures_$$run.txt; \
+	  if $$flow VERILOG_TOP_PARAMS="$$params" > $(SYN_DIR)/pnr_$$run.log 2>&1; then \
+	    echo "pnr $$run: reading the routed design"; \
+	    $$flow VERILOG_TOP_PARAMS="$$params" run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	      RUN_LOG_NAME_STEM=elw_figures ELW_PNR_FIGURES=$(PNR_WORK)/figures_$$run.txt \
+	      >> $(SYN_DIR)/pnr_$$run.log 2>&1; \
 	  else \
 	    tail -5 $(SYN_DIR)/pnr_$$run.log; \
-	    failed=$$((failed + 1)); \
 	  fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	done
+	@$(MAKE) --no-print-directory pnr-report
+
+# Report and check the runs of PNR_RUNS again without laying them out
+pnr-report:
+	@python3 syn/pnr_check.py --sizes "$(strip $(REDUCED_SIZES))" $(PNR_WORK) $(PNR_RUNS)
 
 # ---------------------------------------------------------------------------
 # Reduced builds for layout and the gate-level checks

@@ -32,10 +32,27 @@ ELW_MACROS = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lib/NLDM/fake*.lib))
 export ADDITIONAL_LEFS = $(foreach macro,$(ELW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ELW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Space the macros 10 um apart. The rows stop 2 um short of each macro, so
+# this leaves 6 um of rows between two macros for the buffers that drive
+# their pins. At a 2 um halo the macro placer packs the macros edge to edge
+# with no row between them, and detailed placement cannot move those buffers
+# out of a large cluster (DPL-0036).
+export MACRO_PLACE_HALO = 5 5
 
 # Leave the adders to Yosys rather than the platform full-adder cells
 export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# Give the macro-heavy runs room for the halos
+ifeq ($(DESIGN_NICKNAME),elw_dba_dual)
+export CORE_UTILIZATION = 30
+endif
+
+# Raise the buffer limit of timing repair in clock tree synthesis and global
+# routing
+export ELW_MAX_BUFFER_PERCENT ?= 40
+export PRE_CTS_TCL = $(ELW_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ELW_ROOT)/syn/pnr/repair.tcl
