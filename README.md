@@ -259,14 +259,18 @@ Verification and sign-off:
 - The sizes of the reduced builds for formal and layout are set by writing a
   copy of `rtl/elw_pkg.sv` with smaller values into the build folder, because
   the block sizes are package constants and not parameters.
-- No layout of the whole top has been run. At the reduced sizes of
-  `syn/syn.mk` the single top is still 452,951 cells (`make synth-reduced`),
-  because arrays under 4,096 bits leave the macros and several buffers do not
-  scale, and the full-size `elw_cts` of the dual build is about 420,000
-  cells. Only `elw_tod` was laid out. The layout of `elw_evt` (single build,
-  full size, 37,211 cells after the flow's synthesis) stopped at clock-tree
-  synthesis when repair reached the flow's maximum buffer count (RSZ-0060).
-  `make gate-smoke` was not run.
+- No layout of the whole top has been run, and none fits on this machine.
+  At the reduced sizes of `syn/syn.mk` the single top is 312,197 cells,
+  because the event FIFO, the window tables, the burst slots, the rate
+  conversion, the clock-crossing FIFOs and `elw_tod` do not scale with the
+  package sizes and add up to about 117,600 cells. Reaching 40,000 cells
+  needs RTL changes. `syn/README.md` lists the full-size units that do not
+  fit. The layout of `elw_evt` that stopped at the flow's maximum buffer
+  count (RSZ-0060) has not been rerun with the raised limit. `make
+  gate-smoke` was not run.
+- The top-level test `smoke` fails on the dual build at every reduced size
+  tried, while it passes on the single build. Reducing `NUM_ONUS` or
+  `PERIODIC_ENTRIES` alone is enough, as `syn/README.md` describes.
 - `.ci/run` took 64 minutes on a clean clone on eight cores, which it shared
   with a full-size synthesis and with the measurement runs named above.
   `make test` alone took 255 CPU-minutes (top-level runs 223, unit benches

@@ -10,8 +10,8 @@ into the repository.
 
 The RAM wrappers `elw_ram_1rw` and `elw_ram_1r1w` keep their plain array for
 simulation, lint and elaboration. When `ELW_SYNTH_MACROS` is defined, an array
-of more than 4,096 bits is tiled onto the fake macros of the ASAP7 platform,
-and a smaller one stays in flops. One-port arrays use the one-port `fakeram7_*`
+of more than `RAM_FLOP_MAX_BITS` bits (4,096, in `rtl/elw_pkg.sv`) is tiled
+onto the fake macros of the ASAP7 platform, and a smaller one stays in flops. One-port arrays use the one-port `fakeram7_*`
 and `fakeram_*` macros. Two-port arrays use the `fakeregfile_*` register
 files, which have a separate read and write port.
 
@@ -89,8 +89,9 @@ register file meet on one word, which the tiles never use.
 | `make synth-unit UNIT=elw_cts` | the same synthesis and timing of one module with its default parameters | `report_elw_cts.txt` |
 | `make unit SIM_MACROS=1`, `make top-test SIM_MACROS=1` | the unit and top-level tests on the macro view and the macro models | as without `SIM_MACROS` |
 | `make synth-reduced` | synthesis and timing of the reduced top of both builds | `report_elw_top_single_reduced.txt`, `report_elw_top_dual_reduced.txt` |
-| `make reduced-test TEST=smoke BUILD=single` | one top-level test on the RTL at the reduced sizes | `reduced/top_single_base/smoke.log` |
-| `make pnr` | the OpenROAD flow on each run in `PNR_RUNS`, from `syn/pnr/config.mk` and `syn/elw.sdc`, and the figures of each | `pnr/`, `pnr_<run>.log` |
+| `make reduced-test TEST=smoke BUILD=single` | one top-level test on the RTL at the reduced sizes | `reduced/top_single/smoke.log` |
+| `make pnr` | the OpenROAD flow on each run in `PNR_RUNS`, from `syn/pnr/config.mk` and `syn/elw.sdc`, and the figures of every run | `pnr/`, `pnr_<run>.log` |
+| `make pnr-report` | the figures of every run in `PNR_RUNS` again, from the files the flow left | |
 | `make gate-smoke` | the top-level test `smoke` on the netlist of the reduced single build in Verilator | `gate/smoke/smoke.log` |
 | `make gate-reset` | the netlist of the reduced single build from X in Icarus through reset | `gate/reset/run.log` |
 
@@ -250,7 +251,7 @@ and hold at `BC`, before placement.
 |---|---|---|---|---|---|---|---|
 | `elw_tod` | 7,847 | 0 | +1,124.5 ps | +30.8 ps | +948.6 ps | +30.8 ps | `make synth-unit UNIT=elw_tod` |
 | `elw_evt` | 35,882 | 18 | +362.4 ps | +1.6 ps | | | `make synth-unit UNIT=elw_evt` |
-| reduced single top | 452,951 | 43 | +276.9 ps | -1.7 ps, 400 endpoints | +100.8 ps | +7.8 ps | `make synth-reduced` |
+| reduced single top, sizes of that commit | 452,951 | 43 | +276.9 ps | -1.7 ps, 400 endpoints | +100.8 ps | +7.8 ps | `make synth-reduced` |
 
 Every hold miss of the reduced top is a write data or write address pin of a
 `fakeregfile_64x64` fed straight from a write buffer flop of `elw_dba`,
@@ -262,81 +263,138 @@ paths.
 
 ## Reduced builds
 
-`syn/reduce_pkg.py` writes a copy of `rtl/elw_pkg.sv` with smaller block sizes
+`syn/reduce_pkg.py` writes a copy of `rtl/elw_pkg.sv` with smaller values
 and a flat file list per build that reads the copy in place of the package.
-The RTL is not changed. The script fails if a size is missing from the package
-or set twice. The sizes are `REDUCED_SIZES` in `syn/syn.mk`.
+The RTL is not changed. The script fails if a name is missing from the package
+or set twice. The values are `REDUCED_SIZES` in `syn/syn.mk`. Each is as low
+as the RTL allows and the top-level test `smoke` needs.
 
-| Size | Full | Reduced |
+| Constant | Full | Reduced | What sets the lower limit |
+|---|---|---|---|
+| `NUM_QUEUES` | 1,024 | 16 | the 16 queues that `smoke` configures |
+| `NUM_ONUS` | 256 | 8 | the 8 ONUs of `smoke` |
+| `MAX_GRANTS` | 512 | 16 | |
+| `MAP_RECORDS` | 1,024 | 16 | the assertion `records_bound` of `elw_map`, at most `MAX_GRANTS` records per map |
+| `PERIODIC_ENTRIES` | 128 | 4 | the 4 periodic entries of `smoke` |
+| `ENTRY_W` | 7 | 2 | the bits of an index below `PERIODIC_ENTRIES` |
+| `FH_QUEUES` | 64 | 2 | |
+| `BOOKING_HORIZON` | 16 | 4 | |
+| `EXPECTED_RECORDS` | 5,120 | 1,024 | two banks of 512 in the expected-arrival table of `elw_brx` |
+| `RAM_FLOP_MAX_BITS` | 4,096 | 1,024 | |
+
+`ENTRY_W` has to follow `PERIODIC_ENTRIES`. `elw_top` sizes the periodic use
+count of each channel from `ENTRY_W` and `elw_sla` from
+`$clog2(PERIODIC_ENTRIES)`, which agree only when `ENTRY_W` is the index width.
+Slang refuses the connection otherwise. `RAM_FLOP_MAX_BITS` moves the arrays
+between 1,025 and 4,096 bits onto macros, which takes about 72,000 cells off
+the reduced single top.
+
+The reduced tops stay far above the 40,000 cells that one layout can take
+here, because much of the design does not scale with the package sizes. The
+table gives the reduced single top after `make synth-reduced`, 312,197 cells
+with 43 macros and 52,572 um2, per instance.
+
+| Instance | Cells | Fixed-size part |
 |---|---|---|
-| `NUM_QUEUES` | 1,024 | 64 |
-| `NUM_ONUS` | 256 | 16 |
-| `MAX_GRANTS` | 512 | 32 |
-| `PERIODIC_ENTRIES` | 128 | 16 |
-| `MAP_RECORDS` | 1,024 | 64 |
-| `FH_QUEUES` | 64 | 4 |
-| `EXPECTED_RECORDS` | 5,120 | 1,024 |
+| `u_cts` | 84,399 | rate conversion 30,773, window table 12,695, verdict FIFO 4,789 |
+| `u_plc` | 43,901 | |
+| `u_evt` | 33,648 | event FIFO 26,306 |
+| `u_rng` | 31,103 | window planner 9,210 |
+| `u_brx` | 28,363 | burst slots 14,818 |
+| `u_sla` | 22,554 | |
+| `u_dba` | 21,997 | |
+| `u_map` | 11,030 | |
+| `u_regs` | 8,490 | |
+| `u_tod` | 7,873 | all |
+| `u_rpt` | 7,606 | |
+| `u_expect_fifo` | 6,974 | all |
+| `u_rx_fifo` | 4,211 | all |
 
-`EXPECTED_RECORDS` is 1,024 rather than (`MAX_LEAD` + 2) x `MAX_GRANTS`,
-because the expected-arrival table of `elw_brx` needs a whole number of banks
-of 512 and at least two. The larger table holds every record the reduced
-schedule can make.
-
-These sizes do not bring the top near 30,000 cells. The reduced single build
-has 452,951 cells. Arrays that fall to 4,096 bits or fewer leave the macros
-for flops, so `elw_dba`, `elw_plc` and `elw_rng` grow, and blocks whose size
-is set inside the unit do not shrink at all: the event FIFO of `elw_evt`, the
-window plans of `elw_rng`, the conversion of `elw_cts` and the burst slots of
-`elw_brx`. The full size is covered by `make synth`, not by layout.
+The fixed-size parts are set by constants inside the units (the 64 entries
+and 10 sources of the event FIFO, the 32 windows of `elw_cts_windows` and
+`elw_rng_window`, the 8 burst slots, the multipliers and dividers of the rate
+conversion, the depths of the clock-crossing FIFOs) and add up to 117,600
+cells. The whole top cannot come near 40,000 cells without changing the RTL.
 
 `make reduced-test TEST=smoke BUILD=single` builds the top-level testbench on
 the RTL at the reduced sizes and runs one test. The testbench reads the sizes
-from the same package and needs no change. With the arguments of
-`dv/tests/tests.txt` and `SEED=1`, `smoke` passes with 19,247 checks and none
-failed.
+from the same package. With the arguments of `dv/tests/tests.txt` and
+`SEED=1`, `smoke` passes on the single build with 19,131 checks and none
+failed. `RAM_FLOP_MAX_BITS` plays no part in simulation.
+
+On the dual build `smoke` fails with `SEED=2` at these sizes (19,267 checks
+passed, 307 failed) and at the former ones (64 queues, 16 ONUs, 32 grants, 16
+periodic entries, 282 failed). Setting one constant at a time back to its
+full value shows two causes.
+
+| Constant below full size | First differences from the reference model |
+|---|---|
+| `NUM_ONUS` | The channel 1 map of frame 6 carries EqD records of ONUs 1, 3 and 5 that the model does not expect, and the receiver strobes of channel 1 in frame 6 are missing. With only this cause, 35 checks fail. |
+| `PERIODIC_ENTRIES` with `ENTRY_W` | From frame 7 the maps of both channels grant other queues than the model, and in frame 8 channel 1 gets a fixed grant of queue 2 at word 8,000 where the model expects a grant of queue 10. |
+
+`NUM_QUEUES`, `MAX_GRANTS` with `MAP_RECORDS`, `FH_QUEUES`, `BOOKING_HORIZON`
+and `EXPECTED_RECORDS` at full size leave the result as it is. Whether the
+RTL or the testbench depends on the full sizes has not been found.
 
 ## Layout
 
 `make pnr` runs the stock OpenROAD flow from one configuration,
 `syn/pnr/config.mk`, and the SDC above, once for each run in `PNR_RUNS`. A
 run is named after the module and the build, with `_reduced` for the reduced
-sizes, for example `elw_evt_single`, `elw_cts_dual` or
+sizes, for example `elw_evt_single`, `elw_dba_dual` or
 `elw_top_single_reduced`. A dual run sets `NUM_CHANNELS` to 2 on the module.
 The configuration offers every fake macro of the platform, since the RAM
 wrappers pick the shapes.
 
+The configuration departs from the platform defaults in three places.
+
+| Setting | Value | Reason |
+|---|---|---|
+| `MACRO_PLACE_HALO` | 5 um | The rows stop 2 um short of a macro. At a 2 um halo the macro placer packed the 56 macros of `elw_dba` edge to edge, no row was left between them, and detailed placement could not move 1,100 buffers of the macro pins out of the clusters (DPL-0036). At 5 um, 6 um of rows run between two macros. |
+| `CORE_UTILIZATION` | 30 % for `elw_dba_dual`, 40 % otherwise | room for the halos of 56 macros |
+| `ELW_MAX_BUFFER_PERCENT` | 40 % of the cells | Timing repair stops at 20 % by default (RSZ-0060), which ended the layout of `elw_evt` in clock tree synthesis. `syn/pnr/repair.tcl` passes the higher limit to every repair in clock tree synthesis and global routing. |
+
+The tiling choice of the RAM wrappers still counts a 2 um halo.
+
 After the flow, `syn/pnr_report.tcl` loads the routed design as the flow's
 final report does, reads its extracted parasitics, and writes the cells and
 macros without the fill, tap and decap cells, their area, the routed and
-unrouted signal nets, and the worst setup and hold slack of each clock at
-both corners. `syn/pnr_check.py` prints these with the utilization and the
-router DRC count from the flow's metrics. It passes a run with every net
-routed, no router DRC violation and no negative setup or hold slack at either
-corner. It fails on a missing metric, a missing or unparsed line, or a clock
-without all four slacks.
+unrouted signal nets, the clocks of the SDC and the worst setup and hold
+slack of each clock at both corners. `syn/pnr_check.py` then prints for every
+run the sizes, the run time and peak memory of the flow's steps, the cell
+count, area, utilization, routed and unrouted nets, router DRC count and the
+four slacks of each clock. It passes a run with every net routed, no router
+DRC violation and no negative setup or hold slack at either corner. A run
+that stopped in the flow is reported with the step and its first error and
+fails, as does a run with a missing metric, a missing section, an unparsed
+line or a clock without all four slacks. `make pnr-report` prints the same
+from the files an earlier `make pnr` left.
 
 About 30,000 cells route in an hour on this machine, and 60,000 need about
-18 GB, so only runs up to about 40,000 cells are laid out here.
+18 GB, so only runs up to about 45,000 cells are laid out here.
 
-| Run | Cells after synthesis | In the default `PNR_RUNS` |
+| Run | Sizes | Cells after synthesis | Result | Make target |
+|---|---|---|---|---|
+| `elw_dba_dual` | full | 46,505 | the first attempt stopped in detailed placement at a 2 um halo, the second was in global routing when this was written | `make pnr PNR_RUNS=elw_dba_dual` |
+| `elw_top_single_reduced` | reduced | 312,197 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
+| `elw_top_dual_reduced` | reduced | not synthesized | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
+
+These units of the full-size design have more than 40,000 cells in at least
+one build. The counts are those of `make synth` on this revision. Only
+`elw_dba` of the dual build is laid out here.
+
+| Unit | Single | Dual |
 |---|---|---|
-| `elw_tod_single` | 7,847 | yes |
-| `elw_evt_single` | 37,211 | yes |
-| `elw_top_single_reduced` | 452,951 | no, too large |
-| `elw_cts_dual` | about 420,000 | no, too large |
+| `elw_cts` | 183,241 | 278,122 |
+| `elw_plc`, each channel | 116,171 | 115,997 |
+| `elw_brx`, each channel | 86,578 | 86,705 |
+| `elw_rng`, each channel | 44,777 | 44,808 |
+| `elw_dba` | 42,147 | 46,039 |
+| `elw_sla` | 31,536 | 43,612 |
 
-The cell counts are those of the flow's synthesis for `elw_evt_single`, of
-`make synth-unit UNIT=elw_tod` for `elw_tod_single` and of `make
-synth-reduced` for the reduced top. The reduced dual top and the full-size
-`elw_dba` of the dual build have not been synthesized or laid out.
-
-No layout has finished on this revision. `make pnr` on `elw_tod_single` had
-passed placement, clock tree synthesis and global routing and was in
-detailed routing, with 661 open violations in the first pass, when these
-notes were written. `syn/pnr_report.tcl` and `syn/pnr_check.py` were run on
-the floorplan of `elw_evt_single`, where they reported 38,835 cells, 18
-macros, 10,310.6 um2, every one of the 40,530 nets unrouted, and failed the
-run as they should.
+The remaining units (`elw_evt`, `elw_regs`, `elw_map`, `elw_rpt`, `elw_tod`
+and the clock-crossing FIFOs) have fewer than 38,000 cells each. Of these
+only `elw_tod` has been laid out, on an earlier revision.
 
 ## Gate-level checks
 
