@@ -270,7 +270,8 @@ Verification and sign-off:
   gate-smoke` was not run.
 - The top-level test `smoke` fails on the dual build at every reduced size
   tried, while it passes on the single build. Reducing `NUM_ONUS` or
-  `PERIODIC_ENTRIES` alone is enough, as `syn/README.md` describes.
+  `PERIODIC_ENTRIES` alone is enough, and with both at full size it passes,
+  as `syn/README.md` describes.
 - `.ci/run` took 64 minutes on a clean clone on eight cores, which it shared
   with a full-size synthesis and with the measurement runs named above.
   `make test` alone took 255 CPU-minutes (top-level runs 223, unit benches
