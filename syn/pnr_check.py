@@ -8,10 +8,11 @@ and the figures that syn/pnr_report.tcl wrote, and prints the sizes, cell
 count, macros, area, utilization, routed and unrouted nets, router DRC count,
 the worst setup and hold slack of each clock at both corners, the run time
 and the peak memory. A run is met when every net is routed, the router
-reports no DRC violation and no slack is negative. The script exits 0 when
+reports no DRC violation and neither the setup slack at the slow corner nor
+the hold slack at the fast corner is negative. The script exits 0 when
 every run is met, 1 when a run misses a figure, and 2 when a run stopped in
-the flow or a metric, a section or a clock is missing or a line is not
-understood.
+the flow, a metric, a section or a clock is missing, or a line is repeated
+or not understood.
 """
 
 import argparse
@@ -27,6 +28,9 @@ METRICS = (
     ("drc_errors", "detailedroute__route__drc_errors", "{:d}"),
 )
 CHECKS = [(check, corner) for corner in ("WC", "BC") for check in ("setup", "hold")]
+
+# The release criteria: setup at the slow corner and hold at the fast corner
+JUDGED = (("setup", "WC"), ("hold", "BC"))
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. "
                      r"CPU time: .* Peak memory: (\d+)KB\.$")
 
@@ -92,18 +96,17 @@ def read_figures(path):
             match_clocks = re.match(r"^clocks( \w+)+$", line)
             match_slack = re.match(r"^clock (\w+) check (setup|hold) corner (WC|BC) "
                                    r"worst_slack (-?[\d.]+)$", line)
-            if match_instances:
+            if match_instances and instances is None:
                 instances = (int(match_instances.group(1)), int(match_instances.group(2)),
                              float(match_instances.group(3)))
-            elif match_nets:
+            elif match_nets and nets is None:
                 nets = (int(match_nets.group(1)), int(match_nets.group(2)))
-            elif match_clocks:
+            elif match_clocks and clocks is None:
                 clocks = line.split()[1:]
-            elif match_slack:
-                key = (match_slack.group(1), match_slack.group(2), match_slack.group(3))
-                slacks[key] = float(match_slack.group(4))
+            elif match_slack and match_slack.group(1, 2, 3) not in slacks:
+                slacks[match_slack.group(1, 2, 3)] = float(match_slack.group(4))
             else:
-                raise CheckError(f"{path}:{number}: unrecognized line: {line}")
+                raise CheckError(f"{path}:{number}: unrecognized or repeated line: {line}")
 
     # Require every section and all four slacks of every clock
     if instances is None:
@@ -163,8 +166,9 @@ def check_run(work_home, run, sizes):
     print(f"pnr {run}: nets routed {nets[0]} unrouted {nets[1]}")
     for clock in clocks:
         for check, corner in CHECKS:
+            note = "" if (check, corner) in JUDGED else ", not judged"
             print(f"pnr {run}: {clock} {check} at {corner} worst slack "
-                  f"{slacks[(clock, check, corner)]:.1f} ps")
+                  f"{slacks[(clock, check, corner)]:.1f} ps{note}")
 
     # Judge them
     misses = []
@@ -173,7 +177,7 @@ def check_run(work_home, run, sizes):
     if values["drc_errors"]:
         misses.append(f"{values['drc_errors']} router DRC violations")
     for clock in clocks:
-        for check, corner in CHECKS:
+        for check, corner in JUDGED:
             slack = slacks[(clock, check, corner)]
             if slack < 0:
                 misses.append(f"{check} slack {slack:.1f} ps on {clock} at {corner}")

@@ -368,7 +368,8 @@ slack of each clock at both corners. `syn/pnr_check.py` then prints for every
 run the sizes, the run time and peak memory of the flow's steps, the cell
 count, area, utilization, routed and unrouted nets, router DRC count and the
 four slacks of each clock. It passes a run with every net routed, no router
-DRC violation and no negative setup or hold slack at either corner. A run
+DRC violation, no negative setup slack at `WC` and no negative hold slack at
+`BC`. The other two slacks are printed but not judged. A run
 that stopped in the flow is reported with the step and its first error and
 fails, as does a run with a missing metric, a missing section, an unparsed
 line or a clock without all four slacks. `make pnr-report` prints the same
