@@ -380,9 +380,37 @@ About 30,000 cells route in an hour on this machine, and 60,000 need about
 
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
-| `elw_dba_dual` | full | 46,505 | the first attempt stopped in detailed placement at a 2 um halo, the second was in global routing when this was written | `make pnr PNR_RUNS=elw_dba_dual` |
+| `elw_dba_dual` | full | 46,505 | not finished, see below | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_top_single_reduced` | reduced | 312,197 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
 | `elw_top_dual_reduced` | reduced | not synthesized | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
+
+The first attempt at `elw_dba_dual`, at a 2 um halo and 40 % utilization,
+stopped after 55 minutes in detailed placement (DPL-0036), which led to the
+halo and utilization of the table above. The second attempt passed
+placement and clock tree synthesis and had spent 30 minutes in global routing,
+which was still removing overflow, when these notes were written. Its figures
+after clock tree synthesis, from `syn/pnr_report.tcl` on the placed design
+with estimated parasitics, are below.
+
+| Figure | Value |
+|---|---|
+| Cells, without fill and tap cells | 64,554 and 56 macros |
+| Area | 23,586.7 um2 |
+| Utilization | 0.328 |
+| Die | 273.7 um x 273.7 um |
+| Setup slack at `WC` | -24.2 ps |
+| Hold slack at `BC` | -250.3 ps |
+| Hold slack at `WC`, not judged | -334.0 ps |
+| Setup slack at `BC`, not judged | +452.2 ps |
+| Peak memory so far | 1.4 GB |
+
+The hold misses come from the inputs. The minimum input delay of 87 ps is
+taken from the ideal clock edge, while after clock tree synthesis the flops
+see the clock about 425 ps later at `BC`, so every path from an input to a
+flop needs about 340 ps of added delay. Repair in clock tree synthesis added
+33 hold buffers, left 364 endpoints failing and ended at -369.3 ps
+(RSZ-0066). The clock tree also leaves 353 ps of skew between the clock pins
+of the `fakeregfile_128x64` macros (339 to 693 ps).
 
 These units of the full-size design have more than 40,000 cells in at least
 one build. The counts are those of `make synth` on this revision. Only
