@@ -178,15 +178,24 @@ pnr: $(REDUCED_DIR)/rtl_single.f | syn-flow-home
 # ---------------------------------------------------------------------------
 
 GATE_CELLS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
-GATE_SMOKE_ARGS = $(shell awk '$$1 == "smoke" && $$2 == "single" {$$1 = $$2 = $$3 = ""; print}' \
-	dv/tests/tests.txt)
+GATE_SMOKE_LINE = $(shell awk '$$1 == "smoke" && $$2 == "single"' dv/tests/tests.txt)
+GATE_SMOKE_SEED = $(word 3,$(GATE_SMOKE_LINE))
+GATE_SMOKE_ARGS = $(wordlist 4,$(words $(GATE_SMOKE_LINE)),$(GATE_SMOKE_LINE))
 
-.PHONY: synth-reduced reduced-test gate-smoke gate-reset
+.PHONY: synth-reduced reduced-test gate-smoke gate-reset gate-cells FORCE
 .SECONDEXPANSION:
 .PRECIOUS: $(REDUCED_DIR)/rtl_%.f
 
+# Keep the sizes in a file that changes only when they do, so that sizes
+# given on the command line rebuild the package and everything after it
+$(REDUCED_DIR)/sizes.txt: FORCE
+	@mkdir -p $(REDUCED_DIR)
+	@echo "$(REDUCED_SIZES)" | cmp -s - $@ || echo "$(REDUCED_SIZES)" > $@
+
+FORCE:
+
 # Write the reduced package and a flat file list per build that reads it
-$(REDUCED_DIR)/rtl_%.f: rtl/elw_pkg.sv $(wildcard rtl/*.f) syn/reduce_pkg.py
+$(REDUCED_DIR)/rtl_%.f: rtl/elw_pkg.sv $(wildcard rtl/*.f) syn/reduce_pkg.py $(REDUCED_DIR)/sizes.txt
 	@mkdir -p $(REDUCED_DIR)
 	@python3 syn/reduce_pkg.py --list rtl/elw_$*.f $@ \
 		rtl/elw_pkg.sv $(REDUCED_DIR)/elw_pkg.sv $(REDUCED_SIZES) > $(REDUCED_DIR)/sizes_$*.log
@@ -216,42 +225,84 @@ reduced-test: $(REDUCED_TOP_DIR)/sim
 	@$(REDUCED_TOP_DIR)/sim +test=$(TEST) +seed=$(SEED) +verilator+quiet $(PLUSARGS) \
 		| tee $(REDUCED_TOP_DIR)/$(TEST).log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(REDUCED_TOP_DIR)/$(TEST).log | tail -1 \
-		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$' \
+		|| { echo "reduced top $(BUILD) $(TEST): no passing verdict in $(REDUCED_TOP_DIR)/$(TEST).log"; exit 1; }
 
 # Build the top-level testbench on the netlist of the reduced single build,
 # with the platform's cell models and the macro models. The netlist has no
 # parameters, so the copy for the bench gets the channel count that the bench
-# sets.
-$(GATE_DIR)/smoke/sim: $(SYN_DIR)/elw_top_single_reduced.v $(wildcard dv/tb/* dv/tests/*.svh dv/macro/*)
-	@echo "gate smoke: building"
-	@mkdir -p $(GATE_DIR)/smoke
+# sets. ELW_GATE leaves out the cover points and the bench reads
+# dv/tb/bench.f without the bound property checkers, since both reach into
+# RTL hierarchy that the netlist does not keep. Verilator takes the flops from
+# the behavioral models in dv/gate/flops, because it spends too long on the
+# primitive tables of the platform's flops at this cell count, and first
+# compares them with the platform's flops in Icarus. The build keeps the cells
+# as modules with -fno-inline, because module inlining stalled Verilator for
+# many minutes on a netlist of 440,000 cells.
+GATE_COMB_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
+
+$(GATE_DIR)/smoke/sim: $(SYN_DIR)/elw_top_single_reduced.v $(wildcard dv/tb/* dv/tests/*.svh dv/macro/*) \
+		$(wildcard dv/gate/*.sv dv/gate/flops/*.v) | gate-cells
+	@mkdir -p $(GATE_DIR)/smoke $(GATE_DIR)/flops
+	@echo "gate smoke: comparing the flop models with the platform's flops in Icarus"
+	@for file in dv/gate/flops/*.v; do \
+	  cell=$$(basename $$file .v); \
+	  sed -e "s/^module $$cell /module $${cell}_model /" $$file; \
+	done > $(GATE_DIR)/flops/models.v
+	@iverilog -g2012 -o $(GATE_DIR)/flops/sim -s tb_gate_flops dv/gate/tb_gate_flops.sv \
+		$(GATE_DIR)/flops/models.v $(filter %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) \
+		> $(GATE_DIR)/flops/build.log 2>&1 || (tail -40 $(GATE_DIR)/flops/build.log; exit 1)
+	@vvp -n $(GATE_DIR)/flops/sim | tee $(GATE_DIR)/flops/run.log
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/flops/run.log | tail -1 \
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$' \
+		|| { echo "gate smoke: no passing verdict in $(GATE_DIR)/flops/run.log"; exit 1; }
+	@echo "gate smoke: building, log in $(GATE_DIR)/smoke/build.log"
 	@sed -e 's/^module elw_top(/module elw_top #(parameter int unsigned NUM_CHANNELS = 1) (/' \
 		$< > $(GATE_DIR)/elw_top_single_reduced.v
 	@grep -q "^module elw_top #(parameter" $(GATE_DIR)/elw_top_single_reduced.v \
 		|| { echo "gate smoke: no module elw_top in $<"; exit 1; }
-	@$(VERILATOR) $(VERILATOR_BASE_FLAGS) -Mdir $(GATE_DIR)/smoke \
+	@$(VERILATOR) $(VERILATOR_BASE_FLAGS) -DELW_GATE -Wno-SPECIFYIGN -fno-inline -Mdir $(GATE_DIR)/smoke \
 		+incdir+rtl $(REDUCED_DIR)/elw_pkg.sv $(GATE_DIR)/elw_top_single_reduced.v \
-		$(GATE_CELLS) -y dv/macro -f dv/tb/tb.f --top-module tb_top -o sim \
+		$(GATE_COMB_CELLS) -y dv/gate/flops -y dv/macro -f dv/tb/bench.f --top-module tb_top -o sim \
 		> $(GATE_DIR)/smoke/build.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
+	@echo "gate smoke: built"
 
-# Run the top-level test smoke on the netlist of the reduced single build
+# Run the top-level test smoke on the netlist of the reduced single build,
+# with the seed and plusargs of its line in dv/tests/tests.txt
 gate-smoke: $(GATE_DIR)/smoke/sim
-	@test -n "$(GATE_SMOKE_ARGS)" || { echo "gate smoke: no smoke line for single in dv/tests/tests.txt"; exit 1; }
-	@echo "gate smoke: running with $(GATE_SMOKE_ARGS)"
-	@$(GATE_DIR)/smoke/sim +test=smoke +seed=$(SEED) +verilator+quiet $(GATE_SMOKE_ARGS) \
+	@test -n "$(GATE_SMOKE_SEED)" || { echo "gate smoke: no smoke line for single in dv/tests/tests.txt"; exit 1; }
+	@echo "gate smoke: running seed $(GATE_SMOKE_SEED) with$(GATE_SMOKE_ARGS)"
+	@$(GATE_DIR)/smoke/sim +test=smoke +seed=$(GATE_SMOKE_SEED) +verilator+quiet $(GATE_SMOKE_ARGS) \
 		| tee $(GATE_DIR)/smoke/smoke.log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/smoke/smoke.log | tail -1 \
-		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$' \
+		|| { echo "gate smoke: no passing verdict in $(GATE_DIR)/smoke/smoke.log"; exit 1; }
 
 # Start the netlist of the reduced single build from X in Icarus, release the
-# resets and require every control output to be known
-gate-reset: $(SYN_DIR)/elw_top_single_reduced.v
+# resets and require every control output to be known. Then require the log
+# to name every output port of rtl/elw_top.sv, checked or reported as payload.
+GATE_TOP_OUTPUTS = $(shell sed -nE 's/^ *output +.*\<([a-z0-9_]+_o) *,? *$$/\1/p' rtl/elw_top.sv)
+
+gate-reset: $(SYN_DIR)/elw_top_single_reduced.v | gate-cells
 	@mkdir -p $(GATE_DIR)/reset
-	@echo "gate reset: building in Icarus"
+	@command -v vvp > /dev/null || { echo "gate reset: vvp not found"; exit 1; }
+	@echo "gate reset: building in Icarus, log in $(GATE_DIR)/reset/build.log"
 	@iverilog -g2012 -DSYNTHESIS -I rtl -o $(GATE_DIR)/reset/sim -s tb_gate_reset \
 		dv/gate/tb_gate_reset.sv $< $(GATE_CELLS) -y dv/macro -Y .sv \
 		> $(GATE_DIR)/reset/build.log 2>&1 || (tail -40 $(GATE_DIR)/reset/build.log; exit 1)
 	@echo "gate reset: running"
 	@vvp -n $(GATE_DIR)/reset/sim | tee $(GATE_DIR)/reset/run.log
+	@test -n "$(GATE_TOP_OUTPUTS)" || { echo "gate reset: no output ports found in rtl/elw_top.sv"; exit 1; }
+	@for port in $(GATE_TOP_OUTPUTS); do \
+	  grep -Eq "^(pass|FAIL|payload) $$port(\[|$$| )" $(GATE_DIR)/reset/run.log \
+	    || { echo "gate reset: output $$port of rtl/elw_top.sv is not in the check"; exit 1; }; \
+	done
+	@echo "gate reset: all $(words $(GATE_TOP_OUTPUTS)) output ports of rtl/elw_top.sv are named in the check"
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/reset/run.log | tail -1 \
-		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
+		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$' \
+		|| { echo "gate reset: no passing verdict in $(GATE_DIR)/reset/run.log"; exit 1; }
+
+# Refuse to simulate without the platform's five cell model files
+gate-cells: | syn-flow-home
+	@test $(words $(GATE_CELLS)) -eq 5 \
+		|| { echo "gate: expected 5 cell model files in $(ASAP7_DIR)/verilog/stdcell, found $(words $(GATE_CELLS))"; exit 1; }

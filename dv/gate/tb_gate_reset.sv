@@ -9,10 +9,12 @@ module tb_gate_reset #(
   localparam int unsigned CORE_HIGH = 870;
   localparam int unsigned CORE_LOW = 869;
   localparam int unsigned WORD_HALF = 1286;
+  localparam int unsigned START_CYCLES = 4;
   localparam int unsigned RESET_CYCLES = 20;
   localparam int unsigned CHECK_CYCLES = 2000;
   localparam int unsigned CORE_CONTROLS = 8 + 2 * NUM_CHANNELS;
   localparam int unsigned WORD_CONTROLS = 1 + 3 * NUM_CHANNELS;
+  localparam int unsigned PAYLOADS = 9;
 
   logic clk_core;
   logic clk_word;
@@ -40,7 +42,7 @@ module tb_gate_reset #(
   logic frame_start;
   logic irq;
 
-  // Payload outputs, left unchecked
+  // Payload outputs, reported but not counted
   logic [1:0] s_axil_bresp;
   logic [31:0] s_axil_rdata;
   logic [1:0] s_axil_rresp;
@@ -51,11 +53,13 @@ module tb_gate_reset #(
   logic [31:0] word_frame;
   logic [15:0] word_count;
 
+  logic [PAYLOADS-1:0] payload_unknown;
   logic [CORE_CONTROLS-1:0] core_controls;
   logic [WORD_CONTROLS-1:0] word_controls;
   logic [CORE_CONTROLS-1:0] core_unknown;
   logic [WORD_CONTROLS-1:0] word_unknown;
   logic checking;
+  int unsigned start_unknown;
   int unsigned passed;
   int unsigned failed;
 
@@ -175,6 +179,32 @@ module tb_gate_reset #(
     end
   end
 
+  // Note the payload outputs that are ever unknown while checking
+  always @(negedge clk_core) begin
+    if (checking) begin
+      payload_unknown[0] |= $isunknown(s_axil_bresp);
+      payload_unknown[1] |= $isunknown(s_axil_rdata);
+      payload_unknown[2] |= $isunknown(s_axil_rresp);
+      payload_unknown[3] |= $isunknown(m_verdict_tdata);
+      payload_unknown[4] |= $isunknown(m_verdict_tlast);
+      payload_unknown[5] |= $isunknown(m_grant_tdata);
+      payload_unknown[6] |= $isunknown(m_grant_tlast);
+    end
+  end
+
+  always @(negedge clk_word) begin
+    if (checking) begin
+      payload_unknown[7] |= $isunknown(word_frame);
+      payload_unknown[8] |= $isunknown(word_count);
+    end
+  end
+
+  // Report a payload output, which is only meaningful with its valid
+  task automatic note(input string name, input logic unknown);
+    if (unknown) $display("payload %s unknown after reset, not counted", name);
+    else $display("payload %s known after reset, not counted", name);
+  endtask
+
   // Count one check per control output
   task automatic count(input string name, input logic unknown);
     if (unknown) begin
@@ -193,16 +223,43 @@ module tb_gate_reset #(
     checking = 1'b0;
     core_unknown = '0;
     word_unknown = '0;
+    payload_unknown = '0;
+
+    // Show that the netlist starts from X before any reset
+    rst_core_n = 1'b1;
+    rst_word_n = 1'b1;
+    $display("gate reset: running %0d core cycles from X before any reset", START_CYCLES);
+    $fflush;
+    repeat (START_CYCLES) @(negedge clk_core);
+    start_unknown = 0;
+    for (int i = 0; i < CORE_CONTROLS; i++) start_unknown += $isunknown(core_controls[i]);
+    for (int i = 0; i < WORD_CONTROLS; i++) start_unknown += $isunknown(word_controls[i]);
+    if (start_unknown > 0) begin
+      $display("pass netlist starts from X, %0d control outputs unknown before reset",
+               start_unknown);
+      passed++;
+    end else begin
+      $display("FAIL netlist starts from X, every control output known before reset");
+      failed++;
+    end
+
     rst_core_n = 1'b0;
     rst_word_n = 1'b0;
     $display("gate reset: holding both resets for %0d core cycles", RESET_CYCLES);
+    $fflush;
     repeat (RESET_CYCLES) @(posedge clk_core);
     #1;
     rst_core_n = 1'b1;
     rst_word_n = 1'b1;
     $display("gate reset: released, checking %0d core cycles", CHECK_CYCLES);
+    $fflush;
     checking = 1'b1;
-    repeat (CHECK_CYCLES) @(posedge clk_core);
+    for (int quarter = 1; quarter <= 4; quarter++) begin
+      repeat (CHECK_CYCLES / 4) @(posedge clk_core);
+      $display("gate reset: %0d of %0d core cycles checked", quarter * CHECK_CYCLES / 4,
+               CHECK_CYCLES);
+      $fflush;
+    end
     checking = 1'b0;
 
     count("s_axil_awready_o", core_unknown[CORE_CONTROLS-1]);
@@ -221,6 +278,15 @@ module tb_gate_reset #(
     count("m_verdict_tvalid_o", core_unknown[1+NUM_CHANNELS]);
     count("irq_o", core_unknown[0]);
     count("frame_start_o", word_unknown[0]);
+    note("s_axil_bresp_o", payload_unknown[0]);
+    note("s_axil_rdata_o", payload_unknown[1]);
+    note("s_axil_rresp_o", payload_unknown[2]);
+    note("m_verdict_tdata_o", payload_unknown[3]);
+    note("m_verdict_tlast_o", payload_unknown[4]);
+    note("m_grant_tdata_o", payload_unknown[5]);
+    note("m_grant_tlast_o", payload_unknown[6]);
+    note("word_frame_o", payload_unknown[7]);
+    note("word_count_o", payload_unknown[8]);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

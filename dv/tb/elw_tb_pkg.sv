@@ -143,8 +143,10 @@ package elw_tb_pkg;
     end
   endfunction
 
+  // Flush each line, so that a slow run shows its progress through tee
   function automatic void info(string what);
     $display("[%0t] %s", $time, what);
+    $fflush;
   endfunction
 
   function automatic void progress();

@@ -1,17 +1,5 @@
---timescale 1ps/1ps
-+incdir+dv/tb
-+incdir+dv/tests
-dv/tb/elw_model_pkg.sv
-dv/tb/elw_tb_pkg.sv
-dv/tb/elw_tb_axil_host.sv
-dv/tb/elw_tb_axis_check.sv
-dv/tb/elw_tb_downstream.sv
-dv/tb/elw_tb_upstream.sv
-dv/tb/elw_tb_phy.sv
-dv/tb/elw_tb_du.sv
-dv/tb/elw_tb_time.sv
+-f dv/tb/bench.f
 dv/tb/elw_tb_cover.sv
-dv/tb/tb_top.sv
 +incdir+dv/formal
 dv/formal/elw_plc_props.sv
 dv/formal/elw_map_props.sv

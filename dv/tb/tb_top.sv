@@ -338,6 +338,10 @@ module tb_top
   // Cover points
   // ---------------------------------------------------------------------------
 
+  // Leave the cover points out of the gate-level bench. They probe RTL
+  // hierarchy that the netlist does not keep, and that build collects no
+  // coverage.
+`ifndef ELW_GATE
   elw_tb_cover #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_cover (
@@ -358,6 +362,7 @@ module tb_top
       .tod_step_valid_i(tod_step_valid),
       .word_frame_i    (word_frame)
   );
+`endif
 
   // ---------------------------------------------------------------------------
   // Ports stay quiet while their domain is in reset
