@@ -129,8 +129,10 @@ one run of `.ci/run` on a clean clone (`make test` with 82 top-level runs and
 run built. The twelve `window_assured` runs of `make assured` were started in
 parallel by hand with the target's plusargs, to save time. The synthesis rows
 were measured with `make synth` on this revision, before placement, with
-setup at the slow corner and hold at the fast corner. The layout and
-gate-level reset rows come from an earlier revision and were not rerun.
+setup at the slow corner and hold at the fast corner. The layout row comes
+from an earlier revision and was not rerun. The gate-level rows were measured
+on this revision, on the netlist of `make synth-reduced` at the reduced sizes
+in `syn/syn.mk` (312,154 cells).
 `make synth` took 74 minutes for both builds (30 for the single, 44 for the
 dual) on a shared machine, with a peak of 4.4 GB.
 
@@ -149,7 +151,8 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Word clock, 388.8 MHz | no negative setup slack | single +115.8 ps, dual +93.8 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner | `make pnr PNR_RUNS=elw_tod_single` |
-| Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
+| Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
+| Gate-level test | the synthesized netlist passes one top-level test | not run: the Verilator build of the reduced single netlist was stopped unfinished after 34 minutes at 4.8 GB. `smoke` passes on the RTL at the same sizes, 19,131 checks and none failed | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 5 of 5 proofs pass: placement to depth 45, where the footprint and order properties are checked on the first record of a build and the second record of the fastest builds, its cover run reaching records, a window record and a second burst, map emitter 26, expected-arrival FIFO 24, receiver slots 16. Collision-freedom is proved only for the first records of one build | `make formal` |
 | Mutants | all 30 killed, at most two waived | 40 rows: 35 killed, 3 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
@@ -266,7 +269,12 @@ Verification and sign-off:
   cells. Only `elw_tod` was laid out. The layout of `elw_evt` (single build,
   full size, 37,211 cells after the flow's synthesis) stopped at clock-tree
   synthesis when repair reached the flow's maximum buffer count (RSZ-0060).
-  `make gate-smoke` was not run.
+- The synthesized netlist has not passed a top-level test, because the
+  Verilator build of `make gate-smoke` did not finish on the reduced single
+  top. The gate-level bench leaves out the cover points and the bound
+  property checkers, which probe RTL hierarchy, and takes its two flop cells
+  from behavioral models that `make gate-smoke` first compares with the
+  platform's flops (Synthesis and timing, Gate-level checks).
 - `.ci/run` took 64 minutes on a clean clone on eight cores, which it shared
   with a full-size synthesis and with the measurement runs named above.
   `make test` alone took 255 CPU-minutes (top-level runs 223, unit benches

@@ -89,7 +89,7 @@ register file meet on one word, which the tiles never use.
 | `make synth-unit UNIT=elw_cts` | the same synthesis and timing of one module with its default parameters | `report_elw_cts.txt` |
 | `make unit SIM_MACROS=1`, `make top-test SIM_MACROS=1` | the unit and top-level tests on the macro view and the macro models | as without `SIM_MACROS` |
 | `make synth-reduced` | synthesis and timing of the reduced top of both builds | `report_elw_top_single_reduced.txt`, `report_elw_top_dual_reduced.txt` |
-| `make reduced-test TEST=smoke BUILD=single` | one top-level test on the RTL at the reduced sizes | `reduced/top_single_base/smoke.log` |
+| `make reduced-test TEST=smoke BUILD=single` | one top-level test on the RTL at the reduced sizes | `reduced/top_single/smoke.log` |
 | `make pnr` | the OpenROAD flow on each run in `PNR_RUNS`, from `syn/pnr/config.mk` and `syn/elw.sdc`, and the figures of each | `pnr/`, `pnr_<run>.log` |
 | `make gate-smoke` | the top-level test `smoke` on the netlist of the reduced single build in Verilator | `gate/smoke/smoke.log` |
 | `make gate-reset` | the netlist of the reduced single build from X in Icarus through reset | `gate/reset/run.log` |
@@ -340,34 +340,100 @@ run as they should.
 
 ## Gate-level checks
 
-Both checks use the netlist of the reduced single build from `make
-synth-reduced`. `make gate-smoke` runs the top-level test `smoke`, with the
-arguments from `dv/tests/tests.txt`, on the netlist in Verilator with the
-platform's cell models and the macro models. The netlist has no parameters,
-so the copy for the bench gets a `NUM_CHANNELS` parameter that the bench sets.
-`make gate-reset` builds `dv/gate/tb_gate_reset.sv` and the netlist in Icarus
-and starts every flop from X. It holds both resets for 20 core cycles with
-every valid input low and every ready input high, releases them, and then
-requires, over 2,000 core cycles, that no sample of a control output is
-unknown. The control outputs are the AXI4-Lite ready and valid outputs,
-`s_report_tready_o`, `s_coop_tready_o`, `m_verdict_tvalid_o`,
+Both checks take the netlist of the reduced single build from `make
+synth-reduced`, the platform's cell models and the macro models of
+`dv/macro/`. They need nothing else from the RTL but the reduced package.
+
+### Top-level test on the netlist
+
+`make gate-smoke` builds the top-level testbench on the netlist in Verilator
+and runs the test `smoke` with the seed and plusargs of its `single` line in
+`dv/tests/tests.txt`. The test checks what it checks on the RTL. Every map is
+compared bit for bit with the reference model, the receiver strobes are
+checked to the word against the expected arrivals, at least eight normal map
+outcomes and some dynamic grants must be seen, and the bench's own checks of
+the streams, of quiet ports during reset and of the word timeline stay on.
+The test reads no events from the event FIFO, on the RTL or here.
+
+The netlist has no parameters, so the copy for the bench gets a
+`NUM_CHANNELS` parameter that the bench sets. The bench is built with
+`ELW_GATE` defined and from `dv/tb/bench.f` in place of `dv/tb/tb.f`. The
+following checks are off at gate level, because the netlist keeps none of the
+hierarchy they reach into.
+
+| Off at gate level | Why |
+|---|---|
+| Cover points of `elw_tb_cover` | They sample the register block, the window planner, the expected-arrival writes and the event sources by hierarchical name. The gate-level build collects no coverage. |
+| Property checkers of `dv/formal/` bound into `elw_plc`, `elw_map`, `elw_fifo_async` and `elw_brx_slots` | Synthesis renames or flattens these modules and drops the internal signals that the checkers read. |
+| Assertions inside the RTL | Synthesis drops them. |
+
+Verilator reads the combinational cell models of the platform as they are.
+It takes the flops from the behavioral models in `dv/gate/flops/` instead of
+the platform's sequential models, whose primitive tables make the build far
+too slow at this cell count. The synthesized netlist uses two flop cells,
+`DFFHQx4_ASAP7_75t_R` and `DFFASRHQNx1_ASAP7_75t_R`, the latter with one of
+its two asynchronous pins tied high. Before it builds, the target runs
+`dv/gate/tb_gate_flops.sv` in Icarus, which changes one input at a time at
+random for 20,000 steps and requires each model to match the platform's cell
+in every step, X included, for the plain flop, the flop with a reset and the
+flop with a set. A netlist with any other sequential cell fails the
+Verilator build, because no model is found for it.
+
+The build keeps the simulation's `--x-assign unique` and `--x-initial
+unique`, and the run's `+verilator+rand+reset+2`, so every flop and every
+macro word starts from a random value, the two-state stand-in for X. The
+specify blocks of the cell models only give zero delays, so the build ignores
+them with `-Wno-SPECIFYIGN`. Timing stays on, because the bench drives its
+clocks with delays. The build keeps the cells as modules with `-fno-inline`,
+because Verilator's module inlining ran for more than five minutes on a
+netlist of 440,203 cells without finishing.
+
+### Reset from X
+
+`make gate-reset` builds `dv/gate/tb_gate_reset.sv` and the netlist in
+Icarus, where every cell flop and every macro word starts at X. The bench
+first runs four core cycles without a reset and requires at least one control
+output to be unknown, which shows that the start is X. It then holds both
+resets for 20 core cycles with every valid input low and every ready input
+high, releases them, and requires, over 2,000 core cycles, that no sample of a
+control output is unknown. The control outputs are the AXI4-Lite ready and
+valid outputs, `s_report_tready_o`, `s_coop_tready_o`, `m_verdict_tvalid_o`,
 `m_grant_tvalid_o`, the three receiver strobes of each channel, `irq_o` and
-`frame_start_o`.
+`frame_start_o`. The other outputs are data that count only with their valid,
+so the bench reports whether each was known without counting it. The target
+then requires every output port of `rtl/elw_top.sv` to be named in the log,
+so a new port that the bench misses fails the check.
 
-| Check | Result | Make target |
-|---|---|---|
-| Reduced single netlist from X through reset in Icarus | 14 control outputs known, 0 unknown | `make gate-reset` |
-| Top-level test `smoke` on the reduced single netlist in Verilator | not run | `make gate-smoke` |
+To show that the check can fail, the bench was run against a stand-in
+`elw_top` whose outputs are registers with an asynchronous reset. It passed
+15 of 15. With the reset of the register behind `irq_o` removed, it failed
+`irq_o`, with 14 passed and 1 failed.
 
-Both checks need much memory at the reduced top's 452,951 cells. `make
-gate-reset` took 11 minutes and peaked at 4.7 GB, after an earlier attempt
-under an 8 GB limit was stopped while Icarus compiled. `make gate-smoke` has
-not been run. Its Verilator build was stopped when the shared machine ran out
-of memory, and a lint of the 35,882-cell `elw_evt` netlist with the cell
-models already takes about 1 GB, so the whole netlist needs a machine with
-more memory to spare.
+### Results
 
-To show that the reset check can fail, the bench was also run against a
-stand-in `elw_top` whose outputs are constants. It passed 14 of 14 with every
-output at 0, and failed 3 of 14 with `irq_o` and one receiver strobe at X and
-`s_report_tready_o` at Z.
+The results below were measured on the netlist of `make synth-reduced` at
+the reduced sizes in `syn/syn.mk`, 312,154 cells with 43 macros, which took
+11 minutes and 1.6 GB. At the same sizes the RTL passes `make reduced-test
+TEST=smoke BUILD=single` with the plusargs of the `smoke` line, 19,131 checks
+and none failed.
+
+| Check | Result | Run time, peak memory | Make target |
+|---|---|---|---|
+| Flop models against the platform's flops in Icarus | 3 passed, 0 failed | seconds | part of `make gate-smoke` |
+| Reduced single netlist from X through reset in Icarus | 15 passed, 0 failed. 13 of the 14 control outputs are unknown before reset, and all 14 are known in every sample after it. All 23 output ports are named in the check | 9 minutes, 3.4 GB | `make gate-reset` |
+| Top-level test `smoke` on the reduced single netlist in Verilator | not run, the Verilator build was stopped unfinished | stopped after 34 minutes at 4.8 GB | `make gate-smoke` |
+
+Of the payload outputs, `m_grant_tdata_o` and `m_verdict_tdata_o` are
+unknown in some samples after reset, while their valid is low. The other
+payload outputs stay known.
+
+`make gate-smoke` has no result. Its Verilator build of the 312,154-cell
+netlist was stopped after 34 minutes, still in Verilator itself with no C++
+written and its memory still growing. Earlier builds on a 440,203-cell
+netlist of larger reduced sizes show where the time goes. With the
+platform's flop models the build had not finished after 15 minutes at 4.7 GB.
+With the behavioral flops it spent more than five minutes in module inlining,
+and with `-fno-inline` as well it was still creating scopes after ten minutes
+at 4.3 GB. The test passes on the RTL at the same reduced sizes, so only the
+netlist's own behavior in this test is unchecked. Running it needs a smaller
+netlist or a machine where the build may run for hours.
