@@ -234,9 +234,9 @@ reduced-test: $(REDUCED_TOP_DIR)/sim
 # sets. ELW_GATE leaves out the cover points and the bench reads
 # dv/tb/bench.f without the bound property checkers, since both reach into
 # RTL hierarchy that the netlist does not keep. Verilator takes the flops from
-# the behavioral models in dv/gate/flops, because it spends too long on the
-# primitive tables of the platform's flops at this cell count, and first
-# compares them with the platform's flops in Icarus. The build keeps the cells
+# the behavioral models in dv/gate/flops, because the platform's flops are
+# primitive tables, which Verilator builds slowly on large netlists. The
+# target first compares the models with the platform's flops in Icarus. The build keeps the cells
 # as modules with -fno-inline, because module inlining stalled Verilator for
 # many minutes on a netlist of 440,000 cells.
 GATE_COMB_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))

@@ -369,8 +369,8 @@ hierarchy they reach into.
 
 Verilator reads the combinational cell models of the platform as they are.
 It takes the flops from the behavioral models in `dv/gate/flops/` instead of
-the platform's sequential models, whose primitive tables make the build far
-too slow at this cell count. The synthesized netlist uses two flop cells,
+the platform's sequential models, which are primitive tables that Verilator
+builds slowly on large netlists. The synthesized netlist uses two flop cells,
 `DFFHQx4_ASAP7_75t_R` and `DFFASRHQNx1_ASAP7_75t_R`, the latter with one of
 its two asynchronous pins tied high. Before it builds, the target runs
 `dv/gate/tb_gate_flops.sv` in Icarus, which changes one input at a time at
