@@ -143,8 +143,10 @@ parallel by hand with the target's plusargs, to save time. The mutant row
 was measured apart from that run, with `make mutants` in a build folder where
 the unit benches of the table had run first, as in CI. The synthesis rows
 were measured with `make synth` on this revision, before placement, with
-setup at the slow corner and hold at the fast corner. The layout and
-gate-level reset rows come from an earlier revision and were not rerun.
+setup at the slow corner and hold at the fast corner. The layout row comes
+from an earlier revision and was not rerun. The gate-level rows were measured
+on this revision, on the netlist of `make synth-reduced` at the reduced sizes
+in `syn/syn.mk` (312,154 cells).
 `make synth` took 74 minutes for both builds (30 for the single, 44 for the
 dual) on a shared machine, with a peak of 4.4 GB.
 
@@ -163,7 +165,8 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Word clock, 388.8 MHz | no negative setup slack | single +115.8 ps, dual +93.8 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner | `make pnr PNR_RUNS=elw_tod_single` |
-| Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
+| Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
+| Gate-level test | the synthesized netlist passes one top-level test | not run: the Verilator build of the reduced single netlist was stopped unfinished after 34 minutes at 4.8 GB. `smoke` passes on the RTL at the same sizes, 19,131 checks and none failed | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. One run of `make formal` on this revision, outside `.ci/run`, 7 minutes 16 seconds on a shared machine | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
@@ -288,12 +291,17 @@ Verification and sign-off:
   package sizes and add up to about 117,600 cells. Reaching 40,000 cells
   needs RTL changes. `syn/README.md` lists the full-size units that do not
   fit. The layout of `elw_evt` that stopped at the flow's maximum buffer
-  count (RSZ-0060) has not been rerun with the raised limit. `make
-  gate-smoke` was not run.
+  count (RSZ-0060) has not been rerun with the raised limit.
 - The top-level test `smoke` fails on the dual build at every reduced size
   tried, while it passes on the single build. Reducing `NUM_ONUS` or
   `PERIODIC_ENTRIES` alone is enough, and with both at full size it passes,
   as `syn/README.md` describes.
+- The synthesized netlist has not passed a top-level test, because the
+  Verilator build of `make gate-smoke` did not finish on the reduced single
+  top. The gate-level bench leaves out the cover points and the bound
+  property checkers, which probe RTL hierarchy, and takes its two flop cells
+  from behavioral models that `make gate-smoke` first compares with the
+  platform's flops (Synthesis and timing, Gate-level checks).
 - `.ci/run` took 64 minutes on a clean clone on eight cores, which it shared
   with a full-size synthesis and with the measurement runs named above. `make
   test` alone took 255 CPU-minutes (top-level runs 223, unit benches 22, the
