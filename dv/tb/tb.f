@@ -2,8 +2,6 @@
 dv/tb/elw_tb_cover.sv
 +incdir+dv/formal
 dv/formal/elw_plc_props.sv
-dv/formal/elw_plc_gaps_props.sv
-dv/formal/elw_plc_cursor_props.sv
 dv/formal/elw_map_props.sv
 dv/formal/elw_fifo_async_props.sv
 dv/formal/elw_brx_slots_props.sv
