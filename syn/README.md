@@ -289,10 +289,12 @@ Slang refuses the connection otherwise. `RAM_FLOP_MAX_BITS` moves the arrays
 between 1,025 and 4,096 bits onto macros, which takes about 72,000 cells off
 the reduced single top.
 
-The reduced tops stay far above the 40,000 cells that one layout can take
-here, because much of the design does not scale with the package sizes. The
-table gives the reduced single top after `make synth-reduced`, 312,197 cells
-with 43 macros and 52,572 um2, per instance.
+The reduced tops stay far above 40,000 cells, because much of the design
+does not scale with the package sizes. The
+table gives the reduced single top from `syn/elw_synth.tcl`, the synthesis
+script of `make synth-reduced`, run without the timing step, 312,197 cells
+with 43 macros and 52,572 um2, per instance. The reduced dual top has 495,120
+cells with 70 macros and 84,402 um2 (`make synth-reduced`).
 
 | Instance | Cells | Fixed-size part |
 |---|---|---|
@@ -382,7 +384,7 @@ About 30,000 cells route in an hour on this machine, and 60,000 need about
 |---|---|---|---|---|
 | `elw_dba_dual` | full | 46,505 | not finished, see below | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_top_single_reduced` | reduced | 312,197 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
-| `elw_top_dual_reduced` | reduced | not synthesized | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
+| `elw_top_dual_reduced` | reduced | 495,120 | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
 
 The first attempt at `elw_dba_dual`, at a 2 um halo and 40 % utilization,
 stopped after 55 minutes in detailed placement (DPL-0036), which led to the
