@@ -148,7 +148,7 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Core clock, 575 MHz | no negative setup slack | single +116.5 ps, dual +54.0 ps, no failing endpoint | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | single +115.8 ps, dual +93.8 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
-| Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner | `make pnr PNR_RUNS=elw_tod_single` |
+| Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner. `elw_dba` of the dual build at full size did not finish on this revision: globally routed with no overflow, hold slack -147.0 ps at the fast corner while repair ran, no detailed routing | `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_dba_dual` |
 | Gate-level reset | every control output known after reset from X | 14 of 14 outputs known, reduced single netlist in Icarus | `make gate-reset` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 5 of 5 proofs pass: placement to depth 45, where the footprint and order properties are checked on the first record of a build and the second record of the fastest builds, its cover run reaching records, a window record and a second burst, map emitter 26, expected-arrival FIFO 24, receiver slots 16. Collision-freedom is proved only for the first records of one build | `make formal` |

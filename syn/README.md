@@ -377,8 +377,11 @@ fails, as does a run with a missing metric, a missing section, an unparsed
 line or a clock without all four slacks. `make pnr-report` prints the same
 from the files an earlier `make pnr` left.
 
-About 30,000 cells route in an hour on this machine, and 60,000 need about
-18 GB, so only runs up to about 45,000 cells are laid out here.
+A run of about 45,000 cells after synthesis, which grows to about 85,000
+instances with the buffers of clock tree synthesis and repair, takes more
+than two hours on this machine before detailed routing, with little
+memory. The run time, not the
+memory, limits what is laid out here.
 
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
@@ -388,11 +391,15 @@ About 30,000 cells route in an hour on this machine, and 60,000 need about
 
 The first attempt at `elw_dba_dual`, at a 2 um halo and 40 % utilization,
 stopped after 55 minutes in detailed placement (DPL-0036), which led to the
-halo and utilization of the table above. The second attempt passed
-placement and clock tree synthesis and had spent 30 minutes in global routing,
-which was still removing overflow, when these notes were written. Its figures
-after clock tree synthesis, from `syn/pnr_report.tcl` on the placed design
-with estimated parasitics, are below.
+halo and utilization of the table above. The second attempt took 46 minutes
+from the floorplan to the end of placement and 7 minutes for clock tree
+synthesis. Global routing then routed all 68,369 nets with no overflow
+(986,577 um of wire) in 11 minutes, after 20 minutes of pin access. The
+timing repair that follows was still running 45 minutes later, at -147.0 ps
+hold slack at `BC` with 1,601 hold buffers, when these notes were written, so detailed routing, the DRC
+count and the final figures are missing. The largest step so far used
+2.4 GB. The figures after clock tree synthesis, from `syn/pnr_report.tcl` on
+the placed design with estimated parasitics, are below.
 
 | Figure | Value |
 |---|---|
@@ -404,7 +411,6 @@ with estimated parasitics, are below.
 | Hold slack at `BC` | -250.3 ps |
 | Hold slack at `WC`, not judged | -334.0 ps |
 | Setup slack at `BC`, not judged | +452.2 ps |
-| Peak memory so far | 1.4 GB |
 
 The hold misses come from the inputs. The minimum input delay of 87 ps is
 taken from the ideal clock edge, while after clock tree synthesis the flops
@@ -416,7 +422,7 @@ of the `fakeregfile_128x64` macros (339 to 693 ps).
 
 These units of the full-size design have more than 40,000 cells in at least
 one build. The counts are those of `make synth` on this revision. Only
-`elw_dba` of the dual build is laid out here.
+`elw_dba` of the dual build was attempted here.
 
 | Unit | Single | Dual |
 |---|---|---|
