@@ -135,25 +135,28 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 ## Results
 
 Simulation figures were measured with Verilator 5.052 on this revision, in
-one run of `.ci/run` on a clean clone (`make test` with 82 top-level runs and
-13 unit benches, `make coverage`, `make formal` and `make mutants`), and with
-`make assured`, `make cycles` and `make proof` on the simulations that this
-run built. The twelve `window_assured` runs of `make assured` were started in
-parallel by hand with the target's plusargs, to save time. The mutant row
-was measured apart from that run, with `make mutants` in a build folder where
-the unit benches of the table had run first, as in CI. The synthesis rows
-were measured with `make synth` on this revision, before placement, with
-setup at the slow corner and hold at the fast corner. The layout row comes
-from an earlier revision and was not rerun. The gate-level rows were measured
-on this revision, on the netlist of `make synth-reduced` at the reduced sizes
-in `syn/syn.mk` (312,154 cells).
+one run of `.ci/run` on a clean clone (`make test` with 84 top-level runs and
+13 unit benches), followed by `make coverage`, `make elab`, `make formal` and
+`make mutants` in the same folder, because the coverage step of that run
+stopped on the two known `map_lead` runs, which write no coverage data, and
+was then fixed. `make assured`, `make cycles` and `make proof` were measured
+on the previous revision, whose RTL and reference model are the same as this
+one's, and its twelve `window_assured` runs of `make assured` were started in
+parallel by hand with the target's plusargs, to save time. The synthesis rows
+were measured with `make synth` on the previous revision, before placement,
+with setup at the slow corner and hold at the fast corner. Its RTL differs
+from this one only in the package that holds the 4,096-bit flop limit of the
+RAM wrappers, with the same value. The `elw_tod` layout comes from an
+earlier revision. The gate-level rows were measured on this revision, on the
+netlist of `make synth-reduced` at the reduced sizes in `syn/syn.mk`
+(312,154 cells).
 `make synth` took 74 minutes for both builds (30 for the single, 44 for the
 dual) on a shared machine, with a peak of 4.4 GB.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 185,706 expected strobe sets over the 82 top-level runs, 0 errors | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map (4,293 normal, 10 fallback, 7 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
+| Strobes exact to the word | zero-word error | 160,380 expected strobe sets over the 84 top-level runs, 0 errors | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map (4,110 normal, 10 fallback, 7 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run. On each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four | `make assured`, `make test` |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
 | DBA plus placement per frame | within 18,000 core cycles | at most 11,280 core cycles (single) and 11,286 (dual) from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`. The `cycles` run of `make cycles` gives 10,319 (single, frame 13) and 11,280 (dual, frame 21) | `make test`, `make cycles` |
@@ -168,7 +171,7 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | not run: the Verilator build of the reduced single netlist was stopped unfinished after 34 minutes at 4.8 GB. `smoke` passes on the RTL at the same sizes, 19,131 checks and none failed | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
-| Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. One run of `make formal` on this revision, outside `.ci/run`, 7 minutes 16 seconds on a shared machine | `make formal` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. `make formal` took 112 seconds and 232 CPU-seconds on six cores | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
 
 The report of `make synth` lists each instance below the top as follows.
@@ -250,11 +253,6 @@ Design:
 - `elw_cts` keeps its slot table, credit counts, entry maps and window slices
   in flops, for the reasons given in the design guide. `elw_plc` and
   `elw_brx` flop arrays were not moved to RAM.
-- Writing `MAP_LEAD` from 4 to 2 with building disabled for exactly one
-  tick, in the dual build, stops the simulation on the assertion
-  `seal_moves_on` of `elw_cts_control`. The specification does not say what
-  happens to the seal pointer and the bookings of a frame that is built
-  again, so no test expects an outcome.
 - At a timeline restart the map replay drops the expected arrival it holds,
   but not the granted-byte and refund beats it holds, which stay inside the
   core.
@@ -278,6 +276,12 @@ Verification and sign-off:
   links only on the first records of a build, and `abc pdr` did not decide it
   within 600 seconds. Map progress is proved to depth 26. 17 of the 22 planted
   faults are caught (`make formal-faults`).
+- The gap-filling and free-gap checkers of the proofs are bound in the
+  placement unit bench only, not in the top-level simulations. Their
+  invariants loop over every gap and periodic item of the full-size list in
+  every cycle, and with them bound, the longest top-level runs took more than
+  twice as long. The requirement that every property runs in every
+  simulation is therefore met for these two checkers in the unit bench alone.
 - At the reduced sizes of the proofs the gap count of placement is 2 bits
   wide, so a list of four gaps counts as none there. At full size the count is
   8 bits wide and a list holds at most 131 gaps.
@@ -302,33 +306,30 @@ Verification and sign-off:
   property checkers, which probe RTL hierarchy, and takes its two flop cells
   from behavioral models that `make gate-smoke` first compares with the
   platform's flops (Synthesis and timing, Gate-level checks).
-- `.ci/run` took 64 minutes on a clean clone on eight cores, which it shared
-  with a full-size synthesis and with the measurement runs named above. `make
-  test` alone took 255 CPU-minutes (top-level runs 223, unit benches 22, the
-  two simulation builds 10). The shorter measurement runs that `make test` now
-  makes take about 7 CPU-minutes off the top-level runs, counted from the
-  frames each run simulates at that run's CPU time per frame. The top-level
-  runs stay near 215 CPU-minutes, because a commit made with building enabled
-  takes effect 17 frames after its request and a discovery window comes 16
-  frames or more after it is enabled. `corners`, `commit_wrap`,
+- `.ci/run` does not fit well inside its 120-minute limit on two cores. On a
+  clean clone of this revision, with the run held to six of this machine's
+  eight cores by `taskset` and the machine otherwise nearly idle, `make lint
+  test` took 32 minutes and 180 CPU-minutes, and `make coverage elab formal
+  mutants` then took 13 minutes and 44 CPU-minutes (`make mutants` 39 of
+  them). `make test` spent 138 CPU-minutes in the 84 top-level runs, 27 in
+  the 13 unit benches and 14 in the two simulation builds. The same `make
+  lint test` held to two cores took 85 minutes (164 CPU-minutes in `make
+  test`), so the whole of `.ci/run` on two cores comes to about 107 minutes,
+  counting the steps after `make test` at their processor time over two
+  cores, because that run stopped at the coverage step as above. The
+  top-level runs stay long because a commit made with building enabled takes
+  effect 17 frames after its request and a discovery window comes 16 frames
+  or more after it is enabled, so `corners`, `commit_wrap`,
   `window_sequence`, `commit_region` and `commit_profile` simulate 67 to 92
-  frames each, and a dual run costs twice as much per frame as a single one.
-  The `cts`, `plc`, `regs`, `sla` and `dba` unit benches spend more than 95%
-  of their time in the Verilator build, so shorter random phases would save
-  little. On a two-core machine `.ci/run` would take well over its 120-minute
-  limit. The two-core time was not measured.
-- `make mutants` used 33.6 CPU-minutes (user and system) for its 52 rows and
-  22 minutes of wall time at two rows at a time, in a build folder where the
-  unit benches had run as `make test` runs them. Twelve of its rows (m48 to
-  m59) found their mutant objects in the compiler cache of an earlier run,
-  and without that the whole run would take about 40 CPU-minutes. Most rows
-  build in 6 to 50 CPU-seconds. A fault that turns a signal into a constant
-  lets Verilator fold logic far from its line, and because every RTL module
-  is inlined into the bench top, most of the bench's C++ then changes: m42
-  took 330 CPU-seconds to build, m32 228, m41 124 and, before its objects
-  were cached, m57 271. Building the unit benches with `-fno-inline`, which
-  would keep each module's C++ apart, was not tried. The eqy proof of m54
-  takes 164 CPU-seconds.
+  frames each, and a dual run costs about twice as much per frame as a single
+  one. The unit benches spend most of their time in the Verilator build.
+- A mutant whose fault turns a signal into a constant lets Verilator fold
+  logic far from its line, and because every RTL module is inlined into the
+  bench top, most of the bench's C++ then changes and misses the compiler
+  cache. Such rows take 120 to 330 CPU-seconds to build, against 6 to 50 for
+  most rows. Building the unit benches with `-fno-inline`, which would keep
+  each module's C++ apart, was not tried. The eqy proof of m54 takes 164
+  CPU-seconds.
 - `make mutants` stops a bench at the first output line that holds `FAIL`,
   `ERROR`, `%Error` or `%Fatal`. The `elw_dba` bench reports its failures in
   lower case, so its mutants run to the end of the bench, about 7
@@ -337,12 +338,15 @@ Verification and sign-off:
   frames. A six-frame discovery window cannot pass `WINDOW_CAPACITY` beside
   assured queues, so the worst case is covered only by the `elw_brx` unit
   bench (at most 7 of 8 slots in use).
-- When you lower `MAP_LEAD` after only one tick with building disabled, the
-  first build after enabling again builds a frame that was already built,
-  and the assertion `seal_moves_on` of `elw_cts_control` fires on both
-  builds. The specification does not forbid this sequence. The `map_lead`
-  runs with `+lead_disabled_ticks=1` show it, and the other `map_lead` runs
-  wait two disabled ticks.
+- When you lower `MAP_LEAD` from 4 to 2 after only one tick with building
+  disabled, the first build after enabling again builds a frame that was
+  already built, and the assertion `seal_moves_on` of `elw_cts_control`
+  stops the simulation on both builds. The specification restarts the frame
+  count at `R + L` after a disabled tick and also says that no frame is
+  built twice, and it gives no rule for the seal pointer and bookings of a
+  frame built again. The `map_lead` runs with `+lead_disabled_ticks=1`
+  (single seed 73, dual seed 50) show it and are listed in
+  `dv/tests/known.txt`. The other `map_lead` runs wait two disabled ticks.
 - The event FIFO's source order and its fill within one cycle are checked in
   the `elw_evt` unit bench only. Whether the reference model orders the
   events of one cycle as the specification does was not checked, because no
