@@ -313,8 +313,8 @@ Verification and sign-off:
   mutants` then took 13 minutes and 44 CPU-minutes (`make mutants` 39 of
   them). `make test` spent 138 CPU-minutes in the 84 top-level runs, 27 in
   the 13 unit benches and 14 in the two simulation builds. The same `make
-  lint test` held to two cores took 85 minutes (164 CPU-minutes in `make
-  test`), so the whole of `.ci/run` on two cores comes to about 107 minutes,
+  lint test` held to two cores took 83 minutes (164 CPU-minutes in `make
+  test`), so the whole of `.ci/run` on two cores comes to about 105 minutes,
   counting the steps after `make test` at their processor time over two
   cores, because that run stopped at the coverage step as above. The
   top-level runs stay long because a commit made with building enabled takes
