@@ -608,6 +608,7 @@ package elw_model_pkg;
 
     // Reserved bits read as 0, so they are not kept and never count as a table change.
     function void host_write(bit [15:0] address, bit [31:0] data);
+      int channel;
       int index;
       int word;
 
@@ -637,16 +638,23 @@ package elw_model_pkg;
         onu_shadow[index] = data[4:0];
         return;
       end
+
+      // Take the channel from address bit 10, because each channel keeps its full-size window
+      // of 0x400 bytes when the package has fewer periodic entries or ONUs
       if (address >= 16'h3000 && address < 16'h3800) begin
-        index = int'(address - 16'h3000) >> 3;
+        channel = int'(address[10]);
+        index = int'(address[9:3]);
         word = int'(address[2]);
-        periodic_shadow[index/PERIODIC_ENTRIES][index%PERIODIC_ENTRIES][32*word+:32] = data;
-        periodic_shadow[index/PERIODIC_ENTRIES][index%PERIODIC_ENTRIES].reserved = '0;
+        if (index >= int'(PERIODIC_ENTRIES)) return;
+        periodic_shadow[channel][index][32*word+:32] = data;
+        periodic_shadow[channel][index].reserved = '0;
         return;
       end
       if (address >= 16'h3800 && address < 16'h4000) begin
-        index = int'(address - 16'h3800) >> 2;
-        queue_host_update(index / NUM_ONUS, index % NUM_ONUS, data[EQD_W-1:0]);
+        channel = int'(address[10]);
+        index   = int'(address[9:2]);
+        if (index >= int'(NUM_ONUS)) return;
+        queue_host_update(channel, index, data[EQD_W-1:0]);
         return;
       end
 
