@@ -45,7 +45,7 @@ module elw_evt
   `include "elw_assert.svh"
 
   localparam int unsigned ALL_SOURCES = EVENT_SOURCES + NUM_CHANNELS;
-  localparam int unsigned LEVEL_W = $clog2(64 + 1);
+  localparam int unsigned LEVEL_W = $clog2(EVENT_FIFO_DEPTH + 1);
 
   typedef enum logic [1:0] {
     HOST_IDLE,

@@ -4,7 +4,7 @@ module elw_evt_fifo
   import elw_pkg::*;
 #(
     parameter  int unsigned SOURCES = 4,
-    localparam int unsigned DEPTH   = 64,
+    localparam int unsigned DEPTH   = EVENT_FIFO_DEPTH,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input logic clk_i,
@@ -35,7 +35,7 @@ module elw_evt_fifo
   localparam int unsigned COUNT_W = $clog2(SOURCES + 1);
 
   if (SOURCES < 2 || BANKS > DEPTH / 2) begin : g_size_check
-    $error("the event FIFO needs 2 to 32 sources");
+    $error("the event FIFO needs 2 sources or more and two entries in each bank");
   end
 
   typedef struct packed {

@@ -21,6 +21,9 @@ package elw_pkg;
   localparam int unsigned MAX_ROUNDS = 8;
   localparam int unsigned EXPECTED_RECORDS = (MAX_LEAD + 2) * MAX_GRANTS;
 
+  // Buffer depths and slot counts
+  localparam int unsigned EVENT_FIFO_DEPTH = 64;
+
   // Largest array that the synthesis view of the RAM wrappers keeps in flops
   localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
 
