@@ -4,7 +4,7 @@ package elw_brx_pkg;
   import elw_pkg::*;
 
   localparam int unsigned PREFETCH_DEPTH = 4;
-  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOTS = BURST_SLOTS;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned OFFSET_W = 19;
   localparam logic signed [OFFSET_W-1:0] FRAME_WORDS = OFFSET_W'(WORDS_PER_FRAME);

@@ -29,6 +29,11 @@ module elw_brx_slots
 
   `include "elw_assert.svh"
 
+  // Head and tail wrap at the slot count
+  if (SLOTS != 2 ** SLOT_W) begin : g_slots_check
+    $error("the burst slot count must be a power of two");
+  end
+
 slot_t slot_q[SLOTS];
   logic [SLOTS-1:0] slot_valid_q;
   logic [SLOT_W-1:0] head_q;
