@@ -76,8 +76,7 @@ module elw_cts
 
   // Requests in flight are limited to the verdict buffer, so a verdict
   // never waits for room and the store never stalls on the verdict port.
-  localparam int unsigned VERDICT_DEPTH = 16;
-  localparam int unsigned LEVEL_W = $clog2(VERDICT_DEPTH + 1);
+  localparam int unsigned LEVEL_W = $clog2(VERDICT_BUFFER_DEPTH + 1);
   localparam int unsigned SLOT_W = $clog2(FH_QUEUES);
   localparam int unsigned REGION_W = $clog2(FH_REGIONS_PER_QUEUE);
   localparam int unsigned LANE_W = $clog2(BOOKING_HORIZON);
@@ -212,7 +211,7 @@ module elw_cts
   // ---------------------------------------------------------------------------
 
   assign verdict_taken = m_verdict_tvalid_o && m_verdict_tready_i;
-  assign ingest_open = (in_flight_q < LEVEL_W'(VERDICT_DEPTH)) && !hold;
+  assign ingest_open = (in_flight_q < LEVEL_W'(VERDICT_BUFFER_DEPTH)) && !hold;
   assign drained = !request_valid && !convert_busy && !store_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -542,7 +541,7 @@ module elw_cts
 
   elw_fifo_sync #(
       .WIDTH($bits(verdict_rec_t)),
-      .DEPTH(VERDICT_DEPTH)
+      .DEPTH(VERDICT_BUFFER_DEPTH)
   ) u_verdicts (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -561,7 +560,7 @@ module elw_cts
 
   `ELW_ASSERT(verdict_has_room, clk_i, rst_ni, verdict_valid |-> verdict_room)
   `ELW_ASSERT_F(one_desc_reader, clk_i, rst_ni, !(desc_read && blocks_read))
-  `ELW_ASSERT_F(in_flight_bound, clk_i, rst_ni, in_flight_q <= LEVEL_W'(VERDICT_DEPTH))
+  `ELW_ASSERT_F(in_flight_bound, clk_i, rst_ni, in_flight_q <= LEVEL_W'(VERDICT_BUFFER_DEPTH))
   `ELW_ASSERT_F(buffer_within_flight, clk_i, rst_ni, verdict_level <= in_flight_q)
   `ELW_ASSERT_STREAM(verdict_held, clk_i, rst_ni, m_verdict_tvalid_o, m_verdict_tready_i,
                      m_verdict_tdata_o)
