@@ -93,6 +93,10 @@ module elw_top
   localparam int unsigned EVENT_MAP = 6 + NUM_CHANNELS;
   localparam int unsigned EVENT_RNG = 6 + 2 * NUM_CHANNELS;
 
+  if (CROSSING_FIFO_DEPTH != 2 ** $clog2(CROSSING_FIFO_DEPTH)) begin : g_crossing_check
+    $error("the clock-crossing FIFO depth must be a power of two");
+  end
+
   // ---------------------------------------------------------------------------
   // Resets
   // ---------------------------------------------------------------------------
@@ -665,7 +669,7 @@ module elw_top
     // Expected arrivals, core to word
     elw_fifo_async #(
         .WIDTH     ($bits(expect_rec_t)),
-        .DEPTH_LOG2(4)
+        .DEPTH_LOG2($clog2(CROSSING_FIFO_DEPTH))
     ) u_expect_fifo (
         .wr_clk_i  (clk_core_i),
         .wr_rst_ni (rst_core_n),
@@ -682,7 +686,7 @@ module elw_top
     // Receiver results, word to core
     elw_fifo_async #(
         .WIDTH     ($bits(rx_event_t)),
-        .DEPTH_LOG2(4)
+        .DEPTH_LOG2($clog2(CROSSING_FIFO_DEPTH))
     ) u_rx_fifo (
         .wr_clk_i  (clk_word_i),
         .wr_rst_ni (rst_word_n),
