@@ -26,6 +26,7 @@ package elw_pkg;
   localparam int unsigned BURST_SLOTS = 8;
   localparam int unsigned VERDICT_BUFFER_DEPTH = 16;
   localparam int unsigned CROSSING_FIFO_DEPTH = 16;
+  localparam int unsigned RANGING_EVENT_DEPTH = 16;
 
   // Largest array that the synthesis view of the RAM wrappers keeps in flops
   localparam int unsigned RAM_FLOP_MAX_BITS = 4096;

@@ -33,7 +33,7 @@ module elw_rng_events
 
   `include "elw_assert.svh"
 
-  localparam int unsigned DEPTH = 16;
+  localparam int unsigned DEPTH = RANGING_EVENT_DEPTH;
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
 
   logic result_valid;
