@@ -15,7 +15,7 @@ module elw_cts_windows
     input logic         [NUM_CHANNELS-1:0] window_plan_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the bounds of the slices matter here, and the frame is stamped by
-    // its low nine bits
+    // its low bits
     input window_plan_t                    window_plan_i      [NUM_CHANNELS],
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -28,9 +28,8 @@ module elw_cts_windows
 
   `include "elw_assert.svh"
 
-  // Plans reach at most 29 frames ahead, so 32 entries indexed by the low
-  // frame bits hold every plan from the receiver frame on.
-  localparam int unsigned ENTRIES = 32;
+  // Entries indexed by the low frame bits hold every plan from the receiver frame on
+  localparam int unsigned ENTRIES = PLAN_ENTRIES;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned STAMP_W = 4;
   localparam int unsigned FRAME_TAG_W = INDEX_W + STAMP_W;

@@ -20,6 +20,7 @@ package elw_pkg;
   localparam int unsigned MAX_LEAD = 8;
   localparam int unsigned MAX_ROUNDS = 8;
   localparam int unsigned EXPECTED_RECORDS = (MAX_LEAD + 2) * MAX_GRANTS;
+  localparam int unsigned MAX_WINDOW_FRAMES = 6;
 
   // Buffer depths and slot counts
   localparam int unsigned EVENT_FIFO_DEPTH = 64;
@@ -27,6 +28,12 @@ package elw_pkg;
   localparam int unsigned VERDICT_BUFFER_DEPTH = 16;
   localparam int unsigned CROSSING_FIFO_DEPTH = 16;
   localparam int unsigned RANGING_EVENT_DEPTH = 16;
+
+  // Window plans reach from the receiver frame through the map lead, the
+  // booking horizon and the frames of the longest window. The window tables
+  // hold the frames from the one just passed to the end of that reach.
+  localparam int unsigned PLAN_REACH = MAX_LEAD + BOOKING_HORIZON + MAX_WINDOW_FRAMES;
+  localparam int unsigned PLAN_ENTRIES = 2 ** $clog2(PLAN_REACH + 2);
 
   // Largest array that the synthesis view of the RAM wrappers keeps in flops
   localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
@@ -73,7 +80,7 @@ package elw_pkg;
   localparam int unsigned WINDOW_LEN_W = 19;
   localparam int unsigned EVENT_DATA_W = 20;
   localparam int unsigned RANGING_QUEUE_DEPTH = 16;
-  localparam int unsigned MAX_WINDOW_WORDS = 6 * WORDS_PER_FRAME;
+  localparam int unsigned MAX_WINDOW_WORDS = MAX_WINDOW_FRAMES * WORDS_PER_FRAME;
 
   // Time base constants
   localparam logic [NS_W-1:0] NS_PER_SECOND = 30'd1_000_000_000;

@@ -56,7 +56,7 @@ module elw_rng_window
 
   `include "elw_assert.svh"
 
-  localparam int unsigned ENTRIES = 32;
+  localparam int unsigned ENTRIES = PLAN_ENTRIES;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned PLAN_SETTLE = 3;
   localparam int unsigned SETTLE_W = $clog2(PLAN_SETTLE + 1);
@@ -525,5 +525,8 @@ module elw_rng_window
   `ELW_ASSERT(slices_in_frame, clk_i, rst_ni, write |-> (slice_end <= word_t'(WORDS_PER_FRAME)))
   `ELW_ASSERT(window_in_bound, clk_i, rst_ni,
               write |-> (window_end_q <= SPAN_W'(MAX_WINDOW_WORDS + WORDS_PER_FRAME)))
+  // A write must not reach the entry of the build's previous frame
+  `ELW_ASSERT(write_within_table, clk_i, rst_ni,
+              write |-> ((write_frame_q - frame_q + 1'b1) < frame_t'(ENTRIES)))
 
 endmodule
