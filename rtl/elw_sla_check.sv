@@ -41,9 +41,11 @@ module elw_sla_check
 
   localparam int unsigned PHASES = 8;
   localparam int unsigned MAX_ADVANCE = 7;
-  localparam int unsigned COUNT_W = QUEUE_W + 1;
-  localparam int unsigned PHASE_SUM_W = RATE_INT_W + QUEUE_W;
-  localparam int unsigned FIXED_SUM_W = RATE_INT_W + QUEUE_W;
+  // Counts and sums run over every service entry, and a count also meets the record room
+  localparam int unsigned COUNT_LIMIT = (NUM_QUEUES > MAX_GRANTS) ? NUM_QUEUES : MAX_GRANTS;
+  localparam int unsigned COUNT_W = $clog2(COUNT_LIMIT + 1);
+  localparam int unsigned PHASE_SUM_W = RATE_INT_W + $clog2(NUM_QUEUES);
+  localparam int unsigned FIXED_SUM_W = RATE_INT_W + $clog2(NUM_QUEUES);
   localparam int unsigned PRODUCT_W = PHASE_SUM_W + 8;
   localparam int unsigned MULTIPLE_W = RATE_W + 4;
   localparam int unsigned REACH_W = WINDOW_LEN_W + 1;
