@@ -28,6 +28,7 @@ package elw_pkg;
   localparam int unsigned VERDICT_BUFFER_DEPTH = 16;
   localparam int unsigned CROSSING_FIFO_DEPTH = 16;
   localparam int unsigned RANGING_EVENT_DEPTH = 16;
+  localparam int unsigned RESERVE_FIFO_DEPTH = 8;
 
   // Window plans reach from the receiver frame through the map lead, the
   // booking horizon and the frames of the longest window. The window tables

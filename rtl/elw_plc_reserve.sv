@@ -87,7 +87,7 @@ module elw_plc_reserve
 
   `include "elw_assert.svh"
 
-  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned FIFO_DEPTH = RESERVE_FIFO_DEPTH;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SCAN_W = ENTRY_W + 1;
   localparam int unsigned INFLIGHT_W = 3;
