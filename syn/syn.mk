@@ -42,9 +42,12 @@ CHECK_DIR = $(SYN_DIR)/check
 # Block sizes of the reduced builds, as low as the RTL and the top-level
 # testbench allow. The expected-arrival table keeps two banks of 512, its
 # smallest legal size, ENTRY_W follows PERIODIC_ENTRIES, and arrays over
-# 1,024 bits go on macros.
+# 1,024 bits go on macros. The Reduced builds section of syn/README.md gives
+# the limit of every other size.
 REDUCED_SIZES ?= NUM_QUEUES=16 NUM_ONUS=8 MAX_GRANTS=16 PERIODIC_ENTRIES=4 ENTRY_W=2 \
-	MAP_RECORDS=16 FH_QUEUES=2 BOOKING_HORIZON=4 EXPECTED_RECORDS=1024 RAM_FLOP_MAX_BITS=1024
+	MAP_RECORDS=16 FH_QUEUES=2 BOOKING_HORIZON=4 EXPECTED_RECORDS=1024 RAM_FLOP_MAX_BITS=1024 \
+	MAX_LEAD=4 FH_REGIONS_PER_QUEUE=2 RANGING_QUEUE_DEPTH=2 EVENT_FIFO_DEPTH=32 BURST_SLOTS=2 \
+	VERDICT_BUFFER_DEPTH=1 CROSSING_FIFO_DEPTH=2 RANGING_EVENT_DEPTH=2 RESERVE_FIFO_DEPTH=2
 REDUCED_DIR = $(SYN_DIR)/reduced
 GATE_DIR = $(SYN_DIR)/gate
 

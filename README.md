@@ -289,12 +289,14 @@ Verification and sign-off:
   copy of `rtl/elw_pkg.sv` with smaller values into the build folder, because
   the block sizes are package constants and not parameters.
 - No layout of the whole top has been run, and none fits on this machine.
-  At the reduced sizes of `syn/syn.mk` the single top is 312,197 cells,
-  because the event FIFO, the window tables, the burst slots, the rate
-  conversion, the clock-crossing FIFOs and `elw_tod` do not scale with the
-  package sizes and add up to about 117,600 cells. Reaching 40,000 cells
-  needs RTL changes. `syn/README.md` lists the full-size units that do not
-  fit. The layout of `elw_evt` that stopped at the flow's maximum buffer
+  At the reduced sizes of `syn/syn.mk` the single top is 244,939 cells. The
+  buffer depths and slot counts follow package constants that the reduced
+  build lowers, but the deadline conversion, the steering of the event FIFO,
+  the commit checks, placement, the allocator and `elw_tod` work on the
+  widths of the record and time formats and do not scale. Reaching 40,000
+  cells needs changes to those formats. `syn/README.md` lists what remains
+  per instance and the full-size units that do not fit. The layout of
+  `elw_evt` that stopped at the flow's maximum buffer
   count (RSZ-0060) has not been rerun with the raised limit.
 - The top-level test `smoke` fails on the dual build at every reduced size
   tried, while it passes on the single build. Reducing `NUM_ONUS` or

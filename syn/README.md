@@ -278,9 +278,18 @@ as the RTL allows and the top-level test `smoke` needs.
 | `PERIODIC_ENTRIES` | 128 | 4 | the 4 periodic entries of `smoke` |
 | `ENTRY_W` | 7 | 2 | the bits of an index below `PERIODIC_ENTRIES` |
 | `FH_QUEUES` | 64 | 2 | |
+| `FH_REGIONS_PER_QUEUE` | 4 | 2 | the region index of `elw_cts`, which needs one bit |
 | `BOOKING_HORIZON` | 16 | 4 | |
+| `MAX_LEAD` | 8 | 4 | the map lead of 4 that `smoke` runs at |
 | `EXPECTED_RECORDS` | 5,120 | 1,024 | two banks of 512 in the expected-arrival table of `elw_brx` |
 | `RAM_FLOP_MAX_BITS` | 4,096 | 1,024 | |
+| `EVENT_FIFO_DEPTH` | 64 | 32 | two rows in each of the 16 banks of `elw_evt_fifo`, one bank for each of up to 16 event sources |
+| `RANGING_QUEUE_DEPTH` | 16 | 2 | the request index of `elw_rng_requests`, which needs one bit |
+| `RANGING_EVENT_DEPTH` | 16 | 2 | a receiver result in the cycle after another event, since the ready of `elw_fifo_sync` does not count a pop of the same cycle |
+| `BURST_SLOTS` | 8 | 2 | the head and tail of `elw_brx_slots`, which need one bit and a power of two |
+| `VERDICT_BUFFER_DEPTH` | 16 | 1 | one cooperative request in flight |
+| `CROSSING_FIFO_DEPTH` | 16 | 2 | the pointers of `elw_fifo_async`, which need one address bit and a power of two |
+| `RESERVE_FIFO_DEPTH` | 8 | 2 | not tried lower. The reserved-list scan of `elw_plc_reserve` then keeps at most two reads in flight |
 
 `ENTRY_W` has to follow `PERIODIC_ENTRIES`. `elw_top` sizes the periodic use
 count of each channel from `ENTRY_W` and `elw_sla` from
@@ -289,34 +298,64 @@ Slang refuses the connection otherwise. `RAM_FLOP_MAX_BITS` moves the arrays
 between 1,025 and 4,096 bits onto macros, which takes about 72,000 cells off
 the reduced single top.
 
-The reduced tops stay far above 40,000 cells, because much of the design
-does not scale with the package sizes. The
-table gives the reduced single top from `syn/elw_synth.tcl`, the synthesis
-script of `make synth-reduced`, run without the timing step, 312,197 cells
-with 43 macros and 52,572 um2, per instance. The reduced dual top has 495,120
-cells with 70 macros and 84,402 um2 (`make synth-reduced`).
+The interface specification fixes the full values of `MAX_LEAD` (the range of
+`MAP_LEAD`), `RANGING_QUEUE_DEPTH` (16 requests per channel) and
+`EVENT_FIFO_DEPTH` (the 64-entry event FIFO). The package keeps them, and only
+the reduced build lowers them. A reduced netlist therefore refuses a map lead
+above 4, and its ranging queue and event FIFO fill earlier than the
+specification says. The other new constants are design choices that the
+design guide explains at full size. At their reduced values the cooperative
+path takes one request at a time, the clock crossings pass fewer records
+per cycle and the reserved-list scan of placement keeps fewer reads in
+flight, which `smoke` does not notice.
 
-| Instance | Cells | Fixed-size part |
-|---|---|---|
-| `u_cts` | 84,399 | rate conversion 30,773, window table 12,695, verdict FIFO 4,789 |
-| `u_plc` | 43,901 | |
-| `u_evt` | 33,648 | event FIFO 26,306 |
-| `u_rng` | 31,103 | window planner 9,210 |
-| `u_brx` | 28,363 | burst slots 14,818 |
-| `u_sla` | 22,554 | |
-| `u_dba` | 21,997 | |
-| `u_map` | 11,030 | |
-| `u_regs` | 8,490 | |
-| `u_tod` | 7,873 | all |
-| `u_rpt` | 7,606 | |
-| `u_expect_fifo` | 6,974 | all |
-| `u_rx_fifo` | 4,211 | all |
+Two sizes follow the others and are not in `REDUCED_SIZES`. The window tables
+of `elw_cts_windows` and `elw_rng_window` hold `PLAN_ENTRIES` frames, which is
+`PLAN_REACH` + 2 rounded up to a power of two. `PLAN_REACH` is `MAX_LEAD` +
+`BOOKING_HORIZON` + `MAX_WINDOW_FRAMES`, the frames from the receiver frame to
+the last frame a window plan can touch, so the tables have 32 entries at full
+size and 16 reduced. The assertions `plan_ahead` of `elw_cts_windows` and
+`write_within_table` of `elw_rng_window` fail when a plan would land on the
+entry of a frame still in use. The service counts and rate sums of the commit
+checks in `elw_sla_check` take their widths from `NUM_QUEUES` and `MAX_GRANTS`,
+11 and 26 bits at full size and 5 and 20 bits reduced.
 
-The fixed-size parts are set by constants inside the units (the 64 entries
-and 10 sources of the event FIFO, the 32 windows of `elw_cts_windows` and
-`elw_rng_window`, the 8 burst slots, the multipliers and dividers of the rate
-conversion, the depths of the clock-crossing FIFOs) and add up to 117,600
-cells. The whole top cannot come near 40,000 cells without changing the RTL.
+The reduced tops still stay far above 40,000 cells, because most of the
+logic does not scale with the package sizes. The table compares two runs of
+`make synth-reduced` on the single build, per instance. The first ran on the
+revision before `MAX_LEAD`, `FH_REGIONS_PER_QUEUE` and the buffer constants
+were reduced, with the other sizes as above. The second ran with every size
+above. The single top drops from 312,154 to 244,939 cells, with 41 macros in
+place of 43 and 42,717 um2 in place of 52,572 um2.
+
+| Instance | Cells before | Cells after | Largest parts left |
+|---|---|---|---|
+| `u_cts` | 84,395 | 63,245 | deadline conversion `u_convert` 30,773, booking store 12,474 |
+| `u_plc` | 43,901 | 40,507 | reserved list 6,251, merge 5,089, periodic table 4,686, cursor 3,714 |
+| `u_evt` | 33,645 | 24,041 | event FIFO 16,696 |
+| `u_rng` | 31,100 | 21,985 | window planner 9,125, EqD updates 4,610 |
+| `u_dba` | 21,994 | 21,921 | allocator pass 8,629, sweep 4,665 |
+| `u_sla` | 22,546 | 19,376 | commit checks 11,761 |
+| `u_brx` | 28,347 | 17,450 | expected-arrival table 5,875, burst slots 3,940, arming 3,267 |
+| `u_map` | 11,026 | 11,026 | emitter 5,097, replay 3,106 |
+| `u_regs` | 8,490 | 8,498 | all |
+| `u_tod` | 7,873 | 7,876 | all |
+| `u_rpt` | 7,604 | 7,558 | all |
+| `u_expect_fifo` | 6,974 | 868 | |
+| `u_rx_fifo` | 4,211 | 540 | |
+
+What remains is logic whose width comes from the record and time formats of
+the interface specification, not from a count. The deadline conversion of
+`elw_cts` multiplies and divides 33-bit time values in a 24-stage pipeline.
+The event FIFO writes each of its 16 banks from any of the 10 event sources
+in one cycle, so at 32 entries its steering still costs more than its rows.
+The commit checks of `elw_sla_check` add 16-bit rates over eight phases.
+Placement, the allocator, the window planner and the map emitter work on word
+positions, lengths and 24-bit demands. `elw_tod` keeps 48-bit seconds, 30-bit
+nanoseconds and a 32-bit fraction, the register block decodes the whole
+register map and the report unit keeps six 32-bit counters. None of these
+shrinks without a change to the formats, so the whole top cannot come near
+40,000 cells by package sizes alone.
 
 `make reduced-test TEST=smoke BUILD=single` builds the top-level testbench on
 the RTL at the reduced sizes and runs one test. The testbench reads the sizes
@@ -386,7 +425,7 @@ memory, limits what is laid out here.
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
 | `elw_dba_dual` | full | 46,505 | not finished, see below | `make pnr PNR_RUNS=elw_dba_dual` |
-| `elw_top_single_reduced` | reduced | 312,197 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
+| `elw_top_single_reduced` | reduced | 244,939 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
 | `elw_top_dual_reduced` | reduced | 495,120 | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
 
 The first attempt at `elw_dba_dual`, at a 2 um halo and 40 % utilization,
