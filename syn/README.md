@@ -326,7 +326,11 @@ logic does not scale with the package sizes. The table compares two runs of
 revision before `MAX_LEAD`, `FH_REGIONS_PER_QUEUE` and the buffer constants
 were reduced, with the other sizes as above. The second ran with every size
 above. The single top drops from 312,154 to 244,939 cells, with 41 macros in
-place of 43 and 42,717 um2 in place of 52,572 um2.
+place of 43 and 42,717 um2 in place of 52,572 um2. The dual top drops from
+495,120 to 375,528 cells, with 66 macros in place of 70 and 66,914 um2 in
+place of 84,402 um2. Setup timing is met in all four runs, and the worst
+hold slack of the core clock is -2.0 ps in all four, from flops that drive
+macro pins directly.
 
 | Instance | Cells before | Cells after | Largest parts left |
 |---|---|---|---|
@@ -374,10 +378,11 @@ full value shows two causes.
 | `PERIODIC_ENTRIES` with `ENTRY_W` | From frame 7 the maps of both channels grant other queues than the model, and in frame 8 channel 1 gets a fixed grant of queue 2 at word 8,000 where the model expects a grant of queue 10. |
 
 `NUM_QUEUES`, `MAX_GRANTS` with `MAP_RECORDS`, `FH_QUEUES`, `BOOKING_HORIZON`
-and `EXPECTED_RECORDS` at full size leave the result as it is. With
-`NUM_ONUS` at 256 and `PERIODIC_ENTRIES` at 128 (`ENTRY_W` 7) and the other
-constants reduced, `smoke` passes on the dual build with 19,322 checks and
-none failed. Whether the RTL or the testbench depends on the full sizes has
+and `EXPECTED_RECORDS` at full size leave the result as it is. So do
+`MAX_LEAD`, `FH_REGIONS_PER_QUEUE` and the buffer depths and slot counts, at
+full size or reduced. With `NUM_ONUS` at 256 and `PERIODIC_ENTRIES` at 128
+(`ENTRY_W` 7) and every other constant reduced, `smoke` passes on the dual
+build with 19,322 checks and none failed. Whether the RTL or the testbench depends on the full sizes has
 not been found, so `REDUCED_SIZES` keeps the smaller values, which the single
 netlist of the gate-level checks is built from.
 
@@ -426,7 +431,7 @@ memory, limits what is laid out here.
 |---|---|---|---|---|
 | `elw_dba_dual` | full | 46,505 | not finished, see below | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_top_single_reduced` | reduced | 244,939 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
-| `elw_top_dual_reduced` | reduced | 495,120 | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
+| `elw_top_dual_reduced` | reduced | 375,528 | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
 
 The first attempt at `elw_dba_dual`, at a 2 um halo and 40 % utilization,
 stopped after 55 minutes in detailed placement (DPL-0036), which led to the
