@@ -34,7 +34,7 @@ module elw_brx_slots
     $error("the burst slot count must be a power of two");
   end
 
-slot_t slot_q[SLOTS];
+  slot_t slot_q[SLOTS];
   logic [SLOTS-1:0] slot_valid_q;
   logic [SLOT_W-1:0] head_q;
   logic [SLOT_W-1:0] tail_q;
