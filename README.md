@@ -298,10 +298,6 @@ Verification and sign-off:
   per instance and the full-size units that do not fit. The layout of
   `elw_evt` that stopped at the flow's maximum buffer
   count (RSZ-0060) has not been rerun with the raised limit.
-- The top-level test `smoke` fails on the dual build at every reduced size
-  tried, while it passes on the single build. Reducing `NUM_ONUS` or
-  `PERIODIC_ENTRIES` alone is enough, and with both at full size it passes,
-  as `syn/README.md` describes.
 - The synthesized netlist has not passed a top-level test, because the
   Verilator build of `make gate-smoke` did not finish on the reduced single
   top. The gate-level bench leaves out the cover points and the bound

@@ -367,24 +367,13 @@ from the same package. With the arguments of `dv/tests/tests.txt` and
 `SEED=1`, `smoke` passes on the single build with 19,131 checks and none
 failed. `RAM_FLOP_MAX_BITS` plays no part in simulation.
 
-On the dual build `smoke` fails with `SEED=2` at these sizes (19,162 checks
-passed, 310 failed) and at the former ones (64 queues, 16 ONUs, 32 grants, 16
-periodic entries, 280 failed). Setting one constant at a time back to its
-full value shows two causes.
-
-| Constant below full size | First differences from the reference model |
-|---|---|
-| `NUM_ONUS` | The channel 1 map of frame 6 carries EqD records of ONUs 1, 3 and 5 that the model does not expect, and the receiver strobes of channel 1 in frame 6 are missing. With only this cause, 35 checks fail. |
-| `PERIODIC_ENTRIES` with `ENTRY_W` | From frame 7 the maps of both channels grant other queues than the model, and in frame 8 channel 1 gets a fixed grant of queue 2 at word 8,000 where the model expects a grant of queue 10. |
-
-`NUM_QUEUES`, `MAX_GRANTS` with `MAP_RECORDS`, `FH_QUEUES`, `BOOKING_HORIZON`
-and `EXPECTED_RECORDS` at full size leave the result as it is. So do
-`MAX_LEAD`, `FH_REGIONS_PER_QUEUE` and the buffer depths and slot counts, at
-full size or reduced. With `NUM_ONUS` at 256 and `PERIODIC_ENTRIES` at 128
-(`ENTRY_W` 7) and every other constant reduced, `smoke` passes on the dual
-build with 19,322 checks and none failed. Whether the RTL or the testbench depends on the full sizes has
-not been found, so `REDUCED_SIZES` keeps the smaller values, which the single
-netlist of the gate-level checks is built from.
+`smoke` also passes on the dual build at these sizes, with the arguments of
+its line and `SEED=2`, 19,330 checks and none failed. It used to fail there
+because the reference model took the channel of a periodic or EqD table
+write from the entry index divided by the package size, which matches the
+address map of the interface specification only at full size. Each channel
+keeps its full-size window of the table at every size, and the model now
+takes the channel from the address.
 
 ## Layout
 
