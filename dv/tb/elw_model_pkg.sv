@@ -201,6 +201,7 @@ package elw_model_pkg;
     int unsigned next_frame_q;
     int unsigned rx_frame_q;
     int unsigned built_frame_q;
+    bit built_since_restart;
 
     // Shadow and active tables
     service_entry_t service_shadow[NUM_QUEUES];
@@ -442,6 +443,7 @@ package elw_model_pkg;
       next_frame_q = 0;
       rx_frame_q = 0;
       built_frame_q = 0;
+      built_since_restart = 0;
 
       // Clear tables
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -1018,20 +1020,28 @@ package elw_model_pkg;
       // Pick the frame to build. The model sees CONTROL only at ticks, so clearing and setting
       // enable between two ticks keeps the count.
       first = !enabled_q || restart_pending;
-      commit_tick(first ? rx_frame + int'(active_config.map_lead) : next_frame_q, 1, first);
+      frame = first ? first_frame(rx_frame) : next_frame_q;
+      commit_tick(frame, 1, first);
       if (first) begin
-        frame = rx_frame + int'(active_config.map_lead);
         requeue_planned();
         forget_windows();
-      end else begin
-        frame = next_frame_q;
       end
       enabled_q = 1;
       restart_pending = 0;
 
       build(frame, rx_frame);
-      next_frame_q  = frame + 1;
+      next_frame_q = frame + 1;
       built_frame_q = frame;
+      built_since_restart = 1;
+    endfunction
+
+    // Start at R + L, or after the last frame built when that is at or after R + L, so that a
+    // lowered lead never builds a frame twice. Frames compare in serial arithmetic.
+    function int unsigned first_frame(int unsigned rx_frame);
+      int unsigned lead_frame;
+      lead_frame = rx_frame + int'(active_config.map_lead);
+      if (built_since_restart && int'(built_frame_q - lead_frame) >= 0) return built_frame_q + 1;
+      return lead_frame;
     endfunction
 
     function int unsigned last_built_frame();
@@ -1052,6 +1062,7 @@ package elw_model_pkg;
       clear_timeline();
       clear_receiver();
       restart_pending = 1;
+      built_since_restart = 0;
       snapshot_valid = 0;
       tick_frame_q = 0;
       note_event(EVT_TIMELINE_RESTART, 0);

@@ -1,31 +1,193 @@
 // Map lead test
 
-// Maps bit-exact and built once each, in order, at every map lead from 2 to 8, each set after
-// two ticks with building disabled, or as many as +lead_disabled_ticks asks for
-task automatic test_map_lead();
+// One period of building at one lead, and the maps since the last timeline restart
+typedef struct {
+  bit built;
+  int unsigned last;
+  int unsigned first;
+  int unsigned first_rx;
+  int unsigned builds;
+  int unsigned maps;
   int unsigned headers_before[TB_CHANNELS];
+  int unsigned headers_since_restart[TB_CHANNELS];
+} lead_run_t;
+
+function automatic void lead_run_start(ref lead_run_t run);
+  run.built  = 0;
+  run.builds = 0;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    run.headers_before[c] = env.sinks[c].normal_headers.size();
+    run.headers_since_restart[c] = run.headers_before[c];
+  end
+endfunction
+
+// Read NEXT_FRAME and compare it with the model
+task automatic check_next_frame(string when);
+  bit [31:0] data;
+  reg_read(REG_NEXT_FRAME, data);
+  check(data == model.next_frame(), $sformatf(
+        "map_lead: NEXT_FRAME %0d %s, model %0d", data, when, model.next_frame()));
+endtask
+
+// Enable building and check the first build against the frame schedule, then every tick's
+// NEXT_FRAME. The first build is R + L unless the last frame built since the restart is at or
+// after it, and then it is the frame after that one.
+task automatic lead_enable(ref lead_run_t run, input int unsigned lead,
+                           input int unsigned active_ticks, input int unsigned disabled_ticks);
+  int unsigned lead_frame;
+  int unsigned expected;
+  int skipped;
+
+  for (int c = 0; c < NUM_CHANNELS; c++) run.headers_before[c] = env.sinks[c].normal_headers.size();
+  set_enable(1);
+  wait_ticks(1);
+  run.first_rx = current_frame;
+  lead_frame = current_frame + lead;
+  expected = lead_frame;
+  if (run.built && int'(run.last - lead_frame) >= 0) expected = run.last + 1;
+  run.first = model.last_built_frame();
+  skipped   = run.built ? int'(run.first - run.last) - 1 : 0;
+  info($sformatf(
+       "map_lead: lead %0d after %0d disabled ticks builds frame %0d at R + %0d, %0d frames skipped",
+       lead,
+       disabled_ticks,
+       run.first,
+       run.first - run.first_rx,
+       skipped
+       ));
+  check(run.first == expected, $sformatf(
+        "map_lead: first build at lead %0d is frame %0d, the frame schedule gives %0d",
+        lead,
+        run.first,
+        expected
+        ));
+  check_next_frame("after the first build");
+
+  for (int t = 1; t < active_ticks; t++) begin
+    wait_ticks(1);
+    check_next_frame($sformatf("after build %0d at lead %0d", t + 1, lead));
+  end
+  run.builds = active_ticks;
+  run.maps += active_ticks;
+endtask
+
+// Check that the maps of the last period are for the frames the model built, once each
+task automatic check_lead_maps(ref lead_run_t run);
+  longint unsigned headers[$];
+  int unsigned first_index;
+  bit ok;
+
+  check(model.last_built_frame() == run.first + run.builds - 1, $sformatf(
+        "map_lead: model built frames %0d to %0d", run.first, model.last_built_frame()));
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    headers = env.sinks[c].normal_headers;
+    first_index = run.headers_before[c];
+    ok = headers.size() == first_index + run.builds;
+    for (int i = 0; ok && i < run.builds; i++) ok = headers[first_index+i] == run.first + i;
+    check(ok, $sformatf(
+          "map_lead: channel %0d maps are for frames %0d to %0d, %0d maps seen",
+          c,
+          run.first,
+          run.first + run.builds - 1,
+          headers.size() - first_index
+          ));
+
+    // Check that no frame repeats since the restart
+    ok = 1;
+    for (int i = run.headers_since_restart[c] + 1; i < headers.size(); i++) begin
+      if (int'(headers[i] - headers[i-1]) <= 0) ok = 0;
+    end
+    check(ok, $sformatf("map_lead: channel %0d map frames rise since the restart", c));
+  end
+  run.built = 1;
+  run.last  = run.first + run.builds - 1;
+endtask
+
+// Disable building, check the maps of the last period, and keep building disabled
+task automatic lead_disable(ref lead_run_t run, input int unsigned disabled_ticks);
+  set_enable(0);
+  wait_ticks(1);
+  check_lead_maps(run);
+  if (disabled_ticks > 1) wait_ticks(disabled_ticks - 1);
+  check_next_frame("with building disabled");
+endtask
+
+// Change the lead with building disabled, then build at it
+task automatic lead_step(ref lead_run_t run, input int unsigned lead,
+                         input int unsigned disabled_ticks, input int unsigned active_ticks = 4);
+  lead_disable(run, disabled_ticks);
+  reg_write(REG_MAP_LEAD, 32'(lead));
+  u_host.read_expect(REG_MAP_LEAD, 32'(lead), 32'hF);
+  lead_enable(run, lead, active_ticks, disabled_ticks);
+endtask
+
+// Check the lead in effect, the distance of the first build from R
+function automatic void check_lead_effect(lead_run_t run, int unsigned expected);
+  check(run.first - run.first_rx == expected, $sformatf(
+        "map_lead: frame %0d built at R + %0d, R + %0d expected",
+        run.first,
+        run.first - run.first_rx,
+        expected
+        ));
+endfunction
+
+// Maps bit-exact and built once each, in order, with the first build of each lead as the frame
+// schedule gives it. The default sweeps the lead from 2 to 8, each set after two ticks with
+// building disabled or as many as +lead_disabled_ticks asks for. +lead_lower lowers and raises
+// the lead by steps with one to three disabled ticks, and +lead_restart restarts the timeline
+// while a lowered lead keeps the old one.
+task automatic test_map_lead();
+  lead_run_t run;
   int unsigned disabled_ticks;
+  int unsigned steps[10][3];
 
   if (!$value$plusargs("lead_disabled_ticks=%d", disabled_ticks)) disabled_ticks = 2;
   setup_basic();
-  start_building();
-  wait_ticks(env.tables.map_lead + 2);
+  commit();
+  lead_run_start(run);
+  run.maps = 0;
+  info("map_lead: building enabled at lead 4");
+  lead_enable(run, 4, env.tables.map_lead + 2, 0);
 
-  for (int unsigned lead = MIN_LEAD; lead <= MAX_LEAD; lead++) begin
-    info($sformatf("map_lead: lead %0d", lead));
-    set_enable(0);
-    wait_ticks(disabled_ticks);
-    reg_write(REG_MAP_LEAD, 32'(lead));
-    for (int c = 0; c < NUM_CHANNELS; c++) headers_before[c] = env.sinks[c].normal_headers.size();
+  if ($test$plusargs("lead_lower")) begin
+    // Step as lead, disabled ticks, and the lead in effect that the frame schedule gives
+    steps = '{
+        '{8, 2, 8},
+        '{6, 2, 6},
+        '{4, 3, 4},
+        '{2, 1, 3},
+        '{2, 1, 2},
+        '{8, 1, 8},
+        '{2, 1, 7},
+        '{5, 2, 5},
+        '{3, 1, 4},
+        '{3, 1, 3}
+    };
+    foreach (steps[s]) begin
+      lead_step(run, steps[s][0], steps[s][1]);
+      check_lead_effect(run, steps[s][2]);
+    end
+  end else if ($test$plusargs("lead_restart")) begin
+    lead_step(run, 2, 1);
+    check_lead_effect(run, 3);
 
-    // Let the first maps of this lead commit before the next change
-    set_enable(1);
-    wait_ticks(4);
-    u_host.read_expect(REG_MAP_LEAD, 32'(lead), 32'hF);
-    for (int c = 0; c < NUM_CHANNELS; c++) check_frame_sequence(c, headers_before[c]);
+    // Restart the timeline with building disabled, so the next build takes the new lead
+    lead_disable(run, 1);
+    word_reset(300);
+    wait_ticks(2);
+    check_next_frame("after the timeline restart");
+    lead_run_start(run);
+    lead_enable(run, 2, 4, 3);
+    check_lead_effect(run, 2);
+    lead_step(run, 4, 1);
+    check_lead_effect(run, 4);
+  end else begin
+    for (int unsigned lead = MIN_LEAD; lead <= MAX_LEAD; lead++) begin
+      lead_step(run, lead, disabled_ticks);
+    end
   end
 
-  wait_ticks(MAX_LEAD + 2);
-  expect_outcomes(4 * (MAX_LEAD - MIN_LEAD + 1) * NUM_CHANNELS);
+  lead_disable(run, MAX_LEAD + 2);
+  expect_outcomes(run.maps * NUM_CHANNELS);
   expect_strobes();
 endtask
