@@ -75,6 +75,11 @@ module elw_regs_seq
   logic           build_enable_q;
   logic           restart_q;
   logic           restart_now;
+  logic           built_q;
+  frame_t         lead_distance;
+  frame_t         rx_distance;
+  logic           built_passed;
+  logic           count_kept;
   logic           build_select;
   logic           build_start_q;
   frame_t         build_frame_q;
@@ -254,6 +259,28 @@ module elw_regs_seq
     end
   end
 
+  // Keep the count at a restart while the last frame built lies at or after R + L, so that no
+  // frame is built twice after the lead drops. A timeline restart forgets every frame built.
+  assign lead_distance = lead_frame_q - next_frame_q;
+  assign count_kept = built_q && !timeline_restart_i && lead_distance[FRAME_W-1];
+
+  // Forget the last frame built once R passes it by the smallest lead. No later R + L can reach
+  // it then, and the serial compare above cannot wrap however long building stays off.
+  assign rx_distance = next_frame_q - rx_frame_q;
+  assign built_passed = rx_distance[FRAME_W-1] || (rx_distance <= frame_t'(MIN_LEAD));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      built_q <= 1'b0;
+    end else if (timeline_restart_i) begin
+      built_q <= 1'b0;
+    end else if (build_start_q) begin
+      built_q <= 1'b1;
+    end else if (tick_delay_q && built_passed) begin
+      built_q <= 1'b0;
+    end
+  end
+
   // Start the build two cycles after the tick
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,7 +290,7 @@ module elw_regs_seq
     end else begin
       build_start_q <= build_select;
       if (build_select) begin
-        build_frame_q <= restart_now ? lead_frame_q : next_frame_q;
+        build_frame_q <= (restart_now && !count_kept) ? lead_frame_q : next_frame_q;
       end
       if (build_start_q) begin
         next_frame_q <= build_frame_q + 1'b1;
@@ -288,6 +315,22 @@ module elw_regs_seq
   assign accepted = (state_q == SEQ_ACCEPTED);
   assign build_before_swap = build_select && accepted && !restart_now;
 
+  // Note any build since the timeline restart, without the ageing of built_q
+  logic   frame_built_q;
+  frame_t build_step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_built_q <= 1'b0;
+    end else if (timeline_restart_i) begin
+      frame_built_q <= 1'b0;
+    end else if (build_start_q) begin
+      frame_built_q <= 1'b1;
+    end
+  end
+
+  assign build_step = build_frame_q - next_frame_q;
+
   `ELW_ASSERT(check_start_pulse, clk_i, rst_ni, check_start_o |=> !check_start_o)
   `ELW_ASSERT(check_start_settled, clk_i, rst_ni, check_start_o |-> !$past(tick_settling))
   `ELW_ASSERT(check_frame_held, clk_i, rst_ni, checking |-> $stable(check_frame_o))
@@ -302,6 +345,8 @@ module elw_regs_seq
   `ELW_ASSERT_F(pending_status, clk_i, rst_ni, !pending_state || (status_q == COMMIT_PENDING))
   `ELW_ASSERT_F(idle_not_pending, clk_i, rst_ni, pending_state || (status_q != COMMIT_PENDING))
   `ELW_ASSERT_F(build_one_per_tick, clk_i, rst_ni, !(build_start_q && build_select))
+  `ELW_ASSERT_F(build_after_last, clk_i, rst_ni,
+                !(build_start_q && frame_built_q) || !build_step[FRAME_W-1])
   `ELW_ASSERT_F(refusal_is_a_check, clk_i, rst_ni,
                 !checks_finished || (refuse_code != COMMIT_PENDING && refuse_code != COMMIT_BUSY))
   `ELW_ASSERT_KNOWN(check_known, clk_i, rst_ni, {check_start_o, build_start_o})
