@@ -11,8 +11,9 @@ Everything the block decides lies on one time axis, the receiver timeline of
 the word domain. The time base in the word domain counts words and frames and
 keeps the time of day. Its frame start crosses to the core as a frame tick
 carrying the frame number. The register block turns each tick into a build
-start for frame ``T = R + L``, and into the acceptance or the swap of a commit
-that waits for that tick (see Commits at frame E).
+start for the frame that the Frame schedule section of the interface
+specification gives, and into the acceptance or the swap of a commit that
+waits for that tick (see Commits at frame E).
 
 A build runs on every channel at once and finishes within about 13,000 core
 cycles of the 71,875 in a frame.
@@ -29,6 +30,27 @@ Step   Unit                   Work                                          Core
 7      ``elw_map``            seal, placeholder lookup, emission            map length
 8      ``elw_map``            replay after commit                           map length
 =====  =====================  ============================================  ==================
+
+The next-frame counter in ``elw_regs_seq`` holds ``NEXT_FRAME``, one past
+the last frame built, beside a flag that a frame has been built since the
+last timeline restart. At the first tick after a tick without a build, the
+sequencer builds ``R + L`` when the flag is clear or when ``R + L`` is at or
+after ``NEXT_FRAME`` by signed difference, and ``NEXT_FRAME`` otherwise. Both
+are registered at the tick, so the compare fits in the cycle before the build
+start. A timeline restart clears the flag, and so does every tick that finds
+``NEXT_FRAME`` at most ``MIN_LEAD`` frames ahead of ``R``. No later ``R + L``
+can reach the last frame built from then on, so this changes no outcome, and
+it keeps the signed difference from wrapping. Without it, a stop of 2^31 ticks
+(about three days) would make the block go on from a frame built long before.
+The assertion ``build_after_last`` flags any build of a frame at or before the
+last one built since the timeline restart, tracked without that ageing.
+
+The other units take a build that keeps the count as an ordinary build of the
+next frame. ``elw_rng_window`` forgets its plans and marks only for a build
+that restarts the frame count, which it recognises as the first build since a
+timeline restart or a build of another frame than the one after the previous
+build. ``elw_plc_steps`` carries the tail whenever the previous build was of
+``T - 1``, and the seal pointer of ``elw_cts`` moves on by one frame.
 
 Units
 -----
@@ -165,9 +187,10 @@ for the frame it works on.
 
 ``elw_regs_seq`` takes a commit through the states below. A tick stops
 building when building is disabled or the word domain is down, when the tick
-before it had no build so that the next-frame counter restarts, or when the
-timeline restarts. The acceptance tick is recognised by comparing ``E`` less
-``NEXT_FRAME`` with ``COMMIT_FRAMES_AHEAD`` of ``elw_regs_pkg``.
+before it had no build, or when the timeline restarts. The tick after one
+without a build counts as stopping even when its build keeps the count. The
+acceptance tick is recognised by comparing ``E`` less ``NEXT_FRAME`` with
+``COMMIT_FRAMES_AHEAD`` of ``elw_regs_pkg``.
 
 ==================  ==========================================================
 State               Work and exit
@@ -249,8 +272,8 @@ A tick that stops building swaps a commit from ``SEQ_PASSED`` or
 ``SEQ_ACCEPTED`` at once, because no build will continue from the old banks.
 Without this, a commit checked while building is disabled would wait for an
 acceptance tick that never comes. The units swap as at any other swap, and a
-build at that tick, which is the first after the counter restarts, reads the
-new banks. Such a swap, and a timeline restart, clear ``E``:
+build at that tick, which is the first after a stop, reads the new banks.
+Such a swap, and a timeline restart, clear ``E``:
 ``commit_accepted_o`` is high in the swap cycle only for the swap at the tick
 that builds ``E``, and it falls in the cycle after a restart. ``elw_cts``
 then clears its limit and splits its entry maps at the frame after the seal

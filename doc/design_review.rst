@@ -7,6 +7,7 @@ concrete case, and the plan was changed. A second reading of the plan, with
 the same rules, gave the findings S1 to S6. The redesign of quiet windows
 that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
+T1 was found by a top-level test that failed on the RTL.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -246,3 +247,14 @@ yet says so.
        ``WINDOW_CAPACITY``); top ``window_assured`` with window periods of
        3, 5, 7, 9 and 16 frames, and ``assured_all``
        at 1,024 queues
+   * - T1
+     - Changing the map lead from 4 to 2 after one disabled tick restarts the
+       count at ``R + L`` and builds a sealed frame again.
+     - high
+     - The first build after a stop goes on from the frame after the last
+       one built while that frame lies at or after ``R + L``. The sequencer
+       asserts that no build is of a frame at or before the last one built
+       since the timeline restart.
+     - top ``map_lead`` with ``+lead_disabled_ticks=1`` on both builds;
+       unit-regs (map lead change, with fewer, as many and more disabled
+       ticks than the lead moves, and a commit on the kept count)

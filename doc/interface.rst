@@ -377,6 +377,9 @@ return 0.
 
 A write of ``MAP_LEAD`` while ``CONTROL.enable`` is set is refused with
 ``SLVERR``, sets ``STATUS.lead_refused`` and raises ``EVT_LEAD_REFUSED``. A
+new lead applies from the first build after a tick that found the block
+disabled, and a lower lead only as far as no frame is built twice (see Frame
+schedule). A
 value outside its range in ``MAP_LEAD``, ``MAP_DEADLINE``, ``DRIFT_MARGIN``,
 ``ROUND_LIMIT``, ``FILTER_COUNT``, ``DISCOVERY_WINDOW``, ``DISCOVERY_LENGTH``
 or the offset of ``RANGING_WINDOW`` is refused with ``SLVERR``. A write of
@@ -655,10 +658,22 @@ The word domain's frame start reaches the core as a frame tick that names the
 receiver frame ``R`` that has just begun. When ``CONTROL.enable`` is set and the
 word domain is up, every tick starts the build of one frame ``T``. The first
 build after a tick that found the block disabled, or after a timeline restart,
-builds ``T = R + L``, and every later build builds the frame after the previous
-one. Clearing and setting ``CONTROL.enable`` between two ticks does not restart
-the count. A pending commit swaps the
-tables one cycle after the tick, and the build starts one cycle after that.
+builds ``T = R + L``, unless a frame at or after ``R + L`` has already been
+built since the last timeline restart. Then it builds the frame after the last
+one built, so that no frame is built twice. Every later build builds the frame
+after the previous one. Frame numbers are compared by their signed 32-bit
+difference. A build restarts the frame count when it is the first since a
+timeline restart or does not build the frame after the previous build.
+Clearing and setting ``CONTROL.enable`` between two ticks does not restart the
+count. A pending commit swaps the tables one cycle after the tick, and the
+build starts one cycle after that.
+
+A host that lowers ``MAP_LEAD`` therefore keeps building disabled for at least
+as many ticks as the lead drops. With fewer disabled ticks, the block goes on
+building ahead of the new lead, by the drop less the disabled ticks, until a
+later stop lets ``R + L`` pass the last frame built or the timeline restarts.
+Raising the lead leaves the frames between the last one built and ``R + L``
+unbuilt.
 
 The build of frame ``T`` runs these steps, on every channel at once:
 
@@ -982,7 +997,7 @@ Planning
   A window of length 0 is never planned, and a discovery
   window that is due with ``DISCOVERY_LENGTH`` 0 leaves the build without a
   plan, so no directed ranging window is planned in its place. The first discovery
-  frame is the first frame planned after enable or after a timeline restart,
+  frame is the first frame planned by a build that restarts the frame count,
   and the first frame planned with discovery enabled by a commit. When a
   discovery window is planned to open in ``P``, the next discovery frame is
   ``P + period`` (a period of 0 counts as 1).
@@ -1020,7 +1035,7 @@ Directed ranging requests
   the queue. When it commits as a fallback map or is lost, the request loses
   its mark and ``EVT_RANGING_REQUEUED`` is raised, so it is again the oldest
   unplanned request. A timeline restart, and a build that restarts the frame
-  count after a tick without a build, clear every mark, raising the event for
+  count, clear every mark, raising the event for
   each marked request, forget every planned window and make the next planned
   frame a discovery frame. The window events and ``EVT_RANGING_REQUEUED``
   carry the low 16 bits of ``P`` as their frame. The window counters are

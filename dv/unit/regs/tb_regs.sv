@@ -485,7 +485,9 @@ module tb_regs;
   bit model_enable = 0;
   int model_lead = 4;
   bit model_restart = 1;
+  bit model_built = 0;
   frame_t model_last_build = '0;
+  frame_t model_lead_frame;
   longint expected_build_cycle[$];
   frame_t expected_build_frame[$];
   int builds_checked = 0;
@@ -495,6 +497,7 @@ module tb_regs;
       previous_request_valid <= 1'b0;
       tick_previous1 <= 1'b0;
       model_restart = 1;
+      model_built = 0;
       monitor_next_frame = '0;
       checks_busy = 0;
       accepted_previous = 1'b0;
@@ -583,15 +586,25 @@ module tb_regs;
         end
       end
 
-      // Build two cycles after a tick, at the frame the schedule gives
-      if (timeline_restart) model_restart = 1;
+      // Build two cycles after a tick, at the frame the schedule gives. A restart builds R + L
+      // unless a frame at or after R + L was built since the last timeline restart.
+      if (timeline_restart) begin
+        model_restart = 1;
+        model_built   = 0;
+      end
       if (frame_tick) begin
         if (model_enable && word_up) begin
-          model_last_build = model_restart ? tick_frame + frame_t'(model_lead) :
-              model_last_build + 1;
+          model_lead_frame = tick_frame + frame_t'(model_lead);
+          if (model_restart && !(model_built &&
+                                 (model_last_build - model_lead_frame) < 32'h8000_0000)) begin
+            model_last_build = model_lead_frame;
+          end else begin
+            model_last_build = model_last_build + 1;
+          end
           expected_build_cycle.push_back(cycle + 2);
           expected_build_frame.push_back(model_last_build);
           model_restart = 0;
+          model_built   = 1;
         end else begin
           model_restart = 1;
         end
@@ -2096,6 +2109,108 @@ module tb_regs;
     end_test();
   endtask
 
+  typedef struct {
+    int ticks;
+    int lead;
+    int ahead;
+  } lead_step_t;
+
+  // Stop building for some ticks and take a new lead
+  task automatic pause_with_lead(inout frame_t frame, input int ticks, input int lead);
+    write_expect(ADDR_CONTROL, 32'd0, OKAY, "disable");
+    model_enable = 0;
+    for (int n = 0; n < ticks; n++) begin
+      tick(frame);
+      frame++;
+    end
+    write_expect(ADDR_MAP_LEAD, 32'(lead), OKAY, $sformatf("MAP_LEAD %0d", lead));
+    model_lead = lead;
+    write_expect(ADDR_CONTROL, 32'd1, OKAY, "enable");
+    model_enable = 1;
+  endtask
+
+  // Tick and expect builds of consecutive frames from a given first one
+  task automatic expect_builds(inout frame_t frame, input int count, input frame_t first,
+                               input string what);
+    build_frames.delete();
+    for (int n = 0; n < count; n++) begin
+      tick(frame);
+      frame++;
+    end
+    check(
+        build_frames.size() == count && build_frames[0] == first &&
+              build_frames[count-1] == first + frame_t'(count - 1),
+        $sformatf("%s: frames %0d to %0d", what, first, first + frame_t'(count - 1)));
+  endtask
+
+  // Lower and raise the lead with fewer, as many and more disabled ticks than it moves
+  task automatic test_lead_change();
+    lead_step_t steps[6] = '{
+        '{ticks: 1, lead: 2, ahead: 2},
+        '{ticks: 1, lead: 6, ahead: 6},
+        '{ticks: 3, lead: 3, ahead: 3},
+        '{ticks: 2, lead: 2, ahead: 2},
+        '{ticks: 1, lead: 8, ahead: 8},
+        '{ticks: 2, lead: 2, ahead: 6}
+    };
+    frame_t frame = 32'd3000;
+    frame_t effect;
+    int checked_before;
+    begin_test("map lead change");
+    checked_before = builds_checked;
+    fill_valid_profiles();
+    commit_stopped(1, frame);
+    write_expect(ADDR_MAP_LEAD, 32'd4, OKAY, "MAP_LEAD 4");
+    model_lead = 4;
+    write_expect(ADDR_CONTROL, 32'd1, OKAY, "enable");
+    model_enable = 1;
+    expect_builds(frame, 4, 32'd3005, "lead 4 from R = 3001");
+
+    // Lower 4 to 2 after one disabled tick. R + L = 3008 is built, so the count goes on.
+    pause_with_lead(frame, 1, 2);
+    expect_builds(frame, 3, 32'd3009, "lead 4 to 2 after one disabled tick");
+    read_expect(ADDR_NEXT_FRAME, 32'd3012, '1, "NEXT_FRAME one past the last build");
+
+    // Accept and swap a commit on the kept count
+    write_markers(2);
+    bank_log.delete();
+    swap_cycles.delete();
+    commit_accepted(frame, effect);
+    check(effect == 32'd3029, "E is NEXT_FRAME + 17 on the kept count");
+    repeat (COMMIT_FRAMES_AHEAD) begin
+      tick(frame);
+      frame++;
+    end
+    check(swap_cycles.size() == 1 && build_frames[build_frames.size()-1] == effect,
+          "the swap comes at the build of E");
+    check_bank_log(effect, 1, 2, "commit on a kept count");
+
+    // Step the lead with fewer, as many and more disabled ticks than it moves. Each row gives
+    // the disabled ticks, the new lead and how far ahead of R the rule puts the next build.
+    foreach (steps[i]) begin
+      pause_with_lead(frame, steps[i].ticks, steps[i].lead);
+      expect_builds(frame, 2, frame + frame_t'(steps[i].ahead), $sformatf(
+                    "lead %0d after %0d disabled ticks", steps[i].lead, steps[i].ticks));
+    end
+
+    // Forget every frame built at a timeline restart, even one that lies after R + L
+    write_expect(ADDR_CONTROL, 32'd0, OKAY, "disable");
+    model_enable = 0;
+    tick(frame);
+    write_expect(ADDR_MAP_LEAD, 32'd8, OKAY, "MAP_LEAD 8");
+    model_lead = 8;
+    restart_timeline();
+    write_expect(ADDR_CONTROL, 32'd1, OKAY, "enable");
+    model_enable = 1;
+    frame = 32'd2990;
+    expect_builds(frame, 3, 32'd2998, "restart build at R + L below the last frame built");
+    stop_building(frame);
+    check(monitor_errors == 0, "schedule monitor clean");
+    check(builds_checked - checked_before == 40, $sformatf(
+          "every build compared with the model, %0d", builds_checked - checked_before));
+    end_test();
+  endtask
+
   task automatic test_time_registers();
     snapshot_t first;
     snapshot_t second;
@@ -2505,6 +2620,8 @@ module tb_regs;
     reset_blocks();
     test_next_frame();
     test_timeline_restart();
+    reset_blocks();
+    test_lead_change();
     test_time_registers();
     test_pps_parity();
     test_ranging();
