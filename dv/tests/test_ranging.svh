@@ -293,16 +293,21 @@ task automatic test_ranging_queue();
 endtask
 
 // A planned request loses its mark when building is disabled for a tick and enabled again, and
-// is planned again by the first build of the new count
+// is planned again by the first build of the new count. With +reenable_lower_lead the lead drops
+// from 4 to 2 in that tick, so the first build keeps the count and the marks and windows stay.
 task automatic test_ranging_reenable();
   localparam int unsigned OFFSET = 30_000;
   localparam int unsigned LENGTH = 2_000;
   localparam int unsigned ANSWER = 150;
   longint unsigned planned_frame[TB_CHANNELS];
-  longint unsigned replanned_frame[TB_CHANNELS];
+  longint unsigned window_frame[TB_CHANNELS];
   longint unsigned restart_build;
+  longint unsigned last_build;
+  int unsigned requeued;
+  bit lower_lead;
   window_span_t list[$];
 
+  lower_lead = $test$plusargs("reenable_lower_lead");
   setup_basic();
   reg_write(REG_RANGING_WINDOW, {16'(LENGTH), 16'(OFFSET)});
   window_answer_offsets = {ANSWER};
@@ -319,45 +324,64 @@ task automatic test_ranging_reenable();
           "model planned the request of channel %0d into frame %0d", c, planned_frame[c]));
   end
 
-  // Skip one tick, so the count restarts and every mark is cleared
-  info("ranging_reenable: building disabled for one tick and enabled again");
+  // Skip one tick, and lower the lead in it when asked
+  info($sformatf(
+       "ranging_reenable: building disabled for one tick%s and enabled again",
+       lower_lead ? ", the lead lowered from 4 to 2," : ""
+       ));
+  last_build = model.last_built_frame();
   set_enable(0);
   wait_ticks(1);
+  if (lower_lead) reg_write(REG_MAP_LEAD, 32'd2);
   set_enable(1);
   window_run(1);
   restart_build = model.last_built_frame();
-  check(restart_build == current_frame + env.tables.map_lead, $sformatf(
-        "first build after the enable builds frame %0d in receiver frame %0d",
-        restart_build,
-        current_frame
-        ));
-  check(model.event_count(EVT_RANGING_REQUEUED) == NUM_CHANNELS, $sformatf(
-        "model returned %0d planned requests to their queues", model.event_count(EVT_RANGING_REQUEUED)
-        ));
-  for (int c = 0; c < NUM_CHANNELS; c++) begin
-    replanned_frame[c] = window_planned_frame(c, restart_build);
-    check(replanned_frame[c] == restart_build + BOOKING_HORIZON, $sformatf(
-          "model planned the request of channel %0d again into frame %0d, the first build of the new count plans %0d",
-          c,
-          replanned_frame[c],
-          restart_build + BOOKING_HORIZON
-          ));
-  end
 
-  // Expect one window per request, in the frame planned after the enable, and its result
-  ranging_run_to(replanned_frame[0] + 3);
+  // Keep every mark and window when the build goes on from the last frame built
+  if (lower_lead) begin
+    check(restart_build == last_build + 1, $sformatf(
+          "first build after the lead drop builds frame %0d, the frame after the last one built %0d",
+          restart_build,
+          last_build
+          ));
+    window_frame = planned_frame;
+    requeued = 0;
+  end else begin
+    // Restart the count otherwise, which clears every mark and plans the requests again
+    check(restart_build == current_frame + env.tables.map_lead, $sformatf(
+          "first build after the enable builds frame %0d in receiver frame %0d",
+          restart_build,
+          current_frame
+          ));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      window_frame[c] = window_planned_frame(c, restart_build);
+      check(window_frame[c] == restart_build + BOOKING_HORIZON, $sformatf(
+            "model planned the request of channel %0d again into frame %0d, the first build of the new count plans %0d",
+            c,
+            window_frame[c],
+            restart_build + BOOKING_HORIZON
+            ));
+    end
+    requeued = 1;
+  end
+  check(
+      model.event_count(EVT_RANGING_REQUEUED) == requeued * NUM_CHANNELS, $sformatf(
+      "model returned %0d planned requests to their queues", model.event_count(EVT_RANGING_REQUEUED)
+      ));
+
+  // Expect one window per request, in the frame planned for it last, and its result
+  ranging_run_to(window_frame[0] + 3);
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     ranging_list(c, 0, -1, list);
-    check(list.size() == 1 && list[0].onu == 2 + c && list[0].frame == replanned_frame[c],
-          $sformatf(
+    check(list.size() == 1 && list[0].onu == 2 + c && list[0].frame == window_frame[c], $sformatf(
           "channel %0d sent %0d ranging windows, the first in frame %0d, one expected in frame %0d",
           c,
           list.size(),
           (list.size() > 0) ? list[0].frame : 0,
-          replanned_frame[c]
+          window_frame[c]
           ));
-    check(window_event_count(EVT_RANGING_REQUEUED, 2 + c) == 1, $sformatf(
-          "EVT_RANGING_REQUEUED raised once for onu %0d", 2 + c));
+    check(window_event_count(EVT_RANGING_REQUEUED, 2 + c) == requeued, $sformatf(
+          "EVT_RANGING_REQUEUED raised %0d times for onu %0d", requeued, 2 + c));
   end
   ranging_expect_windows(ANSWER);
 
