@@ -338,15 +338,19 @@ Verification and sign-off:
   frames. A six-frame discovery window cannot pass `WINDOW_CAPACITY` beside
   assured queues, so the worst case is covered only by the `elw_brx` unit
   bench (at most 7 of 8 slots in use).
-- When you lower `MAP_LEAD` from 4 to 2 after only one tick with building
-  disabled, the first build after enabling again builds a frame that was
-  already built, and the assertion `seal_moves_on` of `elw_cts_control`
-  stops the simulation on both builds. The specification restarts the frame
-  count at `R + L` after a disabled tick and also says that no frame is
-  built twice, and it gives no rule for the seal pointer and bookings of a
-  frame built again. The `map_lead` runs with `+lead_disabled_ticks=1`
-  (single seed 73, dual seed 50) show it and are listed in
-  `dv/tests/known.txt`. The other `map_lead` runs wait two disabled ticks.
+- A build that keeps the frame count after a lowered `MAP_LEAD` keeps every
+  ranging mark and planned window, as the specification says for a build
+  that does not restart the count. The reference model still returns the
+  marked requests to their queues and forgets its windows at every first
+  build after a disabled tick, so `ranging_reenable` with
+  `+reenable_lower_lead` (single seed 92, dual seed 91) fails on the model's
+  maps and ranging events while the RTL sends each window in the frame first
+  planned for it.
+- The sequencer forgets the last frame built once the receiver frame has
+  passed it by `MIN_LEAD`. This gives the frame the specification gives for
+  any stop shorter than 2^31 ticks. After a longer stop it builds `R + L`,
+  where the signed 32-bit compare of the specification would go on from a
+  frame built long before. No test reaches a stop that long.
 - The event FIFO's source order and its fill within one cycle are checked in
   the `elw_evt` unit bench only. Whether the reference model orders the
   events of one cycle as the specification does was not checked, because no
