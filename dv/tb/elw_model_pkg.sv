@@ -1022,7 +1022,10 @@ package elw_model_pkg;
       first = !enabled_q || restart_pending;
       frame = first ? first_frame(rx_frame) : next_frame_q;
       commit_tick(frame, 1, first);
-      if (first) begin
+
+      // Forget the plans when the count restarts. The tick after a stop swaps a commit even when
+      // its build keeps the count, but a kept count keeps the plans.
+      if (!built_since_restart || frame != built_frame_q + 1) begin
         requeue_planned();
         forget_windows();
       end
