@@ -338,15 +338,6 @@ Verification and sign-off:
   frames. A six-frame discovery window cannot pass `WINDOW_CAPACITY` beside
   assured queues, so the worst case is covered only by the `elw_brx` unit
   bench (at most 7 of 8 slots in use).
-- When you lower `MAP_LEAD` from 4 to 2 after only one tick with building
-  disabled, the first build after enabling again builds a frame that was
-  already built, and the assertion `seal_moves_on` of `elw_cts_control`
-  stops the simulation on both builds. The specification restarts the frame
-  count at `R + L` after a disabled tick and also says that no frame is
-  built twice, and it gives no rule for the seal pointer and bookings of a
-  frame built again. The `map_lead` runs with `+lead_disabled_ticks=1`
-  (single seed 73, dual seed 50) show it and are listed in
-  `dv/tests/known.txt`. The other `map_lead` runs wait two disabled ticks.
 - The event FIFO's source order and its fill within one cycle are checked in
   the `elw_evt` unit bench only. Whether the reference model orders the
   events of one cycle as the specification does was not checked, because no
