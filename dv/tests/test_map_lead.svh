@@ -33,14 +33,18 @@ endtask
 // NEXT_FRAME. The first build is R + L unless the last frame built since the restart is at or
 // after it, and then it is the frame after that one.
 task automatic lead_enable(ref lead_run_t run, input int unsigned lead,
-                           input int unsigned active_ticks, input int unsigned disabled_ticks);
+                           input int unsigned active_ticks, input int unsigned disabled_ticks,
+                           input bit commit_first = 0);
   int unsigned lead_frame;
   int unsigned expected;
   int skipped;
 
   for (int c = 0; c < NUM_CHANNELS; c++) run.headers_before[c] = env.sinks[c].normal_headers.size();
   set_enable(1);
-  wait_ticks(1);
+
+  // Commit before the first build, which swaps it at once even when it keeps the count
+  if (commit_first) commit();
+  else wait_ticks(1);
   run.first_rx = current_frame;
   lead_frame = current_frame + lead;
   expected = lead_frame;
@@ -114,11 +118,11 @@ endtask
 
 // Change the lead with building disabled, then build at it
 task automatic lead_step(ref lead_run_t run, input int unsigned lead,
-                         input int unsigned disabled_ticks, input int unsigned active_ticks = 4);
+                         input int unsigned disabled_ticks, input bit commit_first = 0);
   lead_disable(run, disabled_ticks);
   reg_write(REG_MAP_LEAD, 32'(lead));
   u_host.read_expect(REG_MAP_LEAD, 32'(lead), 32'hF);
-  lead_enable(run, lead, active_ticks, disabled_ticks);
+  lead_enable(run, lead, 4, disabled_ticks, commit_first);
 endtask
 
 // Check the lead in effect, the distance of the first build from R
@@ -134,12 +138,12 @@ endfunction
 // Maps bit-exact and built once each, in order, with the first build of each lead as the frame
 // schedule gives it. The default sweeps the lead from 2 to 8, each set after two ticks with
 // building disabled or as many as +lead_disabled_ticks asks for. +lead_lower lowers and raises
-// the lead by steps with one to three disabled ticks, and +lead_restart restarts the timeline
-// while a lowered lead keeps the old one.
+// the lead by steps with one to three disabled ticks, two of them with a commit before the first
+// build, and +lead_restart restarts the timeline while a lowered lead keeps the old one.
 task automatic test_map_lead();
   lead_run_t run;
   int unsigned disabled_ticks;
-  int unsigned steps[10][3];
+  int unsigned steps[10][4];
 
   if (!$value$plusargs("lead_disabled_ticks=%d", disabled_ticks)) disabled_ticks = 2;
   setup_basic();
@@ -150,21 +154,21 @@ task automatic test_map_lead();
   lead_enable(run, 4, env.tables.map_lead + 2, 0);
 
   if ($test$plusargs("lead_lower")) begin
-    // Step as lead, disabled ticks, and the lead in effect that the frame schedule gives
+    // Step as lead, disabled ticks, the lead in effect that the frame schedule gives, commit
     steps = '{
-        '{8, 2, 8},
-        '{6, 2, 6},
-        '{4, 3, 4},
-        '{2, 1, 3},
-        '{2, 1, 2},
-        '{8, 1, 8},
-        '{2, 1, 7},
-        '{5, 2, 5},
-        '{3, 1, 4},
-        '{3, 1, 3}
+        '{8, 2, 8, 0},
+        '{6, 2, 6, 1},
+        '{4, 3, 4, 0},
+        '{2, 1, 3, 1},
+        '{2, 1, 2, 0},
+        '{8, 1, 8, 0},
+        '{2, 1, 7, 0},
+        '{5, 2, 5, 0},
+        '{3, 1, 4, 0},
+        '{3, 1, 3, 0}
     };
     foreach (steps[s]) begin
-      lead_step(run, steps[s][0], steps[s][1]);
+      lead_step(run, steps[s][0], steps[s][1], steps[s][3] != 0);
       check_lead_effect(run, steps[s][2]);
     end
   end else if ($test$plusargs("lead_restart")) begin
