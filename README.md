@@ -338,14 +338,6 @@ Verification and sign-off:
   frames. A six-frame discovery window cannot pass `WINDOW_CAPACITY` beside
   assured queues, so the worst case is covered only by the `elw_brx` unit
   bench (at most 7 of 8 slots in use).
-- A build that keeps the frame count after a lowered `MAP_LEAD` keeps every
-  ranging mark and planned window, as the specification says for a build
-  that does not restart the count. The reference model still returns the
-  marked requests to their queues and forgets its windows at every first
-  build after a disabled tick, so `ranging_reenable` with
-  `+reenable_lower_lead` (single seed 92, dual seed 91) fails on the model's
-  maps and ranging events while the RTL sends each window in the frame first
-  planned for it.
 - The sequencer forgets the last frame built once the receiver frame has
   passed it by `MIN_LEAD`. This gives the frame the specification gives for
   any stop shorter than 2^31 ticks. After a longer stop it builds `R + L`,
