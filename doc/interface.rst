@@ -482,9 +482,10 @@ the old banks, except that the build of ``E - 1`` takes the periodic entries
 of ``E`` that end its build limit from the new periodic, ONU and profile
 tables. The cooperative path does not book any frame at or after ``E`` until
 the swap, and after the swap it books them against the new tables. When a
-tick finds building disabled, or is the first tick after a timeline restart,
-a commit whose checks have passed and that has not taken effect swaps at that
-tick. A timeline restart ends the acceptance of a commit that has not swapped,
+tick finds building disabled, or is the first tick after a timeline restart
+or after a tick without a build, a commit whose checks have passed and that
+has not taken effect swaps at that tick, even when its build keeps the frame
+count. A timeline restart ends the acceptance of a commit that has not swapped,
 so it waits for that tick as a checked commit. A swap or a restart clears the
 accepted ``E``. From the swap on, every frame that is still built or booked
 uses the new tables and their entry indices, even a frame before ``E``.
