@@ -341,6 +341,14 @@ Verification and sign-off:
   any stop shorter than 2^31 ticks. After a longer stop it builds `R + L`,
   where the signed 32-bit compare of the specification would go on from a
   frame built long before. No test reaches a stop that long.
+- A checked commit swaps at the first tick after a tick without a build, and
+  with the new map lead rule that tick can keep the frame count. Whether
+  `CARRIED_TAIL`, which compares the shadow table in `E` with the active table
+  in `E - 1`, then always covers the last frame built on the old tables and
+  the first built on the new ones was worked through only on paper, for a
+  commit made while building is disabled and the lead lowered by more ticks
+  than stay disabled. No test builds that sequence with a burst that runs
+  past the frame end.
 - The event FIFO's source order and its fill within one cycle are checked in
   the `elw_evt` unit bench only. Whether the reference model orders the
   events of one cycle as the specification does was not checked, because no
