@@ -29,7 +29,14 @@ yet says so.
      - The reserved list of T ends at the build limit taken from the head
        items of T + 1. The periodic commit check compares footprints across
        the boundary and against the carried tail.
-     - unit-plc (bursts spanning into fixed entries and windows of the next frame, carried tails, commit checks across the boundary); unit-model (a footprint that starts before word 0 against the end of the frame before); top ``load`` and ``commit_wrap``
+     - unit-plc (bursts spanning into fixed entries and windows of the next
+       frame, carried tails, commit checks across the boundary); unit-model
+       (a footprint that starts before word 0 against the end of the frame
+       before); top ``load`` with ``+frame_start`` (full backlog against a
+       fixed entry at word 0, whose footprint starts in the frame before,
+       and a discovery window at word 0); top ``commit_wrap`` (periodic
+       entries that overlap across the boundary) and ``commit_crossing`` (a
+       new entry under a carried tail)
    * - R2
      - A queue with fixed 50, assured 50 and maximum 120 words per frame
        loses 30 words of credit per frame, because fixed words were debited
@@ -37,7 +44,10 @@ yet says so.
      - high
      - The final sweep is the only debit. Fixed grants spend a fixed credit
        of their own.
-     - top ``assured`` (fixed plus assured queues, assured-rate measurement); unit-dba, unit-sla
+     - top ``assured`` (a queue of fixed 50, assured 50 and maximum 120
+       words beside fixed plus assured queues, assured rate measured over 64
+       frames by ``make assured`` and over a shorter run in ``make test``);
+       unit-dba, unit-sla
    * - R3
      - A fronthaul queue books its whole allowance again every frame, because
        its credit mirror ignores bookings not yet debited.
@@ -74,7 +84,12 @@ yet says so.
      - high
      - The core treats the restart as a new timeline and clears every
        frame-stamped state.
-     - top ``resets`` (word reset alone in mid-traffic, reports and tracking resume); top ``coop_reset`` (word reset with bookings open, each counted as a miss); unit-rpt
+     - top ``resets`` (word reset alone in mid-traffic, a queue served again
+       after it, and with ``+reset_drift`` an ONU that crosses a word on the
+       new timeline gets its EqD update); top ``coop_reset`` (word reset with
+       bookings open, each counted as a miss, bookings resume); unit-rpt
+       (frame-stamped state cleared in mid-traffic); unit-rng (restarts
+       against the model, one in the cycle after a commit of EqD updates)
    * - R8
      - Changing the map lead from 4 to 2 builds two frames twice, and from 2
        to 8 skips six frames.

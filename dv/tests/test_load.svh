@@ -1,14 +1,19 @@
 // Load test
 
-// Every ONU and queue in use with full backlog, mixed tiers and weights, for 16 frames
+// Every ONU and queue in use with full backlog, mixed tiers and weights, for 16 frames. With
+// +frame_start the first fixed entry of each channel and the discovery windows start at word 0,
+// so the build limit of every frame comes from the first item of the next.
 task automatic test_load();
   int unsigned next_entry[TB_CHANNELS];
   int unsigned fixed_onus;
   bit [1:0] channels;
   int unsigned home;
   int unsigned queue;
+  int unsigned offset;
+  bit frame_start;
   tier_e tier;
 
+  frame_start = $test$plusargs("frame_start");
   setup_profiles();
   reg_write(REG_REPORT_POLL, {16'd8, 8'd0, 8'd4});
   next_entry[0] = 0;
@@ -41,15 +46,19 @@ task automatic test_load();
   for (int o = 0; o < fixed_onus; o++) begin
     channels = channels_of(o);
     home = (channels == 2'b10) ? 1 : 0;
-    add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o + o % 4, o, 1000 + 1900 * o, 120);
+    offset = 1000 + 1900 * o;
+    if (frame_start && next_entry[home] == 0) offset = 0;
+    add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o + o % 4, o, offset, 120);
     next_entry[home]++;
   end
 
-  // Discovery windows every fifth frame, clear of the fixed entries. The single build serves its
-  // 1,024 queues every fourth frame, and the capacity check then refuses a shorter period.
+  // Discovery windows every fifth frame, clear of the fixed entries unless they open at word 0.
+  // The single build serves its 1,024 queues every fourth frame, and the capacity check then
+  // refuses a shorter period.
   reg_write(REG_DISCOVERY, {13'd0, 3'd0, 8'd5, 7'd0, 1'b1});
-  reg_write(REG_DISCOVERY_WINDOW, 32'd46_000);
+  reg_write(REG_DISCOVERY_WINDOW, frame_start ? 32'd0 : 32'd46_000);
   reg_write(REG_DISCOVERY_LENGTH, 32'd1500);
+  if (frame_start) info("load: fixed entries and discovery windows at the start of the frame");
 
   start_building();
   for (int c = 0; c < NUM_CHANNELS; c++) begin

@@ -5,7 +5,28 @@ task automatic read_unexpected(int unsigned channel, output bit [31:0] count);
   reg_read(16'(TABLE_ONU_STATS + (NUM_ONUS + channel) * 4), count);
 endtask
 
-// Core reset alone and word reset alone in mid-traffic, with an access right after each
+localparam int unsigned RESET_DRIFT_ONU = 0;
+localparam int RESET_DRIFT_PER_FRAME = 50_000;
+localparam int unsigned RESET_DRIFT_FIRST = 2;
+localparam int unsigned RESET_DRIFT_WAIT = 20;
+
+// Count the EqD updates of an ONU from a record index on that move it off a given EqD
+function automatic int unsigned resets_eqd_updates(int unsigned onu, int unsigned first,
+                                                   int unsigned eqd);
+  map_eqd_t record;
+  int unsigned count;
+  count = 0;
+  for (int i = first; i < env.eqd_records.size(); i++) begin
+    record = map_eqd_t'(env.eqd_records[i]);
+    if (record.onu == onu && record.eqd != eqd) count++;
+  end
+  return count;
+endfunction
+
+// Core reset alone and word reset alone in mid-traffic, with an access right after each. With
+// +reset_drift, ONU 0 drifts one word every 20 frames from just before the word reset, which
+// comes while the effective frame of its first EqD update is still ahead. Its next crossing
+// falls on the new timeline, where it must get its next update.
 task automatic test_resets();
   bit [31:0] unexpected_before;
   bit [31:0] unexpected_after;
@@ -13,7 +34,11 @@ task automatic test_resets();
   bit [15:0] ids[$];
   int unsigned served_before;
   int unsigned normal_before;
+  bit reset_drift;
+  int unsigned records_before;
+  int unsigned eqd_before;
 
+  reset_drift = $test$plusargs("reset_drift");
   setup_basic();
   start_building();
   wait_ticks(env.tables.map_lead + 3);
@@ -55,6 +80,27 @@ task automatic test_resets();
   read_unexpected(0, unexpected_before);
   drain_events(types, ids);
   served_before = dynamic_so_far(9);
+
+  // Keep the delay of ONU 0 in whole words, start its drift and wait for its first update
+  if (reset_drift) begin
+    eqd_before = env.onus.eqd_at(0, RESET_DRIFT_ONU, current_frame);
+    env.onus.set_fiber(RESET_DRIFT_ONU, env.onus.delay_words(RESET_DRIFT_ONU, current_frame),
+                       1_000_000 - RESET_DRIFT_PER_FRAME * RESET_DRIFT_FIRST,
+                       RESET_DRIFT_PER_FRAME, current_frame);
+    records_before = env.eqd_records.size();
+    info($sformatf("resets: onu %0d drifts one word every %0d frames from frame %0d",
+                   RESET_DRIFT_ONU, 1_000_000 / RESET_DRIFT_PER_FRAME, current_frame));
+    for (int f = 0; f < RESET_DRIFT_WAIT &&
+         resets_eqd_updates(RESET_DRIFT_ONU, records_before, eqd_before) == 0; f++) begin
+      wait_ticks(1);
+    end
+    check(resets_eqd_updates(RESET_DRIFT_ONU, records_before, eqd_before) > 0, $sformatf(
+          "onu %0d got an EqD update before the word reset", RESET_DRIFT_ONU));
+    eqd_before = env.onus.eqd_at(0, RESET_DRIFT_ONU, '1);
+    records_before = env.eqd_records.size();
+    info($sformatf("resets: onu %0d updated to EqD %0d in frame %0d", RESET_DRIFT_ONU, eqd_before,
+                   current_frame));
+  end
   wait_word(30_000);
   fork
     begin
@@ -98,5 +144,17 @@ task automatic test_resets();
         "maps committed after the word reset");
   check(dynamic_so_far(9) > served_before, "queue 9 granted again after the word reset");
   check(frame_start_resets == 1, "frame_start_o watched through one word reset");
+
+  // Run until the drifting ONU gets its update on the new timeline
+  if (reset_drift) begin
+    for (int f = 0; f < RESET_DRIFT_WAIT &&
+         resets_eqd_updates(RESET_DRIFT_ONU, records_before, eqd_before) == 0; f++) begin
+      wait_ticks(1);
+    end
+    check(resets_eqd_updates(RESET_DRIFT_ONU, records_before, eqd_before) > 0, $sformatf(
+          "onu %0d got an EqD update on the new timeline", RESET_DRIFT_ONU));
+    info($sformatf("resets: onu %0d at EqD %0d in frame %0d of the new timeline", RESET_DRIFT_ONU,
+                   env.onus.eqd_at(0, RESET_DRIFT_ONU, '1), current_frame));
+  end
   expect_strobes();
 endtask
