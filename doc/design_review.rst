@@ -32,11 +32,12 @@ yet says so.
      - unit-plc (bursts spanning into fixed entries and windows of the next
        frame, carried tails, commit checks across the boundary); unit-model
        (a footprint that starts before word 0 against the end of the frame
-       before); top ``load`` with ``+frame_start`` (full backlog against a
-       fixed entry at word 0, whose footprint starts in the frame before,
-       and a discovery window at word 0); top ``commit_wrap`` (periodic
-       entries that overlap across the boundary) and ``commit_crossing`` (a
-       new entry under a carried tail)
+       before); top ``load`` (full backlog and fixed entries in every
+       frame), also with ``+frame_start`` (a fixed entry at word 0 of even
+       frames, whose footprint starts in the frame before, and discovery
+       windows at word 0); top ``window_assured`` with windows at word 0;
+       top ``commit_wrap`` (periodic entries that overlap across the
+       boundary) and ``commit_crossing`` (a new entry under a carried tail)
    * - R2
      - A queue with fixed 50, assured 50 and maximum 120 words per frame
        loses 30 words of credit per frame, because fixed words were debited

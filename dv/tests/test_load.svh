@@ -1,15 +1,15 @@
 // Load test
 
 // Every ONU and queue in use with full backlog, mixed tiers and weights, for 16 frames. With
-// +frame_start the first fixed entry of each channel and the discovery windows start at word 0,
-// so the build limit of every frame comes from the first item of the next.
+// +frame_start the first fixed entry of each channel starts at word 0 of even frames and the
+// discovery windows at word 0, so the build limit of a frame before an even frame or a window
+// comes from the first item of the next frame.
 task automatic test_load();
   int unsigned next_entry[TB_CHANNELS];
   int unsigned fixed_onus;
   bit [1:0] channels;
   int unsigned home;
   int unsigned queue;
-  int unsigned offset;
   bit frame_start;
   tier_e tier;
 
@@ -46,9 +46,11 @@ task automatic test_load();
   for (int o = 0; o < fixed_onus; o++) begin
     channels = channels_of(o);
     home = (channels == 2'b10) ? 1 : 0;
-    offset = 1000 + 1900 * o;
-    if (frame_start && next_entry[home] == 0) offset = 0;
-    add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o + o % 4, o, offset, 120);
+    if (frame_start && next_entry[home] == 0) begin
+      add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o + o % 4, o, 0, 120, 1, 0);
+    end else begin
+      add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o + o % 4, o, 1000 + 1900 * o, 120);
+    end
     next_entry[home]++;
   end
 

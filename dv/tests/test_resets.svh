@@ -23,6 +23,17 @@ function automatic int unsigned resets_eqd_updates(int unsigned onu, int unsigne
   return count;
 endfunction
 
+// Wait until an ONU gets an EqD update off a given EqD, for at most RESET_DRIFT_WAIT ticks
+task automatic resets_wait_update(int unsigned onu, int unsigned first, int unsigned eqd,
+                                  string when);
+  repeat (RESET_DRIFT_WAIT) begin
+    if (resets_eqd_updates(onu, first, eqd) > 0) break;
+    wait_ticks(1);
+  end
+  check(resets_eqd_updates(onu, first, eqd) > 0, $sformatf("onu %0d got an EqD update %s", onu, when
+        ));
+endtask
+
 // Core reset alone and word reset alone in mid-traffic, with an access right after each. With
 // +reset_drift, ONU 0 drifts one word every 20 frames from just before the word reset, which
 // comes while the effective frame of its first EqD update is still ahead. Its next crossing
@@ -85,21 +96,24 @@ task automatic test_resets();
   if (reset_drift) begin
     eqd_before = env.onus.eqd_at(0, RESET_DRIFT_ONU, current_frame);
     env.onus.set_fiber(RESET_DRIFT_ONU, env.onus.delay_words(RESET_DRIFT_ONU, current_frame),
-                       1_000_000 - RESET_DRIFT_PER_FRAME * RESET_DRIFT_FIRST,
-                       RESET_DRIFT_PER_FRAME, current_frame);
+                       1_000_000 - RESET_DRIFT_PER_FRAME * RESET_DRIFT_FIRST, RESET_DRIFT_PER_FRAME,
+                       current_frame);
     records_before = env.eqd_records.size();
-    info($sformatf("resets: onu %0d drifts one word every %0d frames from frame %0d",
-                   RESET_DRIFT_ONU, 1_000_000 / RESET_DRIFT_PER_FRAME, current_frame));
-    for (int f = 0; f < RESET_DRIFT_WAIT &&
-         resets_eqd_updates(RESET_DRIFT_ONU, records_before, eqd_before) == 0; f++) begin
-      wait_ticks(1);
-    end
-    check(resets_eqd_updates(RESET_DRIFT_ONU, records_before, eqd_before) > 0, $sformatf(
-          "onu %0d got an EqD update before the word reset", RESET_DRIFT_ONU));
+    info($sformatf(
+         "resets: onu %0d drifts one word every %0d frames from frame %0d",
+         RESET_DRIFT_ONU,
+         1_000_000 / RESET_DRIFT_PER_FRAME,
+         current_frame
+         ));
+    resets_wait_update(RESET_DRIFT_ONU, records_before, eqd_before, "before the word reset");
     eqd_before = env.onus.eqd_at(0, RESET_DRIFT_ONU, '1);
     records_before = env.eqd_records.size();
-    info($sformatf("resets: onu %0d updated to EqD %0d in frame %0d", RESET_DRIFT_ONU, eqd_before,
-                   current_frame));
+    info($sformatf(
+         "resets: onu %0d updated to EqD %0d in frame %0d",
+         RESET_DRIFT_ONU,
+         eqd_before,
+         current_frame
+         ));
   end
   wait_word(30_000);
   fork
@@ -147,14 +161,14 @@ task automatic test_resets();
 
   // Run until the drifting ONU gets its update on the new timeline
   if (reset_drift) begin
-    for (int f = 0; f < RESET_DRIFT_WAIT &&
-         resets_eqd_updates(RESET_DRIFT_ONU, records_before, eqd_before) == 0; f++) begin
-      wait_ticks(1);
-    end
-    check(resets_eqd_updates(RESET_DRIFT_ONU, records_before, eqd_before) > 0, $sformatf(
-          "onu %0d got an EqD update on the new timeline", RESET_DRIFT_ONU));
-    info($sformatf("resets: onu %0d at EqD %0d in frame %0d of the new timeline", RESET_DRIFT_ONU,
-                   env.onus.eqd_at(0, RESET_DRIFT_ONU, '1), current_frame));
+    resets_wait_update(RESET_DRIFT_ONU, records_before, eqd_before, "on the new timeline");
+    eqd_before = env.onus.eqd_at(0, RESET_DRIFT_ONU, '1);
+    info($sformatf(
+         "resets: onu %0d at EqD %0d in frame %0d of the new timeline",
+         RESET_DRIFT_ONU,
+         eqd_before,
+         current_frame
+         ));
   end
   expect_strobes();
 endtask
