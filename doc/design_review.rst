@@ -86,8 +86,9 @@ yet says so.
      - The core treats the restart as a new timeline and clears every
        frame-stamped state.
      - top ``resets`` (word reset alone in mid-traffic, a queue served again
-       after it, and with ``+reset_drift`` an ONU that crosses a word on the
-       new timeline gets its EqD update); top ``coop_reset`` (word reset with
+       after it, and with ``+reset_drift`` a drifting ONU whose EqD update
+       is still before its effective frame at the reset, then gets its next
+       update on the new timeline); top ``coop_reset`` (word reset with
        bookings open, each counted as a miss, bookings resume); unit-rpt
        (frame-stamped state cleared in mid-traffic); unit-rng (restarts
        against the model, one in the cycle after a commit of EqD updates)
