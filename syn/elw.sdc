@@ -4,10 +4,12 @@
 set core_period 1739
 set word_period 2572
 
-# Leave a quarter of the period to the logic outside the block, and assume a
-# short external path of 5 percent for hold at the inputs
-set io_max_fraction 0.25
-set io_min_fraction 0.05
+# Read the port delay rules, which the layout flow applies again after clock
+# tree synthesis
+if {![info exists ::env(ELW_IO_TCL)]} {
+  error "ELW_IO_TCL does not name syn/elw_io.tcl"
+}
+source $::env(ELW_IO_TCL)
 
 # Name the design, elw_top or one unit
 if {[info exists ::env(ELW_TOP)]} {
@@ -33,43 +35,8 @@ if {[llength [get_ports -quiet clk_i]]} {
   create_clock -name clk_word_i -period $word_period [get_ports clk_word_i]
 }
 
-# Sort the ports by domain, by name where there are two clocks
-set word_patterns {rst_word_ni phy_* pps_i tod_* frame_start_o word_frame_o* word_count_o*}
-set inputs(clk_core_i) {}
-set inputs(clk_word_i) {}
-set outputs(clk_core_i) {}
-set outputs(clk_word_i) {}
-foreach direction {inputs outputs} {
-  if {$direction eq "inputs"} {
-    set ports [all_inputs -no_clocks]
-  } else {
-    set ports [all_outputs]
-  }
-  foreach port $ports {
-    set clock $single_clock
-    if {$clock eq ""} {
-      set clock clk_core_i
-      foreach pattern $word_patterns {
-        if {[string match $pattern [get_full_name $port]]} {
-          set clock clk_word_i
-        }
-      }
-    }
-    lappend ${direction}($clock) $port
-  }
-}
-
-# Apply input and output delays
-foreach clock {clk_core_i clk_word_i} period [list $core_period $word_period] {
-  if {[llength $inputs($clock)]} {
-    set_input_delay -clock $clock -max [expr {$io_max_fraction * $period}] $inputs($clock)
-    set_input_delay -clock $clock -min [expr {$io_min_fraction * $period}] $inputs($clock)
-  }
-  if {[llength $outputs($clock)]} {
-    set_output_delay -clock $clock -max [expr {$io_max_fraction * $period}] $outputs($clock)
-    set_output_delay -clock $clock -min 0 $outputs($clock)
-  }
-}
+# Apply input and output delays from the ideal clock edges
+elw_io_delays
 
 # Drive the inputs and load the outputs like neighbouring logic
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

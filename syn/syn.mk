@@ -25,6 +25,7 @@ SYN_BC_MACRO_LIBS = $(addprefix $(SYN_DIR)/lib/bc_,$(notdir $(SYN_MACRO_LIBS)))
 SYN_BC_LIBS = $(addprefix $(SYN_DIR)/lib/,$(SYN_BC_LIB_NAMES))
 SYN_MACRO_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/fake*.lib))
 SYN_ENV = TMPDIR=/tmp \
+	ELW_IO_TCL=$(CURDIR)/syn/elw_io.tcl \
 	ELW_SYN_DIR=$(SYN_DIR) \
 	ELW_STD_LIBS="$(SYN_STD_LIBS)" \
 	ELW_MACRO_LIBS="$(SYN_MACRO_LIBS)" \

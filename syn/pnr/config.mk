@@ -16,6 +16,7 @@ export VERILOG_TOP_PARAMS ?=
 export VERILOG_INCLUDE_DIRS = $(ELW_ROOT)/rtl
 export VERILOG_DEFINES = -D ELW_SYNTH_MACROS
 export SDC_FILE = $(ELW_ROOT)/syn/elw.sdc
+export ELW_IO_TCL = $(ELW_ROOT)/syn/elw_io.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
