@@ -152,6 +152,20 @@ arcs of those cells.
 | output, maximum | 25 % of the period |
 | output, minimum | 0 |
 
+The delays count from the ideal clock edge, which is right for synthesis and
+placement, where every clock is ideal. After clock tree synthesis a flop sees
+its clock several hundred ps after that edge, while the logic that drives an
+input, in a neighbouring block on the same clock tree, sees it about as late.
+Counted from the ideal edge, every input path would then miss hold by the
+whole insertion delay. The layout flow therefore sets the same delays again
+after clock tree synthesis, counted from the clock's arrival at one register
+clock pin of the block (`-reference_pin`), before each timing repair in clock
+tree synthesis and global routing. It picks the pin that the clock reaches
+first at the fast corner, which makes the input hold check the hardest of any
+choice. The delays then follow the propagated clock at both corners. The
+port rules live in `syn/elw_io.tcl`, which `syn/elw.sdc` and
+`syn/pnr/repair.tcl` both read through the `ELW_IO_TCL` variable.
+
 Inputs are driven by a `BUFx2` cell and outputs load 4 fF. The two clocks are
 not declared asynchronous. Each crossing has its own exception, and any other
 path between the clocks is timed as a synchronous path, which leaves it almost
@@ -352,13 +366,14 @@ sizes, for example `elw_evt_single`, `elw_dba_dual` or
 The configuration offers every fake macro of the platform, since the RAM
 wrappers pick the shapes.
 
-The configuration departs from the platform defaults in three places.
+The configuration departs from the platform defaults in four places.
 
 | Setting | Value | Reason |
 |---|---|---|
 | `MACRO_PLACE_HALO` | 5 um | The rows stop 2 um short of a macro. At a 2 um halo the macro placer packed the 56 macros of `elw_dba` edge to edge, no row was left between them, and detailed placement could not move 1,100 buffers of the macro pins out of the clusters (DPL-0036). At 5 um, 6 um of rows run between two macros. |
 | `CORE_UTILIZATION` | 30 % for `elw_dba_dual`, 40 % otherwise | room for the halos of 56 macros |
 | `ELW_MAX_BUFFER_PERCENT` | 40 % of the cells | Timing repair stops at 20 % by default (RSZ-0060), which ended the layout of `elw_evt` in clock tree synthesis. `syn/pnr/repair.tcl` passes the higher limit to every repair in clock tree synthesis and global routing. |
+| `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | `syn/pnr/repair.tcl` | Before each timing repair after clock tree synthesis it counts the port delays from the first register clock pin of each clock, as the Constraints section describes. |
 
 The tiling choice of the RAM wrappers still counts a 2 um halo.
 
