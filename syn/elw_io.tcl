@@ -2,11 +2,11 @@
 
 # Leave a quarter of the period to the logic outside the block, and assume a
 # short external path of 5 percent for hold at the inputs
-set elw_io_max_fraction 0.25
-set elw_io_min_fraction 0.05
+set ::elw_io_max_fraction 0.25
+set ::elw_io_min_fraction 0.05
 
 # Name the ports of the word clock where the design has both clocks
-set elw_word_patterns {rst_word_ni phy_* pps_i tod_* frame_start_o word_frame_o* word_count_o*}
+set ::elw_word_patterns {rst_word_ni phy_* pps_i tod_* frame_start_o word_frame_o* word_count_o*}
 
 # Sort the ports by clock. A design with one clock puts every port on it.
 proc elw_port_clock {port} {
@@ -48,24 +48,22 @@ proc elw_io_delays {{references {}}} {
   }
 }
 
-# Find, for each clock, the register clock pin that the clock reaches first
-proc elw_earliest_clock_pins {} {
+# Find, for each clock, the register clock pin with the median arrival of the
+# clock at the fast corner
+proc elw_median_clock_pins {} {
   set references {}
   foreach clock [all_clocks] {
-    set earliest {}
-    set earliest_arrival {}
+    set arrivals {}
     foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
       set arrival [get_property $pin arrival_min_rise]
-      if {$arrival eq "" || $arrival eq "INF"} {
-        continue
-      }
-      if {$earliest eq "" || $arrival < $earliest_arrival} {
-        set earliest $pin
-        set earliest_arrival $arrival
+      if {[string is double -strict $arrival]} {
+        lappend arrivals [list $arrival $pin]
       }
     }
-    if {$earliest ne ""} {
-      dict set references [get_full_name $clock] $earliest
+    if {[llength $arrivals]} {
+      set arrivals [lsort -real -index 0 $arrivals]
+      set median [lindex $arrivals [expr {[llength $arrivals] / 2}]]
+      dict set references [get_full_name $clock] [lindex $median 1]
     }
   }
   return $references

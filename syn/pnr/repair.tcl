@@ -2,12 +2,11 @@
 
 source $::env(ELW_IO_TCL)
 
-# Count the port delays from the first register clock pin of each clock once
-# the clocks are propagated. A neighbouring block on the same clock tree sees
-# the clock about as late as this block's flops, while the SDC refers the
-# delays to the ideal edge, which after clock tree synthesis makes every input
-# path a hold miss of the whole insertion delay. The earliest pin keeps the
-# input hold check the hardest it can be.
+# Count the port delays from the register clock pin of median clock arrival
+# once the clocks are propagated. A neighbouring block on a balanced clock
+# tree sees the clock about as late as this block's flops, while the SDC
+# refers the delays to the ideal edge, which after clock tree synthesis makes
+# every input path a hold miss of the whole insertion delay.
 proc elw_refer_io_delays {} {
   set propagated 0
   foreach clock [all_clocks] {
@@ -18,7 +17,7 @@ proc elw_refer_io_delays {} {
   if {!$propagated} {
     return
   }
-  set references [elw_earliest_clock_pins]
+  set references [elw_median_clock_pins]
   dict for {clock pin} $references {
     puts "elw: port delays of $clock count from [get_full_name $pin],\
       [format %.1f [get_property $pin arrival_min_rise]] ps after the ideal edge"

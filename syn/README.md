@@ -160,9 +160,11 @@ Counted from the ideal edge, every input path would then miss hold by the
 whole insertion delay. The layout flow therefore sets the same delays again
 after clock tree synthesis, counted from the clock's arrival at one register
 clock pin of the block (`-reference_pin`), before each timing repair in clock
-tree synthesis and global routing. It picks the pin that the clock reaches
-first at the fast corner, which makes the input hold check the hardest of any
-choice. The delays then follow the propagated clock at both corners. The
+tree synthesis and global routing. It picks the register or macro clock pin
+with the median arrival at the fast corner, which stands for a neighbour on a
+balanced clock tree. The delays then follow the propagated clock at both
+corners, and a flop whose clock comes later than the median still needs hold
+padding on its input paths. The
 port rules live in `syn/elw_io.tcl`, which `syn/elw.sdc` and
 `syn/pnr/repair.tcl` both read through the `ELW_IO_TCL` variable.
 
@@ -373,7 +375,7 @@ The configuration departs from the platform defaults in four places.
 | `MACRO_PLACE_HALO` | 5 um | The rows stop 2 um short of a macro. At a 2 um halo the macro placer packed the 56 macros of `elw_dba` edge to edge, no row was left between them, and detailed placement could not move 1,100 buffers of the macro pins out of the clusters (DPL-0036). At 5 um, 6 um of rows run between two macros. |
 | `CORE_UTILIZATION` | 30 % for `elw_dba_dual`, 40 % otherwise | room for the halos of 56 macros |
 | `ELW_MAX_BUFFER_PERCENT` | 40 % of the cells | Timing repair stops at 20 % by default (RSZ-0060), which ended the layout of `elw_evt` in clock tree synthesis. `syn/pnr/repair.tcl` passes the higher limit to every repair in clock tree synthesis and global routing. |
-| `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | `syn/pnr/repair.tcl` | Before each timing repair after clock tree synthesis it counts the port delays from the first register clock pin of each clock, as the Constraints section describes. |
+| `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | `syn/pnr/repair.tcl` | Before each timing repair after clock tree synthesis it counts the port delays from the register clock pin of median clock arrival of each clock, as the Constraints section describes. |
 
 The tiling choice of the RAM wrappers still counts a 2 um halo.
 
