@@ -65,7 +65,8 @@ def read_stages(path):
 def first_error(path):
     with open(path, errors="replace") as handle:
         for line in handle:
-            if line.startswith("[ERROR") or line.startswith("Error:"):
+            if (line.startswith("[ERROR") or line.startswith("Error:")
+                    or line.startswith("Command terminated by signal")):
                 return line.strip()
     return "no error line in the log"
 

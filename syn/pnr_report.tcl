@@ -1,14 +1,26 @@
 # Elwha-DBA layout figures per clock and corner
 
-# Load the routed design as the flow's final report does
+# Load the routed design as the flow's final report does. A run that stopped
+# after global routing can be read at that step instead, with the parasitics
+# estimated from the global routes.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
-set spef $::env(RESULTS_DIR)/6_final.spef
-if {![file exists $spef]} {
-  error "pnr report: missing $spef"
+set stage 6_final
+if {[info exists ::env(ELW_PNR_STAGE)] && $::env(ELW_PNR_STAGE) ne ""} {
+  set stage $::env(ELW_PNR_STAGE)
 }
-read_spef $spef
+load_design $stage.odb $stage.sdc
+set_propagated_clock [all_clocks]
+if {$stage eq "6_final"} {
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if {![file exists $spef]} {
+    error "pnr report: missing $spef"
+  }
+  read_spef $spef
+} elseif {$stage eq "5_1_grt"} {
+  estimate_parasitics -global_routing
+} else {
+  error "pnr report: no parasitics for stage $stage"
+}
 
 set out [open $::env(ELW_PNR_FIGURES) w]
 set block [ord::get_db_block]
@@ -50,7 +62,11 @@ foreach net [$block getNets] {
     incr routed
   }
 }
-puts $out "nets routed $routed unrouted $unrouted"
+if {$stage eq "6_final"} {
+  puts $out "nets routed $routed unrouted $unrouted"
+} else {
+  puts $out "nets [expr {$routed + $unrouted}], not detail routed at this step"
+}
 
 # List the clocks of the constraints, then give the worst setup and hold
 # slack of each at each corner

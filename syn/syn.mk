@@ -55,7 +55,7 @@ ifeq ($(SIM_MACROS),1)
 VERILATOR_SIM_FLAGS += -DELW_SYNTH_MACROS -f syn/elw_macros.f -y dv/macro
 endif
 
-.PHONY: synth synth-unit synth-check pnr pnr-report syn-flow-home
+.PHONY: synth synth-unit synth-check pnr pnr-report pnr-grt-figures syn-flow-home
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" && test -d "$(ASAP7_DIR)" \
@@ -143,25 +143,30 @@ synth-check: | syn-flow-home
 # still reported, from the steps it finished.
 PNR_WORK = $(abspath $(SYN_DIR))/pnr
 
+# Set design, params and flow for the run named in $$run, or skip the run
+define pnr_run_setup
+design=$$(echo $$run | cut -d_ -f1-2); \
+build=$$(echo $$run | cut -d_ -f3); \
+size=$$(echo $$run | cut -d_ -f4); \
+case "$$build" in \
+  single) params= ;; \
+  dual) params="NUM_CHANNELS 2" ;; \
+  *) echo "pnr $$run: no build in the name"; continue ;; \
+esac; \
+case "$$size" in \
+  "") package=$(CURDIR)/rtl/elw_pkg.sv ;; \
+  reduced) package=$(abspath $(REDUCED_DIR))/elw_pkg.sv ;; \
+  *) echo "pnr $$run: unknown size $$size"; continue ;; \
+esac; \
+flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$design DESIGN_NICKNAME=$$run \
+  ELW_PKG_FILE=$$package WORK_HOME=$(PNR_WORK) NUM_CORES=$(SYN_CORES)"
+endef
+
 pnr: $(REDUCED_DIR)/rtl_single.f | syn-flow-home
 	@mkdir -p $(PNR_WORK)
 	@for run in $(PNR_RUNS); do \
-	  design=$$(echo $$run | cut -d_ -f1-2); \
-	  build=$$(echo $$run | cut -d_ -f3); \
-	  size=$$(echo $$run | cut -d_ -f4); \
-	  case "$$build" in \
-	    single) params= ;; \
-	    dual) params="NUM_CHANNELS 2" ;; \
-	    *) echo "pnr $$run: no build in the name"; continue ;; \
-	  esac; \
-	  case "$$size" in \
-	    "") package=$(CURDIR)/rtl/elw_pkg.sv ;; \
-	    reduced) package=$(abspath $(REDUCED_DIR))/elw_pkg.sv ;; \
-	    *) echo "pnr $$run: unknown size $$size"; continue ;; \
-	  esac; \
-	  flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$design DESIGN_NICKNAME=$$run \
-	    ELW_PKG_FILE=$$package WORK_HOME=$(PNR_WORK) NUM_CORES=$(SYN_CORES)"; \
+	  $(pnr_run_setup); \
 	  echo "pnr $$run: OpenROAD flow on $$design, log in $(SYN_DIR)/pnr_$$run.log"; \
 	  rm -f $(PNR_WORK)/figures_$$run.txt; \
 	  if $$flow VERILOG_TOP_PARAMS="$$params" > $(SYN_DIR)/pnr_$$run.log 2>&1; then \
@@ -174,6 +179,20 @@ pnr: $(REDUCED_DIR)/rtl_single.f | syn-flow-home
 	  fi; \
 	done
 	@$(MAKE) --no-print-directory pnr-report
+
+# Print the figures of each run of PNR_RUNS after global routing, with
+# parasitics estimated from the global routes, for a run that stopped in
+# detailed routing. These figures are not judged.
+pnr-grt-figures: | syn-flow-home
+	@for run in $(PNR_RUNS); do \
+	  $(pnr_run_setup); \
+	  echo "pnr $$run: reading the globally routed design"; \
+	  $$flow VERILOG_TOP_PARAMS="$$params" run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	    RUN_LOG_NAME_STEM=elw_grt_figures ELW_PNR_STAGE=5_1_grt \
+	    ELW_PNR_FIGURES=$(PNR_WORK)/figures_$${run}_grt.txt > $(SYN_DIR)/pnr_$${run}_grt.log 2>&1 \
+	    || { tail -5 $(SYN_DIR)/pnr_$${run}_grt.log; exit 1; }; \
+	  sed -e "s/^/pnr $$run after global routing: /" $(PNR_WORK)/figures_$${run}_grt.txt; \
+	done
 
 # Report and check the runs of PNR_RUNS again without laying them out
 pnr-report:
