@@ -167,7 +167,7 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Core clock, 575 MHz | no negative setup slack | single +116.5 ps, dual +54.0 ps, no failing endpoint | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | single +115.8 ps, dual +93.8 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
-| Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner. `elw_dba` of the dual build at full size did not finish on this revision: globally routed with no overflow, hold slack -147.0 ps at the fast corner while repair ran, no detailed routing | `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_dba_dual` |
+| Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner. `elw_dba` of the dual build at full size: globally routed, 58,678 cells and 56 macros, utilization 0.32, worst setup slack +70.8 ps at the slow corner and worst hold slack +5.5 ps at the fast corner with global-route parasitics (`make pnr-grt-figures`), then stopped in detailed routing when it passed 21 GB of memory, so no DRC count and no sign-off figures. No whole top was laid out (see known issues) | `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_dba_dual` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | not run: the Verilator build of the reduced single netlist was stopped unfinished after 34 minutes at 4.8 GB. `smoke` passes on the RTL at the same sizes, 19,131 checks and none failed | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
@@ -289,15 +289,22 @@ Verification and sign-off:
   copy of `rtl/elw_pkg.sv` with smaller values into the build folder, because
   the block sizes are package constants and not parameters.
 - No layout of the whole top has been run, and none fits on this machine.
-  At the reduced sizes of `syn/syn.mk` the single top is 244,939 cells. The
-  buffer depths and slot counts follow package constants that the reduced
-  build lowers, but the deadline conversion, the steering of the event FIFO,
-  the commit checks, placement, the allocator and `elw_tod` work on the
-  widths of the record and time formats and do not scale. Reaching 40,000
-  cells needs changes to those formats. `syn/README.md` lists what remains
-  per instance and the full-size units that do not fit. The layout of
-  `elw_evt` that stopped at the flow's maximum buffer
-  count (RSZ-0060) has not been rerun with the raised limit.
+  At the reduced sizes of `syn/syn.mk` the single top is 244,939 cells and
+  the dual 375,528. The buffer depths and slot counts follow package
+  constants that the reduced build lowers, but the deadline conversion, the
+  steering of the event FIFO, the commit checks, placement, the allocator and
+  `elw_tod` work on the widths of the record and time formats and do not
+  scale. Reaching 40,000 cells needs changes to those formats. `syn/README.md`
+  lists what remains per instance. The layout of `elw_evt` that stopped at
+  the flow's maximum buffer count (RSZ-0060) has not been rerun with the
+  raised limit.
+- No full-size unit of the timing-critical pair has a routed layout. `elw_dba`
+  of the dual build (46,505 cells after synthesis) met setup and hold after
+  global routing, but detailed routing was killed by the kernel at 21.4 GB, a
+  fifth of the way through its first pass, on this 24 GB machine. `elw_cts`
+  (278,122 cells in the dual build) is six times larger and was not
+  attempted. These are the second and third attempts at `elw_dba`, and the
+  layout stays a miss here.
 - The synthesized netlist has not passed a top-level test, because the
   Verilator build of `make gate-smoke` did not finish on the reduced single
   top. The gate-level bench leaves out the cover points and the bound

@@ -92,6 +92,7 @@ register file meet on one word, which the tiles never use.
 | `make reduced-test TEST=smoke BUILD=single` | one top-level test on the RTL at the reduced sizes | `reduced/top_single/smoke.log` |
 | `make pnr` | the OpenROAD flow on each run in `PNR_RUNS`, from `syn/pnr/config.mk` and `syn/elw.sdc`, and the figures of every run | `pnr/`, `pnr_<run>.log` |
 | `make pnr-report` | the figures of every run in `PNR_RUNS` again, from the files the flow left | |
+| `make pnr-grt-figures` | the figures of every run in `PNR_RUNS` at the end of global routing, for a run that stopped in detailed routing | `pnr/figures_<run>_grt.txt` |
 | `make gate-smoke` | the top-level test `smoke` on the netlist of the reduced single build in Verilator | `gate/smoke/smoke.log` |
 | `make gate-reset` | the netlist of the reduced single build from X in Icarus through reset | `gate/reset/run.log` |
 
@@ -427,52 +428,68 @@ fails, as does a run with a missing metric, a missing section, an unparsed
 line or a clock without all four slacks. `make pnr-report` prints the same
 from the files an earlier `make pnr` left.
 
-A run of about 45,000 cells after synthesis, which grows to about 85,000
-instances with the buffers of clock tree synthesis and repair, takes more
-than two hours on this machine before detailed routing, with little
-memory. The run time, not the
-memory, limits what is laid out here.
+`make pnr-grt-figures` reads a run that stopped in detailed routing at the
+end of global routing, with parasitics estimated from the global routes, and
+prints the same cells, area and four slacks per clock. These figures are
+not sign-off figures and are not judged.
+
+Memory limits what is laid out here. Detailed routing of `elw_dba` of the
+dual build, the smallest unit of the table below, grew past 21 GB at a fifth
+of its first pass, on a machine with 24 GB.
 
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
-| `elw_dba_dual` | full | 46,505 | not finished, see below | `make pnr PNR_RUNS=elw_dba_dual` |
+| `elw_dba_dual` | full | 46,505 | globally routed with timing met, stopped in detailed routing by lack of memory | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_top_single_reduced` | reduced | 244,939 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
 | `elw_top_dual_reduced` | reduced | 375,528 | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
 
 The first attempt at `elw_dba_dual`, at a 2 um halo and 40 % utilization,
 stopped after 55 minutes in detailed placement (DPL-0036), which led to the
-halo and utilization of the table above. The second attempt took 46 minutes
-from the floorplan to the end of placement and 7 minutes for clock tree
-synthesis. Global routing then routed all 68,369 nets with no overflow
-(986,577 um of wire) in 11 minutes, after 20 minutes of pin access. The
-timing repair that follows was still running 45 minutes later, at -147.0 ps
-hold slack at `BC` with 1,601 hold buffers, when these notes were written, so detailed routing, the DRC
-count and the final figures are missing. The largest step so far used
-2.4 GB. The figures after clock tree synthesis, from `syn/pnr_report.tcl` on
-the placed design with estimated parasitics, are below.
+halo and utilization of the table above. A second attempt reached global
+routing, but with the port delays counted from the ideal clock edge every
+input path missed hold by most of the clock insertion delay, and hold repair
+after global routing was still at -147.0 ps after 45 minutes with 1,601
+hold buffers. It was stopped there.
+
+The third attempt, with the port delays counted from the median register
+clock pin after clock tree synthesis, ran the steps below on the RTL of
+commit 270202b. No `elw_dba` file has changed since, and the package constants
+added since keep their values at full size. Other builds shared the machine
+during the run.
+
+| Step | Time | Peak memory | Result |
+|---|---|---|---|
+| Synthesis | 3 min | 0.4 GB | 46,505 cells, 56 macros |
+| Floorplan and macro placement | 6 min | 0.6 GB | |
+| Placement | 25 min | 1.4 GB | |
+| Clock tree synthesis | 5 min | 1.2 GB | hold repair added 343 buffers and ended with no hold miss |
+| Global routing | 43 min | 2.4 GB | no setup or hold miss before repair, 742 buffers for slew and capacitance |
+| Detailed routing | stopped after 25 min | 21.4 GB | killed by the kernel for lack of memory, at 20 % of the first pass with no violation so far. Memory had grown from 10.0 GB at 10 % |
+
+The figures after global routing, from `make pnr-grt-figures
+PNR_RUNS=elw_dba_dual`, are below.
 
 | Figure | Value |
 |---|---|
-| Cells, without fill and tap cells | 64,554 and 56 macros |
-| Area | 23,586.7 um2 |
-| Utilization | 0.328 |
-| Die | 273.7 um x 273.7 um |
-| Setup slack at `WC` | -24.2 ps |
-| Hold slack at `BC` | -250.3 ps |
-| Hold slack at `WC`, not judged | -334.0 ps |
-| Setup slack at `BC`, not judged | +452.2 ps |
+| Cells, without fill and tap cells | 58,678 and 56 macros |
+| Area | 23,274.0 um2 |
+| Utilization | 0.32 |
+| Setup slack at `WC` | +70.8 ps |
+| Hold slack at `BC` | +5.5 ps |
+| Hold slack at `WC`, not judged | +29.3 ps |
+| Setup slack at `BC`, not judged | +577.7 ps |
 
-The hold misses come from the inputs. The minimum input delay of 87 ps is
-taken from the ideal clock edge, while after clock tree synthesis the flops
-see the clock about 425 ps later at `BC`, so every path from an input to a
-flop needs about 340 ps of added delay. Repair in clock tree synthesis added
-33 hold buffers, left 364 endpoints failing and ended at -369.3 ps
-(RSZ-0066). The clock tree also leaves 353 ps of skew between the clock pins
-of the `fakeregfile_128x64` macros (339 to 693 ps).
+With the port delays counted from the ideal edge, the same unit had shown
+-24.2 ps setup and -250.3 ps hold after clock tree synthesis. The clock
+tree leaves about 350 ps of skew between the clock pins of the
+`fakeregfile_128x64` macros, and the median pin lies about 410 ps after the
+ideal edge at `BC`.
 
 These units of the full-size design have more than 40,000 cells in at least
-one build. The counts are those of `make synth` on this revision. Only
-`elw_dba` of the dual build was attempted here.
+one build. The counts are those of `make synth` on an earlier revision with
+the same full-size RTL. Only `elw_dba` of the dual build was attempted, and
+each of the others is larger, so none of them fits in this machine's memory
+either.
 
 | Unit | Single | Dual |
 |---|---|---|
