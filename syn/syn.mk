@@ -233,20 +233,48 @@ reduced-test: $(REDUCED_TOP_DIR)/sim
 		| grep -Eq '^[1-9][0-9]* passed, 0 failed$$' \
 		|| { echo "reduced top $(BUILD) $(TEST): no passing verdict in $(REDUCED_TOP_DIR)/$(TEST).log"; exit 1; }
 
-# Build the top-level testbench on the netlist of the reduced single build,
-# with the platform's cell models and the macro models. The netlist has no
-# parameters, so the copy for the bench gets the channel count that the bench
-# sets. ELW_GATE leaves out the cover points and the bench reads
-# dv/tb/bench.f without the bound property checkers, since both reach into
-# RTL hierarchy that the netlist does not keep. Verilator takes the flops from
-# the behavioral models in dv/gate/flops, because the platform's flops are
-# primitive tables, which Verilator builds slowly on large netlists. The
-# target first compares the models with the platform's flops in Icarus. The build keeps the cells
-# as modules with -fno-inline, because module inlining stalled Verilator for
-# many minutes on a netlist of 440,000 cells.
+# Flatten the platform's combinational cells into the netlist of the reduced
+# single build, for Verilator. Yosys reads the cell models without their
+# specify blocks, which only give zero delays and which its parser refuses,
+# and without the flop and latch tables at the end of each file. The plain
+# flop model is flattened as well, because Verilator spends many minutes on
+# inlining or scoping tens of thousands of flop instances in one module. The
+# flop with asynchronous pins and the macros stay as black boxes, so the flat
+# top still instantiates them.
 GATE_COMB_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
+GATE_PLAIN_FLOPS = dv/gate/flops/DFFHQx4_ASAP7_75t_R.v
+GATE_BOXED_FLOPS = $(filter-out $(GATE_PLAIN_FLOPS),$(wildcard dv/gate/flops/*.v))
+GATE_FLAT = $(GATE_DIR)/flat/elw_top_single_reduced.v
 
-$(GATE_DIR)/smoke/sim: $(SYN_DIR)/elw_top_single_reduced.v $(wildcard dv/tb/* dv/tests/*.svh dv/macro/*) \
+$(GATE_FLAT): $(SYN_DIR)/elw_top_single_reduced.v syn/elw_gate_flat.tcl $(wildcard dv/gate/flops/*.v) \
+		| gate-cells
+	@mkdir -p $(GATE_DIR)/flat
+	@for file in $(GATE_COMB_CELLS); do \
+	  sed -e '/^[[:space:]]*specify[[:space:]]*$$/,/^[[:space:]]*endspecify[[:space:]]*$$/d' \
+	    -e '/^primitive /,/^endprimitive/d' $$file; \
+	done > $(GATE_DIR)/flat/cells.v
+	@echo "gate flat: yosys, log in $(GATE_DIR)/flat/flat.log"
+	@TMPDIR=/tmp ELW_NETLIST=$< ELW_GATE_CELLS=$(GATE_DIR)/flat/cells.v \
+	  ELW_GATE_PLAIN_FLOPS="$(GATE_PLAIN_FLOPS)" ELW_GATE_BOXED_FLOPS="$(GATE_BOXED_FLOPS)" \
+	  ELW_MACRO_LIBS="$(SYN_MACRO_LIBS)" ELW_GATE_FLAT=$@ \
+	  yosys -c syn/elw_gate_flat.tcl > $(GATE_DIR)/flat/flat.log 2>&1 \
+	  || { rm -f $@; grep -E "^gate flat|ERROR|rror:" $(GATE_DIR)/flat/flat.log | tail -20; exit 1; }
+	@grep -E "^gate flat" $(GATE_DIR)/flat/flat.log
+
+# Build the top-level testbench on the flat netlist of the reduced single
+# build, with the macro models. The netlist has no parameters, so the copy for
+# the bench gets the channel count that the bench sets. ELW_GATE leaves out the
+# cover points and the bench reads dv/tb/bench.f without the bound property
+# checkers, since both reach into RTL hierarchy that the netlist does not
+# keep. Verilator takes the flops from the behavioral models in dv/gate/flops,
+# because the platform's flops are primitive tables, which Verilator builds
+# slowly on large netlists. The target first compares the models with the
+# platform's flops in Icarus. Verilator writes the C++ and exits before the
+# compile starts, because with --binary it would hold the memory of the
+# elaborated netlist, several GB, until the compile ends.
+GATE_VERILATOR_FLAGS = $(filter-out --binary,$(VERILATOR_BASE_FLAGS)) --main --exe
+
+$(GATE_DIR)/smoke/sim: $(GATE_FLAT) $(wildcard dv/tb/* dv/tests/*.svh dv/macro/*) \
 		$(wildcard dv/gate/*.sv dv/gate/flops/*.v) | gate-cells
 	@mkdir -p $(GATE_DIR)/smoke $(GATE_DIR)/flops
 	@echo "gate smoke: comparing the flop models with the platform's flops in Icarus"
@@ -266,17 +294,21 @@ $(GATE_DIR)/smoke/sim: $(SYN_DIR)/elw_top_single_reduced.v $(wildcard dv/tb/* dv
 		$< > $(GATE_DIR)/elw_top_single_reduced.v
 	@grep -q "^module elw_top #(parameter" $(GATE_DIR)/elw_top_single_reduced.v \
 		|| { echo "gate smoke: no module elw_top in $<"; exit 1; }
-	@$(VERILATOR) $(VERILATOR_BASE_FLAGS) -DELW_GATE -Wno-SPECIFYIGN -fno-inline -Mdir $(GATE_DIR)/smoke \
+	@$(VERILATOR) $(GATE_VERILATOR_FLAGS) -DELW_GATE -Mdir $(GATE_DIR)/smoke \
 		+incdir+rtl $(REDUCED_DIR)/elw_pkg.sv $(GATE_DIR)/elw_top_single_reduced.v \
-		$(GATE_COMB_CELLS) -y dv/gate/flops -y dv/macro -f dv/tb/bench.f --top-module tb_top -o sim \
+		-y dv/gate/flops -y dv/macro -f dv/tb/bench.f --top-module tb_top -o sim \
 		> $(GATE_DIR)/smoke/build.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
+	@echo "gate smoke: compiling, log in $(GATE_DIR)/smoke/compile.log"
+	@make -C $(GATE_DIR)/smoke -f Vtb_top.mk -j $(JOBS) \
+		OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT) \
+		> $(GATE_DIR)/smoke/compile.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/compile.log; exit 1)
 	@echo "gate smoke: built"
 
 # Run the top-level test smoke on the netlist of the reduced single build,
 # with the seed and plusargs of its line in dv/tests/tests.txt
 gate-smoke: $(GATE_DIR)/smoke/sim
 	@test -n "$(GATE_SMOKE_SEED)" || { echo "gate smoke: no smoke line for single in dv/tests/tests.txt"; exit 1; }
-	@echo "gate smoke: running seed $(GATE_SMOKE_SEED) with$(GATE_SMOKE_ARGS)"
+	@echo "gate smoke: running seed $(GATE_SMOKE_SEED) with $(strip $(GATE_SMOKE_ARGS))"
 	@$(GATE_DIR)/smoke/sim +test=smoke +seed=$(GATE_SMOKE_SEED) +verilator+quiet $(GATE_SMOKE_ARGS) \
 		| tee $(GATE_DIR)/smoke/smoke.log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/smoke/smoke.log | tail -1 \

@@ -169,7 +169,7 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner. `elw_dba` of the dual build at full size did not finish on this revision: globally routed with no overflow, hold slack -147.0 ps at the fast corner while repair ran, no detailed routing | `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_dba_dual` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
-| Gate-level test | the synthesized netlist passes one top-level test | not run: the Verilator build of the reduced single netlist was stopped unfinished after 34 minutes at 4.8 GB. `smoke` passes on the RTL at the same sizes, 19,131 checks and none failed | `make gate-smoke`, `make reduced-test` |
+| Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. The build takes 21 minutes and 7.1 GB, the run 7 minutes | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. `make formal` took 112 seconds and 232 CPU-seconds on six cores | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
@@ -300,12 +300,13 @@ Verification and sign-off:
   tried, while it passes on the single build. Reducing `NUM_ONUS` or
   `PERIODIC_ENTRIES` alone is enough, and with both at full size it passes,
   as `syn/README.md` describes.
-- The synthesized netlist has not passed a top-level test, because the
-  Verilator build of `make gate-smoke` did not finish on the reduced single
-  top. The gate-level bench leaves out the cover points and the bound
-  property checkers, which probe RTL hierarchy, and takes its two flop cells
-  from behavioral models that `make gate-smoke` first compares with the
-  platform's flops (Synthesis and timing, Gate-level checks).
+- The synthesized netlist runs one top-level test, `smoke` on the reduced
+  single build. The gate-level bench leaves out the cover points and the
+  bound property checkers, which probe RTL hierarchy, and takes its two flop
+  cells from behavioral models that `make gate-smoke` first compares with
+  the platform's flops. Yosys flattens the cells into the top before
+  Verilator reads it, and removes only logic that reaches no port, flop or
+  macro (Synthesis and timing, Gate-level checks).
 - `.ci/run` does not fit well inside its 120-minute limit on two cores. On a
   clean clone of this revision, with the run held to six of this machine's
   eight cores by `taskset` and the machine otherwise nearly idle, `make lint

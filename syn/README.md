@@ -92,7 +92,7 @@ register file meet on one word, which the tiles never use.
 | `make reduced-test TEST=smoke BUILD=single` | one top-level test on the RTL at the reduced sizes | `reduced/top_single/smoke.log` |
 | `make pnr` | the OpenROAD flow on each run in `PNR_RUNS`, from `syn/pnr/config.mk` and `syn/elw.sdc`, and the figures of every run | `pnr/`, `pnr_<run>.log` |
 | `make pnr-report` | the figures of every run in `PNR_RUNS` again, from the files the flow left | |
-| `make gate-smoke` | the top-level test `smoke` on the netlist of the reduced single build in Verilator | `gate/smoke/smoke.log` |
+| `make gate-smoke` | the top-level test `smoke` on the netlist of the reduced single build in Verilator | `gate/flat/elw_top_single_reduced.v`, `gate/smoke/smoke.log` |
 | `make gate-reset` | the netlist of the reduced single build from X in Icarus through reset | `gate/reset/run.log` |
 
 `make synth-check` elaborates both builds to find the RAM configurations, so a
@@ -466,26 +466,52 @@ hierarchy they reach into.
 | Property checkers of `dv/formal/` bound into `elw_plc`, `elw_map`, `elw_fifo_async` and `elw_brx_slots` | Synthesis renames or flattens these modules and drops the internal signals that the checkers read. |
 | Assertions inside the RTL | Synthesis drops them. |
 
-Verilator reads the combinational cell models of the platform as they are.
-It takes the flops from the behavioral models in `dv/gate/flops/` instead of
-the platform's sequential models, which are primitive tables that Verilator
-builds slowly on large netlists. The synthesized netlist uses two flop cells,
-`DFFHQx4_ASAP7_75t_R` and `DFFASRHQNx1_ASAP7_75t_R`, the latter with one of
-its two asynchronous pins tied high. Before it builds, the target runs
-`dv/gate/tb_gate_flops.sv` in Icarus, which changes one input at a time at
-random for 20,000 steps and requires each model to match the platform's cell
-in every step, X included, for the plain flop, the flop with a reset and the
-flop with a set. A netlist with any other sequential cell fails the
-Verilator build, because no model is found for it.
+Verilator does not build the netlist in useful time while each cell is a
+module of its own, because its module inlining and scope creation slow down
+badly with the number of instances in one module. The target therefore
+lets Yosys flatten the netlist first, with `syn/elw_gate_flat.tcl`, and
+Verilator builds the one flat module.
+
+| Step | What it does |
+|---|---|
+| Read the cells | The platform's four combinational cell files, `AO`, `INVBUF`, `OA` and `SIMPLE`, without their specify blocks and without the flop and latch tables at the end of each file. The specify blocks only give zero delays, and Yosys cannot parse their conditional paths. |
+| Read the flops | The model of the plain flop from `dv/gate/flops/` as a module, and the model of the flop with asynchronous pins for its ports only. |
+| Read the macros | The platform's Liberty files of the macros, for their ports only. |
+| `hierarchy -check -top elw_top` | Fails on a cell that is none of the above. |
+| `proc` | Turns the `always` block of the plain flop model into a flop. |
+| `flatten` | Replaces every combinational cell by the gate primitives of its model and every plain flop by its flop, in the top module. |
+| `opt_clean -purge` | Removes the gates and flops whose outputs reach no port, flop or macro, and the spare names of merged nets. |
+| `write_verilog -noattr` | Writes the flat top. |
+
+Yosys turns each `and`, `or` and `not` primitive of a cell model into a
+continuous assignment with the same operator, a primitive of more than two
+inputs into a chain of two-input ones, and each `buf` into a plain
+connection, so a tie cell becomes a constant. The plain flop comes out as
+`always @(posedge CLK) Q <= D`, the statement of its model. Yosys runs no
+logic optimization. The removals of `opt_clean` are its only change beyond
+wiring. On the netlist of the results below it removed 6,391 of the 617,379
+gates of the cell models and 830 of the 56,813 flops, none of them with a
+path to a port, a flop or a macro.
+
+The flops come from the behavioral models in `dv/gate/flops/` instead of the
+platform's sequential models, which are primitive tables that Verilator
+builds slowly on large netlists. The synthesized netlist uses two flop
+cells. `DFFHQx4_ASAP7_75t_R` is the plain flop and is flattened.
+`DFFASRHQNx1_ASAP7_75t_R` always has one of its two asynchronous pins tied
+high, stays an instance, and Verilator reads its model as a module. Before it
+builds, the target runs `dv/gate/tb_gate_flops.sv` in Icarus, which changes
+one input at a time at random for 20,000 steps and requires each model to
+match the platform's cell in every step, X included, for the plain flop, the
+flop with a reset and the flop with a set. A netlist with any other
+sequential cell fails the flattening step, because Yosys finds no model for
+it. The macros stay instances of the models in `dv/macro/`.
 
 The build keeps the simulation's `--x-assign unique` and `--x-initial
 unique`, and the run's `+verilator+rand+reset+2`, so every flop and every
-macro word starts from a random value, the two-state stand-in for X. The
-specify blocks of the cell models only give zero delays, so the build ignores
-them with `-Wno-SPECIFYIGN`. Timing stays on, because the bench drives its
-clocks with delays. The build keeps the cells as modules with `-fno-inline`,
-because Verilator's module inlining ran for more than five minutes on a
-netlist of 440,203 cells without finishing.
+macro word starts from a random value, the two-state stand-in for X. Timing
+stays on, because the bench drives its clocks with delays. Verilator writes
+the C++ and exits before make compiles it with `JOBS` jobs, so the memory of
+the elaborated netlist is free during the compile.
 
 ### Reset from X
 
@@ -520,19 +546,30 @@ and none failed.
 |---|---|---|---|
 | Flop models against the platform's flops in Icarus | 3 passed, 0 failed | seconds | part of `make gate-smoke` |
 | Reduced single netlist from X through reset in Icarus | 15 passed, 0 failed. 13 of the 14 control outputs are unknown before reset, and all 14 are known in every sample after it. All 23 output ports are named in the check | 9 minutes, 3.4 GB | `make gate-reset` |
-| Top-level test `smoke` on the reduced single netlist in Verilator | not run, the Verilator build was stopped unfinished | stopped after 34 minutes at 4.8 GB | `make gate-smoke` |
+| Top-level test `smoke` on the reduced single netlist in Verilator | 19,131 passed, 0 failed, the same checks and figures as on the RTL | 21 minutes to build, 7 minutes to run, 7.1 GB | `make gate-smoke` |
 
 Of the payload outputs, `m_grant_tdata_o` and `m_verdict_tdata_o` are
 unknown in some samples after reset, while their valid is low. The other
 payload outputs stay known.
 
-`make gate-smoke` has no result. Its Verilator build of the 312,154-cell
-netlist was stopped after 34 minutes, still in Verilator itself with no C++
-written and its memory still growing. Earlier builds on a 440,203-cell
-netlist of larger reduced sizes show where the time goes. With the
-platform's flop models the build had not finished after 15 minutes at 4.7 GB.
-With the behavioral flops it spent more than five minutes in module inlining,
-and with `-fno-inline` as well it was still creating scopes after ten minutes
-at 4.3 GB. The test passes on the RTL at the same reduced sizes, so only the
-netlist's own behavior in this test is unchecked. Running it needs a smaller
-netlist or a machine where the build may run for hours.
+The build of `make gate-smoke` with two jobs splits as follows. The run is
+single-threaded.
+
+| Step | Wall time | Peak memory |
+|---|---|---|
+| Yosys flattening, 610,988 gates, 47,532 flops and 8,451 flop instances out | 3 min 41 s | 7.1 GB |
+| Flop models against the platform's flops in Icarus | 2 s | |
+| Verilator, C++ written | 5 min 13 s | 3.6 GB |
+| C++ compile | 12 min 19 s | 2.1 GB per job |
+| Run of `smoke`, 1,078,480 core cycles | 6 min 43 s | 21 MB |
+
+The run prints the same figures as the RTL run. It compares 13 maps, sees 13
+normal outcomes, 237 records and 216 receiver strobes with no error, and
+ends after the same number of core cycles.
+
+Two earlier builds show why the plain flop is flattened too. With both flop
+cells left as instances, 55,983 of them in the flat top, Verilator was still
+deciding which instances to inline after ten minutes. With `-fno-inline` as
+well it was still creating their scopes after four minutes. Both were
+stopped. Before the netlist was flattened at all, the build with every cell
+as a module was stopped after 34 minutes at 4.8 GB, with no C++ written.
