@@ -490,8 +490,8 @@ connection, so a tie cell becomes a constant. The plain flop comes out as
 `always @(posedge CLK) Q <= D`, the statement of its model. Yosys runs no
 logic optimization. The removals of `opt_clean` are its only change beyond
 wiring. On the netlist of the results below it removed 6,391 of the 617,379
-gates of the cell models and 830 of the 56,813 flops, none of them with a
-path to a port, a flop or a macro.
+two-input gates and inverters that the cell models give, and 830 of the
+56,813 flops, none of them with a path to a port, a flop or a macro.
 
 The flops come from the behavioral models in `dv/gate/flops/` instead of the
 platform's sequential models, which are primitive tables that Verilator
@@ -566,6 +566,16 @@ single-threaded.
 The run prints the same figures as the RTL run. It compares 13 maps, sees 13
 normal outcomes, 237 records and 216 receiver strobes with no error, and
 ends after the same number of core cycles.
+
+To see whether the test notices a fault in the netlist, it was run on a
+copy of the flat netlist with one gate changed, built and run as `make
+gate-smoke` does. An AND gate in the read path of the first map buffer of
+`u_map`, which passes the data of the second macro column when the column
+select flop is high, was made an OR. `smoke` still passed, 19,131 checks and
+none failed, in 24 minutes for build and run. Whether the test never reads
+that column with the select low while the column's bit is high, or the
+changed output is masked further on, was not traced. One planted fault says
+little about the test's reach into the netlist.
 
 Two earlier builds show why the plain flop is flattened too. With both flop
 cells left as instances, 55,983 of them in the flat top, Verilator was still
