@@ -567,14 +567,16 @@ The run prints the same figures as the RTL run. It compares 13 maps, sees 13
 normal outcomes, 237 records and 216 receiver strobes with no error, and
 ends after the same number of core cycles.
 
-To see whether the test notices a fault in the netlist, it was run on a
-copy of the flat netlist with one gate changed, built and run as `make
-gate-smoke` does. An AND gate in the read path of the first map buffer of
-`u_map`, which passes the data of the second macro column when the column
-select flop is high, was made an OR. `smoke` still passed, 19,131 checks and
-none failed, in 24 minutes for build and run. Whether the test never reads
-that column with the select low while the column's bit is high, or the
-changed output is masked further on, was not traced. One planted fault says
+To see whether the test notices a fault in the netlist, it was run on two
+copies of the flat netlist with one planted fault each, built and run as
+`make gate-smoke` does. With bit 8 of `m_grant_tdata_o` inverted at the
+port, the bench lost the maps of frames 6 to 9 and failed receiver strobe
+checks from frame 7 on, so the test fails. In the other copy an AND gate in
+the read path of the first map buffer of `u_map`, which passes the data of
+the second macro column when the column select flop is high, was made an
+OR. `smoke` still passed, 19,131 checks and none failed. Whether the test
+never reads that column with the select low while the column's bit is high,
+or the changed output is masked further on, was not traced. Two planted faults say
 little about the test's reach into the netlist.
 
 Two earlier builds show why the plain flop is flattened too. With both flop
