@@ -571,7 +571,8 @@ To see whether the test notices a fault in the netlist, it was run on two
 copies of the flat netlist with one planted fault each, built and run as
 `make gate-smoke` does. With bit 8 of `m_grant_tdata_o` inverted at the
 port, the bench lost the maps of frames 6 to 9 and failed receiver strobe
-checks from frame 7 on, so the test fails. In the other copy an AND gate in
+checks from frame 7 on. `smoke` failed with 18,006 checks passed and 208
+failed, and `make gate-smoke` reported no passing verdict. In the other copy an AND gate in
 the read path of the first map buffer of `u_map`, which passes the data of
 the second macro column when the column select flop is high, was made an
 OR. `smoke` still passed, 19,131 checks and none failed. Whether the test
