@@ -134,29 +134,32 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 
 ## Results
 
-Simulation figures were measured with Verilator 5.052 on this revision, in
-one run of `.ci/run` on a clean clone (`make test` with 84 top-level runs and
-13 unit benches), followed by `make coverage`, `make elab`, `make formal` and
-`make mutants` in the same folder, because the coverage step of that run
-stopped on the two known `map_lead` runs, which write no coverage data, and
-was then fixed. `make assured`, `make cycles` and `make proof` were measured
-on the previous revision, whose RTL and reference model are the same as this
-one's, and its twelve `window_assured` runs of `make assured` were started in
-parallel by hand with the target's plusargs, to save time. The synthesis rows
-were measured with `make synth` on the previous revision, before placement,
-with setup at the slow corner and hold at the fast corner. Its RTL differs
-from this one only in the package that holds the 4,096-bit flop limit of the
-RAM wrappers, with the same value. The `elw_tod` layout comes from an
-earlier revision. The gate-level rows were measured on this revision, on the
-netlist of `make synth-reduced` at the reduced sizes in `syn/syn.mk`
-(312,154 cells).
+Simulation figures were measured with Verilator 5.052 on this revision's
+RTL and testbench, in one run of `.ci/run` on a clean clone (`make test` with
+94 top-level runs and 13 unit benches, then `make coverage`, `make elab`,
+`make formal` and `make mutants`). That run failed only at mutant m01, whose
+line had moved in the sequencer. With the row's line number corrected,
+`make mutants` was run again in the same folder. `make assured`, `make cycles`
+and `make proof` were measured on an earlier revision and not rerun. Since
+then the reference model decodes the channel of the periodic and EqD tables
+from the address, which changes nothing at full size, and the sequencer
+follows the new map lead rule, which changes only builds after a lowered
+lead. Its twelve `window_assured` runs of `make assured` were started in
+parallel by hand with the target's plusargs, to save time. The synthesis
+rows were measured with `make synth` on an earlier revision, before
+placement, with setup at the slow corner and hold at the fast corner. Since
+then the buffer depths and slot counts became package constants with the
+same full-size values, and the sequencer gained the flag and compare of the
+map lead rule. The `elw_tod` layout comes from an earlier revision. The
+gate-level rows were measured on the netlist of `make synth-reduced` at the
+reduced sizes in `syn/syn.mk`, as the rows say.
 `make synth` took 74 minutes for both builds (30 for the single, 44 for the
 dual) on a shared machine, with a peak of 4.4 GB.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 160,380 expected strobe sets over the 84 top-level runs, 0 errors | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map (4,110 normal, 10 fallback, 7 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
+| Strobes exact to the word | zero-word error | 189,858 expected strobe sets over the 94 top-level runs, 0 errors | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map (4,641 normal, 10 fallback, 7 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run. On each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four | `make assured`, `make test` |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
 | DBA plus placement per frame | within 18,000 core cycles | at most 11,280 core cycles (single) and 11,286 (dual) from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`. The `cycles` run of `make cycles` gives 10,319 (single, frame 13) and 11,280 (dual, frame 21) | `make test`, `make cycles` |
@@ -170,8 +173,8 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner. `elw_dba` of the dual build at full size: globally routed, 58,678 cells and 56 macros, utilization 0.32, worst setup slack +70.8 ps at the slow corner and worst hold slack +5.5 ps at the fast corner with global-route parasitics (`make pnr-grt-figures`), then stopped in detailed routing when it passed 21 GB of memory, so no DRC count and no sign-off figures. No whole top was laid out (see known issues) | `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_dba_dual` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. The build takes 21 minutes and 7.1 GB, the run 7 minutes | `make gate-smoke`, `make reduced-test` |
-| Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,380 of 1,401), 98.6% of branches (2,180 of 2,210), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
-| Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. `make formal` took 112 seconds and 232 CPU-seconds on six cores | `make formal` |
+| Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,387 of 1,408), 98.6% of branches (2,184 of 2,214), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. In the run of this revision the longest proof, the whole placement unit, took 98 seconds | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
 
 The report of `make synth` lists each instance below the top as follows.
@@ -313,17 +316,17 @@ Verification and sign-off:
   Verilator reads it, and removes only logic that reaches no port, flop or
   macro (Synthesis and timing, Gate-level checks).
 - `.ci/run` does not fit well inside its 120-minute limit on two cores. On a
-  clean clone of this revision, with the run held to six of this machine's
-  eight cores by `taskset` and the machine otherwise nearly idle, `make lint
-  test` took 32 minutes and 180 CPU-minutes, and `make coverage elab formal
-  mutants` then took 13 minutes and 44 CPU-minutes (`make mutants` 39 of
-  them). `make test` spent 138 CPU-minutes in the 84 top-level runs, 27 in
-  the 13 unit benches and 14 in the two simulation builds. The same `make
-  lint test` held to two cores took 83 minutes (164 CPU-minutes in `make
-  test`), so the whole of `.ci/run` on two cores comes to about 105 minutes,
-  counting the steps after `make test` at their processor time over two
-  cores, because that run stopped at the coverage step as above. The
-  top-level runs stay long because a commit made with building enabled takes
+  clean clone of this revision's testbench, on all eight cores of this
+  machine while a layout and a gate-level build ran beside it, the whole run
+  took 45 minutes. `make test` spent 143 CPU-minutes in the 94 top-level runs,
+  25 in the 13 unit benches and 14 in the two simulation builds, and `make
+  mutants` 39 CPU-minutes. On an earlier revision with 84 top-level runs,
+  `make test` took 180 CPU-minutes on six cores, and `make lint test` held
+  to two cores by `taskset` took 83 minutes. Scaled by the CPU time of `make
+  test` on many cores, this revision comes to about 85 minutes for `make lint
+  test` and about 107 minutes for the whole of `.ci/run` on two cores, an
+  estimate that no two-core run has checked. The top-level runs stay long because a commit
+  made with building enabled takes
   effect 17 frames after its request and a discovery window comes 16 frames
   or more after it is enabled, so `corners`, `commit_wrap`,
   `window_sequence`, `commit_region` and `commit_profile` simulate 67 to 92
