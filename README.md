@@ -171,8 +171,8 @@ dual) on a shared machine, with a peak of 4.4 GB.
 | Word clock, 388.8 MHz | no negative setup slack | single +115.8 ps, dual +93.8 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner. `elw_dba` of the dual build at full size: globally routed, 58,678 cells and 56 macros, utilization 0.32, worst setup slack +70.8 ps at the slow corner and worst hold slack +5.5 ps at the fast corner with global-route parasitics (`make pnr-grt-figures`), then stopped in detailed routing when it passed 21 GB of memory, so no DRC count and no sign-off figures. No whole top was laid out (see known issues) | `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_dba_dual` |
-| Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
-| Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. The build takes 21 minutes and 7.1 GB, the run 7 minutes | `make gate-smoke`, `make reduced-test` |
+| Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
+| Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,387 of 1,408), 98.6% of branches (2,184 of 2,214), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. In the run of this revision the longest proof, the whole placement unit, took 98 seconds | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
@@ -292,8 +292,8 @@ Verification and sign-off:
   copy of `rtl/elw_pkg.sv` with smaller values into the build folder, because
   the block sizes are package constants and not parameters.
 - No layout of the whole top has been run, and none fits on this machine.
-  At the reduced sizes of `syn/syn.mk` the single top is 244,939 cells and
-  the dual 375,528. The buffer depths and slot counts follow package
+  At the reduced sizes of `syn/syn.mk` the single top is 245,249 cells, and
+  the dual was 375,528 one revision earlier. The buffer depths and slot counts follow package
   constants that the reduced build lowers, but the deadline conversion, the
   steering of the event FIFO, the commit checks, placement, the allocator and
   `elw_tod` work on the widths of the record and time formats and do not

@@ -440,8 +440,8 @@ of its first pass, on a machine with 24 GB.
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
 | `elw_dba_dual` | full | 46,505 | globally routed with timing met, stopped in detailed routing by lack of memory | `make pnr PNR_RUNS=elw_dba_dual` |
-| `elw_top_single_reduced` | reduced | 244,939 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
-| `elw_top_dual_reduced` | reduced | 375,528 | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
+| `elw_top_single_reduced` | reduced | 245,249 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
+| `elw_top_dual_reduced` | reduced | 375,528, before the map lead rule | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
 
 The first attempt at `elw_dba_dual`, at a 2 um halo and 40 % utilization,
 stopped after 55 minutes in detailed placement (DPL-0036), which led to the
@@ -603,23 +603,24 @@ To show that the check can fail, the bench was run against a stand-in
 
 ### Results
 
-The results below were measured on the netlist of `make synth-reduced` at
-the reduced sizes in `syn/syn.mk`, 312,154 cells with 43 macros, which took
-11 minutes and 1.6 GB. At the same sizes the RTL passes `make reduced-test
-TEST=smoke BUILD=single` with the plusargs of the `smoke` line, 19,131 checks
-and none failed.
+The results below were measured on this revision's netlist of `make
+synth-reduced` at the reduced sizes in `syn/syn.mk`, 245,249 cells with 41
+macros, which took 6 minutes. At the same sizes the RTL passes `make
+reduced-test TEST=smoke BUILD=single` with the plusargs of the `smoke` line,
+19,131 checks and none failed.
 
 | Check | Result | Run time, peak memory | Make target |
 |---|---|---|---|
 | Flop models against the platform's flops in Icarus | 3 passed, 0 failed | seconds | part of `make gate-smoke` |
-| Reduced single netlist from X through reset in Icarus | 15 passed, 0 failed. 13 of the 14 control outputs are unknown before reset, and all 14 are known in every sample after it. All 23 output ports are named in the check | 9 minutes, 3.4 GB | `make gate-reset` |
-| Top-level test `smoke` on the reduced single netlist in Verilator | 19,131 passed, 0 failed, the same checks and figures as on the RTL | 21 minutes to build, 7 minutes to run, 7.1 GB | `make gate-smoke` |
+| Reduced single netlist from X through reset in Icarus | 15 passed, 0 failed. 13 of the 14 control outputs are unknown before reset, and all 14 are known in every sample after it. All 23 output ports are named in the check | 5 minutes, 2.7 GB | `make gate-reset` |
+| Top-level test `smoke` on the reduced single netlist in Verilator | 19,131 passed, 0 failed, the same checks and figures as on the RTL | 16 minutes to flatten, build with four jobs and run, 5.7 GB | `make gate-smoke` |
 
 Of the payload outputs, `m_grant_tdata_o` and `m_verdict_tdata_o` are
 unknown in some samples after reset, while their valid is low. The other
 payload outputs stay known.
 
-The build of `make gate-smoke` with two jobs splits as follows. The run is
+On the earlier 312,154-cell netlist of larger reduced sizes, the build of
+`make gate-smoke` with two jobs split as follows. The run is
 single-threaded.
 
 | Step | Wall time | Peak memory |
@@ -635,7 +636,7 @@ normal outcomes, 237 records and 216 receiver strobes with no error, and
 ends after the same number of core cycles.
 
 To see whether the test notices a fault in the netlist, it was run on two
-copies of the flat netlist with one planted fault each, built and run as
+copies of that earlier flat netlist with one planted fault each, built and run as
 `make gate-smoke` does. With bit 8 of `m_grant_tdata_o` inverted at the
 port, the bench lost the maps of frames 6 to 9 and failed receiver strobe
 checks from frame 7 on. `smoke` failed with 18,006 checks passed and 208
