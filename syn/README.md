@@ -482,8 +482,9 @@ PNR_RUNS=elw_dba_dual`, are below.
 With the port delays counted from the ideal edge, the same unit had shown
 -24.2 ps setup and -250.3 ps hold after clock tree synthesis. The clock
 tree leaves about 350 ps of skew between the clock pins of the
-`fakeregfile_128x64` macros, and the median pin lies about 410 ps after the
-ideal edge at `BC`.
+`fakeregfile_128x64` macros. The median pin lay 410 ps after the ideal edge
+at `BC` in clock tree synthesis, and 347 ps with the parasitics of global
+routing.
 
 These units of the full-size design have more than 40,000 cells in at least
 one build. The counts are those of `make synth` on an earlier revision with
