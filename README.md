@@ -146,15 +146,13 @@ from the address, which changes nothing at full size, and the sequencer
 follows the new map lead rule, which changes only builds after a lowered
 lead. Its twelve `window_assured` runs of `make assured` were started in
 parallel by hand with the target's plusargs, to save time. The synthesis
-rows were measured with `make synth` on an earlier revision, before
-placement, with setup at the slow corner and hold at the fast corner. Since
-then the buffer depths and slot counts became package constants with the
-same full-size values, and the sequencer gained the flag and compare of the
-map lead rule. The `elw_tod` layout comes from an earlier revision. The
-gate-level rows were measured on the netlist of `make synth-reduced` at the
-reduced sizes in `syn/syn.mk`, as the rows say.
-`make synth` took 74 minutes for both builds (30 for the single, 44 for the
-dual) on a shared machine, with a peak of 4.4 GB.
+rows were measured with `make synth` on this revision, before placement,
+with setup at the slow corner and hold at the fast corner. The `elw_tod`
+layout comes from an earlier revision. The gate-level rows were measured on
+the netlist of `make synth-reduced` at the reduced sizes in `syn/syn.mk`, as
+the rows say.
+`make synth` took 46 minutes for both builds on a shared machine, with a
+peak of 4.4 GB.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -183,32 +181,32 @@ rows exist in the dual build only.
 
 | Instance | Single cells | Single macros | Single area | Dual cells | Dual macros | Dual area |
 |---|---|---|---|---|---|---|
-| `g_channel[0].u_brx` | 86,578 | 80 | 33,800.2 | 86,705 | 80 | 33,803.3 |
+| `g_channel[0].u_brx` | 86,757 | 80 | 33,798.2 | 86,420 | 80 | 33,787.9 |
 | `g_channel[0].u_core_up_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | `g_channel[0].u_expect_fifo` | 6,974 | 0 | 1,010.0 | 6,970 | 0 | 1,008.7 |
 | `g_channel[0].u_map` | 13,778 | 36 | 8,126.5 | 13,761 | 36 | 8,128.9 |
-| `g_channel[0].u_plc` | 116,171 | 16 | 21,871.7 | 115,819 | 16 | 21,857.7 |
+| `g_channel[0].u_plc` | 115,873 | 16 | 21,856.7 | 115,819 | 16 | 21,857.7 |
 | `g_channel[0].u_rng` | 44,777 | 10 | 9,225.8 | 44,758 | 10 | 9,224.4 |
 | `g_channel[0].u_rx_fifo` | 4,211 | 0 | 610.6 | 4,205 | 0 | 609.7 |
-| `g_channel[1].u_brx` |  |  |  | 86,311 | 80 | 33,784.7 |
+| `g_channel[1].u_brx` |  |  |  | 86,607 | 80 | 33,779.8 |
 | `g_channel[1].u_core_up_sync` |  |  |  | 5 | 0 | 0.9 |
 | `g_channel[1].u_expect_fifo` |  |  |  | 6,970 | 0 | 1,008.7 |
 | `g_channel[1].u_map` |  |  |  | 13,749 | 36 | 8,127.4 |
-| `g_channel[1].u_plc` |  |  |  | 115,997 | 16 | 21,913.4 |
-| `g_channel[1].u_rng` |  |  |  | 44,808 | 10 | 9,233.0 |
+| `g_channel[1].u_plc` |  |  |  | 115,978 | 16 | 21,911.5 |
+| `g_channel[1].u_rng` |  |  |  | 44,816 | 10 | 9,233.4 |
 | `g_channel[1].u_rx_fifo` |  |  |  | 4,205 | 0 | 609.7 |
 | `u_core_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | `u_cts` | 183,241 | 24 | 29,456.7 | 278,122 | 48 | 47,203.0 |
-| `u_dba` | 42,147 | 48 | 19,163.5 | 46,039 | 56 | 21,888.3 |
+| `u_dba` | 42,134 | 48 | 19,162.3 | 46,039 | 56 | 21,888.3 |
 | `u_evt` | 33,979 | 18 | 9,864.7 | 37,816 | 18 | 10,339.1 |
 | `u_lengths` | 29 | 0 | 2.1 | 65 | 0 | 5.5 |
-| `u_regs` | 20,511 | 0 | 2,844.8 | 20,595 | 0 | 2,859.8 |
+| `u_regs` | 20,811 | 0 | 2,877.8 | 20,860 | 0 | 2,889.9 |
 | `u_rpt` | 10,344 | 16 | 5,903.9 | 10,418 | 16 | 5,905.9 |
-| `u_sla` | 31,536 | 24 | 20,027.5 | 43,612 | 24 | 21,796.5 |
+| `u_sla` | 31,536 | 24 | 20,027.5 | 43,166 | 24 | 21,775.2 |
 | `u_tod` | 7,887 | 0 | 1,220.9 | 7,846 | 0 | 1,218.0 |
 | `u_word_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | top level | 4 | 0 | 0.2 | 4 | 0 | 0.3 |
-| whole design | 602,182 | 272 | 163,131.7 | 988,795 | 446 | 260,529.5 |
+| whole design | 602,350 | 272 | 163,146.5 | 988,614 | 446 | 260,516.5 |
 
 `make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
 builds). `make coop` was not rerun on this revision.

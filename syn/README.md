@@ -487,19 +487,18 @@ at `BC` in clock tree synthesis, and 347 ps with the parasitics of global
 routing.
 
 These units of the full-size design have more than 40,000 cells in at least
-one build. The counts are those of `make synth` on an earlier revision with
-the same full-size RTL. Only `elw_dba` of the dual build was attempted, and
+one build. The counts are those of `make synth` on this revision. Only `elw_dba` of the dual build was attempted, and
 each of the others is larger, so none of them fits in this machine's memory
 either.
 
 | Unit | Single | Dual |
 |---|---|---|
 | `elw_cts` | 183,241 | 278,122 |
-| `elw_plc`, each channel | 116,171 | 115,997 |
-| `elw_brx`, each channel | 86,578 | 86,705 |
-| `elw_rng`, each channel | 44,777 | 44,808 |
-| `elw_dba` | 42,147 | 46,039 |
-| `elw_sla` | 31,536 | 43,612 |
+| `elw_plc`, each channel | 115,873 | 115,819 and 115,978 |
+| `elw_brx`, each channel | 86,757 | 86,420 and 86,607 |
+| `elw_rng`, each channel | 44,777 | 44,758 and 44,816 |
+| `elw_dba` | 42,134 | 46,039 |
+| `elw_sla` | 31,536 | 43,166 |
 
 The remaining units (`elw_evt`, `elw_regs`, `elw_map`, `elw_rpt`, `elw_tod`
 and the clock-crossing FIFOs) have fewer than 38,000 cells each. Of these
