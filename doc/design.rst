@@ -355,6 +355,7 @@ window slices                      32          1R1W       rng
 fronthaul entries, two banks       256         1R1W       rng
 map buffers, two                   1,024       1RW        map
 expected-arrival table, ten banks  512         1R1W       brx
+EqD notices, two copies            256         1R1W       brx
 queue counters                     1,024       1R1W       evt
 ONU counters                       256         1R1W       evt
 =================================  ==========  =========  ======
@@ -641,6 +642,17 @@ Each slot compares its strobe and window positions with the word counter
 shifted back by the slot's residual, so the slot follows its ONU's tracked
 residual until its first strobe fires.
 
+``elw_brx_track`` keeps each ONU's tracked residual in flops and its last EqD
+notice, the notice's effective frame and the residual it kept, in two copies
+of a 256-entry RAM that take every notice. Arming reads its copy in the cycle
+it takes a record from the prefetch queue and uses the entry in the next
+cycle. A delimiter pulse reads the other copy for the ONU of the slot it
+selects, and the match uses the entry in the next cycle. In every cycle
+without a pulse that copy serves a sweep, which clears a notice two frames
+after its effective frame. A read in the cycle of a notice returns the old
+entry, so the unit logs the last notice and takes the logged entry over a
+read of the same ONU.
+
 A quiet window can stay open through six frames, beyond the one-frame reach
 of the position arithmetic, so a window slot keeps its last word as a count
 from its start instead of a close position. One 19-bit counter in
@@ -669,6 +681,23 @@ Module                Job
 ``elw_brx_slots``     slots, strobes, pulse selection and retirement
 ``elw_brx_result``    matches, measured residuals and the result queue
 ====================  ==========================================================
+
+The receiver keeps these arrays in flops.
+
+==========================  =====================================================
+Array                       Reason for flops
+==========================  =====================================================
+burst slots                 every word compares the strobe and window positions
+                            of all eight slots with the word counter
+tracked residuals           a match and a notice of two ONUs can write them in
+                            the same word, and they hold 1,024 bits
+notice valid bits           reset clears them, and arming, the match and the
+                            sweep read them in the same word
+prefetch queue              arming compares the head's arming word with the
+                            word counter in every word, and it holds 4 records
+result queue                its head drives the result stream in the word it is
+                            valid, and it holds 8 results
+==========================  =====================================================
 
 Allocator pipeline
 ------------------

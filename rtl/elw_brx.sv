@@ -94,20 +94,26 @@ position_t now;
   onu_t match_onu;
   rframe_t match_frame;
   logic match_allowed;
+  logic select_valid;
+  burst_t select_slot;
 
   elw_brx_track u_track (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .now_frame_i    (now.frame),
-      .notice_i       (notice),
-      .update_i       (update),
-      .arm_onu_i      (lookup_onu),
-      .arm_frame_i    (lookup_frame),
-      .arm_tracked_o  (lookup_tracked),
-      .arm_residual_o (lookup_residual),
-      .match_onu_i    (match_onu),
-      .match_frame_i  (match_frame),
-      .match_allowed_o(match_allowed)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .now_frame_i     (now.frame),
+      .notice_i        (notice),
+      .update_i        (update),
+      .arm_read_i      (arm_start),
+      .arm_read_onu_i  (prefetch_head.record.onu),
+      .arm_onu_i       (lookup_onu),
+      .arm_frame_i     (lookup_frame),
+      .arm_tracked_o   (lookup_tracked),
+      .arm_residual_o  (lookup_residual),
+      .match_read_i    (pulse_q),
+      .match_read_onu_i(select_slot.onu),
+      .match_onu_i     (match_onu),
+      .match_frame_i   (match_frame),
+      .match_allowed_o (match_allowed)
   );
 
   // Arming pipeline
@@ -136,8 +142,6 @@ position_t now;
   );
 
   // Armed slots
-  logic select_valid;
-  burst_t select_slot;
   window_len_t select_into;
   logic event_free;
   logic retire;
