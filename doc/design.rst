@@ -301,6 +301,39 @@ dropped before this compare, so it raises ``EVT_FIXED_DROPPED`` and never
 ``EVT_ITEM_SUSPENDED``. The reserved list stays within 273 cycles of the
 build start (``make unit-plc``).
 
+Placement arrays
+----------------
+
+Placement reads the periodic table, the reserved list, the gap list, the ONU
+totals and the sweep buffer one entry a cycle, so they sit behind the RAM
+wrappers. Each periodic table bank word is 128 by 32 bits at full size,
+exactly the flop limit, and goes on a macro all the same. The arrays below
+stay in flops. The quiet slice bounds and the FIFOs of ``elw_plc_reserve``,
+``elw_plc_merge`` and ``elw_plc_cursor`` are left as they are for the
+reasons given here.
+
+======================================  ================================================
+Array                                   Reason for flops
+======================================  ================================================
+costs per profile                       formed from the whole profile table in every
+                                        cycle, 4 entries each in ``elw_plc_steps``,
+                                        ``elw_plc_check``, ``elw_plc_reserve`` and
+                                        ``elw_plc_table``
+present and appended bits, one per ONU  a build start clears all 256 in one cycle
+quiet slice bounds                      the suspension stage compares each footprint
+                                        with all six slices in one cycle
+FIFOs                                   the head is used in the cycle it becomes valid,
+                                        and each holds 4 entries, or 8 in the two FIFOs
+                                        of the reserved list
+======================================  ================================================
+
+Placement and the commit checks read the profile of an ONU from the ONU
+tables of ``elw_regs_tables`` through a 256-way multiplexer of 2 bits, one for
+each read. A copy of the profile column beside each reader would hold 512
+bits, far below the flop limit, so it would take 512 flops and a write path
+from the register block to save one multiplexer of about 510 two-input
+stages. These reads therefore stay on the register block's flops.
+
 Memories
 --------
 

@@ -138,12 +138,16 @@ module elw_plc_table
   logic host_word_q;
   logic [31:0] host_rdata;
 
-  // Instantiate the banks
+  // Instantiate the banks. Every access reads or writes one entry, so a bank
+  // word goes on a macro once it reaches the flop limit, which it does at full size.
+  localparam bit BANK_ON_MACROS = 32 * PERIODIC_ENTRIES >= RAM_FLOP_MAX_BITS;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     for (genvar w = 0; w < NUM_WORDS; w++) begin : g_word
       elw_ram_1rw #(
-          .WIDTH(32),
-          .DEPTH(PERIODIC_ENTRIES)
+          .WIDTH    (32),
+          .DEPTH    (PERIODIC_ENTRIES),
+          .ON_MACROS(BANK_ON_MACROS)
       ) u_ram (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
