@@ -177,7 +177,13 @@ peak of 4.4 GB.
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
-rows exist in the dual build only.
+rows exist in the dual build only. The `u_brx` and `u_plc` rows were measured
+before the receiver's EqD notices and the periodic table banks moved onto
+macros, and `make synth` has not been rerun since. `make synth-unit` gives
+49,993 cells and 84 macros for `elw_brx` and 48,294 cells and 20 macros for
+`elw_plc` after the move, against 85,845 and 117,184 cells before it. The
+section Receiver and placement arrays of Synthesis and timing lists them per
+instance.
 
 | Instance | Single cells | Single macros | Single area | Dual cells | Dual macros | Dual area |
 |---|---|---|---|---|---|---|
@@ -253,7 +259,9 @@ Design:
 - `make synth` fails on the hold misses above.
 - `elw_cts` keeps its slot table, credit counts, entry maps and window slices
   in flops, for the reasons given in the design guide. `elw_plc` and
-  `elw_brx` flop arrays were not moved to RAM.
+  `elw_brx` keep in flops only the arrays that the design guide lists with
+  their reasons. The ONU and profile tables stay in the register block, and
+  placement reads them through 256-way multiplexers.
 - At a timeline restart the map replay drops the expected arrival it holds,
   but not the granted-byte and refund beats it holds, which stay inside the
   core.

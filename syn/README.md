@@ -25,7 +25,7 @@ earlier table entry. Unused columns of the last macro are written as zero.
 |---|---|---|---|---|
 | 1RW 128 x 1024 | 2 / 2 | service table banks (sla) | `fakeram_256x128` | 4 x 1 |
 | 1RW 72 x 1024 | 2 / 4 | map buffers (map) | `fakeram_512x8` | 2 x 9 |
-| 1RW 32 x 128 | 4 / 8 | periodic table (plc) | flops | |
+| 1RW 32 x 128 | 4 / 8 | periodic table (plc), on macros through `ON_MACROS` at the flop limit | `fakeram7_128x64` | 1 x 1 |
 | 1R1W 86 x 512 | 10 / 20 | expected-arrival table banks (brx) | `fakeregfile_128x64` | 4 x 2 |
 | 1R1W 118 x 1024, 135 x 1024 in dual | 1 / 1 | allocator state (dba) | `fakeregfile_128x64` | 8 x 2, 8 x 3 |
 | 1R1W 112 x 1024 | 1 / 1 | queue counters (evt) | `fakeregfile_128x64` | 8 x 2 |
@@ -41,6 +41,7 @@ earlier table entry. Unused columns of the last macro are written as zero.
 | 1R1W 71 x 128 | 1 / 2 | capture buffer (cts) | `fakeregfile_128x64` | 1 x 2 |
 | 1R1W 58 x 256, 42 x 256 | 2 / 4 | filter and host queues (rng) | `fakeregfile_128x64` | 2 x 1 |
 | 1R1W 36 x 256 | 1 / 2 | ONU totals (plc) | `fakeregfile_128x64` | 2 x 1 |
+| 1R1W 20 x 256 | 2 / 4 | EqD notices (brx) | `fakeregfile_128x64` | 2 x 1 |
 | 1R1W 32 x 256 | 1 / 1 | ONU counters (evt) | `fakeregfile_128x64` | 2 x 1 |
 | 1R1W 26 x 256, 18 x 256 | 2 / 4 | filter state and EqD table (rng) | `fakeregfile_128x64` | 2 x 1 |
 | 1R1W 60 x 64 | 4 / 8 | region descriptors (cts), on macros through `ON_MACROS` although under 4,096 bits | `fakeregfile_64x64` | 1 x 1 |
@@ -258,6 +259,52 @@ The other seven unit benches were not rerun on the macro view. The top-level
 tests ran before the units were pipelined for timing, with `SEED=1` and
 random initial state (`+verilator+rand+reset+2 +verilator+seed+1`), and have
 not been rerun.
+
+### Receiver and placement arrays
+
+The receiver's EqD notices moved from flops into two RAM copies, and the
+periodic table banks of placement, each 4,096 bits, moved onto macros. The
+table gives the cells of each instance of `make synth-unit UNIT=elw_brx` and
+`make synth-unit UNIT=elw_plc` before the move, on the RTL of commit 89f93f4,
+and after it. Each run keeps the instances below the unit as modules of
+their own.
+
+| Instance | Cells before | Cells after | Macros after |
+|---|---|---|---|
+| `elw_brx` `u_track` | 47,388 | 11,410 | 4 |
+| `elw_brx` `u_table` | 17,876 | 17,854 | 80 |
+| `elw_brx` `u_slots` | 14,524 | 14,672 | 0 |
+| `elw_brx` `u_arm` | 3,292 | 3,292 | 0 |
+| `elw_brx` `u_result` | 2,692 | 2,692 | 0 |
+| `elw_brx` top level | 73 | 73 | 0 |
+| `elw_plc` `u_table` | 73,708 | 4,709 | 4 |
+| `elw_plc` `u_reserve` | 15,107 | 15,084 | 0 |
+| `elw_plc` `u_merge` | 5,400 | 5,400 | 0 |
+| `elw_plc` `u_cursor` | 5,172 | 5,192 | 0 |
+| `elw_plc` `u_check` | 5,053 | 5,103 | 0 |
+| `elw_plc` `u_appends` | 3,818 | 3,848 | 0 |
+| `elw_plc` `u_steps` | 2,306 | 2,333 | 0 |
+| `elw_plc` `u_sweep` | 2,192 | 2,192 | 2 |
+| `elw_plc` `u_list_ram` | 1,606 | 1,606 | 4 |
+| `elw_plc` `u_cursor_sweep_ram` | 592 | 595 | 4 |
+| `elw_plc` `u_merge_sweep_ram` | 592 | 595 | 4 |
+| `elw_plc` `u_gap_ram` | 489 | 491 | 2 |
+| `elw_plc` `u_refund_fifo` | 481 | 481 | 0 |
+| `elw_plc` top level | 668 | 665 | 0 |
+
+| Design | Cells | Macros | Area | Setup | Hold |
+|---|---|---|---|---|---|
+| `elw_brx` before | 85,845 | 80 | 33,845.0 um2 | +183.2 ps | +1.1 ps |
+| `elw_brx` after | 49,993 | 84 | 30,278.4 um2 | +142.9 ps | +1.1 ps |
+| `elw_plc` before | 117,184 | 16 | 22,046.3 um2 | +212.5 ps | +1.7 ps |
+| `elw_plc` after | 48,294 | 20 | 12,492.7 um2 | +194.1 ps | +1.7 ps |
+
+The worst setup path of `elw_brx` now runs from the slot state through the
+pulse selection into the read address of the notice copy that the match
+reads, 46 cells. The worst path of `elw_plc` still runs from the item FIFO of
+the reserved list into the gap stage, although neither module changed. The
+four runs took between 1.3 and 6.9 minutes, each at most 0.6 GB, on the
+shared machine.
 
 ### Fast corner and reduced build
 
