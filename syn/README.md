@@ -306,6 +306,12 @@ the reserved list into the gap stage, although neither module changed. The
 four runs took between 1.3 and 6.9 minutes, each at most 0.6 GB, on the
 shared machine.
 
+On the RTL after the move, `make synth-check` finds 28 RAM configurations in
+the two builds, among them the notice copies (1R1W 20 x 256) and the periodic
+table banks (1RW 32 x 128), and the macro view agrees with the plain view in
+all 28. With `SEED=1`, `make unit-brx SIM_MACROS=1` passes 10 of 10 tests
+and `make unit-plc SIM_MACROS=1` passes 52,499 checks, none failed.
+
 ### Fast corner and reduced build
 
 These figures were measured on the RTL of commit 0e24875 with setup at `WC`
