@@ -301,6 +301,39 @@ dropped before this compare, so it raises ``EVT_FIXED_DROPPED`` and never
 ``EVT_ITEM_SUSPENDED``. The reserved list stays within 273 cycles of the
 build start (``make unit-plc``).
 
+Placement arrays
+----------------
+
+Placement reads the periodic table, the reserved list, the gap list, the ONU
+totals and the sweep buffer one entry a cycle, so they sit behind the RAM
+wrappers. Each periodic table bank word is 128 by 32 bits at full size,
+exactly the flop limit, and goes on a macro all the same. The arrays below
+stay in flops. The quiet slice bounds and the FIFOs of ``elw_plc_reserve``,
+``elw_plc_merge`` and ``elw_plc_cursor`` are left as they are for the
+reasons given here.
+
+======================================  ================================================
+Array                                   Reason for flops
+======================================  ================================================
+costs per profile                       formed from the whole profile table in every
+                                        cycle, 4 entries each in ``elw_plc_steps``,
+                                        ``elw_plc_check``, ``elw_plc_reserve`` and
+                                        ``elw_plc_table``
+present and appended bits, one per ONU  a build start clears all 256 in one cycle
+quiet slice bounds                      the suspension stage compares each footprint
+                                        with all six slices in one cycle
+FIFOs                                   the head is used in the cycle it becomes valid,
+                                        and each holds 4 entries, or 8 in the two FIFOs
+                                        of the reserved list
+======================================  ================================================
+
+Placement and the commit checks read the profile of an ONU from the ONU
+tables of ``elw_regs_tables`` through a 256-way multiplexer of 2 bits, one for
+each read. A copy of the profile column beside each reader would hold 512
+bits, far below the flop limit, so it would take 512 flops and a write path
+from the register block to save one multiplexer of about 510 two-input
+stages. These reads therefore stay on the register block's flops.
+
 Memories
 --------
 
@@ -355,6 +388,7 @@ window slices                      32          1R1W       rng
 fronthaul entries, two banks       256         1R1W       rng
 map buffers, two                   1,024       1RW        map
 expected-arrival table, ten banks  512         1R1W       brx
+EqD notices, two copies            256         1R1W       brx
 queue counters                     1,024       1R1W       evt
 ONU counters                       256         1R1W       evt
 =================================  ==========  =========  ======
@@ -641,6 +675,17 @@ Each slot compares its strobe and window positions with the word counter
 shifted back by the slot's residual, so the slot follows its ONU's tracked
 residual until its first strobe fires.
 
+``elw_brx_track`` keeps each ONU's tracked residual in flops and its last EqD
+notice, the notice's effective frame and the residual it kept, in two copies
+of a 256-entry RAM that take every notice. Arming reads its copy in the cycle
+it takes a record from the prefetch queue and uses the entry in the next
+cycle. A delimiter pulse reads the other copy for the ONU of the slot it
+selects, and the match uses the entry in the next cycle. In every cycle
+without a pulse that copy serves a sweep, which clears a notice two frames
+after its effective frame. A read in the cycle of a notice returns the old
+entry, so the unit logs the last notice and takes the logged entry over a
+read of the same ONU.
+
 A quiet window can stay open through six frames, beyond the one-frame reach
 of the position arithmetic, so a window slot keeps its last word as a count
 from its start instead of a close position. One 19-bit counter in
@@ -669,6 +714,23 @@ Module                Job
 ``elw_brx_slots``     slots, strobes, pulse selection and retirement
 ``elw_brx_result``    matches, measured residuals and the result queue
 ====================  ==========================================================
+
+The receiver keeps these arrays in flops.
+
+==========================  =====================================================
+Array                       Reason for flops
+==========================  =====================================================
+burst slots                 every word compares the strobe and window positions
+                            of all eight slots with the word counter
+tracked residuals           a match and a notice of two ONUs can write them in
+                            the same word, and they hold 1,024 bits
+notice valid bits           reset clears them, and arming, the match and the
+                            sweep read them in the same word
+prefetch queue              arming compares the head's arming word with the
+                            word counter in every word, and it holds 4 records
+result queue                its head drives the result stream in the word it is
+                            valid, and it holds 8 results
+==========================  =====================================================
 
 Allocator pipeline
 ------------------
