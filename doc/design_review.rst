@@ -7,7 +7,8 @@ concrete case, and the plan was changed. A second reading of the plan, with
 the same rules, gave the findings S1 to S6. The redesign of quiet windows
 that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
-T1 was found by a top-level test that failed on the RTL.
+T1 was found by a top-level test that failed on the RTL. C1 was found by
+reading the commit checks against the window plans.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -275,3 +276,17 @@ yet says so.
      - top ``map_lead`` with ``+lead_disabled_ticks=1`` on both builds;
        unit-regs (map lead change, with fewer, as many and more disabled
        ticks than the lead moves, and a commit on the kept count)
+   * - C1
+     - A discovery window of 291,600 words at word 10,000 touches seven
+       frames, while the window plans, the slices of ``elw_cts``, the
+       receiver's window length check and the frame reach of the plan
+       tables are sized for six. ``WINDOW_CAPACITY`` accepted it at a
+       service interval of 1.
+     - high
+     - ``WINDOW_CAPACITY`` refuses a discovery window that touches more
+       than six frames, before its other conditions. A directed ranging
+       window is at most 65,535 words long and touches at most three.
+     - unit-sla and unit-model (six frames to the last word, seven frames
+       at intervals 1 and 2); top ``window_assured`` with windows of six
+       frames at word 10,000 on both builds, refused and then measured at
+       the longest length that fits

@@ -538,6 +538,8 @@ number of services of one queue it can cover. An assured queue is a valid
 entry with a non-zero ``assured_rate`` whose tier is not
 ``TIER_FRONTHAUL``. The check fails when any of these holds:
 
+* ``w`` is above 6, so the window would reach past the frames that the
+  window plans hold;
 * ``P`` is below ``w + k``, so some queue would find no frame to be served in
   between two windows;
 * ``(J + 1) * k`` is above 8, so an 8-frame span could lie between two
@@ -972,7 +974,9 @@ A quiet window is a range of the receiver timeline on one channel in which no
 granted burst may arrive, so that ONUs with an unknown or stale EqD can
 answer. A window opens at word ``start`` of frame ``P`` and covers the
 absolute words ``[P * 48600 + start, P * 48600 + start + length)``, which may
-run through up to five further frames. Its slice of a frame ``g`` is the part
+run through up to five further frames. The window plans hold six frames of a
+window, so ``WINDOW_CAPACITY`` refuses a discovery window that would touch a
+seventh, and a directed ranging window touches at most three. Its slice of a frame ``g`` is the part
 of that range inside ``g``, taken relative to word 0 of ``g``. A frame holds at
 most two slices: the tail of a window opened in an earlier frame, which
 starts at word 0, and the slice of the window that opens in it. Windows of one

@@ -330,6 +330,7 @@ module elw_sla_check
   logic [2:0] touched_q;
   logic [3:0] advance_q;
   logic [7:0] period_q;
+  logic reach_long_q;
   logic gap_short_q;
   logic span_long_q;
   logic queue_short_q;
@@ -360,8 +361,9 @@ module elw_sla_check
     end
   end
 
-  // Services a window covers, and the interval conditions
+  // Services a window covers, and the reach and interval conditions
   always_ff @(posedge clk_i) begin
+    reach_long_q <= touched_q > 3'(MAX_WINDOW_FRAMES);
     advance_q <= 4'((5'(touched_q) + (5'd1 << interval_log2_q) - 5'd1) >> interval_log2_q);
     gap_short_q <= {1'b0, period_q} < (9'(touched_q) + (9'd1 << interval_log2_q));
     span_long_q <= ((8'(advance_q) + 8'd1) << interval_log2_q) > 8'd8;
@@ -407,7 +409,7 @@ module elw_sla_check
       end
     end
     window_failed_q <= window_check_q &&
-        (gap_short_q || span_long_q || queue_short_q || words_over_q);
+        (reach_long_q || gap_short_q || span_long_q || queue_short_q || words_over_q);
   end
 
   // ---------------------------------------------------------------------------

@@ -148,6 +148,7 @@ package elw_model_pkg;
   // WINDOW_CAPACITY conditions in the order of the specification
   typedef enum int {
     WINDOW_FITS,
+    WINDOW_LIMIT_REACH,
     WINDOW_LIMIT_PERIOD,
     WINDOW_LIMIT_SPAN,
     WINDOW_LIMIT_MAX_RATE,
@@ -2969,6 +2970,7 @@ package elw_model_pkg;
       touched = (int'(host_config.discovery_offset) + int'(host_config.discovery_length) - 1) /
           FRAME_WORDS + 1;
       covered = (touched + interval - 1) / interval;
+      if (touched > MAX_WINDOW_FRAMES) return WINDOW_LIMIT_REACH;
       if (period < touched + interval) return WINDOW_LIMIT_PERIOD;
       if ((covered + 1) * interval > 8) return WINDOW_LIMIT_SPAN;
 

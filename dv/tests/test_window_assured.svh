@@ -101,12 +101,12 @@ task automatic window_assured_refusals();
   window_assured_commit($sformatf("three queues of %0d words", capacity_rate),
                         WINDOW_LIMIT_CAPACITY);
 
-  // Service interval 2 beside windows over seven frames, which two phases cannot span
+  // Service interval 2 beside windows over seven frames, past the reach of the window plans
   window_assured_rates(RATE, 8 * RATE, 15 * RATE);
   window_assured_extra(1);
   reg_write(REG_DISCOVERY_LENGTH, 6 * WORDS_PER_FRAME);
   reg_write(REG_DISCOVERY, ranging_discovery_word(1, 16, 0));
-  window_assured_commit("interval 2 beside windows over seven frames", WINDOW_LIMIT_SPAN);
+  window_assured_commit("interval 2 beside windows over seven frames", WINDOW_LIMIT_REACH);
   window_assured_extra(0);
 
   // Take the largest assured rate the capacity allows
@@ -124,16 +124,32 @@ task automatic window_assured_refusals();
         ));
 endtask
 
+// Refuse a window that touches more frames than the window plans hold, then shorten it to end
+// on the last word of the sixth frame it touches
+task automatic window_assured_reach(int unsigned offset, inout int unsigned length);
+  int unsigned refused_before;
+
+  info($sformatf("window_assured: windows of %0d words at word %0d are refused", length, offset));
+  refused_before = window_event_count(EVT_COMMIT_REFUSED, COMMIT_WINDOW_CAPACITY);
+  window_assured_commit("windows past the reach", WINDOW_LIMIT_REACH);
+  check(window_event_count(EVT_COMMIT_REFUSED, COMMIT_WINDOW_CAPACITY) == refused_before + 1,
+        "EVT_COMMIT_REFUSED with WINDOW_CAPACITY for windows past the reach");
+  length = MAX_WINDOW_FRAMES * WORDS_PER_FRAME - offset;
+  reg_write(REG_DISCOVERY_LENGTH, length);
+endtask
+
 // Assured queues at the capacity check's least maximum rate and burst size, beside discovery
-// windows of +window_frames frames at word +window_offset every +window_period frames. Every
-// 8-frame span of every assured queue is measured from the first reports to +window_after frames
-// after the first window opens. With +window_refusals the test then refuses a commit past each
-// limit of WINDOW_CAPACITY.
+// windows of +window_frames frames at word +window_offset every +window_period frames. A window
+// that would touch more than MAX_WINDOW_FRAMES frames is refused first, and the test goes on
+// with the longest one that fits from the same word. Every 8-frame span of every assured queue
+// is measured from the first reports to +window_after frames after the first window opens. With
+// +window_refusals the test then refuses a commit past each limit of WINDOW_CAPACITY.
 task automatic test_window_assured();
   int unsigned period;
   int unsigned frames;
   int unsigned offset;
   int unsigned after;
+  int unsigned length;
   int unsigned touched;
   int unsigned assured;
   int unsigned onu;
@@ -151,13 +167,22 @@ task automatic test_window_assured();
   if (!$value$plusargs("window_offset=%d", offset)) offset = 10_000;
   if (!$value$plusargs("window_after=%d", after)) after = period + 8;
 
+  // Shorten a window past the reach after its refusal
+  length = frames * WORDS_PER_FRAME;
+  reg_write(REG_DISCOVERY, ranging_discovery_word(1, period, 0));
+  reg_write(REG_DISCOVERY_WINDOW, offset);
+  reg_write(REG_DISCOVERY_LENGTH, length);
+  if ((offset + length - 1) / WORDS_PER_FRAME + 1 > MAX_WINDOW_FRAMES) begin
+    window_assured_reach(offset, length);
+  end
+
   // Fill 85 percent of the frame the capacity condition gives at service interval 1
-  touched = (offset + frames * WORDS_PER_FRAME - 1) / WORDS_PER_FRAME + 1;
+  touched = (offset + length - 1) / WORDS_PER_FRAME + 1;
   assured = (WORDS_PER_FRAME - WINDOW_ASSURED_FIXED) * 85 / 100 / (2 * touched + 1) /
       WINDOW_ASSURED_QUEUES;
   info($sformatf(
        "window_assured: windows of %0d words at word %0d every %0d frames touch %0d frames, %0d assured queues of %0d words per channel",
-       frames * WORDS_PER_FRAME,
+       length,
        offset,
        period,
        touched,
@@ -189,9 +214,6 @@ task automatic test_window_assured();
       add_queue(4 * onu, onu, TIER_BEST_EFFORT, policy, 50, 0, 20_000, 0, 20_000, 0, 1);
     end
   end
-  reg_write(REG_DISCOVERY, ranging_discovery_word(1, period, 0));
-  reg_write(REG_DISCOVERY_WINDOW, offset);
-  reg_write(REG_DISCOVERY_LENGTH, frames * WORDS_PER_FRAME);
   window_assured_commit("the measured windows", WINDOW_FITS);
   set_enable(1);
   first_build_after_tick(first_build);
@@ -220,8 +242,8 @@ task automatic test_window_assured();
     spaced = 1;
     foreach (list[i]) begin
       if (i > 0 && list[i].frame != list[i-1].frame + period) spaced = 0;
-      check(list[i].first % FRAME_WORDS == offset &&
-                list[i].stop - list[i].first == frames * WORDS_PER_FRAME, $sformatf(
+      check(list[i].first % FRAME_WORDS == offset && list[i].stop - list[i].first == length,
+            $sformatf(
             "channel %0d window of frame %0d at word %0d, %0d words",
             c,
             list[i].frame,

@@ -1642,14 +1642,18 @@ module tb_model;
     model.host_write(DISCOVERY_LENGTH, 0);
     check("no window", model.window_capacity_limit(), WINDOW_FITS);
 
-    // Six frames of window at word 10,000 touch seven, which two phases cannot span
+    // Six frames of window at word 10,000 touch seven, past the reach of the window plans
     for (int q = 10; q < 610; q++) begin
       write_service(model, q, 3, TIER_BEST_EFFORT, POLICY_CH0, 1, 0, 8, 0, 0);
     end
     model.host_write(DISCOVERY_LENGTH, 291600);
     model.host_write(DISCOVERY, 32'h0000_1001);
     check("interval with 603 queues", model.shadow_interval(), 2);
-    check("seven frames at k = 2", model.window_capacity_limit(), WINDOW_LIMIT_SPAN);
+    check("seven frames at k = 2", model.window_capacity_limit(), WINDOW_LIMIT_REACH);
+    model.host_write(DISCOVERY_LENGTH, 281600);
+    model.host_write(DISCOVERY_WINDOW, 10000);
+    check("six frames at k = 2 reach the rate conditions", model.window_capacity_limit(),
+          WINDOW_LIMIT_MAX_RATE);
   endtask
 
   // Put ONUs 1 and 2 on channel 0 with profile 0

@@ -212,6 +212,7 @@ module tb_sla;
         WORDS_PER_FRAME + 1;
     period = (config_shadow.discovery_period == 0) ? 1 : int'(config_shadow.discovery_period);
     advance = (touched + k - 1) / k;
+    if (touched > MAX_WINDOW_FRAMES) return 1'b1;
     if (period < touched + k) return 1'b1;
     if ((advance + 1) * k > 8) return 1'b1;
     foreach (assured[c, p]) assured[c][p] = 0;
@@ -1106,6 +1107,10 @@ module tb_sla;
     window_case(7, 0, 291600, 100, 700, 1300, 0, 0, ok, ok, "six frames every 7");
     window_case(6, 0, 291600, 100, 700, 1300, 0, 0, full, full, "six frames every 6");
     window_case(7, 1, 291600, 100, 800, 1500, 0, 0, full, full, "seven frames every 7");
+
+    // No window may touch a seventh frame, whatever its period and rates
+    window_case(7, 1, 291599, 100, 700, 1300, 0, 0, ok, ok, "six frames to the last word");
+    window_case(8, 1, 291600, 100, 800, 1500, 0, 0, full, full, "seven frames every 8");
 
     // The period must leave one frame between windows, and 0 counts as 1
     window_case(2, 0, 48600, 1000, 2000, 3000, 0, 0, ok, ok, "one frame every 2");

@@ -121,8 +121,10 @@ TEST=<name> BUILD=<build>` runs one test.
 `make test` starts the longest runs first, prints every run with its CPU
 seconds and fails a run whose log has no verdict line. Its measurement runs
 are short. `assured` measures 4 frames, `assured_all` 8 and `cycles` 4, and
-each `window_assured` run stops two frames past its second window. The
-full-length runs of these tests are in `make assured` (64 frames) and
+each `window_assured` run stops two frames past its second window. A
+`window_assured` run whose window would touch more than six frames checks
+that the commit is refused, then measures the longest window that fits from
+the same word. The full-length runs of these tests are in `make assured` (64 frames) and
 `make cycles` (12 frames).
 
 Longer runs sit behind their own targets: `make assured`, `make cycles`,
@@ -362,9 +364,6 @@ Verification and sign-off:
   the `elw_evt` unit bench only. Whether the reference model orders the
   events of one cycle as the specification does was not checked, because no
   top-level test compares event order across sources.
-- The specification lets a window run through at most five further frames,
-  but a `DISCOVERY_LENGTH` of 291,600 words at offset 10,000 touches seven
-  frames, as `window_assured` dual seed 58 does.
 - The reference model raises `EVT_EQD_UPDATE` at the build, while the
   specification raises it at the table write.
 - The reference model stops an ONU's residual tracking when the map that
