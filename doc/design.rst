@@ -689,7 +689,8 @@ refund reads before they fan out to the placement FIFOs and the debit adders.
 
 After the bucket response the front end takes four more stages, each with
 one adder or compare. It decides whether the queue is served, which needs
-its phase, ``T mod k`` against the low queue bits, and the quiet slice of
+its phase, ``T mod k`` against the phase that ``elw_sla`` returns with the
+bucket, and the quiet slice of
 ``T`` on its home channel, and forms the rate times the advance ``J * k``
 from two partial sums. It then adds the sum, the words of the advance, to
 the allowance, saturating at 65,535, takes the smaller of that and the
@@ -707,8 +708,15 @@ plan broadcast never falls within two cycles of a build start, because the
 planner waits 512 cycles after it, and an assertion checks this.
 
 The service interval comes from ``elw_sla``. Its checker counts, during the
-sweep, the served queues of each of the eight phases of ``q mod 8`` per
-channel and the assured words of each phase per home channel. After the
+sweep, the served queues of each of the eight phases modulo 8 per channel
+and the assured words of each phase per home channel. Two 3-bit counters
+give the ranks of the assured and the other entries as the sweep passes
+them, and the checker writes each entry's phase modulo 8, the assured rank
+or the other rank inverted, into the shadow one of two phase banks of
+1,024 by 3 bits. The phase banks swap with the service banks, and the
+bucket pipeline reads the active one beside the bucket and returns the
+phase with the response. A phase modulo ``k`` is then its low bits, so one
+code serves every interval. After the
 sweep, adder stages form the counts and sums of the phases of 4, 2 and 1,
 compare the counts with ``MAX_GRANTS`` less twice the used periodic entries
 that each ``elw_plc_check`` reports, and pick ``k``. The per-queue

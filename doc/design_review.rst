@@ -7,8 +7,9 @@ concrete case, and the plan was changed. A second reading of the plan, with
 the same rules, gave the findings S1 to S6. The redesign of quiet windows
 that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
-T1 was found by a top-level test that failed on the RTL. C1 was found by
-reading the commit checks against the window plans.
+T1 was found by a top-level test that failed on the RTL. C1 and C2 were found
+by reading the commit checks against the window plans and the service
+interval.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -290,3 +291,20 @@ yet says so.
        at intervals 1 and 2); top ``window_assured`` with windows of six
        frames at word 10,000 on both builds, refused and then measured at
        the longest length that fits
+   * - C2
+     - A host that numbers four queues per ONU with the assured queue first
+       puts every assured queue into phase 0, because a queue's phase was
+       its index modulo ``k``. 256 assured queues of 45 words at ``k = 4``
+       then need 4 * 3 * 11,520 words of one frame beside one-frame
+       windows, and ``WINDOW_CAPACITY`` refuses windows that fit when the
+       queues are spread.
+     - medium
+     - The commit checks rank the assured queues and the other served
+       entries separately in index order. The assured ranks fill the phases
+       from the first and the others from the last, and the phases swap with
+       the tables. ``k`` is chosen on these phases, so ``N(c, k, p) + 2 *
+       U(c)`` stays within ``MAX_GRANTS``.
+     - unit-sla (phases returned with each bucket response, intervals on the
+       new phases); top ``load`` with ``+assured_spans`` on both builds,
+       which checks that phases by index would refuse its windows, that the
+       commit is accepted, and the assured rate over every 8-frame span

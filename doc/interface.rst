@@ -763,12 +763,19 @@ frames start at zero and "never".
 
 Service interval
   The refill and assured pass serves each queue once every ``k`` frames,
-  where ``k`` is 1, 2, 4 or 8. Queue ``q`` is in phase in frame ``T`` when
-  ``T mod k`` equals ``q mod k``. ``k`` is worked out by the commit checks
-  from the shadow tables and takes effect with them at the swap, and it is 1
-  after a core reset. Let ``N(c, k, p)`` be the number of valid service
-  entries whose tier is not ``TIER_FRONTHAUL``, whose policy allows channel
-  ``c`` and whose queue index is ``p`` modulo ``k``, and ``U(c)`` the number
+  where ``k`` is 1, 2, 4 or 8. A queue is in phase in frame ``T`` when
+  ``T mod k`` equals its phase. The phases are numbered over the valid
+  service entries whose tier is not ``TIER_FRONTHAUL``, in index order. The
+  assured queues among them, those with a non-zero ``assured_rate``, take
+  the ranks 0, 1, 2 and on, and the phase of rank ``r`` is ``r mod k``. The
+  other entries take their own ranks in the same way, and the phase of rank
+  ``r`` is ``(k - 1 - r) mod k``. The assured queues thus fill the phases
+  from the first and the other entries from the last, and neither depends
+  on how the host numbers its queues. ``k`` and the phases are worked out by
+  the commit checks from the shadow tables and take effect with them at the
+  swap, and ``k`` is 1 after a core reset. Let ``N(c, k, p)`` be the number
+  of valid service entries whose tier is not ``TIER_FRONTHAUL``, whose policy
+  allows channel ``c`` and whose phase is ``p``, and ``U(c)`` the number
   of used entries (fixed or fronthaul) of the periodic table of channel
   ``c``. ``k`` is the smallest of 1, 2, 4 and 8 for which ``N(c, k, p) + 2 *
   U(c)`` is at most ``MAX_GRANTS`` on every channel ``c`` and for every

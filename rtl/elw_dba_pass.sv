@@ -283,7 +283,7 @@ module elw_dba_pass
   assign response_credit = sla_response_data_i.credit;
   assign response_allowance = sla_response_data_i.allowance;
   assign response_onu = onu_active_i[sla_response_data_i.entry.onu];
-  assign response_in_phase = ((3'(frame_i) ^ 3'(stage_queue[RESPONSE_STAGE])) & phase_mask_q) == '0;
+  assign response_in_phase = ((3'(frame_i) ^ sla_response_data_i.phase) & phase_mask_q) == '0;
 
   always_ff @(posedge clk_i) begin
     a4_demand_q <= a3_demand_q;

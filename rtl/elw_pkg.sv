@@ -493,6 +493,7 @@ package elw_pkg;
   // Bucket result, integer words
   typedef struct packed {
     service_entry_t entry;
+    logic [2:0] phase;
     logic [BURST_W-1:0] credit;
     logic [BURST_W-1:0] allowance;
     logic [BURST_W-1:0] fixed_credit;

@@ -112,6 +112,8 @@ module elw_sla
   logic      ack_q;
   logic      apply_valid_q;
   logic      fixed_take;
+  logic      phase_write;
+  logic [2:0] phase_written;
   logic      bucket_idle;
 
   assign sweep_last = (sweep_addr_q == queue_t'(NUM_QUEUES - 1));
@@ -385,8 +387,49 @@ module elw_sla
       .done_o         (check_done_o),
       .status_o       (check_status_o),
       .interval_log2_o(check_interval_log2),
-      .idle_o         (check_idle)
+      .idle_o         (check_idle),
+      .phase_write_o  (phase_write),
+      .phase_o        (phase_written)
   );
+
+  // ---------------------------------------------------------------------------
+  // Phase banks
+  // ---------------------------------------------------------------------------
+
+  // The check writes the phase of every entry into the shadow bank, and the banks swap with the
+  // service banks, so the pass reads the phases of the tables in force
+  queue_t       phase_addr_q;
+  logic   [2:0] phase_rdata  [2];
+  logic   [2:0] phase_read;
+
+  always_ff @(posedge clk_i) begin
+    phase_addr_q <= sweep_addr_q;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_phase_bank
+    logic   phase_write_bank;
+    queue_t phase_waddr;
+
+    assign phase_write_bank = (mode_q == MODE_CLEAR) ||
+        (phase_write && (active_bank_q != 1'(b)));
+    assign phase_waddr = (mode_q == MODE_CLEAR) ? sweep_addr_q : phase_addr_q;
+
+    elw_ram_1r1w #(
+        .WIDTH(3),
+        .DEPTH(NUM_QUEUES)
+    ) u_phase_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .read_i (request_i),
+        .raddr_i(request_data_i.queue),
+        .rdata_o(phase_rdata[b]),
+        .write_i(phase_write_bank),
+        .waddr_i(phase_waddr),
+        .wdata_i((mode_q == MODE_CLEAR) ? 3'd0 : phase_written)
+    );
+  end : g_phase_bank
+
+  assign phase_read = phase_rdata[active_bank_q];
 
   // ---------------------------------------------------------------------------
   // Copy sweep results
@@ -445,6 +488,9 @@ module elw_sla
   sla_req_t                      q1_request_q;
   logic           [CREDIT_W-1:0] q4_interval_cap_q;
   logic                          q2_valid_q;
+  logic           [         2:0] q2_phase_q;
+  logic           [         2:0] q3_phase_q;
+  logic           [         2:0] q4_phase_q;
   sla_req_t                      q2_request_q;
   service_entry_t                q2_entry_q;
   bucket_t                       q2_bucket_q;
@@ -505,6 +551,7 @@ module elw_sla
     q2_request_q <= q1_request_q;
     q2_entry_q   <= active_entry;
     q2_bucket_q  <= bucket_t'(bucket_rdata);
+    q2_phase_q   <= phase_read;
   end
 
   // Form the change of each field from the entry or the request
@@ -533,6 +580,7 @@ module elw_sla
   always_ff @(posedge clk_i) begin
     q3_request_q <= q2_request_q;
     q3_entry_q <= q2_entry_q;
+    q3_phase_q <= q2_phase_q;
     q3_bucket_q <= q2_bucket_q;
     q3_delta_q <= delta;
     q3_match_q[0] <= request_write && (q4_queue_q == q2_request_q.queue);
@@ -560,6 +608,7 @@ module elw_sla
         {interval_cap[BURST_W-1:0], RATE_FRAC_W'(0)};
     q4_queue_q <= q3_request_q.queue;
     q4_entry_q <= q3_entry_q;
+    q4_phase_q <= q3_phase_q;
     q4_sum_q.credit <= $signed(SUM_W'(bucket.credit)) + q3_delta_q.credit;
     q4_sum_q.fixed_credit <= $signed(SUM_W'(bucket.fixed_credit)) + q3_delta_q.fixed_credit;
     q4_sum_q.allowance <= $signed(SUM_W'(bucket.allowance)) + q3_delta_q.allowance;
@@ -646,6 +695,7 @@ module elw_sla
           response_data_q <= '0;
         end else begin
           response_data_q.entry <= q4_entry_q;
+          response_data_q.phase <= q4_phase_q;
           response_data_q.credit <= updated.credit[CREDIT_W-1:RATE_FRAC_W];
           response_data_q.allowance <= updated.allowance[CREDIT_W-1:RATE_FRAC_W];
           response_data_q.fixed_credit <= updated.fixed_credit[CREDIT_W-1:RATE_FRAC_W];

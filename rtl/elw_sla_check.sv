@@ -34,7 +34,11 @@ module elw_sla_check
     output logic           done_o,
     output commit_status_e status_o,
     output logic [    1:0] interval_log2_o,
-    output logic           idle_o
+    output logic           idle_o,
+
+    // Phase of each swept entry, one cycle after its read
+    output logic           phase_write_o,
+    output logic [    2:0] phase_o
 );
 
   `include "elw_assert.svh"
@@ -74,7 +78,11 @@ module elw_sla_check
   logic                              fixed_check_q;
   logic                              check_done_q;
   commit_status_e                    check_status_q;
-  logic           [             2:0] phase_q;
+  logic           [             2:0] assured_rank_q;
+  logic           [             2:0] other_rank_q;
+  logic                              entry_ranked;
+  logic                              entry_assured;
+  logic           [             2:0] entry_phase;
   logic           [             2:0] c2_phase_q;
   logic                              c2_entry_valid_q;
   logic           [      CREDIT_W:0] c2_rate_sum_q;
@@ -102,6 +110,14 @@ module elw_sla_check
   logic           [    MULTIPLE_W-1:0] multiple[2:15];
   logic                              window_failed_q;
 
+  // Number the assured queues upwards from phase 0 and the other served queues downwards from
+  // phase 7, each in index order, so that every phase of every interval holds its share of both
+  assign entry_ranked = entry_i.valid && (entry_i.tier != TIER_FRONTHAUL);
+  assign entry_assured = entry_ranked && (entry_i.assured_rate != '0);
+  assign entry_phase = entry_assured ? assured_rank_q : entry_ranked ? ~other_rank_q : '0;
+  assign phase_write_o = c1_valid_q;
+  assign phase_o = entry_phase;
+
   // An ONU already seen that follows a different ONU breaks its range
   assign range_break = entry_i.valid && tally_q.previous_valid && (entry_i.onu != previous_onu_q) &&
       tally_q.onu_seen[entry_i.onu];
@@ -114,7 +130,8 @@ module elw_sla_check
       c4_valid_q <= 1'b0;
       fixed_check_q <= 1'b0;
       tally_q <= '0;
-      phase_q <= '0;
+      assured_rank_q <= '0;
+      other_rank_q <= '0;
       previous_onu_q <= '0;
       check_done_q <= 1'b1;
       check_status_q <= COMMIT_OK;
@@ -130,12 +147,16 @@ module elw_sla_check
         tally_q <= '0;
         tally_q.refill_ok <= '1;
         tally_q.hold_ok <= '1;
-        phase_q <= '0;
+        assured_rank_q <= '0;
+        other_rank_q <= '0;
       end
 
-      // Track the ONU order of valid entries and the phase of the next entry
-      if (c1_valid_q) begin
-        phase_q <= phase_q + 1'b1;
+      // Track the ONU order of valid entries and the ranks of the next entries
+      if (c1_valid_q && entry_assured) begin
+        assured_rank_q <= assured_rank_q + 1'b1;
+      end
+      if (c1_valid_q && entry_ranked && !entry_assured) begin
+        other_rank_q <= other_rank_q + 1'b1;
       end
       if (c1_valid_q && entry_i.valid) begin
         tally_q.onu_seen[entry_i.onu] <= 1'b1;
@@ -195,7 +216,7 @@ module elw_sla_check
   // Add the fixed and assured rates, and sort the entry into its channels
   always_ff @(posedge clk_i) begin
     c2_entry_valid_q <= entry_i.valid;
-    c2_phase_q <= phase_q;
+    c2_phase_q <= entry_phase;
     c2_rate_sum_q <= {1'b0, entry_i.fixed_rate, RATE_FRAC_W'(0)} +
         (CREDIT_W + 1)'(entry_i.assured_rate);
     c2_max_rate_q <= entry_i.max_rate;

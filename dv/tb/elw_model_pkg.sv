@@ -207,6 +207,8 @@ package elw_model_pkg;
     // Shadow and active tables
     service_entry_t service_shadow[NUM_QUEUES];
     service_entry_t service_active[NUM_QUEUES];
+    int unsigned shadow_phase[NUM_QUEUES];
+    int unsigned active_phase[NUM_QUEUES];
     onu_entry_t onu_shadow[NUM_ONUS];
     onu_entry_t onu_active[NUM_ONUS];
     profile_entry_t profile_shadow[NUM_PROFILES];
@@ -450,6 +452,8 @@ package elw_model_pkg;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         service_shadow[q] = '0;
         service_active[q] = '0;
+        shadow_phase[q] = 0;
+        active_phase[q] = 0;
       end
       for (int o = 0; o < NUM_ONUS; o++) begin
         onu_shadow[o] = '0;
@@ -960,6 +964,7 @@ package elw_model_pkg;
           fixed_credit[q] = int'(service_shadow[q].burst_size) << CAP_SHIFT;
         end
         service_active[q] = service_shadow[q];
+        active_phase[q] = shadow_phase[q];
       end
       for (int o = 0; o < NUM_ONUS; o++) onu_active[o] = onu_shadow[o];
       for (int p = 0; p < NUM_PROFILES; p++) profile_active[p] = profile_shadow[p];
@@ -1746,12 +1751,35 @@ package elw_model_pkg;
           << CAP_SHIFT;
     endfunction
 
+    // Number the phases of the shadow table modulo 8: assured queues upwards from 0 and the other
+    // valid entries outside TIER_FRONTHAUL downwards from 7, each in index order
+    function void number_shadow_phases();
+      service_entry_t entry;
+      int unsigned assured_rank;
+      int unsigned other_rank;
+      assured_rank = 0;
+      other_rank = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        entry = service_shadow[q];
+        shadow_phase[q] = 0;
+        if (!entry.valid || entry.tier == TIER_FRONTHAUL) continue;
+        if (entry.assured_rate != 0) begin
+          shadow_phase[q] = assured_rank % 8;
+          assured_rank++;
+        end else begin
+          shadow_phase[q] = 7 - other_rank % 8;
+          other_rank++;
+        end
+      end
+    endfunction
+
     // Service interval of the shadow tables: the smallest k whose phases fit the records
     function int unsigned shadow_interval();
       service_entry_t entry;
       int phase_queues[8];
       int used;
       bit fits;
+      number_shadow_phases();
       for (int k = 1; k < 8; k = 2 * k) begin
         fits = 1;
         for (int c = 0; c < int'(num_channels); c++) begin
@@ -1765,7 +1793,7 @@ package elw_model_pkg;
             if (!entry.valid || entry.tier == TIER_FRONTHAUL || !policy_allows(entry.policy, c)) begin
               continue;
             end
-            phase_queues[q%k]++;
+            phase_queues[shadow_phase[q]%k]++;
           end
           for (int p = 0; p < k; p++) if (phase_queues[p] + 2 * used > MAX_GRANTS) fits = 0;
         end
@@ -1778,7 +1806,7 @@ package elw_model_pkg;
     function bit served(int queue, int unsigned frame);
       int unsigned mask;
       mask = service_interval - 1;
-      return (frame & mask) == (queue & mask) &&
+      return (frame & mask) == (active_phase[queue] & mask) &&
           !has_slice(home_channel(service_active[queue].policy), frame);
     endfunction
 
@@ -2993,7 +3021,7 @@ package elw_model_pkg;
             limit == WINDOW_FITS) begin
           limit = WINDOW_LIMIT_BURST;
         end
-        phase_words[home][q%interval] += rate >> RATE_FRAC_W;
+        phase_words[home][shadow_phase[q]%interval] += rate >> RATE_FRAC_W;
       end
       if (limit != WINDOW_FITS) return limit;
       for (int c = 0; c < int'(num_channels); c++) begin

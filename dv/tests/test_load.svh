@@ -1,9 +1,46 @@
 // Load test
 
-// Every ONU and queue in use with full backlog, mixed tiers and weights, for 16 frames. With
-// +frame_start the first fixed entry of each channel starts at word 0 of even frames and the
-// discovery windows at word 0, so the build limit of a frame before an even frame or a window
-// comes from the first item of the next frame.
+// Judge the capacity condition of WINDOW_CAPACITY for one-frame windows with each assured queue
+// in the phase of its index, as the service interval once placed them
+function automatic bit load_refused_by_index();
+  service_entry_t entry;
+  longint assured_words[2][8];
+  longint fixed_words[2];
+  int unsigned interval;
+  int unsigned home;
+  bit refused;
+
+  interval = model.shadow_interval();
+  fixed_words = '{0, 0};
+  foreach (assured_words[c, p]) assured_words[c][p] = 0;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    entry = model.service_shadow[q];
+    if (!entry.valid) continue;
+    home = model.home_channel(entry.policy);
+    fixed_words[home] += longint'(entry.fixed_rate);
+    if (entry.assured_rate == 0 || entry.tier == TIER_FRONTHAUL) continue;
+    assured_words[home][q%interval] += longint'(entry.assured_rate >> RATE_FRAC_W);
+  end
+
+  // A window of one frame covers one service at any interval
+  refused = 0;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int p = 0; p < interval; p++) begin
+      if (3 * interval * assured_words[c][p] + fixed_words[c] > WORDS_PER_FRAME) refused = 1;
+    end
+  end
+  info($sformatf("load: service interval %0d, phases by index %s the windows", interval,
+                 refused ? "refuse" : "accept"));
+  return refused;
+endfunction
+
+// Every ONU and queue in use with full backlog, mixed tiers and weights, for 16 frames. Each ONU
+// has four queues with the assured queue first. With +frame_start the first fixed entry of each
+// channel starts at word 0 of even frames and the discovery windows at word 0, so the build
+// limit of a frame before an even frame or a window comes from the first item of the next frame.
+// With +assured_spans the assured queues take 45 words per frame, which the windows accept only
+// with the assured queues spread over the phases, and every 8-frame span of every assured queue
+// is measured.
 task automatic test_load();
   int unsigned next_entry[TB_CHANNELS];
   int unsigned fixed_onus;
@@ -11,9 +48,16 @@ task automatic test_load();
   int unsigned home;
   int unsigned queue;
   bit frame_start;
+  bit assured_spans;
+  int unsigned assured_words;
+  int unsigned profile;
+  int unsigned swaps;
+  longint unsigned first_frame;
+  longint unsigned last_frame;
   tier_e tier;
 
   frame_start = $test$plusargs("frame_start");
+  assured_spans = $test$plusargs("assured_spans");
   setup_profiles();
   reg_write(REG_REPORT_POLL, {16'd8, 8'd0, 8'd4});
   next_entry[0] = 0;
@@ -22,22 +66,26 @@ task automatic test_load();
   for (int o = 0; o < NUM_ONUS; o++) begin
     channels = channels_of(o);
     home = (channels == 2'b10) ? 1 : 0;
-    add_random_onu(o, $urandom_range(3, 0), channels);
+    profile = $urandom_range(3, 0);
+    add_random_onu(o, profile, channels);
     for (int k = 0; k < 4; k++) begin
       queue = 4 * o + k;
       tier  = (k < 2) ? TIER_NON_ASSURED : TIER_BEST_EFFORT;
+      assured_words = assured_spans ? 45 : (o < fixed_onus) ? 20 : 30;
 
-      // Rotate the assured queue within each ONU, so the assured words spread over the phases
-      // of the service interval, which follow the queue index
-      if (k == o % 4 && o < fixed_onus) begin
+      // Make the first queue of each ONU its assured queue
+      if (k == 0 && o < fixed_onus) begin
         add_queue(queue, o, tier, policy_of(channels, queue), 1 + $urandom_range(254, 0), 120, 1024,
-                  20, 400, 0, 1);
-      end else if (k == o % 4) begin
+                  assured_words, 400, 0, 1);
+      end else if (k == 0) begin
         add_queue(queue, o, tier, policy_of(channels, queue), 1 + $urandom_range(254, 0), 0, 1024,
-                  30, 400, 0, 1);
+                  assured_words, 400, 0, 1);
       end else begin
         add_queue(queue, o, tier, policy_of(channels, queue), 1 + $urandom_range(254, 0), 0, 1024,
                   0, 50 + $urandom_range(350, 0), 0, 1);
+      end
+      if (k == 0 && assured_spans) begin
+        env.measure.add_assured(queue, assured_words, env.tables.overhead_shadow(profile));
       end
     end
   end
@@ -47,9 +95,9 @@ task automatic test_load();
     channels = channels_of(o);
     home = (channels == 2'b10) ? 1 : 0;
     if (frame_start && next_entry[home] == 0) begin
-      add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o + o % 4, o, 0, 120, 1, 0);
+      add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o, o, 0, 120, 1, 0);
     end else begin
-      add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o + o % 4, o, 1000 + 1900 * o, 120);
+      add_periodic(home, next_entry[home], PERIODIC_FIXED, 4 * o, o, 1000 + 1900 * o, 120);
     end
     next_entry[home]++;
   end
@@ -62,12 +110,37 @@ task automatic test_load();
   reg_write(REG_DISCOVERY_LENGTH, 32'd1500);
   if (frame_start) info("load: fixed entries and discovery windows at the start of the frame");
 
+  // Show that the windows fit only with the assured queues spread over the phases
+  if (assured_spans) begin
+    check(load_refused_by_index(), "load: phases by index would refuse the windows");
+    check(model.window_capacity_limit() == WINDOW_FITS, $sformatf(
+          "load: WINDOW_CAPACITY judges %s, WINDOW_FITS expected",
+          model.window_capacity_limit().name()));
+  end
+
+  swaps = model.commit_swaps;
   start_building();
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     env.sinks[c].ready_mode = READY_RANDOM;
     env.sinks[c].ready_percent = 90;
   end
-  wait_ticks(env.tables.map_lead + 16);
+
+  // Measure maps built once the poll grants of the first frames on the new tables have brought
+  // reports from every queue. Those frames start at the swap's frame plus the map lead, and
+  // their reports reach the builds a map lead and a service interval later.
+  if (assured_spans) begin
+    while (model.commit_swaps == swaps) wait_ticks(1);
+    first_frame = longint'(model.commit_swap_frame) + 2 * env.tables.map_lead + 8;
+    info($sformatf("load: tables in force from frame %0d, measuring assured spans from frame %0d",
+                   model.commit_swap_frame + env.tables.map_lead, first_frame));
+    while (current_frame < first_frame + 17) wait_ticks(1);
+    last_frame = current_frame - 2;
+    env.measure.check_assured(first_frame, last_frame);
+    check(last_frame >= first_frame + 15, $sformatf(
+          "assured rate measured over frames %0d to %0d", first_frame, last_frame));
+  end else begin
+    wait_ticks(env.tables.map_lead + 16);
+  end
   expect_outcomes(16 * NUM_CHANNELS);
   expect_strobes();
   check(env.dynamic_grants.size() > 256, $sformatf(

@@ -352,6 +352,8 @@ module tb_dba_env
         if (entry[q].valid) begin
           bucket_refill(bucket[q], entry[q], int'(sla_interval_log2));
           rsp.entry = entry[q];
+          // Give each queue the phase of its index
+          rsp.phase = 3'(q);
           rsp.credit = BURST_W'(bucket[q].credit >> 8);
           rsp.allowance = BURST_W'(bucket[q].allowance >> 8);
           rsp.fixed_credit = BURST_W'(bucket[q].fixed_credit >> 8);
@@ -397,6 +399,7 @@ module tb_dba_env
         d.refund = int'(sla_request_data.refund_words);
         bucket_debit(bucket[q], entry[q], d, int'(sla_interval_log2));
         rsp.entry = entry[q];
+        rsp.phase = 3'(q);
         rsp.credit = BURST_W'(bucket[q].credit >> 8);
         rsp.allowance = BURST_W'(bucket[q].allowance >> 8);
         rsp.fixed_credit = BURST_W'(bucket[q].fixed_credit >> 8);

@@ -127,6 +127,8 @@ module tb_sla;
 
   service_entry_t                  m_shadow       [NUM_QUEUES];
   service_entry_t                  m_active       [NUM_QUEUES];
+  int unsigned                     m_shadow_phase [NUM_QUEUES];
+  int unsigned                     m_active_phase [NUM_QUEUES];
   bucket_t                         m_bucket       [NUM_QUEUES];
   logic           [NUM_QUEUES-1:0] m_queue_active;
   bit                              m_first_commit;
@@ -145,6 +147,8 @@ module tb_sla;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       m_shadow[q] = '0;
       m_active[q] = '0;
+      m_shadow_phase[q] = 0;
+      m_active_phase[q] = 0;
       m_bucket[q] = '0;
     end
     m_queue_active = '0;
@@ -169,8 +173,24 @@ module tb_sla;
         0;
   endfunction
 
+  // Phases modulo 8 of the shadow table: assured queues count up from 0 and the other valid
+  // entries outside TIER_FRONTHAUL count down from 7, each in index order
+  function automatic void model_number_phases();
+    int unsigned rank[2];
+    bit assured;
+    rank = '{0, 0};
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      m_shadow_phase[q] = 0;
+      if (!m_shadow[q].valid || m_shadow[q].tier == TIER_FRONTHAUL) continue;
+      assured = m_shadow[q].assured_rate != 0;
+      m_shadow_phase[q] = assured ? rank[1] % 8 : 7 - rank[0] % 8;
+      rank[assured]++;
+    end
+  endfunction
+
   // Service interval: the smallest k whose phases fit the records on every channel
   function automatic int model_interval(int channels);
+    model_number_phases();
     for (int log2k = 0; log2k < 3; log2k++) begin
       bit fits;
       int served[2][8];
@@ -181,7 +201,7 @@ module tb_sla;
         entry = m_shadow[q];
         if (!entry.valid || entry.tier == TIER_FRONTHAUL) continue;
         for (int c = 0; c < channels; c++) begin
-          if (model_allows(entry, channels, c)) served[c][q%(1<<log2k)]++;
+          if (model_allows(entry, channels, c)) served[c][m_shadow_phase[q]%(1<<log2k)]++;
         end
       end
       for (int c = 0; c < channels; c++) begin
@@ -234,7 +254,7 @@ module tb_sla;
       begin
         return 1'b1;
       end
-      assured[home][q%k] += longint'(entry.assured_rate >> RATE_FRAC_W);
+      assured[home][m_shadow_phase[q]%k] += longint'(entry.assured_rate >> RATE_FRAC_W);
     end
     for (int c = 0; c < channels; c++) begin
       for (int p = 0; p < k; p++) begin
@@ -296,6 +316,7 @@ module tb_sla;
       service_entry_t old_entry;
       old_entry   = m_active[q];
       m_active[q] = m_shadow[q];
+      m_active_phase[q] = m_shadow_phase[q];
       if (m_first_commit || m_active[q] != old_entry) begin
         m_bucket[q].credit = '0;
         m_bucket[q].allowance = '0;
@@ -362,6 +383,7 @@ module tb_sla;
     endcase
     m_bucket[op.queue] = bucket;
     result.entry = entry;
+    result.phase = 3'(m_active_phase[op.queue]);
     result.credit = bucket.credit[CREDIT_W-1:RATE_FRAC_W];
     result.allowance = bucket.allowance[CREDIT_W-1:RATE_FRAC_W];
     result.fixed_credit = bucket.fixed_credit[CREDIT_W-1:RATE_FRAC_W];

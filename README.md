@@ -217,11 +217,6 @@ builds). `make coop` was not rerun on this revision.
 
 Design:
 
-- The phase of an assured queue is its index modulo the service interval, so
-  a host that numbers four queues per ONU with the assured queue first puts
-  every assured queue into one phase, and `WINDOW_CAPACITY` then refuses
-  windows that would fit if the queues were spread. The `load` test rotates
-  its assured queues for this reason.
 - `WINDOW_CAPACITY` counts payload words only. Burst overheads, periodic
   footprints and partly quiet frames are not counted, and directed ranging
   windows are not covered. A queue's service frame is skipped for a slice of
@@ -256,6 +251,10 @@ Design:
 - `elw_cts` keeps its slot table, credit counts, entry maps and window slices
   in flops, for the reasons given in the design guide. `elw_plc` and
   `elw_brx` flop arrays were not moved to RAM.
+- `elw_sla` keeps the phase of each queue in two banks of 1,024 by 3 bits,
+  which the synthesis view holds in flops. The synthesis, timing and layout
+  figures above were measured before these banks were added and were not
+  rerun.
 - At a timeline restart the map replay drops the expected arrival it holds,
   but not the granted-byte and refund beats it holds, which stay inside the
   core.
