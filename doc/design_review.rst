@@ -306,5 +306,6 @@ yet says so.
        U(c)`` stays within ``MAX_GRANTS``.
      - unit-sla (phases returned with each bucket response, intervals on the
        new phases); top ``load`` with ``+assured_spans`` on both builds,
-       which checks that phases by index would refuse its windows, that the
-       commit is accepted, and the assured rate over every 8-frame span
+       which checks that phases by index would refuse its windows and that
+       the commit is accepted. Its assured rate over every 8-frame span
+       fails on both builds and is a listed known issue

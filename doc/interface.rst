@@ -557,9 +557,10 @@ entry with a non-zero ``assured_rate`` whose tier is not
   the valid entries whose home channel is ``c``.
 
 The last condition counts payload words only. Burst overheads, the
-footprints of periodic entries and the slices of partly quiet frames are not
-counted, so a configuration close to the capacity of a frame can pass the
-check and still leave a served queue short. Directed ranging windows are
+footprints of periodic entries, the slices of partly quiet frames, the tail
+that the frame before carries in, and the poll grants of the other queues of
+the phase are not counted, so a configuration close to the capacity of a
+frame can pass the check and still leave a served queue short. Directed ranging windows are
 planned on request and are not covered by the check. A queue whose
 ``max_rate`` and ``burst_size`` equal its ``assured_rate`` has no room for
 the words served on both sides of a window, so any discovery window refuses

@@ -218,9 +218,17 @@ builds). `make coop` was not rerun on this revision.
 Design:
 
 - `WINDOW_CAPACITY` counts payload words only. Burst overheads, periodic
-  footprints and partly quiet frames are not counted, and directed ranging
-  windows are not covered. A queue's service frame is skipped for a slice of
+  footprints, partly quiet frames, the tail carried in from the frame before
+  and the poll grants of the other queues of a phase are not counted, and
+  directed ranging windows are not covered. A queue's service frame is skipped for a slice of
   any size.
+- `load` with `+assured_spans` misses the assured rate although
+  `WINDOW_CAPACITY` accepts its tables. Each of its 256 ONUs has four queues
+  with a 45-word assured queue first. On the single build (seed 94), 18
+  assured queues are short in 66 of 2,304 spans of 8 frames, some with no
+  words at all. On the dual build (seed 95), 12 are short in 21 of 2,304
+  spans. The maps match the reference model. The cause of each shortfall
+  was not analysed.
 - Both builds meet setup before placement, but with little margin for the
   wire delay that placement adds. The worst core clock path of the dual
   build (+54.0 ps) runs from the region descriptor macros of `elw_cts`
