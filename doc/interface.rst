@@ -538,6 +538,8 @@ number of services of one queue it can cover. An assured queue is a valid
 entry with a non-zero ``assured_rate`` whose tier is not
 ``TIER_FRONTHAUL``. The check fails when any of these holds:
 
+* ``w`` is above 6, so the window would reach past the frames that the
+  window plans hold;
 * ``P`` is below ``w + k``, so some queue would find no frame to be served in
   between two windows;
 * ``(J + 1) * k`` is above 8, so an 8-frame span could lie between two
@@ -555,9 +557,10 @@ entry with a non-zero ``assured_rate`` whose tier is not
   the valid entries whose home channel is ``c``.
 
 The last condition counts payload words only. Burst overheads, the
-footprints of periodic entries and the slices of partly quiet frames are not
-counted, so a configuration close to the capacity of a frame can pass the
-check and still leave a served queue short. Directed ranging windows are
+footprints of periodic entries, the slices of partly quiet frames, the tail
+that the frame before carries in, and the poll grants of the other queues of
+the phase are not counted, so a configuration close to the capacity of a
+frame can pass the check and still leave a served queue short. Directed ranging windows are
 planned on request and are not covered by the check. A queue whose
 ``max_rate`` and ``burst_size`` equal its ``assured_rate`` has no room for
 the words served on both sides of a window, so any discovery window refuses
@@ -761,12 +764,19 @@ frames start at zero and "never".
 
 Service interval
   The refill and assured pass serves each queue once every ``k`` frames,
-  where ``k`` is 1, 2, 4 or 8. Queue ``q`` is in phase in frame ``T`` when
-  ``T mod k`` equals ``q mod k``. ``k`` is worked out by the commit checks
-  from the shadow tables and takes effect with them at the swap, and it is 1
-  after a core reset. Let ``N(c, k, p)`` be the number of valid service
-  entries whose tier is not ``TIER_FRONTHAUL``, whose policy allows channel
-  ``c`` and whose queue index is ``p`` modulo ``k``, and ``U(c)`` the number
+  where ``k`` is 1, 2, 4 or 8. A queue is in phase in frame ``T`` when
+  ``T mod k`` equals its phase. The phases are numbered over the valid
+  service entries whose tier is not ``TIER_FRONTHAUL``, in index order. The
+  assured queues among them, those with a non-zero ``assured_rate``, take
+  the ranks 0, 1, 2 and on, and the phase of rank ``r`` is ``r mod k``. The
+  other entries take their own ranks in the same way, and the phase of rank
+  ``r`` is ``(k - 1 - r) mod k``. The assured queues thus fill the phases
+  from the first and the other entries from the last, and neither depends
+  on how the host numbers its queues. ``k`` and the phases are worked out by
+  the commit checks from the shadow tables and take effect with them at the
+  swap, and ``k`` is 1 after a core reset. Let ``N(c, k, p)`` be the number
+  of valid service entries whose tier is not ``TIER_FRONTHAUL``, whose policy
+  allows channel ``c`` and whose phase is ``p``, and ``U(c)`` the number
   of used entries (fixed or fronthaul) of the periodic table of channel
   ``c``. ``k`` is the smallest of 1, 2, 4 and 8 for which ``N(c, k, p) + 2 *
   U(c)`` is at most ``MAX_GRANTS`` on every channel ``c`` and for every
@@ -972,7 +982,9 @@ A quiet window is a range of the receiver timeline on one channel in which no
 granted burst may arrive, so that ONUs with an unknown or stale EqD can
 answer. A window opens at word ``start`` of frame ``P`` and covers the
 absolute words ``[P * 48600 + start, P * 48600 + start + length)``, which may
-run through up to five further frames. Its slice of a frame ``g`` is the part
+run through up to five further frames. The window plans hold six frames of a
+window, so ``WINDOW_CAPACITY`` refuses a discovery window that would touch a
+seventh, and a directed ranging window touches at most three. Its slice of a frame ``g`` is the part
 of that range inside ``g``, taken relative to word 0 of ``g``. A frame holds at
 most two slices: the tail of a window opened in an earlier frame, which
 starts at word 0, and the slice of the window that opens in it. Windows of one

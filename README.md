@@ -121,8 +121,10 @@ TEST=<name> BUILD=<build>` runs one test.
 `make test` starts the longest runs first, prints every run with its CPU
 seconds and fails a run whose log has no verdict line. Its measurement runs
 are short. `assured` measures 4 frames, `assured_all` 8 and `cycles` 4, and
-each `window_assured` run stops two frames past its second window. The
-full-length runs of these tests are in `make assured` (64 frames) and
+each `window_assured` run stops two frames past its second window. A
+`window_assured` run whose window would touch more than six frames checks
+that the commit is refused, then measures the longest window that fits from
+the same word. The full-length runs of these tests are in `make assured` (64 frames) and
 `make cycles` (12 frames).
 
 Longer runs sit behind their own targets: `make assured`, `make cycles`,
@@ -221,15 +223,18 @@ builds). `make coop` was not rerun on this revision.
 
 Design:
 
-- The phase of an assured queue is its index modulo the service interval, so
-  a host that numbers four queues per ONU with the assured queue first puts
-  every assured queue into one phase, and `WINDOW_CAPACITY` then refuses
-  windows that would fit if the queues were spread. The `load` test rotates
-  its assured queues for this reason.
 - `WINDOW_CAPACITY` counts payload words only. Burst overheads, periodic
-  footprints and partly quiet frames are not counted, and directed ranging
-  windows are not covered. A queue's service frame is skipped for a slice of
+  footprints, partly quiet frames, the tail carried in from the frame before
+  and the poll grants of the other queues of a phase are not counted, and
+  directed ranging windows are not covered. A queue's service frame is skipped for a slice of
   any size.
+- `load` with `+assured_spans` misses the assured rate although
+  `WINDOW_CAPACITY` accepts its tables. Each of its 256 ONUs has four queues
+  with a 45-word assured queue first. On the single build (seed 94), 18
+  assured queues are short in 66 of 2,304 spans of 8 frames, some with no
+  words at all. On the dual build (seed 95), 12 are short in 21 of 2,304
+  spans. The maps match the reference model. The cause of each shortfall
+  was not analysed.
 - Both builds meet setup before placement, but with little margin for the
   wire delay that placement adds. The worst core clock path of the dual
   build (+54.0 ps) runs from the region descriptor macros of `elw_cts`
@@ -262,6 +267,10 @@ Design:
   `elw_brx` keep in flops only the arrays that the design guide lists with
   their reasons. The ONU and profile tables stay in the register block, and
   placement reads them through 256-way multiplexers.
+- `elw_sla` keeps the phase of each queue in two banks of 1,024 by 3 bits,
+  which the synthesis view holds in flops. The synthesis, timing and layout
+  figures above were measured before these banks were added and were not
+  rerun.
 - At a timeline restart the map replay drops the expected arrival it holds,
   but not the granted-byte and refund beats it holds, which stay inside the
   core.
@@ -370,9 +379,6 @@ Verification and sign-off:
   the `elw_evt` unit bench only. Whether the reference model orders the
   events of one cycle as the specification does was not checked, because no
   top-level test compares event order across sources.
-- The specification lets a window run through at most five further frames,
-  but a `DISCOVERY_LENGTH` of 291,600 words at offset 10,000 touches seven
-  frames, as `window_assured` dual seed 58 does.
 - The reference model raises `EVT_EQD_UPDATE` at the build, while the
   specification raises it at the table write.
 - The reference model stops an ONU's residual tracking when the map that
