@@ -2,7 +2,7 @@
 
 FORMAL_JOBS ?= 2
 FORMAL_LIMIT ?= 600
-FORMAL_FAULTS ?= plc cursor gaps map fifo brx
+FORMAL_FAULTS ?= plc cursor gaps merge appends map fifo brx
 
 .PHONY: formal formal-faults
 

@@ -19,3 +19,5 @@ dv/unit/plc/tb_plc.sv
 dv/formal/elw_plc_props.sv
 dv/formal/elw_plc_gaps_props.sv
 dv/formal/elw_plc_cursor_props.sv
+dv/formal/elw_plc_merge_props.sv
+dv/formal/elw_plc_appends_props.sv
