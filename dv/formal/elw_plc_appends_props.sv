@@ -17,39 +17,39 @@ module elw_plc_appends_props
     input logic [     POS_W-1:0] limit_i,
 
     // Reserved list reads
-    input logic                  rl_read_o,
-    input logic [RL_INDEX_W-1:0] rl_read_addr_o,
-    input map_entry_t            rl_record_i,
-    input logic [     POS_W-1:0] rl_start_i,
-    input logic [     POS_W-1:0] rl_end_i,
+    input logic                        rl_read_o,
+    input logic       [RL_INDEX_W-1:0] rl_read_addr_o,
+    input map_entry_t                  rl_record_i,
+    input logic       [     POS_W-1:0] rl_start_i,
+    input logic       [     POS_W-1:0] rl_end_i,
 
     // Reserved list write-back
-    input logic                  rl_write_o,
-    input logic [RL_INDEX_W-1:0] rl_write_addr_o,
-    input map_entry_t            rl_record_o,
-    input logic [     POS_W-1:0] rl_start_o,
-    input logic [     POS_W-1:0] rl_end_o,
+    input logic                        rl_write_o,
+    input logic       [RL_INDEX_W-1:0] rl_write_addr_o,
+    input map_entry_t                  rl_record_o,
+    input logic       [     POS_W-1:0] rl_start_o,
+    input logic       [     POS_W-1:0] rl_end_o,
 
     // Appends state, read only by the invariants
-    input logic                  passing_i,
-    input logic                  reading_i,
-    input logic                  finish_i,
-    input logic                  done_last_i,
-    input logic                  read_valid_i,
-    input logic [RL_INDEX_W-1:0] read_addr_i,
-    input logic                  item_valid_i,
-    input logic [RL_INDEX_W-1:0] item_index_i,
-    input map_entry_t            item_record_i,
-    input logic [     POS_W-1:0] item_start_i,
-    input logic [     POS_W-1:0] item_end_i,
-    input logic                  cand_valid_i,
-    input logic                  cand_last_i,
-    input logic [RL_INDEX_W-1:0] cand_index_i,
-    input map_entry_t            cand_record_i,
-    input logic [     POS_W-1:0] cand_start_i,
-    input logic [     POS_W-1:0] cand_end_i,
-    input logic [     POS_W-1:0] cand_sum_i,
-    input logic [     POS_W-1:0] cand_next_i
+    input logic                        passing_i,
+    input logic                        reading_i,
+    input logic                        finish_i,
+    input logic                        done_last_i,
+    input logic                        read_valid_i,
+    input logic       [RL_INDEX_W-1:0] read_addr_i,
+    input logic                        item_valid_i,
+    input logic       [RL_INDEX_W-1:0] item_index_i,
+    input map_entry_t                  item_record_i,
+    input logic       [     POS_W-1:0] item_start_i,
+    input logic       [     POS_W-1:0] item_end_i,
+    input logic                        cand_valid_i,
+    input logic                        cand_last_i,
+    input logic       [RL_INDEX_W-1:0] cand_index_i,
+    input map_entry_t                  cand_record_i,
+    input logic       [     POS_W-1:0] cand_start_i,
+    input logic       [     POS_W-1:0] cand_end_i,
+    input logic       [     POS_W-1:0] cand_sum_i,
+    input logic       [     POS_W-1:0] cand_next_i
 );
 
   `include "elw_formal.svh"
@@ -190,6 +190,9 @@ module elw_plc_appends_props
   logic [POS_W-1:0] done_bound;
   logic [POS_W-1:0] horizon;
   logic [RL_INDEX_W-1:0] item_next;
+  logic cand_has_next;
+  logic prev_last;
+  logic stages_busy;
   logic [RL_INDEX_W-1:0] done_next;
   logic done_used;
   logic cand_used;
@@ -201,8 +204,11 @@ module elw_plc_appends_props
   assign cand_place = writes_q + COUNT_W'(rl_write_o);
   assign item_place = cand_place + COUNT_W'(cand_valid_i);
   assign item_next = cand_index_i + 1'b1;
+  assign cand_has_next = 32'(cand_index_i) + 1 < 32'(count_q);
+  assign prev_last = 32'(prev_index_q) + 1 >= 32'(count_q);
+  assign stages_busy = read_valid_i || item_valid_i || cand_valid_i || rl_write_o;
   assign done_next = rl_write_addr_o + 1'b1;
-  assign cand_bound = ((32'(cand_index_i) + 1 < 32'(count_q)) && (read_start_q[item_next] < limit_q)) ?
+  assign cand_bound = (cand_has_next && (read_start_q[item_next] < limit_q)) ?
       read_start_q[item_next] : limit_q;
   assign done_bound = ((32'(rl_write_addr_o) + 1 < 32'(count_q)) &&
                        (read_start_q[done_next] < limit_q)) ? read_start_q[done_next] : limit_q;
@@ -220,15 +226,11 @@ module elw_plc_appends_props
       stages_kept = 1'b0;
     end
     if (read_valid_i && (32'(read_index_q) + 1 != 32'(read_addr_i))) stages_kept = 1'b0;
-    if (!passing_q && (read_valid_i || item_valid_i || cand_valid_i || rl_write_o)) begin
+    if (!passing_q && stages_busy) stages_kept = 1'b0;
+    if (passing_q && !reading_i && (stages_busy || (reads_q != COUNT_W'(count_q)))) begin
       stages_kept = 1'b0;
     end
-    if (passing_q && !reading_i &&
-        (read_valid_i || item_valid_i || cand_valid_i || rl_write_o || (reads_q != COUNT_W'(count_q)))) begin
-      stages_kept = 1'b0;
-    end
-    if (finish_i && !(reading_i && !read_valid_i && !item_valid_i && !cand_valid_i && !rl_write_o &&
-                      (reads_q == COUNT_W'(count_q)))) begin
+    if (finish_i && !(reading_i && !stages_busy && (reads_q == COUNT_W'(count_q)))) begin
       stages_kept = 1'b0;
     end
     if (rl_write_o && (done_last_i != !(32'(rl_write_addr_o) + 1 < 32'(count_q)))) begin
@@ -271,7 +273,7 @@ module elw_plc_appends_props
   always_comb begin
     order_kept = 1'b1;
     if (!disorder_q) begin
-      if (have_prev_q && !((prev_end_q <= horizon) || (32'(prev_index_q) + 1 >= 32'(count_q)))) begin
+      if (have_prev_q && !((prev_end_q <= horizon) || prev_last)) begin
         order_kept = 1'b0;
       end
       if (done_used && !((rl_end_o <= horizon) || (32'(rl_write_addr_o) + 1 >= 32'(count_q)))) begin

@@ -22,12 +22,12 @@ module elw_plc_merge_props
     input logic [RL_INDEX_W-1:0] item_count_i,
 
     // Reserved list and sweep buffer reads
-    input logic                           rl_read_o,
-    input map_entry_t                     rl_record_i,
-    input logic                           rl_appended_i,
+    input logic                             rl_read_o,
+    input map_entry_t                       rl_record_i,
+    input logic                             rl_appended_i,
     input logic         [GRANT_COUNT_W-1:0] rl_count_i,
-    input logic                           sweep_read_o,
-    input sweep_grant_t                   sweep_rdata_i,
+    input logic                             sweep_read_o,
+    input sweep_grant_t                     sweep_rdata_i,
 
     // Cursor records
     input logic       dyn_valid_i,
@@ -42,30 +42,30 @@ module elw_plc_merge_props
     input logic       build_last_o,
 
     // Merge state, read only by the invariants
-    input logic                     running_i,
-    input logic [   RL_INDEX_W-1:0] walk_addr_i,
-    input logic                     walk_read_i,
-    input logic [      LEVEL_W-1:0] item_level_i,
-    input logic [        PTR_W-1:0] item_read_ptr_i,
-    input logic [        PTR_W-1:0] item_write_ptr_i,
-    input logic [    ITEM_BITS-1:0] item_storage_i     [FIFO_DEPTH],
-    input logic                     expand_i,
-    input logic [GRANT_COUNT_W-1:0] expand_left_i,
-    input logic                     expand_read_i,
-    input word_t                    expand_start_i,
-    input onu_t                     expand_onu_i,
-    input profile_t                 expand_profile_i,
-    input logic [      LEVEL_W-1:0] reserved_level_i,
-    input logic [        PTR_W-1:0] reserved_read_ptr_i,
-    input logic [        PTR_W-1:0] reserved_write_ptr_i,
-    input logic [   ENTRY_BITS-1:0] reserved_storage_i [FIFO_DEPTH],
-    input logic [      LEVEL_W-1:0] dynamic_level_i,
-    input logic [        PTR_W-1:0] dynamic_read_ptr_i,
-    input logic [        PTR_W-1:0] dynamic_write_ptr_i,
-    input logic [   GRANT_BITS-1:0] dynamic_storage_i  [FIFO_DEPTH],
-    input logic                     load_i,
-    input logic                     take_dynamic_i,
-    input logic                     last_sent_i
+    input logic                         running_i,
+    input logic     [   RL_INDEX_W-1:0] walk_addr_i,
+    input logic                         walk_read_i,
+    input logic     [      LEVEL_W-1:0] item_level_i,
+    input logic     [        PTR_W-1:0] item_read_ptr_i,
+    input logic     [        PTR_W-1:0] item_write_ptr_i,
+    input logic     [    ITEM_BITS-1:0] item_storage_i      [FIFO_DEPTH],
+    input logic                         expand_i,
+    input logic     [GRANT_COUNT_W-1:0] expand_left_i,
+    input logic                         expand_read_i,
+    input word_t                        expand_start_i,
+    input onu_t                         expand_onu_i,
+    input profile_t                     expand_profile_i,
+    input logic     [      LEVEL_W-1:0] reserved_level_i,
+    input logic     [        PTR_W-1:0] reserved_read_ptr_i,
+    input logic     [        PTR_W-1:0] reserved_write_ptr_i,
+    input logic     [   ENTRY_BITS-1:0] reserved_storage_i  [FIFO_DEPTH],
+    input logic     [      LEVEL_W-1:0] dynamic_level_i,
+    input logic     [        PTR_W-1:0] dynamic_read_ptr_i,
+    input logic     [        PTR_W-1:0] dynamic_write_ptr_i,
+    input logic     [   GRANT_BITS-1:0] dynamic_storage_i   [FIFO_DEPTH],
+    input logic                         load_i,
+    input logic                         take_dynamic_i,
+    input logic                         last_sent_i
 );
 
   `include "elw_formal.svh"
@@ -90,7 +90,7 @@ module elw_plc_merge_props
   // An appended record takes only the queue and words of its sweep record
   function automatic map_entry_t appended_record(sweep_grant_t piece, word_t start, onu_t onu,
                                                  profile_t profile);
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_on UNUSEDSIGNAL */
     map_entry_t record;
     record = '0;
     record.grant.rec_type = MAP_GRANT;
@@ -138,6 +138,9 @@ module elw_plc_merge_props
   logic from_chain;
   map_entry_t chain_record;
   logic kept;
+  logic item_sent;
+  logic piece_sent;
+  logic dynamic_sent;
   logic drained;
 
   assign clear = start_i || abort_i;
@@ -152,6 +155,9 @@ module elw_plc_merge_props
   assign kept = from_dynamic ||
       (from_chain ? ((pieces_level_q != '0) && (build_o == chain_record)) :
                     ((items_level_q != '0) && (build_o == items_q[0].record)));
+  assign item_sent = record && kept && !from_dynamic && !from_chain;
+  assign piece_sent = record && kept && from_chain;
+  assign dynamic_sent = record && kept && from_dynamic;
   assign drained = (items_level_q == '0) && (pieces_level_q == '0) &&
       (dynamics_level_q == '0) && (chain_left_q == '0) && (reads_q == count_q) && !read_back_q;
 
@@ -222,25 +228,22 @@ module elw_plc_merge_props
       end
 
       // Queue after the send, so that a record sent in the cycle leaves room
-      items_level_q <= items_level_q + ITEM_COUNT_W'(item_push) -
-          ITEM_COUNT_W'(record && kept && !from_dynamic && !from_chain);
-      pieces_level_q <= pieces_level_q + PIECE_COUNT_W'(sweep_back_q) -
-          PIECE_COUNT_W'(record && kept && from_chain);
+      items_level_q <= items_level_q + ITEM_COUNT_W'(item_push) - ITEM_COUNT_W'(item_sent);
+      pieces_level_q <= pieces_level_q + PIECE_COUNT_W'(sweep_back_q) - PIECE_COUNT_W'(piece_sent);
       dynamics_level_q <= dynamics_level_q + DYNAMIC_COUNT_W'(dynamic_push) -
-          DYNAMIC_COUNT_W'(record && kept && from_dynamic);
+          DYNAMIC_COUNT_W'(dynamic_sent);
       for (int k = 0; k < ITEMS; k++) begin
-        if (item_push && (32'(items_level_q) - 32'(record && kept && !from_dynamic && !from_chain)
-                          == k)) begin
+        if (item_push && (32'(items_level_q) - 32'(item_sent) == k)) begin
           items_q[k] <= '{record: rl_record_i, appended: rl_appended_i, count: rl_count_i};
         end
       end
       for (int k = 0; k < PIECES; k++) begin
-        if (sweep_back_q && (32'(pieces_level_q) - 32'(record && kept && from_chain) == k)) begin
+        if (sweep_back_q && (32'(pieces_level_q) - 32'(piece_sent) == k)) begin
           pieces_q[k] <= sweep_rdata_i;
         end
       end
       for (int k = 0; k < DYNAMICS; k++) begin
-        if (dynamic_push && (32'(dynamics_level_q) - 32'(record && kept && from_dynamic) == k)) begin
+        if (dynamic_push && (32'(dynamics_level_q) - 32'(dynamic_sent) == k)) begin
           dynamics_q[k] <= dyn_i;
         end
       end
@@ -249,14 +252,13 @@ module elw_plc_merge_props
 
   // Compare a record with the next record of the other stream. A reserved record goes first on
   // a tie.
-  logic reserved_next;
+  logic  reserved_next;
   word_t reserved_start;
-  logic ordered;
-  logic out_ordered;
+  logic  ordered;
+  logic  out_ordered;
 
   assign reserved_next = (chain_left_q != '0) || (items_level_q != '0);
-  assign reserved_start = (chain_left_q != '0) ? chain_start_q :
-      items_q[0].record.grant.start_word;
+  assign reserved_start = (chain_left_q != '0) ? chain_start_q : items_q[0].record.grant.start_word;
 
   // Tell whether a record from the given stream starts before the head of the other one
   function automatic logic starts_first(logic dynamic, word_t start);
@@ -390,7 +392,7 @@ module elw_plc_merge_props
           expected = '0;
           for (int p = 0; p < PIECES; p++) begin
             if (p == matched_pieces) begin
-              expected = appended_record(pieces_q[p], next_start, next_onu, next_profile);
+              expected   = appended_record(pieces_q[p], next_start, next_onu, next_profile);
               next_start = next_start + pieces_q[p].words;
             end
           end
@@ -437,7 +439,8 @@ module elw_plc_merge_props
           count: item_storage_i[item_slot][GRANT_COUNT_W-1:0]
       };
       for (int i = 0; i < ITEMS; i++) begin
-        if ((k < 32'(item_level_i)) && (i == matched_items + k) && (stored_item != items_q[i])) begin
+        if ((k < 32'(item_level_i)) && (i == matched_items + k) &&
+            (stored_item != items_q[i])) begin
           reserved_kept = 1'b0;
         end
       end

@@ -12,19 +12,19 @@ module formal_appends
     input logic clk_i,
 
     // Free inputs
-    input logic                                 start_i,
-    input logic                                 abort_i,
-    input logic       [   RL_INDEX_W-1:0]       item_count_i,
-    input logic       [        POS_W-1:0]       limit_i,
-    input logic       [        POS_W-1:0]       ovh_max_i,
-    input logic       [GRANT_COUNT_W-1:0]       record_base_i,
-    input map_entry_t                           list_record_i [RL_DEPTH],
-    input logic       [        POS_W-1:0]       list_start_i  [RL_DEPTH],
-    input logic       [        POS_W-1:0]       list_end_i    [RL_DEPTH],
-    input logic       [      TOTAL_W-1:0]       onu_total_i,
-    input logic       [SWEEP_INDEX_W-1:0]       onu_first_i,
-    input logic       [GRANT_COUNT_W-1:0]       onu_count_i,
-    input logic       [     NUM_ONUS-1:0]       present_i
+    input logic                           start_i,
+    input logic                           abort_i,
+    input logic       [   RL_INDEX_W-1:0] item_count_i,
+    input logic       [        POS_W-1:0] limit_i,
+    input logic       [        POS_W-1:0] ovh_max_i,
+    input logic       [GRANT_COUNT_W-1:0] record_base_i,
+    input map_entry_t                     list_record_i[RL_DEPTH],
+    input logic       [        POS_W-1:0] list_start_i [RL_DEPTH],
+    input logic       [        POS_W-1:0] list_end_i   [RL_DEPTH],
+    input logic       [      TOTAL_W-1:0] onu_total_i,
+    input logic       [SWEEP_INDEX_W-1:0] onu_first_i,
+    input logic       [GRANT_COUNT_W-1:0] onu_count_i,
+    input logic       [     NUM_ONUS-1:0] present_i
 );
 
   `include "elw_formal.svh"

@@ -11,24 +11,24 @@ module formal_merge
     input logic clk_i,
 
     // Free inputs
-    input logic                                  start_i,
-    input logic                                  abort_i,
-    input logic          [     RL_INDEX_W-1:0]   item_count_i,
-    input logic          [          POS_W-1:0]   margin_i,
-    input logic          [          POS_W-1:0]   pre_i          [NUM_PROFILES],
-    input logic          [          POS_W-1:0]   limit_i,
-    input frame_slices_t                         slices_i,
-    input logic          [          POS_W-1:0]   head_end_i,
-    input logic                                  overlap_i,
-    input map_entry_t                            rl_record_i,
-    input logic                                  rl_appended_i,
-    input logic          [  SWEEP_INDEX_W-1:0]   rl_first_i,
-    input logic          [  GRANT_COUNT_W-1:0]   rl_count_i,
-    input sweep_grant_t                          sweep_rdata_i,
-    input logic                                  dyn_valid_i,
-    input map_grant_t                            dyn_i,
-    input logic                                  dyn_done_i,
-    input logic                                  build_ready_i
+    input logic                              start_i,
+    input logic                              abort_i,
+    input logic          [   RL_INDEX_W-1:0] item_count_i,
+    input logic          [        POS_W-1:0] margin_i,
+    input logic          [        POS_W-1:0] pre_i        [NUM_PROFILES],
+    input logic          [        POS_W-1:0] limit_i,
+    input frame_slices_t                     slices_i,
+    input logic          [        POS_W-1:0] head_end_i,
+    input logic                              overlap_i,
+    input map_entry_t                        rl_record_i,
+    input logic                              rl_appended_i,
+    input logic          [SWEEP_INDEX_W-1:0] rl_first_i,
+    input logic          [GRANT_COUNT_W-1:0] rl_count_i,
+    input sweep_grant_t                      sweep_rdata_i,
+    input logic                              dyn_valid_i,
+    input map_grant_t                        dyn_i,
+    input logic                              dyn_done_i,
+    input logic                              build_ready_i
 );
 
   `include "elw_formal.svh"
