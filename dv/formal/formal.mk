@@ -1,7 +1,9 @@
 # Formal proofs
 
 FORMAL_JOBS ?= 2
-FORMAL_LIMIT ?= 600
+# Give each proof 30 minutes of wall time, because the merge proof needs 206 s of processor
+# time and took 969 s of wall time on a machine shared with other builds.
+FORMAL_LIMIT ?= 1800
 FORMAL_FAULTS ?= plc cursor gaps merge appends map fifo brx
 
 .PHONY: formal formal-faults

@@ -307,8 +307,8 @@ Verification and sign-off:
   is exempt even if the appends pass would keep it apart.
 - The merge proof is the longest of `make formal`, at 206 s of processor time.
   On a machine with a load of about 30 on 8 cores it took 969 s of wall time,
-  beyond the default limit of 600 s per proof, at which `make formal` reports
-  it as a time-out and fails. It passed with `FORMAL_LIMIT=1500`.
+  so the wall-time limit per proof (`FORMAL_LIMIT`) is 1,800 s. A proof that
+  reaches it is reported as a time-out and fails `make formal`.
 - The gap-filling and free-gap checkers of the proofs are bound in the
   placement unit bench only, not in the top-level simulations. Their
   invariants loop over every gap and periodic item of the full-size list in
