@@ -806,6 +806,15 @@ until the next word reset reaches the core, and it drops its held record at
 the restart. Otherwise the first record offered after a word reset would belong
 to the old timeline and hold up the whole table until its frame came round.
 
+The scans asked for before the restart, and one asked for in the restart
+cycle, go on. The restart marks both buffers stale, and a new scan request
+clears the mark of its buffer. A stale scan sends its granted bytes and
+refunds but loads no expected arrival and reports no lost booking, so it
+never waits on the FIFO. Its buffer stays busy until the scan ends, and a
+build of the new timeline waits for that before it writes the buffer. The
+emitter starts the new timeline at buffer 0, so an idle replay with no scan
+waiting at its current buffer turns to the other one when that one waits.
+
 Receiver results carry these fields.
 
 ==================  =================  ==============================  =========

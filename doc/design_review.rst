@@ -7,7 +7,8 @@ concrete case, and the plan was changed. A second reading of the plan, with
 the same rules, gave the findings S1 to S6. The redesign of quiet windows
 that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
-T1 was found by a top-level test that failed on the RTL.
+T1 was found by a top-level test that failed on the RTL. T2 was a known
+issue of the RTL, and its test failed on the unfixed design.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -275,3 +276,16 @@ yet says so.
      - top ``map_lead`` with ``+lead_disabled_ticks=1`` on both builds;
        unit-regs (map lead change, with fewer, as many and more disabled
        ticks than the lead moves, and a commit on the kept count)
+   * - T2
+     - A word reset right after the last beat of a map stops its replay at the
+       first expected arrival, and the restart then drops the rest of the
+       scan. The granted bytes of the map's later records are never counted,
+       and a fallback's dropped grants are never refunded, while the reference
+       model counts and refunds the whole map.
+     - medium
+     - A restart no longer ends a scan. Scans asked for before it finish on
+       stale buffers, which send granted bytes and refunds but no expected
+       arrival or lost booking.
+     - top ``replay_restart`` on both builds (a restart in the replay of a
+       normal map and of a fallback map, granted bytes read back and maps
+       after the restart compared with the model)

@@ -911,6 +911,14 @@ grant record of a queue adds ``length * 8`` to the queue's granted bytes.
 Grant records dropped by a fallback and every grant record of a lost map are
 refunded, and their fronthaul bookings count as deadline misses.
 
+A timeline restart does not cut the replay of a map that was committed or lost
+before it. The map's granted bytes are still counted and its dropped grant
+records still refunded, so the queue statistics count every such map in full
+and its refunds are netted in a final sweep on the new timeline. Only its
+expected arrivals and EqD notices are dropped, because they belong to the old
+timeline. Its fronthaul bookings are not counted again, since the restart has
+already counted every admitted booking as a deadline miss.
+
 Report ingest
 -------------
 

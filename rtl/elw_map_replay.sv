@@ -63,6 +63,8 @@ module elw_map_replay
 
   // Scan queue, one request per buffer
   logic [1:0] pending_q;
+  logic [1:0] stale_q;
+  logic discard;
   map_outcome_e mode_q[2];
   frame_t frame_q[2];
   logic buffer_q;
@@ -74,7 +76,6 @@ module elw_map_replay
 
   // Record stage
   logic reader_start;
-  logic reader_flush;
   logic reader_busy;
   logic reader_valid;
   logic reader_ready;
@@ -117,6 +118,7 @@ module elw_map_replay
   word_t start_word;
 
   assign mode = mode_q[buffer_q];
+  assign discard = stale_q[buffer_q];
   assign reading = (state_q == SCAN_RECORDS) || (state_q == SCAN_EQD);
   assign frame = frame_q[buffer_q];
   assign buffer_busy_o = pending_q;
@@ -126,16 +128,27 @@ module elw_map_replay
   // ---------------------------------------------------------------------------
 
   assign reader_start = (state_q == SCAN_IDLE) && pending_q[buffer_q] &&
-      (record_count_i[buffer_q] != '0) && !timeline_restart_i;
-  assign reader_flush = timeline_restart_i;
+      (record_count_i[buffer_q] != '0);
+
+  // Keep scanning across a restart. The maps asked for before it were committed or lost, so
+  // their granted bytes and refunds still go out, and only their expected arrivals and lost
+  // bookings belong to the old timeline and are dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (timeline_restart_i) begin
+          stale_q[b] <= 1'b1;
+        end else if (scan_valid_i && scan_buffer_i == 1'(b)) begin
+          stale_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
-      buffer_q <= 1'b0;
-      state_q <= SCAN_IDLE;
-      eqd_index_q <= '0;
-    end else if (timeline_restart_i) begin
       pending_q <= '0;
       buffer_q <= 1'b0;
       state_q <= SCAN_IDLE;
@@ -146,6 +159,8 @@ module elw_map_replay
       end
 
       unique case (state_q)
+        // Turn to the other buffer when only that one waits. The emitter starts a new
+        // timeline at buffer 0, wherever the scans of the old one ended.
         SCAN_IDLE: begin
           eqd_index_q <= '0;
           if (pending_q[buffer_q]) begin
@@ -154,6 +169,8 @@ module elw_map_replay
             end else begin
               state_q <= SCAN_RECORDS;
             end
+          end else if (pending_q[!buffer_q]) begin
+            buffer_q <= !buffer_q;
           end
         end
 
@@ -203,7 +220,7 @@ module elw_map_replay
       .rst_ni       (rst_ni),
       .start_i      (reader_start),
       .count_i      (record_count_i[buffer_q]),
-      .flush_i      (reader_flush),
+      .flush_i      (1'b0),
       .busy_o       (reader_busy),
       .ram_read_o   (ram_read_o),
       .ram_address_o(ram_address_o),
@@ -226,8 +243,6 @@ module elw_map_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      current_valid_q <= 1'b0;
-    end else if (timeline_restart_i) begin
       current_valid_q <= 1'b0;
     end else if (current_load) begin
       current_valid_q <= 1'b1;
@@ -258,7 +273,7 @@ module elw_map_replay
   // across a word reset belongs to the old timeline, so the restart drops it.
   assign expect_valid_o = expect_valid_q && timeline_live_i;
   assign expect_taken = expect_valid_o && expect_ready_i;
-  assign expect_free = !expect_valid_q || expect_taken;
+  assign expect_free = !expect_valid_q || expect_taken || discard;
   assign granted_free = !granted_valid_o || granted_ready_i;
   assign refund_free = !refund_valid_o || refund_ready_i;
   assign fits = (!(kept && window) || expect_free) && (!(kept && !window) || granted_free) &&
@@ -288,7 +303,7 @@ module elw_map_replay
             load_window = kept && window;
             load_granted = kept && !window;
             load_refund = refund;
-            load_booking_lost = refund && current_q.placeholder;
+            load_booking_lost = refund && current_q.placeholder && !discard;
           end
         end
       end
@@ -370,7 +385,7 @@ module elw_map_replay
     end else begin
       if (timeline_restart_i) begin
         expect_valid_q <= 1'b0;
-      end else if (load_eqd || load_burst || load_window) begin
+      end else if ((load_eqd || load_burst || load_window) && !discard) begin
         expect_valid_q <= 1'b1;
       end else if (expect_taken) begin
         expect_valid_q <= 1'b0;

@@ -314,6 +314,14 @@ module elw_tb_cover
       end
     end
 
+    // Count the timeline restarts that find the replay with a scan to finish
+    always @(posedge clk_core_i) begin
+      if (rst_core_ni && tb_top.u_dut.timeline_restart &&
+          tb_top.u_dut.g_channel[c].u_map.u_replay.buffer_busy_o != '0) begin
+        tb_top.replay_restarts[c]++;
+      end
+    end
+
     // Expected arrivals of ONUs deactivated after their map was built
     always @(posedge clk_core_i) begin
       if (rst_core_ni && tb_top.u_dut.g_channel[c].expect_write_valid &&

@@ -253,8 +253,8 @@ class elw_tb_env;
     end
   endfunction
 
-  // A map whose last beat the framer took before the reset has committed, so with
-  // settle_committed set its build is settled before the model restarts
+  // A map, normal or fallback, whose last beat the framer took before the reset has committed,
+  // so with settle_committed set its build is settled before the model restarts
   function void word_restart(longint unsigned last_frame, bit settle_committed = 0);
     longint unsigned keys[$];
     if (settle_committed) begin
@@ -277,7 +277,10 @@ class elw_tb_env;
     for (int c = 0; c < num_channels; c++) begin
       if (!build.channel_built[c]) continue;
       if (!sinks[c].frames.exists(build.frame)) return 0;
-      if (!sinks[c].frames[build.frame].normal_complete) return 0;
+      if (!sinks[c].frames[build.frame].normal_complete &&
+          !sinks[c].frames[build.frame].fallback_complete) begin
+        return 0;
+      end
     end
     return 1;
   endfunction

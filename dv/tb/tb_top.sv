@@ -88,6 +88,9 @@ module tb_top
   longint unsigned watchdog_cycles;
   bit ending;
 
+  // Timeline restarts that found a replay scan waiting or running, counted by the cover module
+  int unsigned replay_restarts[TB_CHANNELS];
+
   // ---------------------------------------------------------------------------
   // Clocks
   // ---------------------------------------------------------------------------
@@ -620,6 +623,7 @@ module tb_top
       "drift": test_drift();
       "stall": test_stall();
       "resets": test_resets();
+      "replay_restart": test_replay_restart();
       "corners": test_corners();
       "assured": test_assured();
       "bonded": test_bonded();
@@ -699,6 +703,7 @@ module tb_top
     frame_seen = 0;
     ticks_done = 0;
     frame_starts = 0;
+    replay_restarts = '{default: 0};
     num_channels = NUM_CHANNELS;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";

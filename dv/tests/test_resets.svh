@@ -172,3 +172,157 @@ task automatic test_resets();
   end
   expect_strobes();
 endtask
+
+localparam int unsigned REPLAY_QUEUES = 24;
+localparam int unsigned REPLAY_LIMITED_QUEUE = 16;
+localparam int unsigned REPLAY_LIMITED_RATE = 150;
+localparam int unsigned REPLAY_LIMITED_BURST = 8000;
+localparam int unsigned REPLAY_DEADLINE = 30_000;
+localparam int unsigned REPLAY_STALL = 45_000;
+localparam int unsigned REPLAY_RESET_WORDS = 200;
+localparam int unsigned REPLAY_DRAIN_CYCLES = 4000;
+
+// True once every channel's map of a frame, normal or fallback, has its last beat taken
+function automatic bit replay_maps_taken(longint unsigned frame);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    if (!env.sinks[c].frames.exists(frame)) return 0;
+    if (!env.sinks[c].frames[frame].normal_complete &&
+        !env.sinks[c].frames[frame].fallback_complete) begin
+      return 0;
+    end
+  end
+  return 1;
+endfunction
+
+// Compare the granted bytes of every queue of the test with the model
+task automatic replay_check_granted(string when);
+  bit [31:0] low;
+  bit [31:0] high;
+  longint unsigned granted;
+  int unsigned differ;
+  differ = 0;
+  for (int q = 0; q < REPLAY_QUEUES; q++) begin
+    reg_read(16'(TABLE_QUEUE_STATS + q * 16), low);
+    reg_read(16'(TABLE_QUEUE_STATS + q * 16 + 4), high);
+    granted = {16'(high), low};
+    if (granted != model.granted_bytes[q]) begin
+      differ++;
+      info($sformatf(
+           "replay_restart: queue %0d counts %0d granted bytes %s, model %0d",
+           q,
+           granted,
+           when,
+           model.granted_bytes[q]
+           ));
+    end
+  end
+  check(differ == 0, $sformatf(
+        "replay_restart: granted bytes of %0d queues equal to the model %s, %0d differ",
+        REPLAY_QUEUES,
+        when,
+        differ
+        ));
+endtask
+
+// Restart the timeline right after the last beat of a map, so the replay of that map is cut
+// by the restart, and compare the counters with the model. With fallback set, channel 0 stalls
+// past the deadline and the map cut is its fallback, whose dropped grants are refunded.
+task automatic replay_restart_round(bit fallback);
+  longint unsigned frame;
+  int unsigned restarts_before[TB_CHANNELS];
+  int unsigned waited;
+  int unsigned refunded;
+  int unsigned busy;
+
+  frame = latest_build() + 1;
+  if (fallback) begin
+    env.sinks[0].ready_mode   = READY_STALL;
+    env.sinks[0].stall_frame  = frame;
+    env.sinks[0].stall_cycles = REPLAY_STALL;
+    env.sinks[0].stall_armed  = 1;
+  end
+  wait_ticks(1);
+  check(latest_build() == frame, $sformatf("replay_restart: frame %0d built", frame));
+
+  // Drop the word reset pin as soon as the framer has every map of the frame
+  waited = 0;
+  while (!replay_maps_taken(frame) && waited < 2 * FRAME_CORE_CYCLES) begin
+    @(negedge clk_core);
+    waited++;
+  end
+  check(replay_maps_taken(frame), $sformatf("replay_restart: maps of frame %0d taken", frame));
+  for (int c = 0; c < NUM_CHANNELS; c++) restarts_before[c] = replay_restarts[c];
+  @(negedge clk_word);
+  #100;
+  info($sformatf("word reset %0d core cycles after the maps of frame %0d", waited, frame));
+  rst_word_n   = 0;
+  tick_pending = 0;
+  if (fallback) begin
+    check(env.sinks[0].frames[frame].fallback_complete, $sformatf(
+          "replay_restart: frame %0d committed as a fallback on channel 0", frame));
+  end
+  env.word_restart(current_frame, 1);
+  if (fallback) begin
+    refunded = 0;
+    for (int q = 0; q < REPLAY_QUEUES; q++) refunded += model.pending_refund(q);
+    check(refunded > 0, $sformatf(
+          "replay_restart: the fallback refunds %0d words to the first sweep", refunded));
+    env.sinks[0].ready_mode = READY_ALWAYS;
+  end
+
+  // Keep building off across the restart, so no map of the new timeline is counted yet
+  u_host.tick_guard = 0;
+  set_enable(0);
+  repeat (REPLAY_RESET_WORDS) @(negedge clk_word);
+  #100;
+  rst_word_n = 1;
+  wait_ticks(1);
+  wait_core(REPLAY_DRAIN_CYCLES);
+  u_host.tick_guard = 1;
+  busy = 0;
+  for (int c = 0; c < NUM_CHANNELS; c++) busy += replay_restarts[c] - restarts_before[c];
+  check(busy > 0 && (!fallback || replay_restarts[0] > restarts_before[0]), $sformatf(
+        "replay_restart: the restart finds the replay busy on %0d channels%s",
+        busy,
+        fallback ? ", channel 0 among them" : ""
+        ));
+  replay_check_granted($sformatf("after the restart in the replay of frame %0d", frame));
+
+  // Build again. The first sweep nets the refunds, and every map is compared with the model.
+  set_enable(1);
+  wait_ticks(env.tables.map_lead + 4);
+
+  // Stop for one tick, so the model settles every map before the counters are read
+  set_enable(0);
+  wait_ticks(1);
+  wait_core(REPLAY_DRAIN_CYCLES);
+  replay_check_granted("after building again");
+  set_enable(1);
+  wait_ticks(2);
+endtask
+
+// A timeline restart in the replay of a normal map and then of a fallback map. The granted
+// bytes are read back and compared with the model. The token buckets are compared through the
+// maps built after the restart. Eight more ONUs get one saturated queue each, whose credit stays
+// far below its cap, so its dynamic grant in the first build after the restart is its refill
+// plus the refunds netted in that build's sweep.
+task automatic test_replay_restart();
+  int unsigned onu;
+  setup_basic();
+  for (int k = 0; k < 8; k++) begin
+    onu = 8 + k;
+    add_random_onu(onu, k % 4, channels_of(onu));
+    add_queue(REPLAY_LIMITED_QUEUE + k, onu, TIER_BEST_EFFORT, policy_of(channels_of(onu),
+              REPLAY_LIMITED_QUEUE + k), 16, 0, REPLAY_LIMITED_BURST, 0, REPLAY_LIMITED_RATE, 0, 1);
+  end
+  reg_write(REG_MAP_DEADLINE, 32'(REPLAY_DEADLINE));
+  start_building();
+  wait_ticks(env.tables.map_lead + 3);
+
+  info("replay_restart: restart in the replay of a normal map");
+  replay_restart_round(0);
+  info("replay_restart: restart in the replay of a fallback map");
+  replay_restart_round(1);
+  expect_outcomes(4 * NUM_CHANNELS, 1, 0);
+  expect_strobes();
+endtask

@@ -144,8 +144,6 @@ module tb_map;
   int cut_after[FRAMES];
   longint cut_cycle[FRAMES];
   int cut_expects[FRAMES];
-  int cut_granted[FRAMES];
-  int cut_refunds[FRAMES];
   int cut_lost[FRAMES];
   logic cut_active;
   map_entry_t entries[FRAMES][$];
@@ -457,10 +455,8 @@ module tb_map;
       cut_active = 1'b0;
       timeline_live = 1'b1;
 
-      // Count what the cut replay sent once its held beats have drained
+      // Count the lost bookings the cut replay sent once its held beats have drained
       repeat (40) @(negedge clk);
-      cut_granted[f] = granteds.size();
-      cut_refunds[f] = refunds.size();
       cut_lost[f] = lost_bookings.size();
     end
   end
@@ -779,13 +775,12 @@ module tb_map;
       want_commit.push_back('{outcome: outcome, frame: frame_of(f)});
       replay(f, outcome, want_expect, want_granted, want_refund, want_lost);
 
-      // Keep only what a cut replay sent before its word reset
+      // Expect every granted byte and refund of a cut replay, but its expected arrivals and lost
+      // bookings only up to its word reset
       if (mode[f] == MODE_REPLAY_CUT && cut_cycle[f] >= 0) begin
         check(want_expect.size() > cut_expects[f], $sformatf(
               "frame %0d: the word reset came after the last expected arrival", f));
         while (want_expect.size() > cut_expects[f]) void'(want_expect.pop_back());
-        while (want_granted.size() > cut_granted[f]) void'(want_granted.pop_back());
-        while (want_refund.size() > cut_refunds[f]) void'(want_refund.pop_back());
         while (want_lost.size() > cut_lost[f]) void'(want_lost.pop_back());
         cut_frames++;
       end

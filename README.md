@@ -254,9 +254,6 @@ Design:
 - `elw_cts` keeps its slot table, credit counts, entry maps and window slices
   in flops, for the reasons given in the design guide. `elw_plc` and
   `elw_brx` flop arrays were not moved to RAM.
-- At a timeline restart the map replay drops the expected arrival it holds,
-  but not the granted-byte and refund beats it holds, which stay inside the
-  core.
 - The Equalization section says that a blocked ONU gets no burst, but
   placement drops only its fixed entries, so a fronthaul placeholder of a
   blocked ONU stays in the map.
