@@ -45,6 +45,13 @@ it keeps the signed difference from wrapping. Without it, a stop of 2^31 ticks
 The assertion ``build_after_last`` flags any build of a frame at or before the
 last one built since the timeline restart, tracked without that ageing.
 
+A flag beside the counter notes a swap without an acceptance, which is a swap
+at a tick that stops building, and the next build clears it. While the flag is
+set, or when the tick itself swaps that way, a first build that would build
+``NEXT_FRAME`` or an earlier frame builds ``NEXT_FRAME + 1`` instead. The frame
+left out is the one that the last build's carried tail reaches, and that tail
+was placed against the old tables.
+
 The other units take a build that keeps the count as an ordinary build of the
 next frame. ``elw_rng_window`` forgets its plans and marks only for a build
 that restarts the frame count, which it recognises as the first build since a
@@ -188,7 +195,8 @@ for the frame it works on.
 ``elw_regs_seq`` takes a commit through the states below. A tick stops
 building when building is disabled or the word domain is down, when the tick
 before it had no build, or when the timeline restarts. The tick after one
-without a build counts as stopping even when its build keeps the count. The
+without a build counts as stopping even when the frame schedule would keep
+the count, and its build then skips a frame. The
 acceptance tick is recognised by comparing ``E`` less ``NEXT_FRAME`` with
 ``COMMIT_FRAMES_AHEAD`` of ``elw_regs_pkg``.
 

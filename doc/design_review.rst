@@ -7,8 +7,8 @@ concrete case, and the plan was changed. A second reading of the plan, with
 the same rules, gave the findings S1 to S6. The redesign of quiet windows
 that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
-T1 was found by a top-level test that failed on the RTL. T2 was a known
-issue of the RTL, and its test failed on the unfixed design.
+T1 was found by a top-level test that failed on the RTL. T2 and T3 were known
+issues, and their tests failed on the unfixed design.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -289,3 +289,15 @@ yet says so.
      - top ``replay_restart`` on both builds (a restart in the replay of a
        normal map and of a fallback map, granted bytes read back and maps
        after the restart compared with the model)
+   * - T3
+     - Building stops after frame ``X``, whose last burst runs past the frame
+       end, the lead drops by more ticks than stay disabled, and a commit made
+       while building is disabled moves a fixed entry into the first words of
+       the frame. The commit swaps at a disabled tick and the next build keeps
+       the count, so frame ``X + 1`` is built on the new tables with the tail
+       of ``X``, which was placed against the old tables. ``CARRIED_TAIL``
+       compares the new tables with the old ones only at ``E``.
+     - high
+     - The first build after a swap at a tick that stops building skips the
+       frame after the last one built.
+     - top ``map_lead`` with ``+lead_carried_tail`` on both builds

@@ -484,8 +484,8 @@ tables. The cooperative path does not book any frame at or after ``E`` until
 the swap, and after the swap it books them against the new tables. When a
 tick finds building disabled, or is the first tick after a timeline restart
 or after a tick without a build, a commit whose checks have passed and that
-has not taken effect swaps at that tick, even when its build keeps the frame
-count. A timeline restart ends the acceptance of a commit that has not swapped,
+has not taken effect swaps at that tick. The first build after such a swap
+skips the frame after the last one built (see Frame schedule). A timeline restart ends the acceptance of a commit that has not swapped,
 so it waits for that tick as a checked commit. A swap or a restart clears the
 accepted ``E``. From the swap on, every frame that is still built or booked
 uses the new tables and their entry indices, even a frame before ``E``.
@@ -661,7 +661,13 @@ word domain is up, every tick starts the build of one frame ``T``. The first
 build after a tick that found the block disabled, or after a timeline restart,
 builds ``T = R + L``, unless a frame at or after ``R + L`` has already been
 built since the last timeline restart. Then it builds the frame after the last
-one built, so that no frame is built twice. Every later build builds the frame
+one built, so that no frame is built twice. When the tables have swapped since
+the last build at a tick that found building disabled, or at the first tick
+after one, it builds no frame before the second frame after the last one built.
+The frame after the last one built then stays unbuilt, because the tail that
+the last build carries into it was placed against the head items of the old
+tables, and ``CARRIED_TAIL`` compares the new tables only with the old ones at
+``E``. Every later build builds the frame
 after the previous one. Frame numbers are compared by their signed 32-bit
 difference. A build restarts the frame count when it is the first since a
 timeline restart or does not build the frame after the previous build.

@@ -80,6 +80,9 @@ module elw_regs_seq
   frame_t         rx_distance;
   logic           built_passed;
   logic           count_kept;
+  logic           swap_unaccepted;
+  logic           swapped_q;
+  logic           skip_next;
   logic           build_select;
   logic           build_start_q;
   frame_t         build_frame_q;
@@ -269,6 +272,22 @@ module elw_regs_seq
   assign rx_distance = next_frame_q - rx_frame_q;
   assign built_passed = rx_distance[FRAME_W-1] || (rx_distance <= frame_t'(MIN_LEAD));
 
+  // Skip the frame after the last one built when the banks swapped without an acceptance since
+  // that build. Its carried tail comes from a frame built against the old head items, which the
+  // commit checks never compared with the new tables.
+  assign swap_unaccepted = (state_q == SEQ_SWAP) && !swap_accepted_q;
+  assign skip_next = (swapped_q || swap_unaccepted) && built_q && !timeline_restart_i &&
+      (lead_distance[FRAME_W-1] || (lead_distance == '0));
+
+  // Hold the swap until the next build
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swapped_q <= 1'b0;
+    end else begin
+      swapped_q <= !build_start_q && (swapped_q || swap_unaccepted);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       built_q <= 1'b0;
@@ -290,7 +309,13 @@ module elw_regs_seq
     end else begin
       build_start_q <= build_select;
       if (build_select) begin
-        build_frame_q <= (restart_now && !count_kept) ? lead_frame_q : next_frame_q;
+        if (restart_now && skip_next) begin
+          build_frame_q <= next_frame_q + 1'b1;
+        end else if (restart_now && !count_kept) begin
+          build_frame_q <= lead_frame_q;
+        end else begin
+          build_frame_q <= next_frame_q;
+        end
       end
       if (build_start_q) begin
         next_frame_q <= build_frame_q + 1'b1;

@@ -202,6 +202,7 @@ package elw_model_pkg;
     int unsigned rx_frame_q;
     int unsigned built_frame_q;
     bit built_since_restart;
+    bit swapped_unaccepted;
 
     // Shadow and active tables
     service_entry_t service_shadow[NUM_QUEUES];
@@ -444,6 +445,7 @@ package elw_model_pkg;
       rx_frame_q = 0;
       built_frame_q = 0;
       built_since_restart = 0;
+      swapped_unaccepted = 0;
 
       // Clear tables
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -1019,7 +1021,9 @@ package elw_model_pkg;
       latch_registers();
       promote_updates(rx_frame);
 
+      // Note a swap at a tick without a build, or at the first build after one
       if (!active_config.enable) begin
+        if (commit_state != COMMIT_IDLE) swapped_unaccepted = 1;
         commit_tick(0, 0, 0);
         enabled_q = 0;
         return;
@@ -1028,6 +1032,7 @@ package elw_model_pkg;
       // Pick the frame to build. The model sees CONTROL only at ticks, so clearing and setting
       // enable between two ticks keeps the count.
       first = !enabled_q || restart_pending;
+      if (first && commit_state != COMMIT_IDLE) swapped_unaccepted = 1;
       frame = first ? first_frame(rx_frame) : next_frame_q;
       commit_tick(frame, 1, first);
 
@@ -1044,13 +1049,20 @@ package elw_model_pkg;
       next_frame_q = frame + 1;
       built_frame_q = frame;
       built_since_restart = 1;
+      swapped_unaccepted = 0;
     endfunction
 
     // Start at R + L, or after the last frame built when that is at or after R + L, so that a
-    // lowered lead never builds a frame twice. Frames compare in serial arithmetic.
+    // lowered lead never builds a frame twice. Frames compare in serial arithmetic. After a swap
+    // without an acceptance, skip the frame after the last one built, whose carried tail was
+    // placed against the old tables.
     function int unsigned first_frame(int unsigned rx_frame);
       int unsigned lead_frame;
       lead_frame = rx_frame + int'(active_config.map_lead);
+      if (built_since_restart && swapped_unaccepted &&
+          int'(built_frame_q + 1 - lead_frame) >= 0) begin
+        return built_frame_q + 2;
+      end
       if (built_since_restart && int'(built_frame_q - lead_frame) >= 0) return built_frame_q + 1;
       return lead_frame;
     endfunction

@@ -31,10 +31,11 @@ endtask
 
 // Enable building and check the first build against the frame schedule, then every tick's
 // NEXT_FRAME. The first build is R + L unless the last frame built since the restart is at or
-// after it, and then it is the frame after that one.
+// after it, and then it is the frame after that one. When the tables swapped at a disabled tick
+// or swap at the first tick, that build skips the frame after the last one built.
 task automatic lead_enable(ref lead_run_t run, input int unsigned lead,
                            input int unsigned active_ticks, input int unsigned disabled_ticks,
-                           input bit commit_first = 0);
+                           input bit commit_first = 0, input bit swapped = 0);
   int unsigned lead_frame;
   int unsigned expected;
   int skipped;
@@ -49,6 +50,9 @@ task automatic lead_enable(ref lead_run_t run, input int unsigned lead,
   lead_frame = current_frame + lead;
   expected = lead_frame;
   if (run.built && int'(run.last - lead_frame) >= 0) expected = run.last + 1;
+  if (run.built && (swapped || commit_first) && int'(run.last + 1 - lead_frame) >= 0) begin
+    expected = run.last + 2;
+  end
   run.first = model.last_built_frame();
   skipped   = run.built ? int'(run.first - run.last) - 1 : 0;
   info($sformatf(
@@ -135,18 +139,57 @@ function automatic void check_lead_effect(lead_run_t run, int unsigned expected)
         ));
 endfunction
 
+localparam int unsigned LEAD_TAIL_QUEUE = 16;
+localparam int unsigned LEAD_TAIL_OFFSET = 600;
+localparam int unsigned LEAD_TAIL_LENGTH = 200;
+
+// Add eight ONUs with one saturated best-effort queue each, of the largest weight and with every
+// round allowed, so each map fills its frame and its last burst runs past the frame end up to the
+// build limit
+task automatic lead_fill_frames();
+  int unsigned onu;
+  reg_write(REG_QUANTUM, 32'd64);
+  reg_write(REG_ROUND_LIMIT, 32'(MAX_ROUNDS));
+  for (int k = 0; k < 8; k++) begin
+    onu = 8 + k;
+    add_random_onu(onu, k % 4, channels_of(onu));
+    add_queue(LEAD_TAIL_QUEUE + k, onu, TIER_BEST_EFFORT, policy_of(channels_of(onu),
+              LEAD_TAIL_QUEUE + k), (1 << WEIGHT_W) - 1, 0, 24_000, 0, 12_000, 0, 1);
+  end
+endtask
+
+// Check that the last frame built on every channel carries a tail past the moved entry's start
+function automatic void lead_check_tail(lead_run_t run);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    check(model.tail_valid[c] && model.tail_frame[c] == run.last &&
+          model.tail_end[c] > int'(FRAME_WORDS + LEAD_TAIL_OFFSET), $sformatf(
+          "map_lead: channel %0d frame %0d has footprints up to word %0d, past word %0d of the next",
+          c,
+          model.tail_frame[c],
+          model.tail_end[c],
+          LEAD_TAIL_OFFSET
+          ));
+  end
+endfunction
+
 // Maps bit-exact and built once each, in order, with the first build of each lead as the frame
 // schedule gives it. The default sweeps the lead from 2 to 8, each set after two ticks with
 // building disabled or as many as +lead_disabled_ticks asks for. +lead_lower lowers and raises
 // the lead by steps with one to three disabled ticks, two of them with a commit before the first
 // build, and +lead_restart restarts the timeline while a lowered lead keeps the old one.
+// +lead_carried_tail fills every frame, so the last burst of each map runs past the frame end,
+// then stops building for two ticks, lowers the lead from 8 to 3 and commits tables that move
+// the first fixed entry of each channel into that tail. The commit swaps at the second disabled
+// tick, and the first build on the new tables skips the frame that the tail of the last frame
+// built on the old tables reaches.
 task automatic test_map_lead();
   lead_run_t run;
   int unsigned disabled_ticks;
-  int unsigned steps[10][4];
+  int unsigned steps[11][4];
 
   if (!$value$plusargs("lead_disabled_ticks=%d", disabled_ticks)) disabled_ticks = 2;
   setup_basic();
+  if ($test$plusargs("lead_carried_tail")) lead_fill_frames();
   commit();
   lead_run_start(run);
   run.maps = 0;
@@ -157,9 +200,10 @@ task automatic test_map_lead();
     // Step as lead, disabled ticks, the lead in effect that the frame schedule gives, commit
     steps = '{
         '{8, 2, 8, 0},
-        '{6, 2, 6, 1},
+        '{6, 2, 7, 1},
         '{4, 3, 4, 0},
-        '{2, 1, 3, 1},
+        '{2, 1, 4, 1},
+        '{2, 1, 3, 0},
         '{2, 1, 2, 0},
         '{8, 1, 8, 0},
         '{2, 1, 7, 0},
@@ -171,6 +215,30 @@ task automatic test_map_lead();
       lead_step(run, steps[s][0], steps[s][1], steps[s][3] != 0);
       check_lead_effect(run, steps[s][2]);
     end
+  end else if ($test$plusargs("lead_carried_tail")) begin
+    lead_step(run, 8, 2);
+    check_lead_effect(run, 8);
+
+    // Commit the moved entries while building is disabled, and lower the lead
+    lead_disable(run, 1);
+    lead_check_tail(run);
+    info($sformatf(
+         "map_lead: first fixed entry of each channel moves to word %0d after frame %0d",
+         LEAD_TAIL_OFFSET,
+         run.last
+         ));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      add_periodic(c, 0, PERIODIC_FIXED, 2 * c, c, LEAD_TAIL_OFFSET, LEAD_TAIL_LENGTH);
+    end
+    reg_write(REG_MAP_LEAD, 32'd3);
+    commit();
+    check(!model.commit_pending(), "map_lead: commit swapped at a tick with building disabled");
+    lead_enable(run, 3, 4, 2, 0, 1);
+    check(run.first == run.last + 2, $sformatf(
+          "map_lead: first build on the new tables is frame %0d, frame %0d on the old ones was last",
+          run.first,
+          run.last
+          ));
   end else if ($test$plusargs("lead_restart")) begin
     lead_step(run, 2, 1);
     check_lead_effect(run, 3);

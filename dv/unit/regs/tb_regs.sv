@@ -486,6 +486,9 @@ module tb_regs;
   int model_lead = 4;
   bit model_restart = 1;
   bit model_built = 0;
+  bit model_swapped = 0;
+  bit model_tick_seen = 0;
+  frame_t model_tick_frame = '0;
   frame_t model_last_build = '0;
   frame_t model_lead_frame;
   longint expected_build_cycle[$];
@@ -498,6 +501,8 @@ module tb_regs;
       tick_previous1 <= 1'b0;
       model_restart = 1;
       model_built = 0;
+      model_swapped = 0;
+      model_tick_seen = 0;
       monitor_next_frame = '0;
       checks_busy = 0;
       accepted_previous = 1'b0;
@@ -587,27 +592,40 @@ module tb_regs;
       end
 
       // Build two cycles after a tick, at the frame the schedule gives. A restart builds R + L
-      // unless a frame at or after R + L was built since the last timeline restart.
+      // unless a frame at or after R + L was built since the last timeline restart. After a swap
+      // without an acceptance it skips the frame after the last one built. Decide one cycle after
+      // the tick, where a swap at that tick shows.
       if (timeline_restart) begin
         model_restart = 1;
         model_built   = 0;
       end
-      if (frame_tick) begin
+      if (dual_commit_swap && !dual_commit_accepted) model_swapped = 1;
+      if (model_tick_seen) begin
+        model_tick_seen = 0;
         if (model_enable && word_up) begin
-          model_lead_frame = tick_frame + frame_t'(model_lead);
-          if (model_restart && !(model_built &&
-                                 (model_last_build - model_lead_frame) < 32'h8000_0000)) begin
+          model_lead_frame = model_tick_frame + frame_t'(model_lead);
+          if (model_restart && model_swapped && model_built &&
+              (model_last_build + 1 - model_lead_frame) < 32'h8000_0000) begin
+            model_last_build = model_last_build + 2;
+          end else if (model_restart && !(model_built &&
+                                          (model_last_build - model_lead_frame) < 32'h8000_0000))
+              begin
             model_last_build = model_lead_frame;
           end else begin
             model_last_build = model_last_build + 1;
           end
-          expected_build_cycle.push_back(cycle + 2);
+          expected_build_cycle.push_back(cycle + 1);
           expected_build_frame.push_back(model_last_build);
           model_restart = 0;
           model_built   = 1;
+          model_swapped = 0;
         end else begin
           model_restart = 1;
         end
+      end
+      if (frame_tick) begin
+        model_tick_seen  = 1;
+        model_tick_frame = tick_frame;
       end
 
       if (dual_build_start) begin

@@ -254,6 +254,16 @@ Design:
 - `elw_cts` keeps its slot table, credit counts, entry maps and window slices
   in flops, for the reasons given in the design guide. `elw_plc` and
   `elw_brx` flop arrays were not moved to RAM.
+- A map whose last beat the framer takes in the very cycle in which the core
+  sees a timeline restart writes its EqD updates, but the emitter asks for no
+  replay of it, so its granted bytes are not counted and the grants a fallback
+  drops are not refunded. No test takes a last beat in that cycle.
+- After a timeline restart the replay finishes the maps committed before it
+  while the first build of the new timeline runs, and the reference model
+  nets their refunds in that build's final sweep. `replay_restart` checks
+  this with building disabled across the restart only, so whether the
+  refunds always reach the allocator before that sweep when building stays
+  enabled was not checked.
 - The Equalization section says that a blocked ONU gets no burst, but
   placement drops only its fixed entries, so a fronthaul placeholder of a
   blocked ONU stays in the map.
@@ -347,14 +357,6 @@ Verification and sign-off:
   any stop shorter than 2^31 ticks. After a longer stop it builds `R + L`,
   where the signed 32-bit compare of the specification would go on from a
   frame built long before. No test reaches a stop that long.
-- A checked commit swaps at the first tick after a tick without a build, and
-  with the new map lead rule that tick can keep the frame count. Whether
-  `CARRIED_TAIL`, which compares the shadow table in `E` with the active table
-  in `E - 1`, then always covers the last frame built on the old tables and
-  the first built on the new ones was worked through only on paper, for a
-  commit made while building is disabled and the lead lowered by more ticks
-  than stay disabled. No test builds that sequence with a burst that runs
-  past the frame end.
 - The event FIFO's source order and its fill within one cycle are checked in
   the `elw_evt` unit bench only. Whether the reference model orders the
   events of one cycle as the specification does was not checked, because no
