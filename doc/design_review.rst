@@ -7,7 +7,8 @@ concrete case, and the plan was changed. A second reading of the plan, with
 the same rules, gave the findings S1 to S6. The redesign of quiet windows
 that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
-T1 was found by a top-level test that failed on the RTL. C1 and C2 were found
+T1 was found by a top-level test that failed on the RTL. T2 and T3 were known
+issues, and their tests failed on the unfixed design. C1 and C2 were found
 by reading the commit checks against the window plans and the service
 interval.
 The last column names the test or
@@ -309,3 +310,28 @@ yet says so.
        which checks that phases by index would refuse its windows and that
        the commit is accepted. Its assured rate over every 8-frame span
        fails on both builds and is a listed known issue
+   * - T2
+     - A word reset right after the last beat of a map stops its replay at the
+       first expected arrival, and the restart then drops the rest of the
+       scan. The granted bytes of the map's later records are never counted,
+       and a fallback's dropped grants are never refunded, while the reference
+       model counts and refunds the whole map.
+     - medium
+     - A restart no longer ends a scan. Scans asked for before it finish on
+       stale buffers, which send granted bytes and refunds but no expected
+       arrival or lost booking.
+     - top ``replay_restart`` on both builds (a restart in the replay of a
+       normal map and of a fallback map, granted bytes read back and maps
+       after the restart compared with the model)
+   * - T3
+     - Building stops after frame ``X``, whose last burst runs past the frame
+       end, the lead drops by more ticks than stay disabled, and a commit made
+       while building is disabled moves a fixed entry into the first words of
+       the frame. The commit swaps at a disabled tick and the next build keeps
+       the count, so frame ``X + 1`` is built on the new tables with the tail
+       of ``X``, which was placed against the old tables. ``CARRIED_TAIL``
+       compares the new tables with the old ones only at ``E``.
+     - high
+     - The first build after a swap at a tick that stops building skips the
+       frame after the last one built.
+     - top ``map_lead`` with ``+lead_carried_tail`` on both builds
