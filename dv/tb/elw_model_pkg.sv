@@ -88,10 +88,14 @@ package elw_model_pkg;
     int unsigned map_frame;
   } elw_model_muted_t;
 
+  // Event with its channel and the simulation time of the core cycle it is raised in, or -1 where
+  // the model keeps no cycle
   typedef struct {
     event_type_e kind;
     int unsigned id;
     int unsigned data;
+    int channel;
+    longint cycle;
   } elw_model_event_t;
 
   // Planned quiet window on the absolute word timeline of its channel
@@ -174,6 +178,9 @@ package elw_model_pkg;
     bit tracking_applied;
     elw_model_tracking_t tracking_saved[$];
     elw_model_muted_t muted[$];
+    bit table_written;
+    bit fallback_noted;
+    eqd_t table_saved[$];
 
     function new(int channel, int unsigned frame);
       this.channel = channel;
@@ -181,6 +188,8 @@ package elw_model_pkg;
       this.tail_end = 0;
       this.outcome = -1;
       this.tracking_applied = 0;
+      this.table_written = 0;
+      this.fallback_noted = 0;
     endfunction
   endclass
 
@@ -303,6 +312,12 @@ package elw_model_pkg;
     longint unsigned map_keys[$];
 
     elw_model_event_t events[$];
+    longint event_cycle;
+    int event_channel;
+
+    // Matches in the words after an EqD commit that the receiver settles
+    int unsigned notice_matches;
+    int unsigned notice_taken;
 
     // Time snapshot as the core holds it
     bit snapshot_valid;
@@ -370,12 +385,54 @@ package elw_model_pkg;
       return (frame & mask) == (int'(entry.phase) & mask);
     endfunction
 
+    // Place an event raised in a known core cycle behind the events of earlier sources of that
+    // cycle, as the event FIFO orders them
     function void note_event(event_type_e kind, int unsigned id, int unsigned data = 0);
       elw_model_event_t item;
+      int position;
       item.kind = kind;
-      item.id   = id;
+      item.id = id;
       item.data = data;
-      events.push_back(item);
+      item.channel = event_channel;
+      item.cycle = event_cycle;
+      position = events.size();
+      if (item.cycle >= 0) begin
+        while (position > 0 && events[position-1].cycle == item.cycle &&
+               event_after(events[position-1], item)) begin
+          position--;
+        end
+      end
+      events.insert(position, item);
+    endfunction
+
+    // Source order of the event FIFO, channel 0 before channel 1 within a source
+    static function int event_source(event_type_e kind);
+      case (kind)
+        EVT_COMMIT_DONE, EVT_COMMIT_REFUSED, EVT_LEAD_REFUSED: return 1;
+        EVT_TIMELINE_RESTART, EVT_TIME_STEP: return 2;
+        EVT_REPORT_DROPPED, EVT_INFLIGHT_LOST: return 3;
+        EVT_DEADLINE_MISS, EVT_BOOKING_LOST: return 4;
+        EVT_FIXED_DROPPED, EVT_GRANT_REFUNDED, EVT_ITEM_SUSPENDED: return 5;
+        EVT_MAP_FALLBACK, EVT_MAP_LOST, EVT_BUILD_OVERRUN: return 6;
+        EVT_MISSING_BURST, EVT_UNEXPECTED_DELIM: return 8;
+        default: return 7;
+      endcase
+    endfunction
+
+    static function bit event_after(elw_model_event_t first, elw_model_event_t second);
+      if (event_source(first.kind) != event_source(second.kind)) begin
+        return event_source(first.kind) > event_source(second.kind);
+      end
+      return first.channel > second.channel;
+    endfunction
+
+    // Take back the latest event of a kind and identifier, for a commit that an abort undid
+    function void drop_event(event_type_e kind, int unsigned id);
+      for (int i = events.size() - 1; i >= 0; i--) begin
+        if (events[i].kind != kind || events[i].id != id) continue;
+        events.delete(i);
+        return;
+      end
     endfunction
 
     static function int unsigned saturate16(int unsigned value);
@@ -513,6 +570,10 @@ package elw_model_pkg;
         suspended_count[c] = 0;
       end
       events.delete();
+      event_cycle = -1;
+      event_channel = 0;
+      notice_matches = 0;
+      notice_taken = 0;
 
       // Forget the snapshot until the word domain sends the next one
       snapshot_valid = 0;
@@ -1407,7 +1468,6 @@ package elw_model_pkg;
         built.eqd.push_back(record);
         update_seen[channel][updates_queued[i].onu]  = 1;
         update_frame[channel][updates_queued[i].onu] = frame;
-        note_event(EVT_EQD_UPDATE, updates_queued[i].onu);
       end
       updates_queued = rest;
     endfunction
@@ -2241,6 +2301,7 @@ package elw_model_pkg;
 
       if (outcome == 2) begin
         if (built.tracking_applied) undo_tracking(built);
+        if (built.table_written) unwrite_table(built);
 
         // Queue the updates again ahead of every other, keeping their map order
         for (int i = built.eqd.size() - 1; i >= 0; i--) begin
@@ -2268,11 +2329,11 @@ package elw_model_pkg;
           refund_pool[grants[i].queue] += grants[i].length;
           if (grants[i].flags.fronthaul) miss_booking(grants[i].queue, EVT_DEADLINE_MISS);
         end
-        note_event(EVT_MAP_FALLBACK, ch);
+        if (!built.fallback_noted) note_event(EVT_MAP_FALLBACK, ch);
       end
 
-      // Commit the EqD table, and the tracking unless the commit was seen at the port
-      foreach (built.eqd[i]) eqd_table[ch][int'(built.eqd[i].onu)] = built.eqd[i].eqd;
+      // Write the EqD table and commit the tracking unless the commit was seen at the port
+      if (!built.table_written) write_table(built);
       if (!built.tracking_applied) apply_tracking(built, -EQD_NOTICE_WORDS);
       built.tracking_saved.delete();
       built.muted.delete();
@@ -2311,14 +2372,25 @@ package elw_model_pkg;
       end
     endfunction
 
-    // Apply a map's EqD records to residual tracking when its tlast beat is accepted in absolute
-    // word clock cycle word, normal or fallback. The outcome at the next tick settles the rest of
-    // the commit.
-    function void map_committed(int unsigned ch, int unsigned frame, longint word);
+    // Commit a map when its tlast beat is accepted in absolute word clock cycle word, at the
+    // simulation time cycle of its core cycle, normal or fallback. The commit writes the EqD table with one EVT_EQD_UPDATE per
+    // record, after the EVT_MAP_FALLBACK of a fallback, and applies the records to residual
+    // tracking. The outcome at the next tick settles the rest of the commit.
+    function void map_committed(int unsigned ch, int unsigned frame, longint word,
+                                bit fallback = 0, longint cycle = -1);
       elw_model_map built;
       if (!has_map(ch, frame)) return;
       built = maps[map_key(ch, frame)];
       if (built.outcome >= 0 || built.tracking_applied) return;
+      event_cycle = cycle;
+      event_channel = int'(ch);
+      if (fallback && !built.fallback_noted) begin
+        note_event(EVT_MAP_FALLBACK, ch);
+        built.fallback_noted = 1;
+      end
+      write_table(built);
+      event_cycle = -1;
+      event_channel = 0;
       apply_tracking(built, word);
     endfunction
 
@@ -2329,6 +2401,34 @@ package elw_model_pkg;
       built = maps[map_key(ch, frame)];
       if (built.outcome >= 0 || !built.tracking_applied) return;
       undo_tracking(built);
+      unwrite_table(built);
+      if (built.fallback_noted) begin
+        drop_event(EVT_MAP_FALLBACK, ch);
+        built.fallback_noted = 0;
+      end
+    endfunction
+
+    // Write a committed map's EqD records to the table in record order
+    function void write_table(elw_model_map built);
+      int onu;
+      built.table_saved.delete();
+      foreach (built.eqd[i]) begin
+        onu = int'(built.eqd[i].onu);
+        built.table_saved.push_back(eqd_table[built.channel][onu]);
+        eqd_table[built.channel][onu] = built.eqd[i].eqd;
+        note_event(EVT_EQD_UPDATE, onu);
+      end
+      built.table_written = 1;
+    endfunction
+
+    // Restore the table and take back the events of a map that did not commit
+    function void unwrite_table(elw_model_map built);
+      for (int i = built.eqd.size() - 1; i >= 0; i--) begin
+        eqd_table[built.channel][int'(built.eqd[i].onu)] = built.table_saved[i];
+        drop_event(EVT_EQD_UPDATE, int'(built.eqd[i].onu));
+      end
+      built.table_saved.delete();
+      built.table_written = 0;
     endfunction
 
     // Give each EqD record's ONU a zero residual from the effective frame and stop matches of
@@ -2412,7 +2512,10 @@ package elw_model_pkg;
     // Settle the undecided match of an ONU by the strobes the receiver saw
     function void settle_undecided(int unsigned ch, int unsigned onu, bit taken);
       if (!undecided_valid[ch][onu]) return;
-      if (taken) track(ch, onu, undecided_value[ch][onu], undecided_frame[ch][onu]);
+      if (taken) begin
+        notice_taken++;
+        track(ch, onu, undecided_value[ch][onu], undecided_frame[ch][onu]);
+      end
       undecided_valid[ch][onu] = 0;
     endfunction
 
@@ -2525,6 +2628,7 @@ package elw_model_pkg;
             track(ch, onu, value, arrival.map_frame);
           end else begin
             if (pulse < stop_word[ch][onu] + EQD_NOTICE_WORDS) begin
+              notice_matches++;
               undecided_valid[ch][onu] = 1;
               undecided_value[ch][onu] = value;
               undecided_frame[ch][onu] = arrival.map_frame;

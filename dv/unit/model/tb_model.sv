@@ -1017,6 +1017,70 @@ module tb_model;
     check("residual of map 104 after the fallback", model.residual_at(0, 26, 104), 0);
   endtask
 
+  // Position of the first event of a kind and identifier, or -1
+  function automatic int event_position(elw_model model, event_type_e kind, int unsigned id);
+    foreach (model.events[i]) if (model.events[i].kind == kind && model.events[i].id == id) return i;
+    return -1;
+  endfunction
+
+  // ONU 30 on channel 0 and ONU 31 on channel 1, each with an EqD update in the map of 102
+  function automatic elw_model two_channel_updates();
+    elw_model model;
+    model = setup(2);
+    write_onu(model, 30, 1, 0);
+    write_onu(model, 31, 2, 0);
+    model.host_write(EQD_TABLE + 4 * 30, 5);
+    model.host_write(EQD_TABLE + 16'h400 + 4 * 31, 6);
+    start(model);
+    return model;
+  endfunction
+
+  // EVT_EQD_UPDATE comes with the table write when the tlast beat is accepted, after the
+  // EVT_MAP_FALLBACK of a fallback, and an abort after the tlast beat takes both back
+  task automatic case_eqd_events();
+    elw_model model;
+
+    $display("case eqd events: the update event and the table write come with the commit");
+    model = commit_setup();
+    check("no update event at the build", model.event_count(EVT_EQD_UPDATE, 26), 0);
+    model.map_committed(0, 104, 1000, 0, 500);
+    check("update event at the commit", model.event_count(EVT_EQD_UPDATE, 26), 1);
+    check("EqD written at the commit", model.eqd(0, 26), 7);
+    model.map_aborted(0, 104);
+    check("update event taken back by the abort", model.event_count(EVT_EQD_UPDATE, 26), 0);
+    check("EqD restored by the abort", model.eqd(0, 26), 0);
+    model.map_committed(0, 104, 2000, 1, 700);
+    model.frame_tick(103);
+    model.map_outcome(0, 104, 1);
+    check("one fallback event", model.event_count(EVT_MAP_FALLBACK, 0), 1);
+    check("one update event", model.event_count(EVT_EQD_UPDATE, 26), 1);
+    check("fallback event before the update event",
+          event_position(model, EVT_MAP_FALLBACK, 0) < event_position(model, EVT_EQD_UPDATE, 26),
+          1);
+
+    // A lost map raises no update event, and the map that takes the update again raises one
+    model = commit_setup();
+    model.map_outcome(0, 104, 2);
+    check("no update event for a lost map", model.event_count(EVT_EQD_UPDATE, 26), 0);
+    check("EqD kept after the loss", model.eqd(0, 26), 0);
+    model.frame_tick(103);
+    model.map_outcome(0, 105, 0);
+    check("update event of the next map", model.event_count(EVT_EQD_UPDATE, 26), 1);
+    check("EqD written by the next map", model.eqd(0, 26), 7);
+
+    // Commits of both channels in one cycle leave channel 0 first, in two cycles in time order
+    model = two_channel_updates();
+    model.map_committed(1, 102, 1000, 0, 900);
+    model.map_committed(0, 102, 1000, 0, 900);
+    check("channel 0 first in one cycle",
+          event_position(model, EVT_EQD_UPDATE, 30) < event_position(model, EVT_EQD_UPDATE, 31), 1);
+    model = two_channel_updates();
+    model.map_committed(1, 102, 1000, 0, 900);
+    model.map_committed(0, 102, 1001, 0, 1800);
+    check("time order across cycles",
+          event_position(model, EVT_EQD_UPDATE, 31) < event_position(model, EVT_EQD_UPDATE, 30), 1);
+  endtask
+
   // The fallback of 118 keeps the fixed burst and replays no window
   task automatic case_fallback_window();
     elw_model model;
@@ -1720,6 +1784,7 @@ module tb_model;
     case_host_filter();
     case_two_updates();
     case_commit_timing();
+    case_eqd_events();
     case_fallback_window();
     case_discovery_restart();
     case_enable_toggle();
