@@ -155,6 +155,14 @@ module elw_tb_cover
     }
   endgroup
 
+  covergroup same_cycle_cg with function sample (event_type_e event_type);
+    both_channels: coverpoint event_type {
+      bins eqd_update = {EVT_EQD_UPDATE};
+      bins map_fallback = {EVT_MAP_FALLBACK};
+      bins map_lost = {EVT_MAP_LOST};
+    }
+  endgroup
+
   covergroup commit_cg with function sample (commit_status_e status);
     commit_failure: coverpoint status {
       bins periodic_order = {COMMIT_PERIODIC_ORDER};
@@ -192,6 +200,7 @@ module elw_tb_cover
   deferral_cg deferrals = new;
   verdict_cg verdicts = new;
   event_cg events = new;
+  same_cycle_cg same_cycle = new;
   commit_cg commits = new;
   reset_cg resets = new;
   corner_cg corners = new;
@@ -329,7 +338,14 @@ module elw_tb_cover
   // Events
   // ---------------------------------------------------------------------------
 
+  event_t port_events[EVENT_PORTS];
+  int unsigned same_cycle_logged;
+
+  initial same_cycle_logged = 0;
+
   for (genvar s = 0; s < EVENT_PORTS; s++) begin : g_event
+    assign port_events[s] = tb_top.u_dut.u_evt.all_events[s];
+
     always @(posedge clk_core_i) begin
       event_t event_in;
       event_in = tb_top.u_dut.u_evt.all_events[s];
@@ -350,6 +366,29 @@ module elw_tb_cover
           end
           default: ;
         endcase
+      end
+    end
+  end
+
+  // Note map and EqD events of both channels raised in one core cycle. A unit raises at most one
+  // event per cycle, so two of these kinds in one cycle come from the two channels.
+  always @(posedge clk_core_i) begin
+    event_type_e kinds[3];
+    int unsigned count;
+    kinds = '{EVT_EQD_UPDATE, EVT_MAP_FALLBACK, EVT_MAP_LOST};
+    if (rst_core_ni) begin
+      foreach (kinds[k]) begin
+        count = 0;
+        for (int s = 0; s < EVENT_PORTS; s++) begin
+          if (port_events[s].valid && port_events[s].event_type == kinds[k]) count++;
+        end
+        if (count < 2) continue;
+        same_cycle.sample(kinds[k]);
+        if (same_cycle_logged < 16) begin
+          info($sformatf("%0d %s events raised in core cycle %0d", count, kinds[k].name(),
+                         core_cycle));
+          same_cycle_logged++;
+        end
       end
     end
   end

@@ -19,7 +19,7 @@ module elw_tb_downstream
   // Choose tready for the next edge
   always @(negedge clk_i) begin
     if (!rst_ni || env == null) tready_o = 0;
-    else tready_o = env.sinks[CHANNEL].ready(tvalid_i, tdata_i);
+    else tready_o = env.sinks[CHANNEL].ready(tvalid_i, tdata_i, tlast_i);
   end
 
   // Take accepted beats and note waiting headers

@@ -15,6 +15,13 @@ class elw_tb_frame_maps;
   int unsigned outcome;
 endclass
 
+// Map with EqD update records whose tlast beat the framer took
+class elw_tb_eqd_commit;
+  longint unsigned frame;
+  int unsigned frame_starts_seen;
+  map_eqd_t records[$];
+endclass
+
 class elw_tb_map_sink;
   int unsigned channel;
   elw_tb_frame_maps frames[longint unsigned];
@@ -34,6 +41,15 @@ class elw_tb_map_sink;
   longint unsigned normal_headers[$];
   bit beat_waiting;
   longint unsigned beat_since;
+  elw_tb_eqd_commit eqd_commits[$];
+  bit map_hold_armed;
+  longint unsigned map_hold_frame;
+  longint unsigned map_hold_cycle;
+  bit hold_armed;
+  longint unsigned hold_frame;
+  bit hold_fallback;
+  longint unsigned hold_word;
+  longint unsigned hold_cycle;
 
   function new(int unsigned index);
     channel = index;
@@ -180,8 +196,13 @@ class elw_tb_map_sink;
     end
     assembling = 0;
 
-    // Stop residual tracking for the map's EqD records from its commit on
-    model.map_committed(channel, assembling_frame, longint'(word_now));
+    if (assembling_fallback) note_eqd_commit(maps.fallback);
+    else note_eqd_commit(maps.normal);
+
+    // Commit the map's EqD records to the table and to residual tracking. The time of the clock
+    // edge names the core cycle, because the cycle count moves on the same edge.
+    model.map_committed(channel, assembling_frame, longint'(word_now), assembling_fallback,
+                        longint'($time));
     if (verbose) begin
       kind = "normal map";
       if (assembling_fallback) kind = "fallback";
@@ -194,6 +215,67 @@ class elw_tb_map_sink;
            word_now / FRAME_WORDS
            ));
     end
+  endfunction
+
+  // Keep the EqD update records of a map whose tlast beat was taken, for host reads before the tick
+  function void note_eqd_commit(bit [63:0] records[$]);
+    elw_tb_eqd_commit commit;
+    commit = new;
+    commit.frame = assembling_frame;
+    commit.frame_starts_seen = frame_starts;
+    foreach (records[i]) begin
+      if (records[i][63:60] == MAP_EQD) commit.records.push_back(map_eqd_t'(records[i]));
+    end
+    if (commit.records.size() > 0) eqd_commits.push_back(commit);
+  endfunction
+
+  // Hold the tlast beat of the normal map or the fallback of a frame until both an absolute word
+  // and a core cycle have come
+  function void hold_last(longint unsigned frame, bit fallback, longint unsigned word,
+                          longint unsigned cycle);
+    hold_armed = 1;
+    hold_frame = frame;
+    hold_fallback = fallback;
+    hold_word = word;
+    hold_cycle = cycle;
+  endfunction
+
+  // Hold every beat of the normal map of a frame, from its header on, until a core cycle
+  function void hold_map(longint unsigned frame, longint unsigned cycle);
+    map_hold_armed = 1;
+    map_hold_frame = frame;
+    map_hold_cycle = cycle;
+  endfunction
+
+  function bit map_holding(bit valid, bit [63:0] data);
+    map_header_t header;
+    bit held;
+    header = map_header_t'(data);
+    if (!map_hold_armed || !valid) return 0;
+    held = data[63:60] == MAP_HEADER && header.kind == MAP_NORMAL && header.frame == map_hold_frame;
+    if (assembling) held = assembling_frame == map_hold_frame;
+    if (!held) return 0;
+    if (core_cycle < map_hold_cycle) return 1;
+    map_hold_armed = 0;
+    info($sformatf("framer %0d takes the map of frame %0d again", channel, map_hold_frame));
+    return 0;
+  endfunction
+
+  function bit holding(bit valid, bit last);
+    if (!hold_armed || !valid || !last || !assembling) return 0;
+    if (assembling_frame != hold_frame || assembling_fallback != hold_fallback) return 0;
+    if (word_now >= hold_word && core_cycle >= hold_cycle) begin
+      hold_armed = 0;
+      info($sformatf(
+           "framer %0d takes the last beat of frame %0d in word %0d of frame %0d",
+           channel,
+           hold_frame,
+           word_now % FRAME_WORDS,
+           word_now / FRAME_WORDS
+           ));
+      return 0;
+    end
+    return 1;
   endfunction
 
   // Decide what the framer holds for a frame at the tick after its build
@@ -213,9 +295,10 @@ class elw_tb_map_sink;
   endfunction
 
   // Choose tready for the coming cycle
-  function bit ready(bit valid, bit [63:0] data);
+  function bit ready(bit valid, bit [63:0] data, bit last = 0);
     map_header_t header;
     longint unsigned release_cycle;
+    if (map_holding(valid, data) || holding(valid, last)) return 0;
     if (ready_mode == READY_STALL && stall_armed && valid && data[63:60] == MAP_HEADER) begin
       header = map_header_t'(data);
       if (header.kind == MAP_NORMAL && header.frame == stall_frame) begin

@@ -610,6 +610,7 @@ module tb_top
   `include "test_commit_wrap.svh"
   `include "test_commit_restart.svh"
   `include "test_map_lead.svh"
+  `include "test_eqd_events.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -653,6 +654,8 @@ module tb_top
       "commit_early_swap": test_commit_early_swap();
       "commit_eqd_restart": test_commit_eqd_restart();
       "map_lead": test_map_lead();
+      "eqd_notice": test_eqd_notice();
+      "event_order": test_event_order();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
