@@ -396,11 +396,9 @@ package elw_model_pkg;
       item.channel = event_channel;
       item.cycle = event_cycle;
       position = events.size();
-      if (item.cycle >= 0) begin
-        while (position > 0 && events[position-1].cycle == item.cycle &&
-               event_after(events[position-1], item)) begin
-          position--;
-        end
+      while (item.cycle >= 0 && position > 0) begin
+        if (events[position-1].cycle != item.cycle || !event_after(events[position-1], item)) break;
+        position--;
       end
       events.insert(position, item);
     endfunction
@@ -2372,12 +2370,13 @@ package elw_model_pkg;
       end
     endfunction
 
-    // Commit a map when its tlast beat is accepted in absolute word clock cycle word, at the
-    // simulation time cycle of its core cycle, normal or fallback. The commit writes the EqD table with one EVT_EQD_UPDATE per
-    // record, after the EVT_MAP_FALLBACK of a fallback, and applies the records to residual
-    // tracking. The outcome at the next tick settles the rest of the commit.
-    function void map_committed(int unsigned ch, int unsigned frame, longint word,
-                                bit fallback = 0, longint cycle = -1);
+    // Commit a map, normal or fallback, when its tlast beat is accepted in absolute word clock
+    // cycle word. The commit writes the EqD table with one EVT_EQD_UPDATE per record, after the
+    // EVT_MAP_FALLBACK of a fallback, and applies the records to residual tracking. Its events
+    // carry cycle, the simulation time of its core cycle. The outcome at the next tick settles
+    // the rest of the commit.
+    function void map_committed(int unsigned ch, int unsigned frame, longint word, bit fallback = 0,
+                                longint cycle = -1);
       elw_model_map built;
       if (!has_map(ch, frame)) return;
       built = maps[map_key(ch, frame)];
