@@ -7,9 +7,10 @@ localparam int unsigned ORDER_DEADLINE = 30_000;
 
 // One ONU per channel with a fixed burst at word NOTICE_OFFSET of every frame. The burst of map R
 // arrives one word late, and the map built at tick R moves the ONU's EqD by one word. Its tlast
-// beat is held until a number of words before the late delimiter, 20 or +notice_lead, so the match
-// of that burst lies in the words after the commit in which it may or may not change the tracked
-// residual.
+// beat is held until a number of words before the late delimiter, 20 or +notice_lead from 1 to 63,
+// so the match of that burst lies in the words after the commit in which it may or may not change
+// the tracked residual. The hold ends in the core cycle after the word it waits for, so a lead of
+// 0 would put the commit after the delimiter.
 task automatic test_eqd_notice();
   longint unsigned late_frame;
   longint unsigned update_frame;
@@ -19,7 +20,7 @@ task automatic test_eqd_notice();
   int unsigned lead;
 
   if (!$value$plusargs("notice_lead=%d", lead)) lead = 20;
-  check(lead < EQD_NOTICE_WORDS, $sformatf("delimiter %0d words after the commit", lead));
+  check(lead > 0 && lead < EQD_NOTICE_WORDS, $sformatf("delimiter %0d words after commit", lead));
   setup_profiles();
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     onu = NOTICE_ONU + c;

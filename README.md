@@ -358,22 +358,23 @@ Verification and sign-off:
   commit made while building is disabled and the lead lowered by more ticks
   than stay disabled. No test builds that sequence with a burst that runs
   past the frame end.
-- The event FIFO's source order and its fill within one cycle are checked in
-  the `elw_evt` unit bench only. Whether the reference model orders the
-  events of one cycle as the specification does was not checked, because no
-  top-level test compares event order across sources.
+- The event FIFO's fill within one cycle is checked in the `elw_evt` unit
+  bench only. At the top level, `event_order` has both channels raise
+  `EVT_EQD_UPDATE`, `EVT_MAP_FALLBACK` and `EVT_MAP_LOST` in one cycle and
+  compares the order the host reads with the reference model, and `drift`
+  compares the place of `EVT_EQD_UPDATE` among the window events. The model
+  keeps the cycle of an event only for the events of a map commit, so the
+  order within one cycle of the other sources is not compared at the top
+  level. The model also takes every update of a map as raised in the cycle
+  its `tlast` beat is accepted, which the specification does not require, so
+  `drift` compares a run of consecutive updates as a set.
+- `eqd_notice` puts a delimiter 20 words after the commit of a map that moves
+  the ONU's EqD. In its runs, and in single-build runs with `+notice_lead=5`
+  and `+notice_lead=63`, the design left that match out of the tracked
+  residual, so the path in which the testbench takes the residual of such a
+  match has run only in the model's unit bench.
 - The specification lets a window run through at most five further frames,
   but a `DISCOVERY_LENGTH` of 291,600 words at offset 10,000 touches seven
   frames, as `window_assured` dual seed 58 does.
-- The reference model raises `EVT_EQD_UPDATE` at the build, while the
-  specification raises it at the table write.
-- The reference model stops an ONU's residual tracking when the map that
-  carries its EqD update is committed, but writes the EqD table only at the
-  next frame tick. A host read of that entry between the two would expect
-  the old value.
-- A match in the 64 words after an EqD commit may or may not change the
-  tracked residual, and the testbench then takes the residual whose strobes
-  it sees. No top-level run checked for this change put a delimiter in those
-  words, so that path has run only in the model's unit bench.
 - `elw_top.sv` holds about 780 lines, all of them instance wiring, and is
   kept as one file.
