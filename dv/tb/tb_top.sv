@@ -610,6 +610,7 @@ module tb_top
   `include "test_commit_wrap.svh"
   `include "test_commit_restart.svh"
   `include "test_map_lead.svh"
+  `include "test_eqd_fronthaul.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -653,6 +654,7 @@ module tb_top
       "commit_early_swap": test_commit_early_swap();
       "commit_eqd_restart": test_commit_eqd_restart();
       "map_lead": test_map_lead();
+      "eqd_fronthaul": test_eqd_fronthaul();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
