@@ -437,6 +437,46 @@ The register block holds a second ``RANGING`` write to a channel for four
 cycles after the request pulse of the first, so the queue's full flag always
 counts the earlier request when the next write is decided.
 
+EqD updates and holds
+---------------------
+
+The Equalization section of the interface specification gives the rule. Each
+build of ``elw_rng`` first reloads the retried list of a lost map, then a held
+update that is due, and then decides the oldest eligible update of
+``elw_rng_updates`` before it pops it. The update queues show their pick as a
+candidate, and the pick stays the same until it is popped, because a later
+push carries a younger stamp. The build reads the EqD table for the
+candidate's ONU, bounds it by the guard, and then either pops it into the
+list, pops it into the wait register, or stops taking updates for this build.
+Each fresh update takes one cycle more than a retried one, for the guard
+lookup ahead of the table read.
+
+``elw_rng_fronthaul`` collects, per bank of fronthaul entries, the set of ONUs
+that have one, from the entries that ``elw_plc_table`` streams. The decision
+reads the set of the active bank, so a build after a swap waits for the swap
+stream to end, as the window planner does. The stream comes from the build
+walk of placement, which starts at the build start and does not wait for the
+equalization unit, so the wait adds at most the length of the stream.
+
+The hold set, one bit per ONU, goes to ``elw_cts``. The wait register keeps
+the held update's ONU, EqD and due frame. Every list slot carries a flag that
+its update holds its ONU, and a retried list keeps the flags. When a list
+commits, normal or fallback, the flagged ONUs are noted in one cycle, and
+their bits fall at the next build start, except the ONU of a waiting update.
+The hold bits therefore change only at a build start and in the decisions of
+that build.
+
+``elw_cts`` reports ``fh_idle_o`` while every outstanding count is zero and no
+request is between the store's waiting stage and its verdict stage, whose
+admission the counts show one cycle after the verdict stage. A request that
+has not reached the store then chooses after the hold reaches the blocked
+bits. ``elw_cts_blocks`` keeps a copy of the hold sets. A change of either set
+marks all 17 frames and flags the change cycle, as a change of
+``DRIFT_MARGIN`` does, and each pass reads the hold bit of a region's ONU
+from the descriptor with the footprints and adds it to the region's verdict.
+The request path reads the blocked bits as before, so admission keeps its
+stages and latencies, and the port closes while the passes run.
+
 Cooperative path
 ----------------
 

@@ -7,7 +7,8 @@ concrete case, and the plan was changed. A second reading of the plan, with
 the same rules, gave the findings S1 to S6. The redesign of quiet windows
 that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
-T1 was found by a top-level test that failed on the RTL.
+T1 was found by a top-level test that failed on the RTL, and T2 by reading the
+RTL against the Equalization section of the interface specification.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -275,3 +276,19 @@ yet says so.
      - top ``map_lead`` with ``+lead_disabled_ticks=1`` on both builds;
        unit-regs (map lead change, with fewer, as many and more disabled
        ticks than the lead moves, and a commit on the kept count)
+   * - T2
+     - The host writes a new EqD for an ONU whose fronthaul occurrences the DU
+       keeps booked, and the move exceeds the profile's guard. Placement drops
+       the ONU's fixed entries in the frame the update blocks, but the
+       booked fronthaul placeholder stays in the map, and its burst arrives
+       on the new EqD beside bursts placed on the old one.
+     - high
+     - A large move of an ONU with a fronthaul entry holds the ONU at
+       admission until its map commits. When bookings may exist, the update
+       waits until the first frame past the booking horizon of its hold, so
+       the blocked frame never holds a booking of the ONU.
+     - top ``eqd_fronthaul`` on both builds (a host write and a filter update,
+       each a large move under a profile without guard, while the DU books
+       the ONUs' occurrences in the frames ahead); unit-rng (a hold taken at
+       once, a held update released, builds stopped behind a hold); unit-cts
+       (occurrences of a held ONU refused as ``BLOCKED``)

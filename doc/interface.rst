@@ -714,7 +714,9 @@ The reserved items of ``T`` on channel ``c`` are:
   entry format), with footprint ``[offset - pre, offset + length + m)`` for the
   profile of the entry's ONU. A fixed entry whose ONU is inactive or not on
   channel ``c`` is left out. A fixed entry whose ONU is blocked for ``T`` by a
-  large EqD move is left out with ``EVT_FIXED_DROPPED``. A fixed or fronthaul
+  large EqD move is left out with ``EVT_FIXED_DROPPED``. A fronthaul entry of
+  a blocked ONU holds no booking in ``T`` (see Equalization), so emission
+  leaves it out of the map. A fixed or fronthaul
   entry whose footprint meets a quiet slice is suspended: it is left out,
   counted in ``ITEMS_SUSPENDED`` and reported with ``EVT_ITEM_SUSPENDED``. The
   footprint is compared with the slices of ``T``, with those of ``T - 1``
@@ -953,17 +955,53 @@ to the written value.
 An update completed by a burst of the map of frame ``F`` is queued for the
 build that starts at the tick of frame ``F + 2``, so its timing does not depend
 on clock-crossing delays. A host write is queued for the next build. At each
-build, up to ``MAX_EQD_PER_FRAME`` queued updates, oldest first, take effect in
-the frame being built and go into its map. When an update moves an ONU's EqD by
-more than its profile's guard, that ONU is blocked for the frame: it gets no
-burst in it. The table changes when the map commits, normal or fallback. Every
-update of a committed map is written to the table and raises its
-``EVT_EQD_UPDATE``, even when a timeline restart comes while the updates are
-written, because the ONUs were sent the new EqD in that map. When the map is
+build, up to ``MAX_EQD_PER_FRAME`` updates take effect in the frame being built
+and go into its map. The updates of a lost map come first, then a held update
+that is due (see Holds of fronthaul ONUs below), then the queued updates, oldest
+first. An update that moves an ONU's EqD by more than its profile's guard, a
+large move, blocks that ONU for the frame: it gets no burst in it, neither
+fixed, dynamic nor fronthaul. The table changes when the map commits, normal or
+fallback. Every update of a committed map is written to the table and raises
+its ``EVT_EQD_UPDATE``, even when a timeline restart comes while the updates
+are written, because the ONUs were sent the new EqD in that map. When the map is
 lost, its updates are queued again ahead of every other update. While an update
 of an ONU waits in the queue, and for bursts of maps before the effective frame
 of its latest update, the ONU's residuals are ignored. An update that would
 take the EqD below 0 sets it to 0. A host write does not change the filter.
+
+Holds of fronthaul ONUs
+  A booking can lie in any frame up to ``BOOKING_HORIZON`` frames after the
+  receiver frame, so a large move must not take effect in a frame that holds a
+  booking of its ONU. The build decides a queued update against the EqD table
+  and the periodic table in force at the frame being built. A large move of an
+  ONU that has a fronthaul entry on the channel holds that ONU. From the build
+  that decides it, admission treats every occurrence of the ONU's fronthaul
+  entries on the channel as blocked, until the first build after the commit,
+  normal or fallback, of the map that carries the update. A lost map keeps the
+  hold for the retried update, and a retried large move of an ONU that has a
+  fronthaul entry by then holds it from the retry on.
+
+  When no fronthaul queue has admitted words outstanding and no request is
+  being booked, no booking exists, and the update takes effect at once.
+  Otherwise the update leaves the queue and is held. It takes effect at the first build
+  of a frame at least ``BOOKING_HORIZON + 1`` frames after the receiver frame
+  ``R`` of the build that held it, if that build has an update slot left after
+  the updates of a lost map. Every booking of the ONU was made before the hold
+  and lies in a frame up to ``R + BOOKING_HORIZON``, so the blocked frame holds
+  none, and every admitted request still arrives by its deadline. While every
+  tick builds, a held update takes effect ``BOOKING_HORIZON + 1 - L`` frames
+  later than it would have without the hold, at map lead ``L``.
+
+  Each channel holds at most one update. A build stops taking updates when
+  the next one is of the held ONU, or is a large move of a fronthaul ONU
+  while an update is held or while that ONU is still held. That update and
+  every later one stay queued in their order for the next build. A held update
+  does not depend on the DU, so the update of an ONU booked in every frame
+  still takes effect, and an update stopped behind a hold waits for that hold
+  to end. A held update raises ``EVT_EQD_UPDATE`` when its map commits, as
+  every other update does. Requests refused while their ONU is held get the
+  reason ``BLOCKED``, and a timeline restart drops a held update with the
+  queued ones.
 
 Quiet windows
 -------------
@@ -1078,7 +1116,8 @@ latest occurrence that fits, is not blocked and has room is booked, and its
 words become ``B + w``. An occurrence is blocked when its footprint, taken
 with the overhead of its ONU's profile as in the reserved list, meets a quiet
 slice planned on its channel, compared with the slices of the frames it
-touches as placement does. Between two occurrences in the same
+touches as placement does. It is also blocked while its ONU is held on its
+channel by a large EqD move (see Equalization). Between two occurrences in the same
 frame and at the same offset, channel 0 wins. When none fits the reason is
 ``BLOCKED`` if only blocked occurrences would fit, ``NO_ROOM`` if some end by
 the deadline, and ``DEADLINE_PAST`` otherwise. A request whose chosen frame
@@ -1123,14 +1162,15 @@ cycle. A request whose chosen frame is sealed in its choice cycle is tried
 once more and gets a later choice cycle.
 
 Requests in flight when the blocked bits change
-  The blocked bits of the occurrences change in two ways. The cooperative
+  The blocked bits of the occurrences change in three ways. The cooperative
   path takes a new ``DRIFT_MARGIN`` value at the first frame tick after the
   write, as every other register, and a write of the value already in force
   changes nothing. A quiet slice planned in frame ``f`` changes them when
   ``f`` lies from the receiver frame up to 17 frames after it, because the
   footprints of the frames ``f - 1`` to ``f + 1`` are compared with it. Plans
-  normally lie further ahead. The cycle in which the change reaches the
-  cooperative path is the change cycle.
+  normally lie further ahead. A hold of an ONU by a large EqD move begins or
+  ends at a build (see Equalization). The cycle in which the change reaches
+  the cooperative path is the change cycle.
 
   Every request that arrived at or before the change cycle and whose choice
   cycle comes after it is rejected with ``BLOCKING_CHANGED`` in place of the

@@ -44,6 +44,10 @@ module elw_cts
     input logic         [NUM_CHANNELS-1:0] window_plan_valid_i,
     input window_plan_t                    window_plan_i      [NUM_CHANNELS],
 
+    // ONUs held by a large EqD move, and no booking that could meet one
+    input  logic [NUM_ONUS-1:0] eqd_hold_i[NUM_CHANNELS],
+    output logic                fh_idle_o,
+
     // Map units
     input  logic         [NUM_CHANNELS-1:0] seal_valid_i,
     input  frame_t                          seal_frame_i        [NUM_CHANNELS],
@@ -392,6 +396,7 @@ module elw_cts
       .regions_present_i (slot_known != '0),
       .plan_valid_i      (window_plan_valid_i),
       .plan_frame_i      (plan_frame),
+      .eqd_hold_i        (eqd_hold_i),
       .pass_frame_o      (pass_frame),
       .slices_i          (pass_slices),
       .desc_free_i       (desc_free),
@@ -560,6 +565,10 @@ module elw_cts
 
   `ELW_ASSERT(verdict_has_room, clk_i, rst_ni, verdict_valid |-> verdict_room)
   `ELW_ASSERT_F(one_desc_reader, clk_i, rst_ni, !(desc_read && blocks_read))
+  // Report no booking while no queue owes admitted words and no request is between the
+  // store's issue and its verdict, whose admission the counts do not show yet
+  assign fh_idle_o = (&outstanding_zero) && !store_busy;
+
   `ELW_ASSERT_F(in_flight_bound, clk_i, rst_ni, in_flight_q <= LEVEL_W'(VERDICT_BUFFER_DEPTH))
   `ELW_ASSERT_F(buffer_within_flight, clk_i, rst_ni, verdict_level <= in_flight_q)
   `ELW_ASSERT_STREAM(verdict_held, clk_i, rst_ni, m_verdict_tvalid_o, m_verdict_tready_i,

@@ -20,6 +20,9 @@ module elw_cts_blocks
     input logic   [NUM_CHANNELS-1:0] plan_valid_i,
     input frame_t                    plan_frame_i[NUM_CHANNELS],
 
+    // ONUs whose occurrences are blocked in every frame by a large EqD move
+    input logic [NUM_ONUS-1:0] eqd_hold_i[NUM_CHANNELS],
+
     // Slices around the frame of the pass
     output frame_t        pass_frame_o,
     input  frame_slices_t slices_i    [NUM_CHANNELS][3],
@@ -39,7 +42,7 @@ module elw_cts_blocks
     // A frame that a booking can see waits for its pass
     output logic urgent_o,
 
-    // The margin or a plan changes the blocked bits of a frame that a booking can see
+    // The margin, an EqD hold or a plan changes the blocked bits of a frame that a booking can see
     output logic changed_o
 );
 
@@ -91,6 +94,8 @@ module elw_cts_blocks
   logic [AHEAD-1:0] dirty_d;
   frame_t rx_frame_q;
   logic [MARGIN_W-1:0] margin_q;
+  logic [NUM_ONUS-1:0] hold_q[NUM_CHANNELS];
+  logic hold_changed;
   logic frame_moved;
   logic frame_stepped;
   logic redo_all;
@@ -115,13 +120,21 @@ module elw_cts_blocks
   logic [SLOT_W-1:0] compare_slot_q;
   logic signed [SPAN_W-1:0] start_q[NUM_CHANNELS][REGIONS];
   logic signed [SPAN_W-1:0] end_q[NUM_CHANNELS][REGIONS];
+  logic held_q[NUM_CHANNELS][REGIONS];
   logic [REGIONS-1:0] verdict[NUM_CHANNELS];
   logic urgent_q;
 
   assign frame_moved = rx_frame_i != rx_frame_q;
   assign frame_stepped = rx_frame_i == rx_frame_q + 1'b1;
+  always_comb begin
+    hold_changed = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      hold_changed = hold_changed || (eqd_hold_i[c] != hold_q[c]);
+    end
+  end
+
   assign redo_all = timeline_restart_i || commit_active_i || (drift_margin_i != margin_q) ||
-      (frame_moved && !frame_stepped);
+      hold_changed || (frame_moved && !frame_stepped);
 
   // Flag a change that requests in flight must not see past
   always_comb begin
@@ -138,7 +151,7 @@ module elw_cts_blocks
     end
   end
 
-  assign changed_o = (drift_margin_i != margin_q) || plan_visible;
+  assign changed_o = (drift_margin_i != margin_q) || hold_changed || plan_visible;
 
   // ---------------------------------------------------------------------------
   // Frames to pass over
@@ -228,6 +241,9 @@ module elw_cts_blocks
       rx_frame_q <= '0;
       column_q <= '0;
       margin_q <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        hold_q[c] <= '0;
+      end
       dirty_q <= '0;
       pass_active_q <= 1'b0;
       pass_frame_q <= '0;
@@ -241,6 +257,7 @@ module elw_cts_blocks
       rx_frame_q <= rx_frame_i;
       column_q <= column_d;
       margin_q <= drift_margin_i;
+      hold_q <= eqd_hold_i;
       dirty_q <= dirty_d;
       footprint_valid_q <= desc_read_o;
       compare_valid_q <= footprint_valid_q;
@@ -313,6 +330,7 @@ module elw_cts_blocks
               SPAN_W'(margin_q);
           end_q[c][r] <= SPAN_W'(desc_i[c][r].offset) + SPAN_W'(desc_i[c][r].length) +
               SPAN_W'(margin_q);
+          held_q[c][r] <= hold_q[c][desc_i[c][r].onu];
         end
       end
     end
@@ -324,7 +342,7 @@ module elw_cts_blocks
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int r = 0; r < REGIONS; r++) begin
-        verdict[c][r] = (start_q[c][r] < bounds_q[c].tail_end) ||
+        verdict[c][r] = held_q[c][r] || (start_q[c][r] < bounds_q[c].tail_end) ||
             ((start_q[c][r] < bounds_q[c].open_end) && (bounds_q[c].open_start < end_q[c][r])) ||
             (start_q[c][r] < bounds_q[c].before_end) || (end_q[c][r] > bounds_q[c].after_start);
       end

@@ -42,6 +42,8 @@ module elw_rng
     output frame_slices_t                slices_next_o,
     output logic                         quiet_this_o,
     output logic          [NUM_ONUS-1:0] blocked_onus_o,
+    output logic          [NUM_ONUS-1:0] eqd_hold_o,
+    input  logic                         fh_idle_i,
     output logic                         window_plan_valid_o,
     output window_plan_t                 window_plan_o,
 
@@ -75,13 +77,15 @@ module elw_rng
   localparam int unsigned SLOT_W = $clog2(MAX_EQD_PER_FRAME);
   localparam int unsigned SLOT_COUNT_W = $clog2(MAX_EQD_PER_FRAME + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     BUILD_IDLE,
     BUILD_WAIT,
     BUILD_NEXT,
     BUILD_TAKE,
+    BUILD_GUARD,
     BUILD_READ,
     BUILD_CHECK,
+    BUILD_CONTROL,
     BUILD_FINISH
   } build_state_e;
 
@@ -118,6 +122,13 @@ module elw_rng
     logic signed [RESIDUAL_W-1:0] residual;
   } completion_t;
 
+  // Update held until a frame past every booking of its ONU
+  typedef struct packed {
+    onu_t onu;
+    eqd_t eqd;
+    rframe_t due_frame;
+  } held_update_t;
+
   // EqD table
   logic table_clearing_q;
   onu_t table_clear_onu_q;
@@ -152,11 +163,32 @@ module elw_rng
   logic filter_full;
   logic host_push;
   logic host_full;
+  logic update_candidate;
+  onu_t candidate_onu;
+  eqd_t candidate_eqd;
   logic update_take;
   logic update_taken;
-  onu_t update_onu;
-  eqd_t update_eqd;
   logic updates_settled;
+
+  // Holds of fronthaul ONUs
+  logic fh_onus_valid;
+  logic [NUM_ONUS-1:0] fh_onus;
+  logic [NUM_ONUS-1:0] hold_q;
+  logic [NUM_ONUS-1:0] hold_clear_q;
+
+  // Held update and the decision of a fresh one
+  logic wait_valid_q;
+  held_update_t wait_q;
+  logic wait_due;
+  logic fresh_q;
+  logic stop_q;
+  logic move_large;
+  logic needs_hold;
+  logic must_stop;
+  logic goes_waiting;
+  logic [SLOT_COUNT_W-1:0] retry_base;
+  logic release_wait;
+  logic [NUM_ONUS-1:0] wait_mask;
 
   // Build and in-flight list
   build_state_e build_state_q;
@@ -166,6 +198,7 @@ module elw_rng
   frame_t list_frame_q;
   onu_t slot_onu_q[MAX_EQD_PER_FRAME];
   eqd_t slot_eqd_q[MAX_EQD_PER_FRAME];
+  logic slot_hold_q[MAX_EQD_PER_FRAME];
   logic [SLOT_COUNT_W-1:0] slot_count_q;
   logic [SLOT_COUNT_W-1:0] retry_count_q;
   logic [SLOT_COUNT_W-1:0] slot_index_q;
@@ -288,8 +321,8 @@ module elw_rng
   // Residual filter
   // ---------------------------------------------------------------------------
 
-  assign control_valid = (build_state_q == BUILD_TAKE) || host_control;
-  assign control_take  = (build_state_q == BUILD_TAKE);
+  assign control_valid = control_take || host_control;
+  assign control_take  = (build_state_q == BUILD_TAKE) || (build_state_q == BUILD_CONTROL);
   assign control_onu   = control_take ? slot_onu_q[slot] : host_onu_q;
 
   elw_rng_filter u_filter (
@@ -348,8 +381,7 @@ module elw_rng
 
   assign host_push = (host_state_q == HOST_WRITE) && host_in_range_q && !host_full &&
       control_ready && !control_take && !timeline_restart_i;
-  assign update_take = (build_state_q == BUILD_NEXT) && (slot_index_q >= retry_count_q) &&
-      (slot_index_q != SLOT_COUNT_W'(MAX_EQD_PER_FRAME));
+  assign update_take = (build_state_q == BUILD_CHECK) && fresh_q && !must_stop;
 
   elw_rng_updates u_updates (
       .clk_i         (clk_i),
@@ -365,19 +397,42 @@ module elw_rng
       .host_onu_i    (host_onu_q),
       .host_eqd_i    (host_wdata_q),
       .host_full_o   (host_full),
-      .take_i        (update_take),
-      .taken_o       (update_taken),
-      .taken_onu_o   (update_onu),
-      .taken_eqd_o   (update_eqd),
-      .settled_o     (updates_settled)
+      .candidate_o    (update_candidate),
+      .candidate_onu_o(candidate_onu),
+      .candidate_eqd_o(candidate_eqd),
+      .take_i         (update_take),
+      .taken_o        (update_taken),
+      .settled_o      (updates_settled)
   );
 
   // ---------------------------------------------------------------------------
-  // Build with retried updates first, then the oldest eligible ones
+  // Build with retried updates first, then a released hold, then the oldest
+  // eligible ones
   // ---------------------------------------------------------------------------
 
   assign window_done = window_done_q;
   assign current_eqd = $signed({2'b0, table_data});
+
+  // Release a held update at the first build of a frame past every booking it could meet
+  assign retry_base = (list_state_q == LIST_EMPTY) ? '0 : slot_count_q;
+  assign wait_due = wait_valid_q && ($signed(build_frame_q[RFRAME_W-1:0] - wait_q.due_frame) >= 0);
+  assign release_wait = (build_state_q == BUILD_WAIT) && !table_clearing_q && !filter_busy &&
+      !applying_q && stream_state_q == STREAM_IDLE && fh_onus_valid && wait_due &&
+      (retry_base != SLOT_COUNT_W'(MAX_EQD_PER_FRAME));
+
+  // Decide a fresh update. A large move of an ONU with a fronthaul entry holds
+  // the ONU at admission, and takes effect at once only when no booking exists.
+  assign move_large = (current_eqd < move_low_q) || (current_eqd > move_high_q);
+  assign needs_hold = move_large && fh_onus[slot_onu_q[slot]];
+  assign must_stop = (wait_valid_q && wait_q.onu == slot_onu_q[slot]) ||
+      (needs_hold && (hold_q[slot_onu_q[slot]] || (!fh_idle_i && wait_valid_q)));
+  assign goes_waiting = needs_hold && !fh_idle_i;
+
+  // Keep the hold of a waiting update when an earlier update of its ONU commits
+  always_comb begin
+    wait_mask = '0;
+    wait_mask[wait_q.onu] = wait_valid_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,6 +447,11 @@ module elw_rng
       blocked_onus_o <= '0;
       applying_q <= 1'b0;
       apply_index_q <= '0;
+      hold_q <= '0;
+      hold_clear_q <= '0;
+      wait_valid_q <= 1'b0;
+      fresh_q <= 1'b0;
+      stop_q <= 1'b0;
     end else begin
       slices_valid_o <= 1'b0;
       if (slices_done) begin
@@ -402,33 +462,43 @@ module elw_rng
       end
 
       unique case (build_state_q)
+        // Lift the holds of updates committed since the last build
         BUILD_IDLE: begin
           if (build_start_i) begin
             blocked_onus_o <= '0;
             window_done_q  <= 1'b0;
+            hold_q         <= hold_q & ~(hold_clear_q & ~wait_mask);
+            hold_clear_q   <= '0;
             build_state_q  <= BUILD_WAIT;
           end
         end
 
-        // Take a list that never committed again, ahead of the queues
+        // Take a list that never committed again, ahead of the queues, once
+        // the fronthaul entries in force are known
         BUILD_WAIT: begin
           if (!table_clearing_q && !filter_busy && !applying_q &&
-              stream_state_q == STREAM_IDLE) begin
+              stream_state_q == STREAM_IDLE && fh_onus_valid) begin
             slot_index_q  <= '0;
-            retry_count_q <= (list_state_q == LIST_EMPTY) ? '0 : slot_count_q;
-            slot_count_q  <= (list_state_q == LIST_EMPTY) ? '0 : slot_count_q;
+            retry_count_q <= retry_base + SLOT_COUNT_W'(release_wait);
+            slot_count_q  <= retry_base;
             list_state_q  <= LIST_EMPTY;
+            fresh_q       <= 1'b0;
+            stop_q        <= 1'b0;
             build_state_q <= BUILD_NEXT;
+            if (release_wait) begin
+              wait_valid_q <= 1'b0;
+            end
           end
         end
 
         BUILD_NEXT: begin
           if (slot_index_q < retry_count_q) begin
             build_state_q <= BUILD_TAKE;
-          end else if (slot_index_q == SLOT_COUNT_W'(MAX_EQD_PER_FRAME)) begin
+          end else if (slot_index_q == SLOT_COUNT_W'(MAX_EQD_PER_FRAME) || stop_q) begin
             build_state_q <= BUILD_FINISH;
-          end else if (update_taken) begin
-            build_state_q <= BUILD_TAKE;
+          end else if (update_candidate) begin
+            fresh_q <= 1'b1;
+            build_state_q <= BUILD_GUARD;
           end else if (updates_settled) begin
             build_state_q <= BUILD_FINISH;
           end
@@ -440,19 +510,49 @@ module elw_rng
           end
         end
 
+        BUILD_GUARD: begin
+          build_state_q <= BUILD_READ;
+        end
+
         BUILD_READ: begin
           if (reader == READER_BUILD) begin
             build_state_q <= BUILD_CHECK;
           end
         end
 
-        // Block the ONU for this frame when the update moves it past its guard
+        // Block the ONU for this frame when the update moves it past its
+        // guard, and hold it when it has a fronthaul entry
         BUILD_CHECK: begin
-          if ((current_eqd < move_low_q) || (current_eqd > move_high_q)) begin
-            blocked_onus_o[slot_onu_q[slot]] <= 1'b1;
+          if (fresh_q && must_stop) begin
+            stop_q <= 1'b1;
+          end else if (needs_hold) begin
+            hold_q[slot_onu_q[slot]] <= 1'b1;
           end
-          slot_index_q  <= slot_index_q + 1'b1;
-          build_state_q <= BUILD_NEXT;
+          if (fresh_q && !must_stop && goes_waiting) begin
+            wait_valid_q <= 1'b1;
+          end
+          if (fresh_q && (must_stop || goes_waiting)) begin
+            fresh_q <= 1'b0;
+            build_state_q <= BUILD_NEXT;
+          end else begin
+            if (move_large) begin
+              blocked_onus_o[slot_onu_q[slot]] <= 1'b1;
+            end
+            if (fresh_q) begin
+              build_state_q <= BUILD_CONTROL;
+            end else begin
+              slot_index_q  <= slot_index_q + 1'b1;
+              build_state_q <= BUILD_NEXT;
+            end
+          end
+        end
+
+        BUILD_CONTROL: begin
+          if (control_ready) begin
+            fresh_q <= 1'b0;
+            slot_index_q <= slot_index_q + 1'b1;
+            build_state_q <= BUILD_NEXT;
+          end
         end
 
         BUILD_FINISH: begin
@@ -474,6 +574,13 @@ module elw_rng
       end else if (commit_match) begin
         applying_q <= 1'b1;
         apply_index_q <= '0;
+
+        // Note the holds of the committed list, lifted at the next build start
+        for (int i = 0; i < MAX_EQD_PER_FRAME; i++) begin
+          if (SLOT_COUNT_W'(i) < slot_count_q && slot_hold_q[i]) begin
+            hold_clear_q[slot_onu_q[i]] <= 1'b1;
+          end
+        end
       end
       if (applying_q && apply_index_q == slot_count_q) begin
         applying_q   <= 1'b0;
@@ -490,6 +597,11 @@ module elw_rng
         retry_count_q  <= '0;
         blocked_onus_o <= '0;
         quiet_this_o   <= 1'b0;
+        hold_q         <= '0;
+        hold_clear_q   <= '0;
+        wait_valid_q   <= 1'b0;
+        fresh_q        <= 1'b0;
+        stop_q         <= 1'b0;
         if (!list_applies) begin
           list_state_q <= LIST_EMPTY;
           slot_count_q <= '0;
@@ -501,18 +613,37 @@ module elw_rng
   assign commit_match = map_commit_valid_i && (map_commit_i.frame == list_frame_q) &&
       (list_state_q == LIST_INFLIGHT) && !applying_q;
   assign list_applies = applying_q || (commit_match && map_commit_i.outcome != COMMIT_LOST);
+  assign eqd_hold_o = hold_q;
 
   always_ff @(posedge clk_i) begin
     if (build_start_i && build_state_q == BUILD_IDLE) begin
       build_frame_q <= build_frame_i;
       tick_frame_q  <= rx_frame_i[RFRAME_W-1:0];
     end
-    if (update_taken) begin
-      slot_onu_q[slot] <= update_onu;
-      slot_eqd_q[slot] <= update_eqd;
+    if (build_state_q == BUILD_NEXT && slot_index_q >= retry_count_q && !stop_q &&
+        slot_index_q != SLOT_COUNT_W'(MAX_EQD_PER_FRAME) && update_candidate) begin
+      slot_onu_q[slot] <= candidate_onu;
+      slot_eqd_q[slot] <= candidate_eqd;
     end
-    if (build_state_q == BUILD_TAKE) begin
+    if (build_state_q == BUILD_CHECK && (fresh_q || needs_hold)) begin
+      slot_hold_q[slot] <= needs_hold;
+    end
+    if (build_state_q == BUILD_TAKE || build_state_q == BUILD_GUARD) begin
       guard_q <= profile_active_i[onu_active_i[slot_onu_q[slot]].profile].guard;
+    end
+
+    // Keep a held update until its release, which joins the list after the retries
+    if (build_state_q == BUILD_CHECK && fresh_q && !must_stop && goes_waiting) begin
+      wait_q <= held_update_t'{
+          onu: slot_onu_q[slot],
+          eqd: slot_eqd_q[slot],
+          due_frame: tick_frame_q + RFRAME_W'(BOOKING_HORIZON + 1)
+      };
+    end
+    if (release_wait) begin
+      slot_onu_q[retry_base[SLOT_W-1:0]] <= wait_q.onu;
+      slot_eqd_q[retry_base[SLOT_W-1:0]] <= wait_q.eqd;
+      slot_hold_q[retry_base[SLOT_W-1:0]] <= 1'b1;
     end
 
     // Bound the current EqD before it is read, so the check only compares the RAM word
@@ -555,6 +686,8 @@ module elw_rng
       .fh_commit_valid_i  (fh_commit_valid_i),
       .fh_entry_i         (fh_entry_i),
       .plan_committed_o   (plan_committed),
+      .fh_onus_valid_o    (fh_onus_valid),
+      .fh_onus_o          (fh_onus),
       .plan_start_i       (plan_start),
       .plan_frame_i       (build_frame_i),
       .slices_done_o      (slices_done),
@@ -746,6 +879,8 @@ module elw_rng
   `ELW_ASSERT(completion_kept, clk_i, rst_ni, complete_valid |-> completion_ready)
   `ELW_ASSERT(filter_update_kept, clk_i, rst_ni, filter_push |-> !filter_full)
   `ELW_ASSERT(build_when_idle, clk_i, rst_ni, build_start_i |-> (build_state_q == BUILD_IDLE))
+  `ELW_ASSERT(take_when_picked, clk_i, rst_ni, update_take |-> update_taken)
+  `ELW_ASSERT(wait_held, clk_i, rst_ni, wait_valid_q |-> hold_q[wait_q.onu])
   `ELW_ASSERT_F(slot_bound, clk_i, rst_ni, slot_count_q <= SLOT_COUNT_W'(MAX_EQD_PER_FRAME))
   `ELW_ASSERT_F(completion_level_bound, clk_i, rst_ni, completion_level <= 4'd8)
 

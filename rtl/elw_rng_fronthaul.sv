@@ -22,6 +22,9 @@ module elw_rng_fronthaul
     output logic      swap_owed_o,
     output logic      committed_ready_o,
 
+    // ONUs with a fronthaul entry in the active bank
+    output logic [NUM_ONUS-1:0] fh_onus_o,
+
     // Check of one candidate window on the active or the committed entries,
     // positions relative to word 0 of frame P - 2
     input  logic                         check_start_i,
@@ -73,6 +76,10 @@ module elw_rng_fronthaul
   logic write_bank;
   logic check_bank;
   stored_entry_t stream_entry;
+  logic stream_fronthaul;
+  logic stream_open_q;
+  logic [NUM_ONUS-1:0] onus_q[2];
+  logic [NUM_ONUS-1:0] onus_d;
 
   // Walk
   walk_state_e state_q;
@@ -108,8 +115,8 @@ module elw_rng_fronthaul
   assign write_bank = !active_bank_q;
   assign check_bank = check_committed_i ? !active_bank_q : active_bank_q;
   assign stream_valid = fh_entry_valid_i || fh_commit_valid_i;
-  assign stream_write = stream_valid && (fh_entry_i.entry.kind == PERIODIC_FRONTHAUL) &&
-      (write_count_q < COUNT_W'(BANK_ENTRIES));
+  assign stream_fronthaul = fh_entry_i.entry.kind == PERIODIC_FRONTHAUL;
+  assign stream_write = stream_valid && stream_fronthaul && (write_count_q < COUNT_W'(BANK_ENTRIES));
   assign stream_entry = stored_entry_t'{
           period_log2: fh_entry_i.entry.period_log2,
           phase: fh_entry_i.entry.phase,
@@ -155,6 +162,27 @@ module elw_rng_fronthaul
 
   assign swap_owed_o = swap_owed_q;
   assign committed_ready_o = committed_ready_q;
+
+  // Collect the ONUs of a stream into the bank it writes, from an empty set at its first beat
+  always_comb begin
+    onus_d = stream_open_q ? onus_q[write_bank] : '0;
+    if (stream_fronthaul) begin
+      onus_d[fh_entry_i.entry.onu] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_open_q <= 1'b0;
+      onus_q[0] <= '0;
+      onus_q[1] <= '0;
+    end else if (stream_valid) begin
+      stream_open_q <= !fh_entry_i.last;
+      onus_q[write_bank] <= onus_d;
+    end
+  end
+
+  assign fh_onus_o = onus_q[active_bank_q];
 
   elw_ram_1r1w #(
       .WIDTH($bits(stored_entry_t)),

@@ -23,13 +23,16 @@ module elw_rng_updates
     input  eqd_t host_eqd_i,
     output logic host_full_o,
 
-    // Oldest eligible update to the build
+    // Oldest eligible update, shown before the build takes it
+    output logic candidate_o,
+    output onu_t candidate_onu_o,
+    output eqd_t candidate_eqd_o,
     input  logic take_i,
     output logic taken_o,
-    output onu_t taken_onu_o,
-    output eqd_t taken_eqd_o,
     output logic settled_o
 );
+
+  `include "elw_assert.svh"
 
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned QUEUE_DEPTH = NUM_ONUS;
@@ -62,6 +65,8 @@ module elw_rng_updates
   logic host_pop;
   logic filter_eligible;
   logic filter_older;
+  logic filter_pick;
+  logic host_pick;
 
   // Stamp both queues from one counter
   assign filter_push_data = filter_update_t'{
@@ -123,22 +128,28 @@ module elw_rng_updates
   ) >= 0;
   assign filter_older = $signed(filter_head.stamp - host_head.stamp) < 0;
 
-  // Pop the older head once both heads are known
+  // Pick the older head once both heads are known. The pick holds until the
+  // build takes it, because a later push carries a younger stamp.
   always_comb begin
-    filter_pop = 1'b0;
-    host_pop   = 1'b0;
-    if (take_i) begin
-      if (filter_eligible && (!host_head_valid || filter_older)) begin
-        filter_pop = host_head_valid || host_empty;
-      end else if (host_head_valid) begin
-        host_pop = filter_head_valid || filter_empty;
-      end
+    filter_pick = 1'b0;
+    host_pick   = 1'b0;
+    if (filter_eligible && (!host_head_valid || filter_older)) begin
+      filter_pick = host_head_valid || host_empty;
+    end else if (host_head_valid) begin
+      host_pick = filter_head_valid || filter_empty;
     end
   end
 
+  assign candidate_o = filter_pick || host_pick;
+  assign candidate_onu_o = filter_pick ? filter_head.onu : host_head.onu;
+  assign candidate_eqd_o = filter_pick ? filter_head.eqd : host_head.eqd;
+
+  // Pop the picked head
+  assign filter_pop = take_i && filter_pick;
+  assign host_pop = take_i && host_pick;
   assign taken_o = filter_pop || host_pop;
-  assign taken_onu_o = filter_pop ? filter_head.onu : host_head.onu;
-  assign taken_eqd_o = filter_pop ? filter_head.eqd : host_head.eqd;
   assign settled_o = (filter_head_valid || filter_empty) && (host_head_valid || host_empty);
+
+  `ELW_ASSERT(take_picked, clk_i, rst_ni, take_i |-> candidate_o)
 
 endmodule

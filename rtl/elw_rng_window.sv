@@ -28,6 +28,10 @@ module elw_rng_window
     input  fh_entry_t fh_entry_i,
     output logic      plan_committed_o,
 
+    // ONUs with a fronthaul entry in the active entries, valid while no swap stream is owed
+    output logic                fh_onus_valid_o,
+    output logic [NUM_ONUS-1:0] fh_onus_o,
+
     // Build of frame T
     input  logic          plan_start_i,
     input  frame_t        plan_frame_i,
@@ -473,6 +477,8 @@ module elw_rng_window
   // Fronthaul entries and the deferral check
   // ---------------------------------------------------------------------------
 
+  assign fh_onus_valid_o = !swap_owed;
+
   elw_rng_fronthaul u_fronthaul (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -484,6 +490,7 @@ module elw_rng_window
       .fh_entry_i       (fh_entry_i),
       .swap_owed_o      (swap_owed),
       .committed_ready_o(committed_ready),
+      .fh_onus_o        (fh_onus_o),
       .check_start_i    (check_start_q),
       .check_committed_i(committed_q),
       .check_frame_i    (planned_q[PHASE_W-1:0]),

@@ -354,6 +354,8 @@ module elw_top
   logic [NUM_CHANNELS-1:0] budget_valid;
   channel_budget_t budget[NUM_CHANNELS];
   logic [NUM_ONUS-1:0] blocked_onus[NUM_CHANNELS];
+  logic [NUM_ONUS-1:0] eqd_hold[NUM_CHANNELS];
+  logic fh_idle;
   logic [NUM_CHANNELS-1:0] sweep_valid;
   logic [NUM_CHANNELS-1:0] sweep_ready;
   sweep_grant_t sweep[NUM_CHANNELS];
@@ -458,6 +460,8 @@ module elw_top
       .fh_entry_i          (fh_entry),
       .window_plan_valid_i (window_plan_valid),
       .window_plan_i       (window_plan),
+      .eqd_hold_i          (eqd_hold),
+      .fh_idle_o           (fh_idle),
       .seal_valid_i        (seal_valid),
       .seal_frame_i        (seal_frame),
       .booking_request_i   (booking_request),
@@ -603,6 +607,8 @@ module elw_top
         .deferred_count_o   (window_deferred[ch]),
         .forced_count_o     (window_forced[ch]),
         .blocked_onus_o     (blocked_onus[ch]),
+        .eqd_hold_o         (eqd_hold[ch]),
+        .fh_idle_i          (fh_idle),
         .window_plan_valid_o(window_plan_valid[ch]),
         .window_plan_o      (window_plan[ch]),
         .eqd_valid_o        (eqd_valid),

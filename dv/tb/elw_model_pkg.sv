@@ -246,6 +246,16 @@ package elw_model_pkg;
     int unsigned last_dynamic[NUM_QUEUES];
     bit onu_dynamic[2][NUM_ONUS];
     bit blocked[2][NUM_ONUS];
+
+    // Admission holds of fronthaul ONUs by large EqD moves, and the one held update per channel
+    bit eqd_hold[2][NUM_ONUS];
+    bit eqd_hold_clear[2][NUM_ONUS];
+    longint hold_frame[2][NUM_ONUS];
+    bit retry_holds[2][$];
+    bit wait_valid[2];
+    int wait_onu[2];
+    eqd_t wait_eqd[2];
+    int unsigned wait_release[2];
     int capacity[2];
     int slots[2];
     int budget_capacity[2];
@@ -551,6 +561,15 @@ package elw_model_pkg;
       forget_windows();
       updates_waiting.delete();
       updates_queued.delete();
+      for (int c = 0; c < 2; c++) begin
+        for (int o = 0; o < NUM_ONUS; o++) begin
+          eqd_hold[c][o] = 0;
+          eqd_hold_clear[c][o] = 0;
+          hold_frame[c][o] = -1;
+        end
+        retry_holds[c].delete();
+        wait_valid[c] = 0;
+      end
       maps.delete();
       map_keys.delete();
       bookings.delete();
@@ -1099,7 +1118,7 @@ package elw_model_pkg;
         built[c] = new(c, frame);
         prune_windows(c, frame);
         plan_window(c, frame + BOOKING_HORIZON);
-        take_updates(c, frame, built[c]);
+        take_updates(c, frame, rx_frame, built[c]);
       end
 
       form_demand(rx_frame);
@@ -1348,8 +1367,10 @@ package elw_model_pkg;
       updates_queued.push_back(update);
     endfunction
 
-    // An update counts as waiting from the filter or host write until a build takes it
+    // An update counts as waiting from the filter or host write until a build takes it, and
+    // while it is held
     function bit update_waiting(int channel, int onu);
+      if (wait_valid[channel] && wait_onu[channel] == onu) return 1;
       foreach (updates_waiting[i]) begin
         if (updates_waiting[i].channel == channel && updates_waiting[i].onu == onu) return 1;
       end
@@ -1371,43 +1392,134 @@ package elw_model_pkg;
       end
     endfunction
 
-    function void take_updates(int channel, int unsigned frame, elw_model_map built);
+    function bit has_fronthaul_entry(int channel, int onu);
+      foreach (periodic_active[channel][e]) begin
+        if (periodic_active[channel][e].kind == PERIODIC_FRONTHAUL &&
+            int'(periodic_active[channel][e].onu) == onu)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // No booking exists while no fronthaul queue owes admitted words
+    function bit fronthaul_idle();
+      foreach (fh_outstanding[q]) if (fh_outstanding[q] != 0) return 0;
+      return 1;
+    endfunction
+
+    // Put one update into the map of frame and block its ONU on a move past its guard
+    function void take_update(int channel, int unsigned frame, elw_model_map built,
+                              ref eqd_t current[NUM_ONUS], input int onu, input eqd_t value,
+                              input bit holds);
+      map_eqd_t record;
+      int move;
+      move = int'(value) - int'(current[onu]);
+      if (move < 0) move = -move;
+      if (move > int'(profile_active[onu_profile(onu)].guard)) blocked[channel][onu] = 1;
+
+      // A retried large move of a fronthaul ONU holds it as well
+      move = int'(value) - int'(eqd_table[channel][onu]);
+      if (move < 0) move = -move;
+      if (move > int'(profile_active[onu_profile(onu)].guard) && has_fronthaul_entry(channel, onu))
+        holds = 1;
+      current[onu] = value;
+      if (holds) begin
+        eqd_hold[channel][onu] = 1;
+        hold_frame[channel][onu] = longint'(frame);
+      end
+
+      record = '0;
+      record.rec_type = MAP_EQD;
+      record.onu = onu_t'(onu);
+      record.eqd = value;
+      record.effective_frame = frame;
+      built.eqd.push_back(record);
+      update_seen[channel][onu]  = 1;
+      update_frame[channel][onu] = frame;
+      note_event(EVT_EQD_UPDATE, onu);
+    endfunction
+
+    // Take the retried updates, then a held update that is due, then the oldest eligible ones.
+    // A large move of an ONU with a fronthaul entry holds the ONU at admission until its map
+    // commits. It waits while bookings may exist, until a frame past every booking made before.
+    function void take_updates(int channel, int unsigned frame, int unsigned rx_frame,
+                               elw_model_map built);
       elw_model_update_t rest[$];
       eqd_t current[NUM_ONUS];
-      map_eqd_t record;
+      bit holds[$];
       int taken;
       int move;
+      int onu;
+      bit stop;
+      bit move_large;
+      bit needs_hold;
 
       for (int o = 0; o < NUM_ONUS; o++) begin
         blocked[channel][o] = 0;
         current[o] = eqd_table[channel][o];
+        if (eqd_hold_clear[channel][o] && !(wait_valid[channel] && wait_onu[channel] == o))
+          eqd_hold[channel][o] = 0;
+        eqd_hold_clear[channel][o] = 0;
       end
+      holds = retry_holds[channel];
+      retry_holds[channel].delete();
       taken = 0;
+      stop = 0;
+
+      // Retried updates lead the queue
+      while (holds.size() > 0) begin
+        int index;
+        index = -1;
+        foreach (updates_queued[i]) begin
+          if (updates_queued[i].channel == channel) begin
+            index = i;
+            break;
+          end
+        end
+        if (index < 0) break;
+        take_update(channel, frame, built, current, updates_queued[index].onu,
+                    updates_queued[index].eqd, holds.pop_front());
+        updates_queued.delete(index);
+        taken++;
+      end
+
+      if (wait_valid[channel] && frame_diff32(frame, wait_release[channel]) >= 0 &&
+          taken < int'(MAX_EQD_PER_FRAME)) begin
+        take_update(channel, frame, built, current, wait_onu[channel], wait_eqd[channel], 1);
+        wait_valid[channel] = 0;
+        taken++;
+      end
+
       foreach (updates_queued[i]) begin
-        if (updates_queued[i].channel != channel || taken >= int'(MAX_EQD_PER_FRAME)) begin
+        if (updates_queued[i].channel != channel || taken >= int'(MAX_EQD_PER_FRAME) || stop) begin
           rest.push_back(updates_queued[i]);
           continue;
         end
-        taken++;
-
-        // Block the ONU when the move from its committed EqD, or from its previous update in this
-        // build, exceeds its guard
-        move = int'(updates_queued[i].eqd) - int'(current[updates_queued[i].onu]);
+        onu = updates_queued[i].onu;
+        move = int'(updates_queued[i].eqd) - int'(eqd_table[channel][onu]);
         if (move < 0) move = -move;
-        if (move > int'(profile_active[onu_profile(updates_queued[i].onu)].guard)) begin
-          blocked[channel][updates_queued[i].onu] = 1;
-        end
-        current[updates_queued[i].onu] = updates_queued[i].eqd;
+        move_large = move > int'(profile_active[onu_profile(onu)].guard);
+        needs_hold = move_large && has_fronthaul_entry(channel, onu);
 
-        record = '0;
-        record.rec_type = MAP_EQD;
-        record.onu = onu_t'(updates_queued[i].onu);
-        record.eqd = updates_queued[i].eqd;
-        record.effective_frame = frame;
-        built.eqd.push_back(record);
-        update_seen[channel][updates_queued[i].onu]  = 1;
-        update_frame[channel][updates_queued[i].onu] = frame;
-        note_event(EVT_EQD_UPDATE, updates_queued[i].onu);
+        // Keep the queue order behind an update that must wait
+        if ((wait_valid[channel] && wait_onu[channel] == onu) ||
+            (needs_hold && (eqd_hold[channel][onu] || (!fronthaul_idle() && wait_valid[channel]))))
+        begin
+          stop = 1;
+          rest.push_back(updates_queued[i]);
+          continue;
+        end
+        if (needs_hold) eqd_hold[channel][onu] = 1;
+        if (needs_hold && !fronthaul_idle()) begin
+          wait_valid[channel] = 1;
+          wait_onu[channel] = onu;
+          wait_eqd[channel] = updates_queued[i].eqd;
+          wait_release[channel] = rx_frame + BOOKING_HORIZON + 1;
+          hold_frame[channel][onu] = -1;
+          continue;
+        end
+        take_update(channel, frame, built, current, onu, updates_queued[i].eqd, needs_hold);
+        taken++;
       end
       updates_queued = rest;
     endfunction
@@ -2242,7 +2354,12 @@ package elw_model_pkg;
       if (outcome == 2) begin
         if (built.tracking_applied) undo_tracking(built);
 
-        // Queue the updates again ahead of every other, keeping their map order
+        // Queue the updates again ahead of every other, keeping their map order and holds
+        retry_holds[ch].delete();
+        foreach (built.eqd[i]) begin
+          retry_holds[ch].push_back(eqd_hold[ch][built.eqd[i].onu] &&
+                                    hold_frame[ch][built.eqd[i].onu] == longint'(frame));
+        end
         for (int i = built.eqd.size() - 1; i >= 0; i--) begin
           update.channel = int'(ch);
           update.onu = int'(built.eqd[i].onu);
@@ -2271,8 +2388,13 @@ package elw_model_pkg;
         note_event(EVT_MAP_FALLBACK, ch);
       end
 
-      // Commit the EqD table, and the tracking unless the commit was seen at the port
+      // Commit the EqD table, and the tracking unless the commit was seen at the port. The holds
+      // of the map's updates end at the next build.
       foreach (built.eqd[i]) eqd_table[ch][int'(built.eqd[i].onu)] = built.eqd[i].eqd;
+      foreach (built.eqd[i]) begin
+        if (eqd_hold[ch][built.eqd[i].onu] && hold_frame[ch][built.eqd[i].onu] == longint'(frame))
+          eqd_hold_clear[ch][built.eqd[i].onu] = 1;
+      end
       if (!built.tracking_applied) apply_tracking(built, -EQD_NOTICE_WORDS);
       built.tracking_saved.delete();
       built.muted.delete();
@@ -2793,7 +2915,7 @@ package elw_model_pkg;
             room = booked + words <= int'(entry.length);
             if (in_time) any_in_time = 1;
             if (!in_time || !room) continue;
-            if (occurrence_blocked(c, frame, entry)) begin
+            if (occurrence_blocked(c, frame, entry) || eqd_hold[c][entry.onu]) begin
               any_blocked = 1;
               continue;
             end

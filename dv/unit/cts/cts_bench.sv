@@ -74,6 +74,8 @@ module cts_bench
   table_req_t table_req = '0;
   table_rsp_t table_rsp;
   event_t event_bus;
+  logic [NUM_ONUS-1:0] eqd_hold[NUM_CHANNELS] = '{default: '0};
+  logic fh_idle;
 
   elw_cts #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -101,6 +103,8 @@ module cts_bench
       .fh_entry_i          (fh_entry),
       .window_plan_valid_i (window_plan_valid),
       .window_plan_i       (window_plan),
+      .eqd_hold_i          (eqd_hold),
+      .fh_idle_o           (fh_idle),
       .seal_valid_i        (seal_valid),
       .seal_frame_i        (seal_frame),
       .booking_request_i   (booking_request),

@@ -43,6 +43,9 @@ class cts_model;
   // Committed fronthaul entries per channel, in stream order
   region_t regions[2][$];
 
+  // ONUs held by a large EqD move, whose occurrences are blocked in every frame
+  bit eqd_hold[2][NUM_ONUS];
+
   // Accepted commit, and the entries that the frames before its E were built with
   bit accepted;
   longint effective;
@@ -220,6 +223,7 @@ class cts_model;
     longint low = longint'(r.entry.offset) - longint'(r.head) - drift;
     longint high = longint'(r.entry.offset) + longint'(r.entry.length) + drift;
     int c = r.channel;
+    if (eqd_hold[c][r.entry.onu]) return 1;
     if (meets(c, frame, low, high)) return 1;
     if ((low < 0) && meets(c, frame - 1, low + FRAME_WORDS, high + FRAME_WORDS)) return 1;
     if ((high > FRAME_WORDS) && meets(c, frame + 1, low - FRAME_WORDS, high - FRAME_WORDS))

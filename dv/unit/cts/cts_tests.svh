@@ -693,6 +693,41 @@ task automatic test_in_flight();
   wait_open();
 endtask
 
+// Hold the ONUs of one queue's regions as a large EqD move does, then lift the hold
+task automatic set_queue_hold(int queue, bit value);
+  @(negedge clk);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    foreach (model.regions[c][i]) begin
+      if (model.regions[c][i].entry.queue != queue) continue;
+      eqd_hold[c][model.regions[c][i].entry.onu] = value;
+      model.eqd_hold[c][model.regions[c][i].entry.onu] = value;
+    end
+  end
+  cycles(4);
+  wait_open();
+endtask
+
+task automatic test_eqd_hold();
+  $display("[%0d ch] test EqD hold: occurrences of a held ONU are blocked", NUM_CHANNELS);
+  next_frame();
+  set_queue_hold(24, 1);
+  $display("[%0d ch]   request port reopened %0d cycles after a hold", NUM_CHANNELS,
+           closed_cycles + 4);
+  expect_verdict(by_word(24, 8, frame_now + 10, 1000), 0, REASON_BLOCKED, 0, "held ONU");
+  for (int j = 0; j < 8; j++) begin
+    send(by_word(13, longint'($urandom_range(8, 400)), frame_now + longint'($urandom_range(4, 17)),
+                 longint'($urandom_range(0, 48599))));
+  end
+  settle();
+  set_queue_hold(24, 0);
+  for (int j = 0; j < 8; j++) begin
+    send(by_word(24, longint'($urandom_range(8, 400)), frame_now + longint'($urandom_range(4, 17)),
+                 longint'($urandom_range(0, 48599))));
+  end
+  settle();
+  check(!fh_idle, "bookings reported once words are outstanding");
+endtask
+
 task automatic test_backpressure();
   $display("[%0d ch] test back-pressure: the verdict port stalls", NUM_CHANNELS);
   stalled_beats = 0;
@@ -850,6 +885,7 @@ initial begin
   test_burst_at_seal();
   test_slices();
   test_in_flight();
+  test_eqd_hold();
   test_backpressure();
   test_random();
   test_restart();

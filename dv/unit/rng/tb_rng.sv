@@ -9,7 +9,12 @@ module tb_rng;
   localparam int FIRST_TICK = 600;
   localparam frame_t FIRST_RX_FRAME = 32'h0000_FFC0;
   localparam int DRIFTING = 24;
+
+  // Fronthaul entries name ONUs that get no EqD update, so that no update holds its ONU
+  localparam int FRONTHAUL_ONU_FIRST = 128;
   localparam int DRAIN_FRAMES = 40;
+  localparam int HOLD_FRAMES = 30;
+  localparam int HOLD_ONU = 200;
   localparam int DIRECTED_FRAMES = 30;
   localparam int LATE_STREAM = 700;
 
@@ -66,6 +71,8 @@ module tb_rng;
   logic [15:0] deferred_count_all[2];
   logic [15:0] forced_count_all[2];
   event_t event_all[2];
+  logic [NUM_ONUS-1:0] eqd_hold_all[2];
+  logic fh_idle = 1'b1;
 
   // The unit on channel 1 sees the same inputs and must give the same window
   // and ranging events with its own channel in them
@@ -99,6 +106,8 @@ module tb_rng;
         .slices_next_o      (slices_next_all[c]),
         .quiet_this_o       (quiet_this_all[c]),
         .blocked_onus_o     (blocked_onus_all[c]),
+        .eqd_hold_o         (eqd_hold_all[c]),
+        .fh_idle_i          (fh_idle),
         .window_plan_valid_o(window_plan_valid_all[c]),
         .window_plan_o      (window_plan_all[c]),
         .eqd_valid_o        (eqd_valid_all[c]),
@@ -207,6 +216,25 @@ module tb_rng;
   int blocked_total = 0;
   int retried = 0;
 
+  // Holds of fronthaul ONUs
+  bit fh_onus[NUM_ONUS];
+  bit hold[NUM_ONUS];
+  bit hold_clear[NUM_ONUS];
+  logic [NUM_ONUS-1:0] want_hold = '0;
+  bit want_hold_flags[$];
+  bit inflight_holds[$];
+  bit retry_holds[$];
+  bit wait_valid = 0;
+  update_t wait_update;
+  rframe_t wait_release;
+  typedef struct {
+    int at_once;
+    int waited;
+    int released;
+    int stopped;
+  } hold_counts_t;
+  hold_counts_t holds = '{default: 0};
+
   `include "rng_window_model.svh"
 
   function automatic int serial(rframe_t a, rframe_t b);
@@ -252,6 +280,13 @@ module tb_rng;
     host_stamp.delete();
     retry.delete();
     inflight.delete();
+    retry_holds.delete();
+    inflight_holds.delete();
+    wait_valid = 0;
+    foreach (hold[o]) begin
+      hold[o] = 0;
+      hold_clear[o] = 0;
+    end
     foreach (count[o]) begin
       count[o] = 0;
       previous[o] = 0;
@@ -261,40 +296,93 @@ module tb_rng;
     model_restart_windows();
   endfunction
 
-  // Take retried updates, then the oldest eligible ones, and plan T + 16
+  // Return the large move of an update against the table
+  function automatic bit large_move(update_t update);
+    int move;
+    move = int'(update.eqd) - int'(eqd_table[update.onu]);
+    return move > guard_of(update.onu) || -move > guard_of(update.onu);
+  endfunction
+
+  // Take retried updates, then a held update that is due, then the oldest eligible ones, and
+  // plan T + 16. A large move of a fronthaul ONU holds it, and waits while fh_idle is low.
   function automatic void model_build(frame_t frame, rframe_t tick);
+    foreach (hold_clear[o]) begin
+      if (hold_clear[o] && !(wait_valid && wait_update.onu == onu_t'(o))) hold[o] = 0;
+      hold_clear[o] = 0;
+    end
     want_records.delete();
+    want_hold_flags.delete();
     want_blocked = '0;
     foreach (retry[k]) want_records.push_back(retry[k]);
+    foreach (retry_holds[k]) want_hold_flags.push_back(retry_holds[k]);
     retried += retry.size();
     retry.delete();
+    retry_holds.delete();
+    if (wait_valid && serial(rframe_t'(frame), wait_release) >= 0 &&
+        want_records.size() < MAX_EQD_PER_FRAME) begin
+      want_records.push_back(wait_update);
+      want_hold_flags.push_back(1);
+      wait_valid = 0;
+      holds.released++;
+    end
     while (want_records.size() < MAX_EQD_PER_FRAME) begin
       bit filter_ok;
+      bit from_filter;
+      bit needs_hold;
+      update_t pick;
       filter_ok = filter_queue.size() > 0 && serial(tick, filter_queue[0].frame) >= 2;
       if (filter_ok && (host_queue.size() == 0 || filter_stamp[0] < host_stamp[0])) begin
-        want_records.push_back(filter_queue.pop_front());
-        void'(filter_stamp.pop_front());
+        pick = filter_queue[0];
+        from_filter = 1;
       end else if (host_queue.size() > 0) begin
-        want_records.push_back(host_queue.pop_front());
-        void'(host_stamp.pop_front());
+        pick = host_queue[0];
+        from_filter = 0;
       end else begin
         break;
       end
+      needs_hold = large_move(pick) && fh_onus[pick.onu];
+      if ((wait_valid && wait_update.onu == pick.onu) ||
+          (needs_hold && (hold[pick.onu] || (!fh_idle && wait_valid)))) begin
+        holds.stopped++;
+        break;
+      end
+      if (from_filter) begin
+        void'(filter_queue.pop_front());
+        void'(filter_stamp.pop_front());
+      end else begin
+        void'(host_queue.pop_front());
+        void'(host_stamp.pop_front());
+      end
+      if (needs_hold) hold[pick.onu] = 1;
+      if (needs_hold && !fh_idle) begin
+        wait_valid = 1;
+        wait_update = pick;
+        wait_release = tick + rframe_t'(BOOKING_HORIZON + 1);
+        holds.waited++;
+        continue;
+      end
+      if (needs_hold) holds.at_once++;
+      want_records.push_back(pick);
+      want_hold_flags.push_back(needs_hold);
     end
     foreach (want_records[k]) begin
       onu_t onu;
-      int   move;
       onu = want_records[k].onu;
       queued[onu] = 0;
       effective_valid[onu] = 1;
       effective[onu] = rframe_t'(frame);
-      move = int'(want_records[k].eqd) - int'(eqd_table[onu]);
-      if (move > guard_of(onu) || -move > guard_of(onu)) begin
+      if (large_move(want_records[k])) begin
         want_blocked[onu] = 1'b1;
         blocked_total++;
+        if (fh_onus[onu]) begin
+          hold[onu] = 1;
+          want_hold_flags[k] = 1;
+        end
       end
     end
+    foreach (hold[o]) want_hold[o] = hold[o];
     inflight = want_records;
+    inflight_holds = want_hold_flags;
     inflight_frame = frame;
 
     model_plan(frame);
@@ -305,13 +393,16 @@ module tb_rng;
     if (inflight.size() == 0 || frame != inflight_frame) return;
     if (outcome == COMMIT_LOST) begin
       retry = inflight;
+      retry_holds = inflight_holds;
     end else begin
       foreach (inflight[k]) begin
+        if (inflight_holds[k]) hold_clear[inflight[k].onu] = 1;
         eqd_table[inflight[k].onu] = inflight[k].eqd;
         push_event(EVT_EQD_UPDATE, int'(inflight[k].onu), rframe_t'(frame), 0);
       end
     end
     inflight.delete();
+    inflight_holds.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -345,6 +436,7 @@ module tb_rng;
       end
       if (slices_valid) begin
         check(blocked_onus == want_blocked, "blocked ONUs");
+        check(eqd_hold_all[0] == want_hold, "held ONUs");
         check(slices_prev == want_prev, $sformatf(
               "slices of T - 1 %p, expected %p", slices_prev, want_prev));
         check(slices_this == want_this, $sformatf(
@@ -476,6 +568,10 @@ module tb_rng;
 
   // Send the channel's fronthaul entries after a swap, or the committed ones
   // after an acceptance, ending with last
+  // The ONU of every streamed entry, or a random one of the upper ONUs when negative
+  int fronthaul_onu = -1;
+  fronthaul_model_t table_entries[$];
+
   task automatic send_fronthaul(fronthaul_model_t entries[$], bit committed = 0, int extra = 0);
     bit terminator;
     terminator = (entries.size() == 0) || ($urandom_range(1) == 0);
@@ -487,7 +583,8 @@ module tb_rng;
       fh_entry.index = entry_index_t'(e);
       fh_entry.entry.kind = PERIODIC_FRONTHAUL;
       fh_entry.entry.queue = queue_t'($urandom);
-      fh_entry.entry.onu = onu_t'($urandom);
+      fh_entry.entry.onu = (fronthaul_onu >= 0) ? onu_t'(fronthaul_onu) :
+          onu_t'(FRONTHAUL_ONU_FIRST + $urandom_range(NUM_ONUS - 1 - FRONTHAUL_ONU_FIRST));
       fh_entry.entry.period_log2 = PERIOD_LOG2_W'(entries[e].period_log2);
       fh_entry.entry.phase = PHASE_W'(entries[e].phase);
       fh_entry.entry.offset = word_t'(entries[e].offset);
@@ -709,7 +806,6 @@ module tb_rng;
   // start.
   task automatic directed_frame(int offsets[$], onu_t onus[$], bit empty_table, bit late,
                                 commit_step_e step = STEP_NONE);
-    fronthaul_model_t none[$];
     directed_tick += FRAME_CYCLES;
     wait_cycle(directed_tick);
     rx_frame   = rx_frame + 1'b1;
@@ -757,7 +853,7 @@ module tb_rng;
       ranging_request = 1'b0;
       commit_valid = 1'b0;
       commit_swap = 1'b0;
-      if (c == 0 && empty_table) send_fronthaul(none);
+      if (c == 0 && empty_table) send_fronthaul(table_entries);
       if (c == 0 && step == STEP_ACCEPT) send_fronthaul(fronthaul_commit, 1'b1);
       if (c == 0 && step == STEP_SWAP) send_fronthaul(fronthaul_commit);
     end
@@ -834,6 +930,73 @@ module tb_rng;
              committed_plans, want_deferred - deferred_before);
   endtask
 
+  // Restart the timeline and build on with discovery off
+  task automatic start_fresh_timeline();
+    repeat (200) @(negedge clk);
+    timeline_restart = 1'b1;
+    model_restart();
+    @(negedge clk);
+    timeline_restart = 1'b0;
+    config_value.enable = 1'b1;
+    config_value.discovery_enable = 1'b0;
+  endtask
+
+  // Hold ONU 200, which has a fronthaul entry. Its first large move takes effect at once while
+  // no booking exists, its second waits for the booking horizon, and updates behind it of the
+  // same ONU stop the build while an update of another ONU goes ahead.
+  task automatic run_holds();
+    int no_offsets[$];
+    onu_t no_onus[$];
+    onu_t other;
+    int frames;
+
+    start_fresh_timeline();
+    fronthaul = '{'{offset: 5000, length: 100, head: 40, period_log2: 0, phase: 0}};
+    table_entries = fronthaul;
+    fronthaul_onu = HOLD_ONU;
+    fh_onus[HOLD_ONU] = 1;
+    directed_tick  = cycle;
+    directed_build = rx_frame + frame_t'(LEAD + 1);
+    directed_frame(no_offsets, no_onus, 1'b1, 1'b0);
+    $display("cycle %0d: holds, ONU %0d has a fronthaul entry", cycle, HOLD_ONU);
+
+    // No booking exists, so the first move takes effect at once
+    fh_idle = 1'b1;
+    host_access(1'b1, HOLD_ONU, eqd_t'(int'(eqd_table[HOLD_ONU]) + guard_of(HOLD_ONU) + 5));
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    check(holds.at_once == 1, "a large move without bookings takes effect at once");
+
+    // With bookings the second move waits, the third of the same ONU stops the build,
+    // and an update of another ONU written before it goes ahead
+    fh_idle = 1'b0;
+    other = onu_t'(HOLD_ONU + 1);
+    host_access(1'b1, HOLD_ONU, eqd_t'(int'(eqd_table[HOLD_ONU]) + 2 * guard_of(HOLD_ONU) + 11));
+    host_access(1'b1, other, eqd_t'(int'(eqd_table[other]) + 1));
+    host_access(1'b1, HOLD_ONU, eqd_t'(int'(eqd_table[HOLD_ONU]) + 1));
+    host_access(1'b1, other, eqd_t'(int'(eqd_table[other]) + 2));
+    frames = 0;
+    while (frames < HOLD_FRAMES && (wait_valid || holds.waited == 0 || host_queue.size() > 0))
+    begin
+      directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+      frames++;
+    end
+    repeat (2) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    check(holds.waited == 1 && holds.released == 1 && holds.stopped > 0 && host_queue.size() == 0,
+          $sformatf(
+          "holds: %0d waited, %0d released, %0d stops, %0d host updates left after %0d frames",
+          holds.waited,
+          holds.released,
+          holds.stopped,
+          host_queue.size(),
+          frames
+          ));
+    $display("cycle %0d: holds, %0d at once, %0d waited and released after %0d frames, %0d stops",
+             cycle, holds.at_once, holds.waited, frames, holds.stopped);
+    fh_idle = 1'b1;
+    fronthaul_onu = -1;
+    table_entries.delete();
+  endtask
+
   task automatic run_directed();
     int frames;
     int unplanned;
@@ -847,13 +1010,7 @@ module tb_rng;
     onu_t no_onus[$];
 
     // Start a fresh timeline with discovery off and no fronthaul entries
-    repeat (200) @(negedge clk);
-    timeline_restart = 1'b1;
-    model_restart();
-    @(negedge clk);
-    timeline_restart = 1'b0;
-    config_value.enable = 1'b1;
-    config_value.discovery_enable = 1'b0;
+    start_fresh_timeline();
     config_value.ranging_offset = 16'd30000;
     config_value.ranging_length = 16'd600;
     fronthaul.delete();
@@ -1113,6 +1270,7 @@ module tb_rng;
 
     run_directed();
     run_committed_windows();
+    run_holds();
     repeat (FRAME_CYCLES) @(negedge clk);
 
     // Final host reads of every ONU that ever drifted
@@ -1149,7 +1307,8 @@ module tb_rng;
   end
 
   initial begin
-    #(2 * (FIRST_TICK + (FRAMES + DRAIN_FRAMES + DIRECTED_FRAMES + 6) * FRAME_CYCLES));
+    #(2 * (FIRST_TICK + (FRAMES + DRAIN_FRAMES + DIRECTED_FRAMES + HOLD_FRAMES + 10) *
+           FRAME_CYCLES));
     $display("FAIL: watchdog");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;

@@ -59,6 +59,9 @@ arrives. The core runs at 575 MHz and the PHY word clock at 388.8 MHz
   bookings in periodic fronthaul regions within a 16-frame horizon, a credit
   mirror per fronthaul queue, and a verdict with its reason. Requests in
   flight when the blocked bits change are refused with `BLOCKING_CHANGED`.
+  A large EqD move of an ONU with a fronthaul entry holds the ONU at
+  admission and waits, when bookings may exist, for a frame that no booking
+  of the ONU can reach.
 - Shadow and active tables checked on commit and put in force together at
   frame `E`, the first frame that is neither planned nor open for booking,
   with the build before `E` taking its head items of `E` from the new tables.
@@ -153,6 +156,14 @@ the netlist of `make synth-reduced` at the reduced sizes in `syn/syn.mk`, as
 the rows say.
 `make synth` took 46 minutes for both builds on a shared machine, with a
 peak of 4.4 GB.
+
+After these runs and the synthesis, a large EqD move of an ONU with a
+fronthaul entry came to hold the ONU at admission (see the Equalization
+section of the interface specification). This adds a cycle to each EqD
+update that a build takes, four 256-bit ONU sets per channel to `elw_rng`
+(fronthaul ONUs of both banks, holds and holds to lift) and a hold input to
+the blocking passes of `elw_cts`. None of the figures below was measured
+again after that change.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -257,9 +268,22 @@ Design:
 - At a timeline restart the map replay drops the expected arrival it holds,
   but not the granted-byte and refund beats it holds, which stay inside the
   core.
-- The Equalization section says that a blocked ONU gets no burst, but
-  placement drops only its fixed entries, so a fronthaul placeholder of a
-  blocked ONU stays in the map.
+- A large EqD move of an ONU with a fronthaul entry, made while any fronthaul
+  queue owes admitted words, takes effect `BOOKING_HORIZON + 1 - L` frames
+  later than other updates, and the DU's requests for that ONU are refused
+  as `BLOCKED` from the build that holds it until the build after its map
+  commits. Each channel holds one such update at a time, so a second one,
+  and every update queued behind it, waits for the first hold to end.
+- Each change of a hold marks all 17 frames of the blocked bits, as a change
+  of `DRIFT_MARGIN` does, and closes the request port while the passes run,
+  and requests in flight at the change are refused with `BLOCKING_CHANGED`.
+- A retried update of a lost map is decided again at its new build, and a
+  large move of an ONU that a commit gave its first fronthaul entry at that
+  frame is then held only from that build. No booking of the ONU can lie in
+  the frame, because the request port stays closed after the swap until the
+  region rebuild and its passes end, which is longer than the build takes to
+  decide its updates. This rests on that cycle count, and no test builds the
+  case.
 - Host EqD writes take effect at most 8 per frame and block each ONU for the
   frame its EqD moves, so bringing up 256 ONUs takes 32 frames.
 
