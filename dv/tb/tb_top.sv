@@ -614,6 +614,7 @@ module tb_top
   `include "test_commit_restart.svh"
   `include "test_map_lead.svh"
   `include "test_eqd_events.svh"
+  `include "test_eqd_fronthaul.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -660,6 +661,7 @@ module tb_top
       "map_lead": test_map_lead();
       "eqd_notice": test_eqd_notice();
       "event_order": test_event_order();
+      "eqd_fronthaul": test_eqd_fronthaul();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
