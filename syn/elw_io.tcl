@@ -6,7 +6,7 @@ set ::elw_io_max_fraction 0.25
 set ::elw_io_min_fraction 0.05
 
 # Name the ports of the word clock where the design has both clocks
-set ::elw_word_patterns {rst_word_ni phy_* pps_i tod_* frame_start_o word_frame_o* word_count_o*}
+set ::elw_word_patterns {rst_word_ni phy_* pps_i tod_* frame_start_o word_*}
 
 # Sort the ports by clock. A design with one clock puts every port on it.
 proc elw_port_clock {port} {

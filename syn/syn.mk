@@ -2,7 +2,6 @@
 
 SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_BUILDS ?= single dual
-SYN_CORES ?= 4
 SYN_PATHS ?= 20
 SYN_ABC_PERIOD_PS := 1739
 UNIT ?= elw_cts
@@ -37,6 +36,7 @@ SYN_ENV = TMPDIR=/tmp \
 	ELW_PATH_COUNT=$(SYN_PATHS)
 
 PNR_RUNS ?= elw_tod_single elw_evt_single
+PNR_CORES ?= 2
 
 CHECK_DIR = $(SYN_DIR)/check
 
@@ -148,22 +148,21 @@ PNR_WORK = $(abspath $(SYN_DIR))/pnr
 
 # Set design, params and flow for the run named in $$run, or skip the run
 define pnr_run_setup
-design=$$(echo $$run | cut -d_ -f1-2); \
-build=$$(echo $$run | cut -d_ -f3); \
-size=$$(echo $$run | cut -d_ -f4); \
+name=$${run%_reduced}; \
+build=$${name##*_}; \
+design=$${name%_*}; \
 case "$$build" in \
   single) params= ;; \
   dual) params="NUM_CHANNELS 2" ;; \
   *) echo "pnr $$run: no build in the name"; continue ;; \
 esac; \
-case "$$size" in \
-  "") package=$(CURDIR)/rtl/elw_pkg.sv ;; \
-  reduced) package=$(abspath $(REDUCED_DIR))/elw_pkg.sv ;; \
-  *) echo "pnr $$run: unknown size $$size"; continue ;; \
+case "$$run" in \
+  *_reduced) package=$(abspath $(REDUCED_DIR))/elw_pkg.sv ;; \
+  *) package=$(CURDIR)/rtl/elw_pkg.sv ;; \
 esac; \
 flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$design DESIGN_NICKNAME=$$run \
-  ELW_PKG_FILE=$$package WORK_HOME=$(PNR_WORK) NUM_CORES=$(SYN_CORES)"
+  ELW_PKG_FILE=$$package WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)"
 endef
 
 pnr: $(REDUCED_DIR)/rtl_single.f | syn-flow-home

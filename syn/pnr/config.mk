@@ -6,12 +6,14 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= elw_tod
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
-# Read every RTL file and let slang pick the unit, with large arrays on macros.
+# Read every RTL file and the layout wrappers of the clock-crossing FIFOs, and
+# let slang pick the unit, with large arrays on macros.
 # A reduced build replaces the shared package with a copy from syn/reduce_pkg.py
 # and sets the channel count of the top in VERILOG_TOP_PARAMS.
 ELW_PKG_FILE ?= $(ELW_ROOT)/rtl/elw_pkg.sv
 export VERILOG_FILES = $(ELW_PKG_FILE) \
-	$(filter-out $(ELW_ROOT)/rtl/elw_pkg.sv,$(sort $(wildcard $(ELW_ROOT)/rtl/*.sv)))
+	$(filter-out $(ELW_ROOT)/rtl/elw_pkg.sv,$(sort $(wildcard $(ELW_ROOT)/rtl/*.sv))) \
+	$(sort $(wildcard $(ELW_ROOT)/syn/pnr/*.sv))
 export VERILOG_TOP_PARAMS ?=
 export VERILOG_INCLUDE_DIRS = $(ELW_ROOT)/rtl
 export VERILOG_DEFINES = -D ELW_SYNTH_MACROS
@@ -57,3 +59,11 @@ endif
 export ELW_MAX_BUFFER_PERCENT ?= 40
 export PRE_CTS_TCL = $(ELW_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ELW_ROOT)/syn/pnr/repair.tcl
+
+# Route the largest runs on one thread, since the detailed router's memory
+# grows with its threads
+export ELW_ROUTE_THREADS ?= $(NUM_CORES)
+ifeq ($(DESIGN_NICKNAME),elw_dba_dual)
+export ELW_ROUTE_THREADS = 1
+endif
+export PRE_DETAIL_ROUTE_TCL = $(ELW_ROOT)/syn/pnr/route.tcl
