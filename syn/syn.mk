@@ -58,7 +58,7 @@ ifeq ($(SIM_MACROS),1)
 VERILATOR_SIM_FLAGS += -DELW_SYNTH_MACROS -f syn/elw_macros.f -y dv/macro
 endif
 
-.PHONY: synth synth-unit synth-check pnr pnr-report pnr-grt-figures syn-flow-home
+.PHONY: synth synth-unit synth-check pnr pnr-clean pnr-report pnr-grt-figures syn-flow-home
 
 syn-flow-home:
 	@test -n "$(FLOW_HOME)" && test -d "$(ASAP7_DIR)" \
@@ -194,6 +194,15 @@ pnr-grt-figures: | syn-flow-home
 	    ELW_PNR_FIGURES=$(PNR_WORK)/figures_$${run}_grt.txt > $(SYN_DIR)/pnr_$${run}_grt.log 2>&1 \
 	    || { tail -5 $(SYN_DIR)/pnr_$${run}_grt.log; exit 1; }; \
 	  sed -e "s/^/pnr $$run after global routing: /" $(PNR_WORK)/figures_$${run}_grt.txt; \
+	done
+
+# Remove the flow's files of each run of PNR_RUNS, so that the next make pnr
+# starts it from synthesis rather than from the last step it finished
+pnr-clean:
+	@for run in $(PNR_RUNS); do \
+	  echo "pnr $$run: removing the flow's files"; \
+	  rm -rf $(addprefix $(PNR_WORK)/,$(addsuffix /asap7/$$run,logs objects reports results)) \
+	    $(PNR_WORK)/figures_$$run.txt $(PNR_WORK)/figures_$${run}_grt.txt; \
 	done
 
 # Report and check the runs of PNR_RUNS again without laying them out

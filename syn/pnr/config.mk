@@ -46,13 +46,15 @@ export MACRO_PLACE_HALO = 5 5
 # Leave the adders to Yosys rather than the platform full-adder cells
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
-# Give the macro-heavy runs room for the halos
-ifeq ($(DESIGN_NICKNAME),elw_dba_dual)
-export CORE_UTILIZATION = 30
-endif
+# Give the macro-heavy units room for the halos and the register block room
+# for its pins along the die edge
+ELW_UTILIZATION_elw_dba = 30
+ELW_UTILIZATION_elw_map = 20
+ELW_UTILIZATION_elw_rpt = 25
+ELW_UTILIZATION_elw_regs = 20
+export CORE_UTILIZATION ?= $(or $(ELW_UTILIZATION_$(DESIGN_NAME)),40)
 
 # Raise the buffer limit of timing repair in clock tree synthesis and global
 # routing
