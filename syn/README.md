@@ -144,7 +144,7 @@ arcs of those cells.
 | Clock | Period | Ports |
 |---|---|---|
 | `clk_core_i` | 1,739 ps | every port not listed for the word clock, and `clk_i` of every unit except `elw_brx` |
-| `clk_word_i` | 2,572 ps | `rst_word_ni`, `phy_*`, `pps_i`, `tod_*`, `frame_start_o`, `word_frame_o`, `word_count_o`, and `clk_i` of `elw_brx` |
+| `clk_word_i` | 2,572 ps | `rst_word_ni`, `phy_*`, `pps_i`, `tod_*`, `frame_start_o`, `word_*` (`word_frame_o` and `word_count_o` on the top), and `clk_i` of `elw_brx` |
 
 | Delay | Value |
 |---|---|
@@ -398,18 +398,33 @@ takes the channel from the address.
 `syn/pnr/config.mk`, and the SDC above, once for each run in `PNR_RUNS`. A
 run is named after the module and the build, with `_reduced` for the reduced
 sizes, for example `elw_evt_single`, `elw_dba_dual` or
-`elw_top_single_reduced`. A dual run sets `NUM_CHANNELS` to 2 on the module.
-The configuration offers every fake macro of the platform, since the RAM
-wrappers pick the shapes.
+`elw_top_single_reduced`. A dual run sets `NUM_CHANNELS` to 2 on the module,
+so only the units with that parameter (`elw_regs`, `elw_rpt`, `elw_sla`,
+`elw_dba`, `elw_cts` and `elw_evt`) have dual runs. The others are the same in
+both builds. The configuration offers every fake macro of the platform, since
+the RAM wrappers pick the shapes.
 
-The configuration departs from the platform defaults in four places.
+The two clock-crossing FIFOs of each channel are laid out through the
+wrappers `elw_expect_fifo` and `elw_rx_fifo` in `syn/pnr/`, which only the
+layout reads. Each holds one `elw_fifo_async` with the parameters of
+`u_expect_fifo` or `u_rx_fifo` in `elw_top`, and names its ports so that the
+SDC finds both clocks. A port whose name begins with `word_` is on the word
+clock.
+
+A run continues from the last step the flow finished for it. After a change
+to the configuration, the SDC or the RTL, run `make pnr-clean PNR_RUNS=<run>`
+first, which removes the run's files.
+
+The configuration departs from the platform defaults in these places.
 
 | Setting | Value | Reason |
 |---|---|---|
 | `MACRO_PLACE_HALO` | 5 um | The rows stop 2 um short of a macro. At a 2 um halo the macro placer packed the 56 macros of `elw_dba` edge to edge, no row was left between them, and detailed placement could not move 1,100 buffers of the macro pins out of the clusters (DPL-0036). At 5 um, 6 um of rows run between two macros. |
-| `CORE_UTILIZATION` | 30 % for `elw_dba_dual`, 40 % otherwise | room for the halos of 56 macros |
+| `CORE_UTILIZATION` | 30 % for `elw_dba`, 25 % for `elw_rpt`, 20 % for `elw_map` and `elw_regs`, 40 % otherwise | Room for the macro halos. At 40 % the macro placer found no place for the 16 macros of `elw_rpt` (MPL-0003) or the 36 narrow `fakeram_512x8` macros of `elw_map` (MPL-0065). The register block has 4,416 pins in the single build and 4,465 in the dual build, and at 40 % its die edge had positions for 3,664 (PPL-0024). |
 | `ELW_MAX_BUFFER_PERCENT` | 40 % of the cells | Timing repair stops at 20 % by default (RSZ-0060), which ended the layout of `elw_evt` in clock tree synthesis. `syn/pnr/repair.tcl` passes the higher limit to every repair in clock tree synthesis and global routing. |
 | `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | `syn/pnr/repair.tcl` | Before each timing repair after clock tree synthesis it counts the port delays from the register clock pin of median clock arrival of each clock, as the Constraints section describes. |
+| `NUM_CORES` | `PNR_CORES` of `syn/syn.mk`, 2 | The flow's threads. The machine is shared with other builds. |
+| `PRE_DETAIL_ROUTE_TCL` | `syn/pnr/route.tcl` | It sets the detailed router's threads to `ELW_ROUTE_THREADS`, 1 for `elw_dba_dual` and `NUM_CORES` otherwise, because the router's memory grows with its threads. |
 
 The tiling choice of the RAM wrappers still counts a 2 um halo.
 
