@@ -43,6 +43,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # out of a large cluster (DPL-0036).
 export MACRO_PLACE_HALO = 5 5
 
+# Strap the narrow fakeram_512x8 macros of the map buffers
+ifeq ($(DESIGN_NAME),elw_map)
+export PDN_TCL = $(ELW_ROOT)/syn/pnr/pdn.tcl
+endif
+
 # Leave the adders to Yosys rather than the platform full-adder cells
 export ADDER_MAP_FILE :=
 

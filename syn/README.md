@@ -423,6 +423,7 @@ The configuration departs from the platform defaults in these places.
 | `CORE_UTILIZATION` | 30 % for `elw_dba`, 25 % for `elw_rpt`, 20 % for `elw_map` and `elw_regs`, 40 % otherwise | Room for the macro halos. At 40 % the macro placer found no place for the 16 macros of `elw_rpt` (MPL-0003) or the 36 narrow `fakeram_512x8` macros of `elw_map` (MPL-0065). The register block has 4,416 pins in the single build and 4,465 in the dual build, and at 40 % its die edge had positions for 3,664 (PPL-0024). |
 | `ELW_MAX_BUFFER_PERCENT` | 40 % of the cells | Timing repair stops at 20 % by default (RSZ-0060), which ended the layout of `elw_evt` in clock tree synthesis. `syn/pnr/repair.tcl` passes the higher limit to every repair in clock tree synthesis and global routing. |
 | `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | `syn/pnr/repair.tcl` | Before each timing repair after clock tree synthesis it counts the port delays from the register clock pin of median clock arrival of each clock, as the Constraints section describes. |
+| `PDN_TCL` for `elw_map` | `syn/pnr/pdn.tcl` | The platform's grid, with M5 straps at 2.7 um over every macro. The core grid's M5 straps lie 5.4 um apart and missed some of the 4.18 um wide `fakeram_512x8` macros, whose power pins then stayed unconnected (PDN-0233). |
 | `NUM_CORES` | `PNR_CORES` of `syn/syn.mk`, 2 | The flow's threads. The machine is shared with other builds. |
 | `PRE_DETAIL_ROUTE_TCL` | `syn/pnr/route.tcl` | It sets the detailed router's threads to `ELW_ROUTE_THREADS`, 1 for `elw_dba_dual` and `NUM_CORES` otherwise, because the router's memory grows with its threads. |
 
