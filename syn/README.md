@@ -449,9 +449,44 @@ end of global routing, with parasitics estimated from the global routes, and
 prints the same cells, area and four slacks per clock. These figures are
 not sign-off figures and are not judged.
 
-Memory limits what is laid out here. Detailed routing of `elw_dba` of the
-dual build, the smallest unit of the table below, grew past 21 GB at a fifth
-of its first pass, on a machine with 24 GB.
+### Units and sizes
+
+Each unit of `elw_top` is laid out alone. A unit with a `NUM_CHANNELS`
+parameter has a run of each build, and every other unit has a single run,
+which stands for both builds and both channels. Units of up to about 46,000
+cells are laid out at full size. `elw_cts`, `elw_plc` and `elw_brx` are laid
+out at the reduced sizes of `syn/syn.mk`, because they have 86,000 to
+278,000 cells at full size and the detailed routing of `elw_dba_dual`, at
+46,505 cells, already grew past 21 GB on this machine of 24 GB.
+
+| Unit | Runs | Sizes | Cells of `make synth`, single / dual |
+|---|---|---|---|
+| `elw_tod` | `elw_tod_single` | full | 7,887 / 7,846 |
+| `u_rx_fifo` through `elw_rx_fifo` | `elw_rx_fifo_single` | full | 4,211 / 4,205 |
+| `u_expect_fifo` through `elw_expect_fifo` | `elw_expect_fifo_single` | full | 6,974 / 6,970 |
+| `elw_rpt` | `elw_rpt_single`, `elw_rpt_dual` | full | 10,344 / 10,418 |
+| `elw_map` | `elw_map_single` | full | 13,778 / 13,761 |
+| `elw_regs` | `elw_regs_single`, `elw_regs_dual` | full | 20,811 / 20,860 |
+| `elw_sla` | `elw_sla_single`, `elw_sla_dual` | full | 31,536 / 43,166 |
+| `elw_evt` | `elw_evt_single`, `elw_evt_dual` | full | 33,979 / 37,816 |
+| `elw_dba` | `elw_dba_single`, `elw_dba_dual` | full | 42,134 / 46,039 |
+| `elw_rng` | `elw_rng_single` | full | 44,777 / 44,758 |
+| `elw_brx` | `elw_brx_single_reduced` | reduced | 86,757 / 86,420 at full size |
+| `elw_plc` | `elw_plc_single_reduced` | reduced | 115,873 / 115,819 at full size |
+| `elw_cts` | `elw_cts_single_reduced`, `elw_cts_dual_reduced` | reduced | 183,241 / 278,122 at full size |
+
+### Layout results
+
+Each finished run below was laid out with `make pnr PNR_RUNS=<run>` on the
+RTL of commit 89f93f4, and its figures are those that `make pnr` printed
+from `syn/pnr_check.py`. Setup slack is at `WC` and hold slack at `BC`.
+
+| Run | Cells after synthesis | Cells after layout | Utilization | Nets routed, unrouted | DRC | Setup core | Setup word | Hold core | Hold word | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `elw_expect_fifo_single` | 8,017 | 7,119 | 0.397 | 7,142, 0 | 0 | +629.9 ps | +729.8 ps | +30.8 ps | +26.4 ps | met |
+
+The runs of the Units and sizes table that are missing here have not
+finished a layout. The earlier attempts are below.
 
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
@@ -501,24 +536,6 @@ tree leaves about 350 ps of skew between the clock pins of the
 `fakeregfile_128x64` macros. The median pin lay 410 ps after the ideal edge
 at `BC` in clock tree synthesis, and 347 ps with the parasitics of global
 routing.
-
-These units of the full-size design have more than 40,000 cells in at least
-one build. The counts are those of `make synth` on this revision. Only `elw_dba` of the dual build was attempted, and
-each of the others is larger, so none of them fits in this machine's memory
-either.
-
-| Unit | Single | Dual |
-|---|---|---|
-| `elw_cts` | 183,241 | 278,122 |
-| `elw_plc`, each channel | 115,873 | 115,819 and 115,978 |
-| `elw_brx`, each channel | 86,757 | 86,420 and 86,607 |
-| `elw_rng`, each channel | 44,777 | 44,758 and 44,816 |
-| `elw_dba` | 42,134 | 46,039 |
-| `elw_sla` | 31,536 | 43,166 |
-
-The remaining units (`elw_evt`, `elw_regs`, `elw_map`, `elw_rpt`, `elw_tod`
-and the clock-crossing FIFOs) have fewer than 38,000 cells each. Of these
-only `elw_tod` has been laid out, on an earlier revision.
 
 ## Gate-level checks
 
