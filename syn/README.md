@@ -492,7 +492,7 @@ finished a layout. The earlier attempts are below.
 |---|---|---|---|---|
 | `elw_dba_dual` | full | 46,505 | globally routed with timing met, stopped in detailed routing by lack of memory | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_rpt_single` | full | 11,155 | At 40 % utilization the macro placer found no place for the 16 macros (MPL-0003). At 25 % the timing repair of clock tree synthesis added 128 hold buffers, and that of global routing found no setup or hold miss. Detailed routing stopped at 5.8 GB, at the 6 GB address-space limit it was started under, in the first tenth of its first pass. | `make pnr PNR_RUNS=elw_rpt_single` |
-| `elw_map_single` | full | 15,213 | At 40 % utilization the macro placer found no place for the 36 macros (MPL-0065). At 20 % the power grid left some `fakeram_512x8` macros unconnected (PDN-0233) until `syn/pnr/pdn.tcl` strapped them. | `make pnr PNR_RUNS=elw_map_single` |
+| `elw_map_single` | full | 15,213 | At 40 % utilization the macro placer found no place for the 36 macros (MPL-0065). At 20 % the power grid left some `fakeram_512x8` macros unconnected (PDN-0233) until `syn/pnr/pdn.tcl` strapped them. The timing repair of clock tree synthesis then added 29 hold buffers, and that of global routing found no setup or hold miss. Detailed routing grew from 1.3 GB to 5.6 GB in the first tenth of its first pass and stopped at 5.8 GB, at the 6 GB address-space limit it was started under. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_top_single_reduced` | reduced | 245,249 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
 | `elw_top_dual_reduced` | reduced | 375,528, before the map lead rule | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
 
