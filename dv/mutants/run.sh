@@ -12,7 +12,9 @@ run_floor=${MUTANT_RUN_LIMIT:-120}
 run_factor=${MUTANT_RUN_FACTOR:-10}
 cycle_factor=${MUTANT_CYCLE_FACTOR:-3}
 cores=$(nproc)
-parallel=${MUTANT_PARALLEL:-$((cores > 3 ? cores / 2 : 1))}
+# Run two rows at a time even on two cores. A row spends most of its time in single-threaded
+# steps, Verilator's front end and the bench run, which would leave the second core idle.
+parallel=${MUTANT_PARALLEL:-$((cores > 3 ? cores / 2 : 2))}
 waiver_limit=2
 
 # A line of a failed check, an assertion or the watchdog in the output of any unit bench
