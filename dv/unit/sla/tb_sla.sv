@@ -511,7 +511,33 @@ module tb_sla;
   endtask
 
   // Run the commit check as the register block does, then swap on success
+  // Commit server
+  typedef struct {
+    bit swap;
+    commit_status_e status;
+  } commit_args_t;
+
+  commit_args_t commit_args;
+  bit commit_busy = 1'b0;
+
+  // Hand every commit to one process. Verilator copies a module task into each call site, with
+  // the model's checks that it calls, and the tests commit from some 30 places.
   task automatic commit(output commit_status_e status, input bit swap);
+    commit_args.swap = swap;
+    commit_busy = 1'b1;
+    wait (!commit_busy);
+    status = commit_args.status;
+  endtask
+
+  initial begin
+    forever begin
+      wait (commit_busy);
+      commit_now(commit_args.status, commit_args.swap);
+      commit_busy = 1'b0;
+    end
+  end
+
+  task automatic commit_now(output commit_status_e status, input bit swap);
     int unsigned guard;
     int single_interval;
     commit_status_e expected;
