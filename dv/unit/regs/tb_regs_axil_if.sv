@@ -151,8 +151,37 @@ interface tb_regs_axil_if (
   endtask
 
   // Full transactions
+  // Write server
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    logic [1:0]  resp;
+  } write_args_t;
+
+  write_args_t write_args;
+  bit          write_busy = 0;
+
+  // Hand every write to one process. Verilator copies an interface task into each call site, and
+  // the register tests write from nearly 300 places.
   task automatic write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp,
                        input logic [3:0] strb = 4'hF);
+    write_args = '{addr, data, strb, 2'bxx};
+    write_busy = 1'b1;
+    wait (!write_busy);
+    resp = write_args.resp;
+  endtask
+
+  initial begin
+    forever begin
+      wait (write_busy);
+      write_now(write_args.addr, write_args.data, write_args.resp, write_args.strb);
+      write_busy = 1'b0;
+    end
+  end
+
+  task automatic write_now(input logic [15:0] addr, input logic [31:0] data,
+                           output logic [1:0] resp, input logic [3:0] strb);
     int aw_wait = 0;
     int w_wait = 0;
     aborted = 0;
