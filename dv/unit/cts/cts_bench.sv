@@ -678,10 +678,41 @@ module cts_bench
     coop_valid = 1'b0;
   endtask
 
-  // Send a request; shape 1 is a lone first beat with tlast, shape 2 a second
-  // beat without tlast followed by stray beats up to the next tlast
+  // Send server
+  typedef struct {
+    cts_model::request_t request;
+    int shape;
+    bit check_latency;
+    bit race;
+    bit back_to_back;
+  } send_args_t;
+
+  send_args_t send_args;
+  bit send_busy;
+
+  // Hand every request to one process. Verilator copies a module task into each call site, and
+  // the tests call send from 55 places in each of the two bench instances.
   task automatic send(cts_model::request_t r, int shape = 0, bit check_latency = 1, bit race = 0,
                       bit back_to_back = 0);
+    send_args = '{r, shape, check_latency, race, back_to_back};
+    send_busy = 1'b1;
+    wait (!send_busy);
+  endtask
+
+  initial begin
+    send_busy = 1'b0;
+    forever begin
+      wait (send_busy);
+      send_request(send_args.request, send_args.shape, send_args.check_latency, send_args.race,
+                   send_args.back_to_back);
+      send_busy = 1'b0;
+    end
+  end
+
+  // Send a request; shape 1 is a lone first beat with tlast, shape 2 a second
+  // beat without tlast followed by stray beats up to the next tlast
+  task automatic send_request(cts_model::request_t r, int shape, bit check_latency, bit race,
+                              bit back_to_back);
     coop_req0_t first;
     coop_req1_t second;
     sent_t sent;
