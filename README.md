@@ -329,14 +329,30 @@ Verification and sign-off:
   or more after it is enabled, so `corners`, `commit_wrap`,
   `window_sequence`, `commit_region` and `commit_profile` simulate 67 to 92
   frames each, and a dual run costs about twice as much per frame as a single
-  one. The unit benches spend most of their time in the Verilator build.
+  one.
+- The unit benches spend most of their time in the C++ compiler. The
+  `elw_cts` bench took 272 CPU-seconds in `make unit-cts`, 7.6 of them in the
+  run. With `CXX_OPT=-O0` it took 223, but its run took 75, which would cost
+  more over the cts rows of `make mutants` than the build saves, so the
+  benches stay at `-O1`. Verilator copies a module or interface task into
+  every call site, so the cooperative path bench hands `send`, the register
+  bench the host write and the service bench `commit` to one process each.
+  This cut their C++ from 26.1 to 23.3 MB, 10.9 to 7.1 MB and 13.7 to 3.7 MB,
+  and their build and run from 272 to 199, 123 to 87 and 112 to 45
+  CPU-seconds, each measured once with `make unit-<unit>` from a cold
+  compiler cache beside other work on this machine. The service bench's
+  model functions cannot stay out of line instead, because Verilator refuses
+  `no_inline_task` on a function that reads module variables.
 - A mutant whose fault turns a signal into a constant lets Verilator fold
   logic far from its line, and because every RTL module is inlined into the
   bench top, most of the bench's C++ then changes and misses the compiler
   cache. Such rows take 120 to 330 CPU-seconds to build, against 6 to 50 for
-  most rows. Building the unit benches with `-fno-inline`, which would keep
-  each module's C++ apart, was not tried. The eqy proof of m54 takes 164
-  CPU-seconds.
+  most rows. Building with `-fno-inline` keeps each module's C++ apart. It
+  was tried on the `elw_dba` bench alone, where `make unit-dba
+  VERILATOR="verilator -fno-inline"` took 103 CPU-seconds against 96 and its
+  run 3.4 against 2.5. No mutant row was run
+  with it, so whether it saves time in `make mutants` is open, and the unit
+  benches build without it. The eqy proof of m54 takes 164 CPU-seconds.
 - `make mutants` stops a bench at the first output line that holds `FAIL`,
   `ERROR`, `%Error` or `%Fatal`. The `elw_dba` bench reports its failures in
   lower case, so its mutants run to the end of the bench, about 7
