@@ -174,6 +174,7 @@ peak of 4.4 GB.
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,387 of 1,408), 98.6% of branches (2,184 of 2,214), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. In the run of this revision the longest proof, the whole placement unit, took 98 seconds | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
+| CI run time | the six CI targets aim at half an hour | 79.6 minutes for the whole of `.ci/run` on two cores, every target passed. Not measured on eight cores at this revision | `bash .ci/run` |
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
@@ -210,6 +211,22 @@ rows exist in the dual build only.
 
 `make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
 builds). `make coop` was not rerun on this revision.
+
+The CI run time was measured on 2026-12-22 on a clean clone of revision
+`74bbfa4`, the revision of this RTL and testbench, with `bash .ci/run` held
+to two of the eight cores of this machine by `taskset -c 0,1` while other
+work ran on the other six. The run started from an empty build folder and
+compiler cache, installed `ccache` first, and took 1 hour 19 minutes 35
+seconds with 155 CPU-minutes (194% of one core). The table below gives each
+part.
+
+| Part | Wall time | CPU time |
+|---|---|---|
+| `ccache` install and `make lint` | 20 seconds | |
+| `make test`, 107 passed and 0 failed | 65 minutes | 103 CPU-minutes in the 94 top-level runs, 15 in the 13 unit benches, 9 in the two simulation builds |
+| `make coverage` and `make elab` | 28 seconds | |
+| `make formal`, 9 of 9 proofs passed | 1.6 minutes | |
+| `make mutants`, 52 rows passed, 2 at a time | 12.6 minutes | 24 CPU-minutes |
 
 ## Known issues
 
@@ -313,23 +330,31 @@ Verification and sign-off:
   the platform's flops. Yosys flattens the cells into the top before
   Verilator reads it, and removes only logic that reaches no port, flop or
   macro (Synthesis and timing, Gate-level checks).
-- `.ci/run` does not fit well inside its 120-minute limit on two cores. On a
-  clean clone of this revision's testbench, on all eight cores of this
-  machine while a layout and a gate-level build ran beside it, the whole run
-  took 45 minutes. `make test` spent 143 CPU-minutes in the 94 top-level runs,
-  25 in the 13 unit benches and 14 in the two simulation builds, and `make
-  mutants` 39 CPU-minutes. On an earlier revision with 84 top-level runs,
-  `make test` took 180 CPU-minutes on six cores, and `make lint test` held
-  to two cores by `taskset` took 83 minutes. Scaled by the CPU time of `make
-  test` on many cores, this revision comes to about 85 minutes for `make lint
-  test` and about 107 minutes for the whole of `.ci/run` on two cores, an
-  estimate that no two-core run has checked. The top-level runs stay long because a commit
-  made with building enabled takes
-  effect 17 frames after its request and a discovery window comes 16 frames
-  or more after it is enabled, so `corners`, `commit_wrap`,
-  `window_sequence`, `commit_region` and `commit_profile` simulate 67 to 92
-  frames each, and a dual run costs about twice as much per frame as a single
-  one.
+- `.ci/run` takes 80 minutes on two cores, not the half hour that CI aims at.
+  On all eight cores an earlier revision took 45 minutes beside a layout and
+  a gate-level build, and this revision was not run on eight cores. Its
+  top-level runs took 143 CPU-minutes there against 103 on the two cores kept
+  for the run here, so CPU times measured on a loaded machine overstate a
+  two-core run.
+  The two-core figure follows two changes, two mutant rows at a time on two
+  cores and three unit benches that hand their most called task to one
+  process, but no two-core run was made without them, so their share is not
+  measured. The top-level runs take most of the time. Each test commits its
+  first tables while building is disabled, so they swap at the first tick
+  and building starts in frame 1 (`smoke` compares 13 maps by frame 15). A
+  commit made with building enabled takes effect 17 frames after its request
+  and a discovery window comes 16 frames or more after it is enabled, so
+  `corners`, `commit_wrap`, `window_sequence`, `commit_region` and
+  `commit_profile` simulate 67 to 92 frames each, and their dual runs took
+  158 to 240 CPU-seconds each in the two-core run. Those commits are what the
+  tests check, so the tests keep them.
+- Coverage makes a top-level run about a third longer. `smoke` on the single
+  build took 18.0 to 18.6 CPU-seconds in four runs of the simulation of `make
+  test` and 13.0 to 14.5 in four runs of one built with `COVERAGE_FLAGS=`.
+  `make coverage` reads every line, branch and covergroup point that the runs
+  count, but not the one SVA cover point, `fill_within_cycle` of
+  `elw_evt_fifo`. The fill within one cycle is checked in the `elw_evt` unit
+  bench.
 - The unit benches spend most of their time in the C++ compiler. The
   `elw_cts` bench took 272 CPU-seconds in `make unit-cts`, 7.6 of them in the
   run. With `CXX_OPT=-O0` it took 223, but its run took 75, which would cost
