@@ -7,12 +7,13 @@ mode=${1:-proofs}
 out=build/formal
 jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_LIMIT:-600}
-proofs=${FORMAL_PROOFS:-plc plc:cover cursor cursor:cover gaps gaps:cover merge merge:cover appends appends:cover map fifo brx}
-faults=${FORMAL_FAULTS:-plc cursor gaps merge appends map fifo brx}
+proofs=${FORMAL_PROOFS:-plc plc:cover cursor cursor:cover gaps gaps:cover merge merge:cover appends appends:cover reserve reserve:entries reserve:cover map fifo brx}
+faults=${FORMAL_FAULTS:-plc cursor gaps merge appends reserve map fifo brx}
 reduce=$PWD/syn/reduce_pkg.py
 
 # Write the packages at the reduced sizes, failing on a size that the package no longer sets. The
-# second one also narrows word positions and lengths to 6 bits for the gap-filling induction.
+# second one also narrows word positions and lengths to 6 bits for the gap-filling induction, and
+# the third holds three periodic entries for the reserve's induction.
 reduce_package() {
   local target=$1
   local sizes="NUM_QUEUES=8 NUM_ONUS=2 MAX_GRANTS=16 PERIODIC_ENTRIES=1 MAP_RECORDS=16
@@ -20,7 +21,9 @@ reduce_package() {
   mkdir -p "$(dirname "$target")"
   python3 "$reduce" rtl/elw_pkg.sv "$target" $sizes > "${target%.sv}.log" 2>&1 &&
     python3 "$reduce" rtl/elw_pkg.sv "${target%.sv}_word.sv" $sizes WORDS_PER_FRAME=40 MAX_SPAN=8 \
-      WORD_W=6 LEN_W=6 >> "${target%.sv}.log" 2>&1 ||
+      WORD_W=6 LEN_W=6 >> "${target%.sv}.log" 2>&1 &&
+    python3 "$reduce" rtl/elw_pkg.sv "${target%.sv}_entries.sv" ${sizes/PERIODIC_ENTRIES=1/PERIODIC_ENTRIES=3} \
+      >> "${target%.sv}.log" 2>&1 ||
     { cat "${target%.sv}.log"; return 1; }
 }
 

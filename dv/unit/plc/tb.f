@@ -21,3 +21,4 @@ dv/formal/elw_plc_gaps_props.sv
 dv/formal/elw_plc_cursor_props.sv
 dv/formal/elw_plc_merge_props.sv
 dv/formal/elw_plc_appends_props.sv
+dv/formal/elw_plc_reserve_props.sv

@@ -174,7 +174,7 @@ peak of 4.4 GB.
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,387 of 1,408), 98.6% of branches (2,184 of 2,214), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
-| Formal | collision-freedom and map progress at 8 queues and 16 grants | `make formal` now holds 13 proofs and covers. Gap filling, the free-gap list, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The reserve's own list, the appended words against the ONU totals and the gap list that the cursor reads are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The merge and appends proofs and covers passed on this revision in runs of `make formal` limited to them (`FORMAL_PROOFS`), the merge proof in 206 s of processor time, the longest of all proofs. The other 9 passed on the revision before, whose longest proof took 98 seconds, and their units and proofs have not changed | `make formal` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | `make formal` now holds 16 proofs and covers. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The reserve's three proofs and covers passed on this revision in a run of `make formal` limited to them (`FORMAL_PROOFS`), the longest, with three periodic entries, in 76 s of processor time. The merge and appends proofs and covers passed on the revision before in the same way, the merge proof in 206 s of processor time, the longest of all proofs. The other 9 passed on an earlier revision, whose longest proof took 98 seconds, and their units and proofs have not changed | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
 
 The report of `make synth` lists each instance below the top as follows.
@@ -285,24 +285,27 @@ Verification and sign-off:
 - Collision-freedom is proved in parts. Gap filling places every dynamic
   record inside a free gap and after the record before it, and the gap builder
   keeps every free gap off the reserved footprints, both unbounded over any
-  number of builds. Of the links between placement's units, the merge is
-  proved to pass records unchanged and in order and the appends pass to keep
-  each item's record and start and to keep the items apart, both unbounded.
-  Not proved are that the reserve writes each item with its record's
-  footprint and keeps its list in start order and apart, that the records
+  number of builds. Of the links between placement's units, the reserve is
+  proved to write each item with its record's footprint and after the end of
+  the item before it, the merge to pass records unchanged and in order and the
+  appends pass to keep each item's record and start and to keep the items
+  apart, all unbounded. The reserve proof takes the table's order, overlap
+  and carried-tail checks as rules on the entries it reads, and it does not
+  show that every entry that should be kept is written. Not proved are that
+  the appends pass reads the list that the reserve wrote, that the records
   appended to an item fit in the words that the appends pass added to its
   end, which rests on the sweep buffer's ONU totals, and that the cursor reads
-  the gap list that the gap builder wrote, and no proof of them was attempted
-  on this revision. Simulations check these only through the footprint
-  property on placement's output. The proof of the whole
+  the gap list that the gap builder wrote. Simulations check these only
+  through the footprint property on placement's output. The proof of the whole
   placement unit is bounded at depth 45 with one periodic entry and one build,
   so it checks them only on the first records of a build, and `abc pdr` did
-  not decide it within 600 seconds. Map progress is proved to depth 26. 22 of
-  the 26 planted faults are caught (`make formal-faults`), counted over the
+  not decide it within 600 seconds. Map progress is proved to depth 26. 24 of
+  the 28 planted faults are caught (`make formal-faults`), counted over the
   runs that the formal README lists.
 - The appends proof takes the list as exempt when it is out of start order or
-  has an item that starts inside an earlier footprint, since the reserve's
-  list is not proved to keep its order. An item with an empty footprint counts
+  has an item that starts inside an earlier footprint. The reserve proof shows
+  that the reserve writes its list in order and apart, but no proof covers the
+  list RAM between the two units. An item with an empty footprint counts
   for the order too, so a list with such an item inside an earlier footprint
   is exempt even if the appends pass would keep it apart.
 - The merge proof is the longest of `make formal`, at 206 s of processor time.
@@ -315,8 +318,8 @@ Verification and sign-off:
   every cycle, and with them bound, the longest top-level runs took more than
   twice as long. The requirement that every property runs in every
   simulation is therefore met for these two checkers in the unit bench alone.
-  The merge and appends checkers are bound in the top-level simulations too,
-  at the cost in run time that the formal README gives.
+  The merge, appends and reserve checkers are bound in the top-level
+  simulations too, at the cost in run time that the formal README gives.
 - At the reduced sizes of the proofs the gap count of placement is 2 bits
   wide, so a list of four gaps counts as none there. At full size the count is
   8 bits wide and a list holds at most 131 gaps.
