@@ -291,7 +291,9 @@ Verification and sign-off:
   appends pass to keep each item's record and start and to keep the items
   apart, all unbounded. The reserve proof takes the table's order, overlap
   and carried-tail checks as rules on the entries it reads, and it does not
-  show that every entry that should be kept is written. Not proved are that
+  show that every entry that should be kept is written. It also takes a
+  build start to come with an abort, as placement drives them, because a
+  start alone leaves the reserve's done up from the build before. Not proved are that
   the appends pass reads the list that the reserve wrote, that the records
   appended to an item fit in the words that the appends pass added to its
   end, which rests on the sweep buffer's ONU totals, and that the cursor reads
