@@ -40,7 +40,10 @@ endfunction
 // limit of a frame before an even frame or a window comes from the first item of the next frame.
 // With +assured_spans the assured queues take 45 words per frame, which the windows accept only
 // with the assured queues spread over the phases, and every 8-frame span of every assured queue
-// is measured.
+// is measured. The EqD writes of the 256 ONUs take effect eight a frame on each channel and block
+// each ONU for the frame of its move, so an assured queue whose service falls in that frame is
+// short. With +assured_settled as well, the spans are measured from the frame after the last of
+// these moves, so that only the windows and the load meet the rate.
 task automatic test_load();
   int unsigned next_entry[TB_CHANNELS];
   int unsigned fixed_onus;
@@ -49,6 +52,8 @@ task automatic test_load();
   int unsigned queue;
   bit frame_start;
   bit assured_spans;
+  bit assured_settled;
+  longint unsigned settled_frame;
   int unsigned assured_words;
   int unsigned profile;
   int unsigned swaps;
@@ -58,6 +63,7 @@ task automatic test_load();
 
   frame_start = $test$plusargs("frame_start");
   assured_spans = $test$plusargs("assured_spans");
+  assured_settled = $test$plusargs("assured_settled");
   setup_profiles();
   reg_write(REG_REPORT_POLL, {16'd8, 8'd0, 8'd4});
   next_entry[0] = 0;
@@ -131,6 +137,14 @@ task automatic test_load();
   if (assured_spans) begin
     while (model.commit_swaps == swaps) wait_ticks(1);
     first_frame = longint'(model.commit_swap_frame) + 2 * env.tables.map_lead + 8;
+
+    // Wait for the build that takes the last EqD move, then measure from the frame after it
+    if (assured_settled) begin
+      while (model.updates_queued.size() != 0 || model.updates_waiting.size() != 0) wait_ticks(1);
+      settled_frame = longint'(model.last_built_frame()) + 1;
+      info($sformatf("load: last EqD move taken by the build of frame %0d", settled_frame - 1));
+      if (settled_frame > first_frame) first_frame = settled_frame;
+    end
     info($sformatf("load: tables in force from frame %0d, measuring assured spans from frame %0d",
                    model.commit_swap_frame + env.tables.map_lead, first_frame));
     while (current_frame < first_frame + 17) wait_ticks(1);
