@@ -9,7 +9,8 @@ that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
 T1 was found by a top-level test that failed on the RTL. C1 and C2 were found
 by reading the commit checks against the window plans and the service
-interval.
+interval. C3 was found by tracing a failing top-level test through the
+reference model.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -309,3 +310,22 @@ yet says so.
        which checks that phases by index would refuse its windows and that
        the commit is accepted. Its assured rate over every 8-frame span
        fails on both builds and is a listed known issue
+   * - C3
+     - The host writes the EqD of 256 ONUs before building. The writes take
+       effect eight a frame on each channel, and each move is above the
+       guard, so each ONU is blocked for one frame. An assured queue whose
+       service falls in that frame gets nothing, and its next service comes
+       ``k`` frames later. At ``k = 4`` with a window every 5 frames, queues
+       544 and 560 are blocked in frame 24, frame 28 holds a window, and
+       they get no words in frames 21 to 28.
+     - medium
+     - None in this revision. A blocked frame is known only at its own
+       build, so it cannot be served in advance as a window is. Serving
+       the queue in the frame after the blocked one still leaves, at ``k =
+       4`` with a window in its next service frame, a span that holds only
+       seven frames of allowance, which is short of the target for a
+       profile of small overhead. The specification states the gap of
+       ``3 * k - 1`` frames, and the README lists it.
+     - top ``load`` with ``+assured_spans`` on both builds (fails, listed
+       known issue); with ``+assured_settled`` it measures from the frame
+       after the last EqD move

@@ -560,7 +560,8 @@ The last condition counts payload words only. Burst overheads, the
 footprints of periodic entries, the slices of partly quiet frames, the tail
 that the frame before carries in, and the poll grants of the other queues of
 the phase are not counted, so a configuration close to the capacity of a
-frame can pass the check and still leave a served queue short. Directed ranging windows are
+frame can pass the check and still leave a served queue short. Services
+lost to an ONU blocked by an EqD move are not covered either. Directed ranging windows are
 planned on request and are not covered by the check. A queue whose
 ``max_rate`` and ``burst_size`` equal its ``assured_rate`` has no room for
 the words served on both sides of a window, so any discovery window refuses
@@ -832,6 +833,13 @@ Refill and assured pass
   The words a queue was not served under a window stay in its allowance and
   credit, which keep refilling, and its first service after the window pays
   them. The commit checks make the caps hold them (see ``WINDOW_CAPACITY``).
+
+  A served queue whose ONU is blocked for ``T`` on every channel that the
+  queue may use is granted nothing by the pass, and the pointer stays. Its
+  allowance and credit keep the words for its next service ``k`` frames
+  later. Nothing is served in advance of a blocked frame, so when that next
+  service falls in a frame with a slice, the queue gets no assured words for
+  ``3 * k - 1`` frames and can miss its assured rate.
 
 Rounds
   Then up to ``ROUND_LIMIT`` rounds over ``TIER_NON_ASSURED`` queues, then up to
