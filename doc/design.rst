@@ -45,6 +45,13 @@ it keeps the signed difference from wrapping. Without it, a stop of 2^31 ticks
 The assertion ``build_after_last`` flags any build of a frame at or before the
 last one built since the timeline restart, tracked without that ageing.
 
+A flag beside the counter notes a swap without an acceptance, which is a swap
+at a tick that stops building, and the next build clears it. While the flag is
+set, or when the tick itself swaps that way, a first build that would build
+``NEXT_FRAME`` or an earlier frame builds ``NEXT_FRAME + 1`` instead. The frame
+left out is the one that the last build's carried tail reaches, and that tail
+was placed against the old tables.
+
 The other units take a build that keeps the count as an ordinary build of the
 next frame. ``elw_rng_window`` forgets its plans and marks only for a build
 that restarts the frame count, which it recognises as the first build since a
@@ -188,7 +195,8 @@ for the frame it works on.
 ``elw_regs_seq`` takes a commit through the states below. A tick stops
 building when building is disabled or the word domain is down, when the tick
 before it had no build, or when the timeline restarts. The tick after one
-without a build counts as stopping even when its build keeps the count. The
+without a build counts as stopping even when the frame schedule would keep
+the count, and its build then skips a frame. The
 acceptance tick is recognised by comparing ``E`` less ``NEXT_FRAME`` with
 ``COMMIT_FRAMES_AHEAD`` of ``elw_regs_pkg``.
 
@@ -470,6 +478,46 @@ and go first.
 The register block holds a second ``RANGING`` write to a channel for four
 cycles after the request pulse of the first, so the queue's full flag always
 counts the earlier request when the next write is decided.
+
+EqD updates and holds
+---------------------
+
+The Equalization section of the interface specification gives the rule. Each
+build of ``elw_rng`` first reloads the retried list of a lost map, then a held
+update that is due, and then decides the oldest eligible update of
+``elw_rng_updates`` before it pops it. The update queues show their pick as a
+candidate, and the pick stays the same until it is popped, because a later
+push carries a younger stamp. The build reads the EqD table for the
+candidate's ONU, bounds it by the guard, and then either pops it into the
+list, pops it into the wait register, or stops taking updates for this build.
+Each fresh update takes one cycle more than a retried one, for the guard
+lookup ahead of the table read.
+
+``elw_rng_fronthaul`` collects, per bank of fronthaul entries, the set of ONUs
+that have one, from the entries that ``elw_plc_table`` streams. The decision
+reads the set of the active bank, so a build after a swap waits for the swap
+stream to end, as the window planner does. The stream comes from the build
+walk of placement, which starts at the build start and does not wait for the
+equalization unit, so the wait adds at most the length of the stream.
+
+The hold set, one bit per ONU, goes to ``elw_cts``. The wait register keeps
+the held update's ONU, EqD and due frame. Every list slot carries a flag that
+its update holds its ONU, and a retried list keeps the flags. When a list
+commits, normal or fallback, the flagged ONUs are noted in one cycle, and
+their bits fall at the next build start, except the ONU of a waiting update.
+The hold bits therefore change only at a build start and in the decisions of
+that build.
+
+``elw_cts`` reports ``fh_idle_o`` while every outstanding count is zero and no
+request is between the store's waiting stage and its verdict stage, whose
+admission the counts show one cycle after the verdict stage. A request that
+has not reached the store then chooses after the hold reaches the blocked
+bits. ``elw_cts_blocks`` keeps a copy of the hold sets. A change of either set
+marks all 17 frames and flags the change cycle, as a change of
+``DRIFT_MARGIN`` does, and each pass reads the hold bit of a region's ONU
+from the descriptor with the footprints and adds it to the region's verdict.
+The request path reads the blocked bits as before, so admission keeps its
+stages and latencies, and the port closes while the passes run.
 
 Cooperative path
 ----------------
@@ -875,6 +923,15 @@ timeline live, which is from the second cycle after a timeline restart
 until the next word reset reaches the core, and it drops its held record at
 the restart. Otherwise the first record offered after a word reset would belong
 to the old timeline and hold up the whole table until its frame came round.
+
+The scans asked for before the restart, and one asked for in the restart
+cycle, go on. The restart marks both buffers stale, and a new scan request
+clears the mark of its buffer. A stale scan sends its granted bytes and
+refunds but loads no expected arrival and reports no lost booking, so it
+never waits on the FIFO. Its buffer stays busy until the scan ends, and a
+build of the new timeline waits for that before it writes the buffer. The
+emitter starts the new timeline at buffer 0, so an idle replay with no scan
+waiting at its current buffer turns to the other one when that one waits.
 
 Receiver results carry these fields.
 

@@ -7,10 +7,12 @@ concrete case, and the plan was changed. A second reading of the plan, with
 the same rules, gave the findings S1 to S6. The redesign of quiet windows
 that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
-T1 was found by a top-level test that failed on the RTL. C1 and C2 were found
-by reading the commit checks against the window plans and the service
-interval. C3 was found by tracing a failing top-level test through the
-reference model.
+T1 was found by a top-level test that failed on the RTL. T2 and T3 were known
+issues, and their tests failed on the unfixed design. T4 was found by reading
+the RTL against the Equalization section of the interface specification. C1
+and C2 were found by reading the commit checks against the window plans and
+the service interval. C3 was found by tracing a failing top-level test
+through the reference model.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -310,6 +312,47 @@ yet says so.
        which checks that phases by index would refuse its windows and that
        the commit is accepted. Its assured rate over every 8-frame span
        fails on both builds and is a listed known issue
+   * - T2
+     - A word reset right after the last beat of a map stops its replay at the
+       first expected arrival, and the restart then drops the rest of the
+       scan. The granted bytes of the map's later records are never counted,
+       and a fallback's dropped grants are never refunded, while the reference
+       model counts and refunds the whole map.
+     - medium
+     - A restart no longer ends a scan. Scans asked for before it finish on
+       stale buffers, which send granted bytes and refunds but no expected
+       arrival or lost booking.
+     - top ``replay_restart`` on both builds (a restart in the replay of a
+       normal map and of a fallback map, granted bytes read back and maps
+       after the restart compared with the model)
+   * - T3
+     - Building stops after frame ``X``, whose last burst runs past the frame
+       end, the lead drops by more ticks than stay disabled, and a commit made
+       while building is disabled moves a fixed entry into the first words of
+       the frame. The commit swaps at a disabled tick and the next build keeps
+       the count, so frame ``X + 1`` is built on the new tables with the tail
+       of ``X``, which was placed against the old tables. ``CARRIED_TAIL``
+       compares the new tables with the old ones only at ``E``.
+     - high
+     - The first build after a swap at a tick that stops building skips the
+       frame after the last one built.
+     - top ``map_lead`` with ``+lead_carried_tail`` on both builds
+   * - T4
+     - The host writes a new EqD for an ONU whose fronthaul occurrences the DU
+       keeps booked, and the move exceeds the profile's guard. Placement drops
+       the ONU's fixed entries in the frame the update blocks, but the
+       booked fronthaul placeholder stays in the map, and its burst arrives
+       on the new EqD beside bursts placed on the old one.
+     - high
+     - A large move of an ONU with a fronthaul entry holds the ONU at
+       admission until its map commits. When bookings may exist, the update
+       waits until the first frame past the booking horizon of its hold, so
+       the blocked frame never holds a booking of the ONU.
+     - top ``eqd_fronthaul`` on both builds (a host write and a filter update,
+       each a large move under a profile without guard, while the DU books
+       the ONUs' occurrences in the frames ahead); unit-rng (a hold taken at
+       once, a held update released, builds stopped behind a hold); unit-cts
+       (occurrences of a held ONU refused as ``BLOCKED``)
    * - C3
      - The host writes the EqD of 256 ONUs before building. The writes take
        effect eight a frame on each channel, and each move is above the

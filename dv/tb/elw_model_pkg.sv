@@ -88,10 +88,14 @@ package elw_model_pkg;
     int unsigned map_frame;
   } elw_model_muted_t;
 
+  // Event with its channel and the simulation time of the core cycle it is raised in, or -1 where
+  // the model keeps no cycle
   typedef struct {
     event_type_e kind;
     int unsigned id;
     int unsigned data;
+    int channel;
+    longint cycle;
   } elw_model_event_t;
 
   // Planned quiet window on the absolute word timeline of its channel
@@ -175,6 +179,9 @@ package elw_model_pkg;
     bit tracking_applied;
     elw_model_tracking_t tracking_saved[$];
     elw_model_muted_t muted[$];
+    bit table_written;
+    bit fallback_noted;
+    eqd_t table_saved[$];
 
     function new(int channel, int unsigned frame);
       this.channel = channel;
@@ -182,6 +189,8 @@ package elw_model_pkg;
       this.tail_end = 0;
       this.outcome = -1;
       this.tracking_applied = 0;
+      this.table_written = 0;
+      this.fallback_noted = 0;
     endfunction
   endclass
 
@@ -203,6 +212,7 @@ package elw_model_pkg;
     int unsigned rx_frame_q;
     int unsigned built_frame_q;
     bit built_since_restart;
+    bit swapped_unaccepted;
 
     // Shadow and active tables
     service_entry_t service_shadow[NUM_QUEUES];
@@ -249,6 +259,16 @@ package elw_model_pkg;
     int unsigned last_dynamic[NUM_QUEUES];
     bit onu_dynamic[2][NUM_ONUS];
     bit blocked[2][NUM_ONUS];
+
+    // Admission holds of fronthaul ONUs by large EqD moves, and the one held update per channel
+    bit eqd_hold[2][NUM_ONUS];
+    bit eqd_hold_clear[2][NUM_ONUS];
+    longint hold_frame[2][NUM_ONUS];
+    bit retry_holds[2][$];
+    bit wait_valid[2];
+    int wait_onu[2];
+    eqd_t wait_eqd[2];
+    int unsigned wait_release[2];
     int capacity[2];
     int slots[2];
     int budget_capacity[2];
@@ -306,6 +326,12 @@ package elw_model_pkg;
     longint unsigned map_keys[$];
 
     elw_model_event_t events[$];
+    longint event_cycle;
+    int event_channel;
+
+    // Matches in the words after an EqD commit that the receiver settles
+    int unsigned notice_matches;
+    int unsigned notice_taken;
 
     // Time snapshot as the core holds it
     bit snapshot_valid;
@@ -373,12 +399,52 @@ package elw_model_pkg;
       return (frame & mask) == (int'(entry.phase) & mask);
     endfunction
 
+    // Place an event raised in a known core cycle behind the events of earlier sources of that
+    // cycle, as the event FIFO orders them
     function void note_event(event_type_e kind, int unsigned id, int unsigned data = 0);
       elw_model_event_t item;
+      int position;
       item.kind = kind;
-      item.id   = id;
+      item.id = id;
       item.data = data;
-      events.push_back(item);
+      item.channel = event_channel;
+      item.cycle = event_cycle;
+      position = events.size();
+      while (item.cycle >= 0 && position > 0) begin
+        if (events[position-1].cycle != item.cycle || !event_after(events[position-1], item)) break;
+        position--;
+      end
+      events.insert(position, item);
+    endfunction
+
+    // Source order of the event FIFO, channel 0 before channel 1 within a source
+    static function int event_source(event_type_e kind);
+      case (kind)
+        EVT_COMMIT_DONE, EVT_COMMIT_REFUSED, EVT_LEAD_REFUSED: return 1;
+        EVT_TIMELINE_RESTART, EVT_TIME_STEP: return 2;
+        EVT_REPORT_DROPPED, EVT_INFLIGHT_LOST: return 3;
+        EVT_DEADLINE_MISS, EVT_BOOKING_LOST: return 4;
+        EVT_FIXED_DROPPED, EVT_GRANT_REFUNDED, EVT_ITEM_SUSPENDED: return 5;
+        EVT_MAP_FALLBACK, EVT_MAP_LOST, EVT_BUILD_OVERRUN: return 6;
+        EVT_MISSING_BURST, EVT_UNEXPECTED_DELIM: return 8;
+        default: return 7;
+      endcase
+    endfunction
+
+    static function bit event_after(elw_model_event_t first, elw_model_event_t second);
+      if (event_source(first.kind) != event_source(second.kind)) begin
+        return event_source(first.kind) > event_source(second.kind);
+      end
+      return first.channel > second.channel;
+    endfunction
+
+    // Take back the latest event of a kind and identifier, for a commit that an abort undid
+    function void drop_event(event_type_e kind, int unsigned id);
+      for (int i = events.size() - 1; i >= 0; i--) begin
+        if (events[i].kind != kind || events[i].id != id) continue;
+        events.delete(i);
+        return;
+      end
     endfunction
 
     static function int unsigned saturate16(int unsigned value);
@@ -447,6 +513,7 @@ package elw_model_pkg;
       rx_frame_q = 0;
       built_frame_q = 0;
       built_since_restart = 0;
+      swapped_unaccepted = 0;
 
       // Clear tables
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -518,6 +585,10 @@ package elw_model_pkg;
         suspended_count[c] = 0;
       end
       events.delete();
+      event_cycle = -1;
+      event_channel = 0;
+      notice_matches = 0;
+      notice_taken = 0;
 
       // Forget the snapshot until the word domain sends the next one
       snapshot_valid = 0;
@@ -556,6 +627,15 @@ package elw_model_pkg;
       forget_windows();
       updates_waiting.delete();
       updates_queued.delete();
+      for (int c = 0; c < 2; c++) begin
+        for (int o = 0; o < NUM_ONUS; o++) begin
+          eqd_hold[c][o] = 0;
+          eqd_hold_clear[c][o] = 0;
+          hold_frame[c][o] = -1;
+        end
+        retry_holds[c].delete();
+        wait_valid[c] = 0;
+      end
       maps.delete();
       map_keys.delete();
       bookings.delete();
@@ -1025,7 +1105,9 @@ package elw_model_pkg;
       latch_registers();
       promote_updates(rx_frame);
 
+      // Note a swap at a tick without a build, or at the first build after one
       if (!active_config.enable) begin
+        if (commit_state != COMMIT_IDLE) swapped_unaccepted = 1;
         commit_tick(0, 0, 0);
         enabled_q = 0;
         return;
@@ -1034,6 +1116,7 @@ package elw_model_pkg;
       // Pick the frame to build. The model sees CONTROL only at ticks, so clearing and setting
       // enable between two ticks keeps the count.
       first = !enabled_q || restart_pending;
+      if (first && commit_state != COMMIT_IDLE) swapped_unaccepted = 1;
       frame = first ? first_frame(rx_frame) : next_frame_q;
       commit_tick(frame, 1, first);
 
@@ -1050,13 +1133,20 @@ package elw_model_pkg;
       next_frame_q = frame + 1;
       built_frame_q = frame;
       built_since_restart = 1;
+      swapped_unaccepted = 0;
     endfunction
 
     // Start at R + L, or after the last frame built when that is at or after R + L, so that a
-    // lowered lead never builds a frame twice. Frames compare in serial arithmetic.
+    // lowered lead never builds a frame twice. Frames compare in serial arithmetic. After a swap
+    // without an acceptance, skip the frame after the last one built, whose carried tail was
+    // placed against the old tables.
     function int unsigned first_frame(int unsigned rx_frame);
       int unsigned lead_frame;
       lead_frame = rx_frame + int'(active_config.map_lead);
+      if (built_since_restart && swapped_unaccepted &&
+          int'(built_frame_q + 1 - lead_frame) >= 0) begin
+        return built_frame_q + 2;
+      end
       if (built_since_restart && int'(built_frame_q - lead_frame) >= 0) return built_frame_q + 1;
       return lead_frame;
     endfunction
@@ -1105,7 +1195,7 @@ package elw_model_pkg;
         built[c] = new(c, frame);
         prune_windows(c, frame);
         plan_window(c, frame + BOOKING_HORIZON);
-        take_updates(c, frame, built[c]);
+        take_updates(c, frame, rx_frame, built[c]);
       end
 
       form_demand(rx_frame);
@@ -1354,8 +1444,10 @@ package elw_model_pkg;
       updates_queued.push_back(update);
     endfunction
 
-    // An update counts as waiting from the filter or host write until a build takes it
+    // An update counts as waiting from the filter or host write until a build takes it, and
+    // while it is held
     function bit update_waiting(int channel, int onu);
+      if (wait_valid[channel] && wait_onu[channel] == onu) return 1;
       foreach (updates_waiting[i]) begin
         if (updates_waiting[i].channel == channel && updates_waiting[i].onu == onu) return 1;
       end
@@ -1377,43 +1469,133 @@ package elw_model_pkg;
       end
     endfunction
 
-    function void take_updates(int channel, int unsigned frame, elw_model_map built);
+    function bit has_fronthaul_entry(int channel, int onu);
+      foreach (periodic_active[channel][e]) begin
+        if (periodic_active[channel][e].kind == PERIODIC_FRONTHAUL &&
+            int'(periodic_active[channel][e].onu) == onu)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // No booking exists while no fronthaul queue owes admitted words
+    function bit fronthaul_idle();
+      foreach (fh_outstanding[q]) if (fh_outstanding[q] != 0) return 0;
+      return 1;
+    endfunction
+
+    // Put one update into the map of frame and block its ONU on a move past its guard
+    function void take_update(int channel, int unsigned frame, elw_model_map built,
+                              ref eqd_t current[NUM_ONUS], input int onu, input eqd_t value,
+                              input bit holds);
+      map_eqd_t record;
+      int move;
+      move = int'(value) - int'(current[onu]);
+      if (move < 0) move = -move;
+      if (move > int'(profile_active[onu_profile(onu)].guard)) blocked[channel][onu] = 1;
+
+      // A retried large move of a fronthaul ONU holds it as well
+      move = int'(value) - int'(eqd_table[channel][onu]);
+      if (move < 0) move = -move;
+      if (move > int'(profile_active[onu_profile(onu)].guard) && has_fronthaul_entry(channel, onu))
+        holds = 1;
+      current[onu] = value;
+      if (holds) begin
+        eqd_hold[channel][onu] = 1;
+        hold_frame[channel][onu] = longint'(frame);
+      end
+
+      record = '0;
+      record.rec_type = MAP_EQD;
+      record.onu = onu_t'(onu);
+      record.eqd = value;
+      record.effective_frame = frame;
+      built.eqd.push_back(record);
+      update_seen[channel][onu]  = 1;
+      update_frame[channel][onu] = frame;
+    endfunction
+
+    // Take the retried updates, then a held update that is due, then the oldest eligible ones.
+    // A large move of an ONU with a fronthaul entry holds the ONU at admission until its map
+    // commits. It waits while bookings may exist, until a frame past every booking made before.
+    function void take_updates(int channel, int unsigned frame, int unsigned rx_frame,
+                               elw_model_map built);
       elw_model_update_t rest[$];
       eqd_t current[NUM_ONUS];
-      map_eqd_t record;
+      bit holds[$];
       int taken;
       int move;
+      int onu;
+      bit stop;
+      bit move_large;
+      bit needs_hold;
 
       for (int o = 0; o < NUM_ONUS; o++) begin
         blocked[channel][o] = 0;
         current[o] = eqd_table[channel][o];
+        if (eqd_hold_clear[channel][o] && !(wait_valid[channel] && wait_onu[channel] == o))
+          eqd_hold[channel][o] = 0;
+        eqd_hold_clear[channel][o] = 0;
       end
+      holds = retry_holds[channel];
+      retry_holds[channel].delete();
       taken = 0;
+      stop = 0;
+
+      // Retried updates lead the queue
+      while (holds.size() > 0) begin
+        int index;
+        index = -1;
+        foreach (updates_queued[i]) begin
+          if (updates_queued[i].channel == channel) begin
+            index = i;
+            break;
+          end
+        end
+        if (index < 0) break;
+        take_update(channel, frame, built, current, updates_queued[index].onu,
+                    updates_queued[index].eqd, holds.pop_front());
+        updates_queued.delete(index);
+        taken++;
+      end
+
+      if (wait_valid[channel] && frame_diff32(frame, wait_release[channel]) >= 0 &&
+          taken < int'(MAX_EQD_PER_FRAME)) begin
+        take_update(channel, frame, built, current, wait_onu[channel], wait_eqd[channel], 1);
+        wait_valid[channel] = 0;
+        taken++;
+      end
+
       foreach (updates_queued[i]) begin
-        if (updates_queued[i].channel != channel || taken >= int'(MAX_EQD_PER_FRAME)) begin
+        if (updates_queued[i].channel != channel || taken >= int'(MAX_EQD_PER_FRAME) || stop) begin
           rest.push_back(updates_queued[i]);
           continue;
         end
-        taken++;
-
-        // Block the ONU when the move from its committed EqD, or from its previous update in this
-        // build, exceeds its guard
-        move = int'(updates_queued[i].eqd) - int'(current[updates_queued[i].onu]);
+        onu = updates_queued[i].onu;
+        move = int'(updates_queued[i].eqd) - int'(eqd_table[channel][onu]);
         if (move < 0) move = -move;
-        if (move > int'(profile_active[onu_profile(updates_queued[i].onu)].guard)) begin
-          blocked[channel][updates_queued[i].onu] = 1;
-        end
-        current[updates_queued[i].onu] = updates_queued[i].eqd;
+        move_large = move > int'(profile_active[onu_profile(onu)].guard);
+        needs_hold = move_large && has_fronthaul_entry(channel, onu);
 
-        record = '0;
-        record.rec_type = MAP_EQD;
-        record.onu = onu_t'(updates_queued[i].onu);
-        record.eqd = updates_queued[i].eqd;
-        record.effective_frame = frame;
-        built.eqd.push_back(record);
-        update_seen[channel][updates_queued[i].onu]  = 1;
-        update_frame[channel][updates_queued[i].onu] = frame;
-        note_event(EVT_EQD_UPDATE, updates_queued[i].onu);
+        // Keep the queue order behind an update that must wait
+        if ((wait_valid[channel] && wait_onu[channel] == onu) ||
+            (needs_hold && (eqd_hold[channel][onu] || (!fronthaul_idle() && wait_valid[channel]))))
+        begin
+          stop = 1;
+          rest.push_back(updates_queued[i]);
+          continue;
+        end
+        if (needs_hold) eqd_hold[channel][onu] = 1;
+        if (needs_hold && !fronthaul_idle()) begin
+          wait_valid[channel] = 1;
+          wait_onu[channel] = onu;
+          wait_eqd[channel] = updates_queued[i].eqd;
+          wait_release[channel] = rx_frame + BOOKING_HORIZON + 1;
+          hold_frame[channel][onu] = -1;
+          continue;
+        end
+        take_update(channel, frame, built, current, onu, updates_queued[i].eqd, needs_hold);
+        taken++;
       end
       updates_queued = rest;
     endfunction
@@ -2270,8 +2452,14 @@ package elw_model_pkg;
 
       if (outcome == 2) begin
         if (built.tracking_applied) undo_tracking(built);
+        if (built.table_written) unwrite_table(built);
 
-        // Queue the updates again ahead of every other, keeping their map order
+        // Queue the updates again ahead of every other, keeping their map order and holds
+        retry_holds[ch].delete();
+        foreach (built.eqd[i]) begin
+          retry_holds[ch].push_back(eqd_hold[ch][built.eqd[i].onu] &&
+                                    hold_frame[ch][built.eqd[i].onu] == longint'(frame));
+        end
         for (int i = built.eqd.size() - 1; i >= 0; i--) begin
           update.channel = int'(ch);
           update.onu = int'(built.eqd[i].onu);
@@ -2297,11 +2485,16 @@ package elw_model_pkg;
           refund_pool[grants[i].queue] += grants[i].length;
           if (grants[i].flags.fronthaul) miss_booking(grants[i].queue, EVT_DEADLINE_MISS);
         end
-        note_event(EVT_MAP_FALLBACK, ch);
+        if (!built.fallback_noted) note_event(EVT_MAP_FALLBACK, ch);
       end
 
-      // Commit the EqD table, and the tracking unless the commit was seen at the port
-      foreach (built.eqd[i]) eqd_table[ch][int'(built.eqd[i].onu)] = built.eqd[i].eqd;
+      // Write the EqD table and commit the tracking unless the commit was seen at the port. The
+      // holds of the map's updates end at the next build.
+      if (!built.table_written) write_table(built);
+      foreach (built.eqd[i]) begin
+        if (eqd_hold[ch][built.eqd[i].onu] && hold_frame[ch][built.eqd[i].onu] == longint'(frame))
+          eqd_hold_clear[ch][built.eqd[i].onu] = 1;
+      end
       if (!built.tracking_applied) apply_tracking(built, -EQD_NOTICE_WORDS);
       built.tracking_saved.delete();
       built.muted.delete();
@@ -2340,14 +2533,26 @@ package elw_model_pkg;
       end
     endfunction
 
-    // Apply a map's EqD records to residual tracking when its tlast beat is accepted in absolute
-    // word clock cycle word, normal or fallback. The outcome at the next tick settles the rest of
-    // the commit.
-    function void map_committed(int unsigned ch, int unsigned frame, longint word);
+    // Commit a map, normal or fallback, when its tlast beat is accepted in absolute word clock
+    // cycle word. The commit writes the EqD table with one EVT_EQD_UPDATE per record, after the
+    // EVT_MAP_FALLBACK of a fallback, and applies the records to residual tracking. Its events
+    // carry cycle, the simulation time of its core cycle. The outcome at the next tick settles
+    // the rest of the commit.
+    function void map_committed(int unsigned ch, int unsigned frame, longint word, bit fallback = 0,
+                                longint cycle = -1);
       elw_model_map built;
       if (!has_map(ch, frame)) return;
       built = maps[map_key(ch, frame)];
       if (built.outcome >= 0 || built.tracking_applied) return;
+      event_cycle = cycle;
+      event_channel = int'(ch);
+      if (fallback && !built.fallback_noted) begin
+        note_event(EVT_MAP_FALLBACK, ch);
+        built.fallback_noted = 1;
+      end
+      write_table(built);
+      event_cycle = -1;
+      event_channel = 0;
       apply_tracking(built, word);
     endfunction
 
@@ -2358,6 +2563,34 @@ package elw_model_pkg;
       built = maps[map_key(ch, frame)];
       if (built.outcome >= 0 || !built.tracking_applied) return;
       undo_tracking(built);
+      unwrite_table(built);
+      if (built.fallback_noted) begin
+        drop_event(EVT_MAP_FALLBACK, ch);
+        built.fallback_noted = 0;
+      end
+    endfunction
+
+    // Write a committed map's EqD records to the table in record order
+    function void write_table(elw_model_map built);
+      int onu;
+      built.table_saved.delete();
+      foreach (built.eqd[i]) begin
+        onu = int'(built.eqd[i].onu);
+        built.table_saved.push_back(eqd_table[built.channel][onu]);
+        eqd_table[built.channel][onu] = built.eqd[i].eqd;
+        note_event(EVT_EQD_UPDATE, onu);
+      end
+      built.table_written = 1;
+    endfunction
+
+    // Restore the table and take back the events of a map that did not commit
+    function void unwrite_table(elw_model_map built);
+      for (int i = built.eqd.size() - 1; i >= 0; i--) begin
+        eqd_table[built.channel][int'(built.eqd[i].onu)] = built.table_saved[i];
+        drop_event(EVT_EQD_UPDATE, int'(built.eqd[i].onu));
+      end
+      built.table_saved.delete();
+      built.table_written = 0;
     endfunction
 
     // Give each EqD record's ONU a zero residual from the effective frame and stop matches of
@@ -2441,7 +2674,10 @@ package elw_model_pkg;
     // Settle the undecided match of an ONU by the strobes the receiver saw
     function void settle_undecided(int unsigned ch, int unsigned onu, bit taken);
       if (!undecided_valid[ch][onu]) return;
-      if (taken) track(ch, onu, undecided_value[ch][onu], undecided_frame[ch][onu]);
+      if (taken) begin
+        notice_taken++;
+        track(ch, onu, undecided_value[ch][onu], undecided_frame[ch][onu]);
+      end
       undecided_valid[ch][onu] = 0;
     endfunction
 
@@ -2554,6 +2790,7 @@ package elw_model_pkg;
             track(ch, onu, value, arrival.map_frame);
           end else begin
             if (pulse < stop_word[ch][onu] + EQD_NOTICE_WORDS) begin
+              notice_matches++;
               undecided_valid[ch][onu] = 1;
               undecided_value[ch][onu] = value;
               undecided_frame[ch][onu] = arrival.map_frame;
@@ -2822,7 +3059,7 @@ package elw_model_pkg;
             room = booked + words <= int'(entry.length);
             if (in_time) any_in_time = 1;
             if (!in_time || !room) continue;
-            if (occurrence_blocked(c, frame, entry)) begin
+            if (occurrence_blocked(c, frame, entry) || eqd_hold[c][entry.onu]) begin
               any_blocked = 1;
               continue;
             end

@@ -88,6 +88,9 @@ module tb_top
   longint unsigned watchdog_cycles;
   bit ending;
 
+  // Timeline restarts that found a replay scan waiting or running, counted by the cover module
+  int unsigned replay_restarts[TB_CHANNELS];
+
   // ---------------------------------------------------------------------------
   // Clocks
   // ---------------------------------------------------------------------------
@@ -610,6 +613,8 @@ module tb_top
   `include "test_commit_wrap.svh"
   `include "test_commit_restart.svh"
   `include "test_map_lead.svh"
+  `include "test_eqd_events.svh"
+  `include "test_eqd_fronthaul.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -620,6 +625,7 @@ module tb_top
       "drift": test_drift();
       "stall": test_stall();
       "resets": test_resets();
+      "replay_restart": test_replay_restart();
       "corners": test_corners();
       "assured": test_assured();
       "bonded": test_bonded();
@@ -653,6 +659,9 @@ module tb_top
       "commit_early_swap": test_commit_early_swap();
       "commit_eqd_restart": test_commit_eqd_restart();
       "map_lead": test_map_lead();
+      "eqd_notice": test_eqd_notice();
+      "event_order": test_event_order();
+      "eqd_fronthaul": test_eqd_fronthaul();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
@@ -699,6 +708,7 @@ module tb_top
     frame_seen = 0;
     ticks_done = 0;
     frame_starts = 0;
+    replay_restarts = '{default: 0};
     num_channels = NUM_CHANNELS;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";

@@ -59,6 +59,9 @@ arrives. The core runs at 575 MHz and the PHY word clock at 388.8 MHz
   bookings in periodic fronthaul regions within a 16-frame horizon, a credit
   mirror per fronthaul queue, and a verdict with its reason. Requests in
   flight when the blocked bits change are refused with `BLOCKING_CHANGED`.
+  A large EqD move of an ONU with a fronthaul entry holds the ONU at
+  admission and waits, when bookings may exist, for a frame that no booking
+  of the ONU can reach.
 - Shadow and active tables checked on commit and put in force together at
   frame `E`, the first frame that is neither planned nor open for booking,
   with the build before `E` taking its head items of `E` from the new tables.
@@ -156,6 +159,14 @@ the rows say.
 `make synth` took 46 minutes for both builds on a shared machine, with a
 peak of 4.4 GB.
 
+After these runs and the synthesis, a large EqD move of an ONU with a
+fronthaul entry came to hold the ONU at admission (see the Equalization
+section of the interface specification). This adds a cycle to each EqD
+update that a build takes, four 256-bit ONU sets per channel to `elw_rng`
+(fronthaul ONUs of both banks, holds and holds to lift) and a hold input to
+the blocking passes of `elw_cts`. None of the figures below was measured
+again after that change.
+
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Strobes exact to the word | zero-word error | 189,858 expected strobe sets over the 94 top-level runs, 0 errors | `make test` |
@@ -170,11 +181,11 @@ peak of 4.4 GB.
 | Core clock, 575 MHz | no negative setup slack | single +116.5 ps, dual +54.0 ps, no failing endpoint | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | single +115.8 ps, dual +93.8 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
-| Layout | routed, no DRC violation, no negative slack | `elw_tod` of the single build at full size: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word) at the slow corner, worst hold slack +26.9 ps (core) and +27.6 ps (word) at the fast corner. `elw_dba` of the dual build at full size: globally routed, 58,678 cells and 56 macros, utilization 0.32, worst setup slack +70.8 ps at the slow corner and worst hold slack +5.5 ps at the fast corner with global-route parasitics (`make pnr-grt-figures`), then stopped in detailed routing when it passed 21 GB of memory, so no DRC count and no sign-off figures. No whole top was laid out (see known issues) | `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_dba_dual` |
+| Layout | routed, no DRC violation, no negative slack | `elw_expect_fifo` (the core-to-word crossing FIFO) at full size: 8,017 cells after synthesis, 7,119 after layout, utilization 0.397, every net routed, 0 DRC violations, worst setup slack +629.9 ps (core) and +729.8 ps (word) at the slow corner, worst hold slack +30.8 ps (core) and +26.4 ps (word) at the fast corner. `elw_tod` of the single build at full size, on an earlier revision: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word), worst hold slack +26.9 ps (core) and +27.6 ps (word). `elw_rpt` of the single build at full size (11,155 cells) had no setup or hold miss in the timing repair of global routing and stopped in detailed routing at the 6 GB address-space limit it was started under, and so did `elw_map` (15,213 cells). The other units have no finished layout (see known issues and the Layout section of `syn/README.md`) | `make pnr PNR_RUNS=elw_expect_fifo_single`, `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_rpt_single`, `make pnr PNR_RUNS=elw_map_single` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,387 of 1,408), 98.6% of branches (2,184 of 2,214), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
-| Formal | collision-freedom and map progress at 8 queues and 16 grants | 9 of 9 proofs pass. Gap filling and the free-gap list are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, and no free gap overlaps a reserved footprint. The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The links between placement's units are not proved. In the run of this revision the longest proof, the whole placement unit, took 98 seconds | `make formal` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | `make formal` now holds 13 proofs and covers. Gap filling, the free-gap list, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The reserve's own list, the appended words against the ONU totals and the gap list that the cursor reads are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The merge and appends proofs and covers passed on this revision in runs of `make formal` limited to them (`FORMAL_PROOFS`), the merge proof in 206 s of processor time, the longest of all proofs. The other 9 passed on the revision before, whose longest proof took 98 seconds, and their units and proofs have not changed | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
 
 The report of `make synth` lists each instance below the top as follows.
@@ -286,35 +297,72 @@ Design:
   which the synthesis view holds in flops. The synthesis, timing and layout
   figures above were measured before these banks were added and were not
   rerun.
-- At a timeline restart the map replay drops the expected arrival it holds,
-  but not the granted-byte and refund beats it holds, which stay inside the
-  core.
-- The Equalization section says that a blocked ONU gets no burst, but
-  placement drops only its fixed entries, so a fronthaul placeholder of a
-  blocked ONU stays in the map.
+- A map whose last beat the framer takes in the very cycle in which the core
+  sees a timeline restart writes its EqD updates, but the emitter asks for no
+  replay of it, so its granted bytes are not counted and the grants a fallback
+  drops are not refunded. No test takes a last beat in that cycle.
+- After a timeline restart the replay finishes the maps committed before it
+  while the first build of the new timeline runs, and the reference model
+  nets their refunds in that build's final sweep. `replay_restart` checks
+  this with building disabled across the restart only, so whether the
+  refunds always reach the allocator before that sweep when building stays
+  enabled was not checked.
+- A large EqD move of an ONU with a fronthaul entry, made while any fronthaul
+  queue owes admitted words, takes effect `BOOKING_HORIZON + 1 - L` frames
+  later than other updates, and the DU's requests for that ONU are refused
+  as `BLOCKED` from the build that holds it until the build after its map
+  commits. Each channel holds one such update at a time, so a second one,
+  and every update queued behind it, waits for the first hold to end.
+- Each change of a hold marks all 17 frames of the blocked bits, as a change
+  of `DRIFT_MARGIN` does, and closes the request port while the passes run,
+  and requests in flight at the change are refused with `BLOCKING_CHANGED`.
+- A retried update of a lost map is decided again at its new build, and a
+  large move of an ONU that a commit gave its first fronthaul entry at that
+  frame is then held only from that build. No booking of the ONU can lie in
+  the frame, because the request port stays closed after the swap until the
+  region rebuild and its passes end, which is longer than the build takes to
+  decide its updates. This rests on that cycle count, and no test builds the
+  case.
 - Host EqD writes take effect at most 8 per frame and block each ONU for the
   frame its EqD moves, so bringing up 256 ONUs takes 32 frames.
 
 Verification and sign-off:
 
-- Collision-freedom is proved in two parts. Gap filling places every dynamic
+- Collision-freedom is proved in parts. Gap filling places every dynamic
   record inside a free gap and after the record before it, and the gap builder
   keeps every free gap off the reserved footprints, both unbounded over any
-  number of builds. The links between placement's units are not proved. They
-  are that the reserved list holds the footprints of the records the merge
-  sends, that reserved items are apart, and that the merge passes records
-  unchanged and in order. Simulations check them only through the footprint
-  property on placement's output. The proof of the whole placement unit is
-  bounded at depth 45 with one periodic entry and one build, so it checks these
-  links only on the first records of a build, and `abc pdr` did not decide it
-  within 600 seconds. Map progress is proved to depth 26. 17 of the 22 planted
-  faults are caught (`make formal-faults`).
+  number of builds. Of the links between placement's units, the merge is
+  proved to pass records unchanged and in order and the appends pass to keep
+  each item's record and start and to keep the items apart, both unbounded.
+  Not proved are that the reserve writes each item with its record's
+  footprint and keeps its list in start order and apart, that the records
+  appended to an item fit in the words that the appends pass added to its
+  end, which rests on the sweep buffer's ONU totals, and that the cursor reads
+  the gap list that the gap builder wrote, and no proof of them was attempted
+  on this revision. Simulations check these only through the footprint
+  property on placement's output. The proof of the whole
+  placement unit is bounded at depth 45 with one periodic entry and one build,
+  so it checks them only on the first records of a build, and `abc pdr` did
+  not decide it within 600 seconds. Map progress is proved to depth 26. 22 of
+  the 26 planted faults are caught (`make formal-faults`), counted over the
+  runs that the formal README lists.
+- The appends proof takes the list as exempt when it is out of start order or
+  has an item that starts inside an earlier footprint, since the reserve's
+  list is not proved to keep its order. An item with an empty footprint counts
+  for the order too, so a list with such an item inside an earlier footprint
+  is exempt even if the appends pass would keep it apart.
+- The merge proof is the longest of `make formal`, at 206 s of processor time.
+  On a machine with a load of about 30 on 8 cores it took 969 s of wall time,
+  so the wall-time limit per proof (`FORMAL_LIMIT`) is 1,800 s. A proof that
+  reaches it is reported as a time-out and fails `make formal`.
 - The gap-filling and free-gap checkers of the proofs are bound in the
   placement unit bench only, not in the top-level simulations. Their
   invariants loop over every gap and periodic item of the full-size list in
   every cycle, and with them bound, the longest top-level runs took more than
   twice as long. The requirement that every property runs in every
   simulation is therefore met for these two checkers in the unit bench alone.
+  The merge and appends checkers are bound in the top-level simulations too,
+  at the cost in run time that the formal README gives.
 - At the reduced sizes of the proofs the gap count of placement is 2 bits
   wide, so a list of four gaps counts as none there. At full size the count is
   8 bits wide and a list holds at most 131 gaps.
@@ -331,6 +379,16 @@ Verification and sign-off:
   lists what remains per instance. The layout of `elw_evt` that stopped at
   the flow's maximum buffer count (RSZ-0060) has not been rerun with the
   raised limit.
+- Detailed routing of a unit with macros needs far more memory than one
+  without. `elw_rpt` of the single build, 11,155 cells and 16
+  `fakeregfile_128x64` macros, grew from 1.0 GB to 4.0 GB in the first tenth
+  of the router's first pass and stopped at the 6 GB address-space limit
+  (`prlimit`) it was started under. `elw_map` (15,213 cells and 36
+  `fakeram_512x8` macros) grew from 1.3 GB to 5.6 GB in the same tenth and
+  stopped at the same limit. The timing repair of global routing had found
+  no setup or hold miss in either. `elw_expect_fifo`, 8,017 cells and
+  no macros, routed in 3.0 GB. `syn/README.md` lists which units have a
+  layout.
 - No full-size unit of the timing-critical pair has a routed layout. `elw_dba`
   of the dual build (46,505 cells after synthesis) met setup and hold after
   global routing, but detailed routing was killed by the kernel at 21.4 GB, a
@@ -382,27 +440,20 @@ Verification and sign-off:
   any stop shorter than 2^31 ticks. After a longer stop it builds `R + L`,
   where the signed 32-bit compare of the specification would go on from a
   frame built long before. No test reaches a stop that long.
-- A checked commit swaps at the first tick after a tick without a build, and
-  with the new map lead rule that tick can keep the frame count. Whether
-  `CARRIED_TAIL`, which compares the shadow table in `E` with the active table
-  in `E - 1`, then always covers the last frame built on the old tables and
-  the first built on the new ones was worked through only on paper, for a
-  commit made while building is disabled and the lead lowered by more ticks
-  than stay disabled. No test builds that sequence with a burst that runs
-  past the frame end.
-- The event FIFO's source order and its fill within one cycle are checked in
-  the `elw_evt` unit bench only. Whether the reference model orders the
-  events of one cycle as the specification does was not checked, because no
-  top-level test compares event order across sources.
-- The reference model raises `EVT_EQD_UPDATE` at the build, while the
-  specification raises it at the table write.
-- The reference model stops an ONU's residual tracking when the map that
-  carries its EqD update is committed, but writes the EqD table only at the
-  next frame tick. A host read of that entry between the two would expect
-  the old value.
-- A match in the 64 words after an EqD commit may or may not change the
-  tracked residual, and the testbench then takes the residual whose strobes
-  it sees. No top-level run checked for this change put a delimiter in those
-  words, so that path has run only in the model's unit bench.
+- The event FIFO's fill within one cycle is checked in the `elw_evt` unit
+  bench only. At the top level, `event_order` has both channels raise
+  `EVT_EQD_UPDATE`, `EVT_MAP_FALLBACK` and `EVT_MAP_LOST` in one cycle and
+  compares the order the host reads with the reference model, and `drift`
+  compares the place of `EVT_EQD_UPDATE` among the window events. The model
+  keeps the cycle of an event only for the events of a map commit, so the
+  order within one cycle of the other sources is not compared at the top
+  level. The model also takes every update of a map as raised in the cycle
+  its `tlast` beat is accepted, which the specification does not require, so
+  `drift` compares a run of consecutive updates as a set.
+- `eqd_notice` puts a delimiter 20 words after the commit of a map that moves
+  the ONU's EqD. In its runs, and in single-build runs with `+notice_lead=5`
+  and `+notice_lead=63`, the design left that match out of the tracked
+  residual, so the path in which the testbench takes the residual of such a
+  match has run only in the model's unit bench.
 - `elw_top.sv` holds about 780 lines, all of them instance wiring, and is
   kept as one file.

@@ -145,7 +145,7 @@ arcs of those cells.
 | Clock | Period | Ports |
 |---|---|---|
 | `clk_core_i` | 1,739 ps | every port not listed for the word clock, and `clk_i` of every unit except `elw_brx` |
-| `clk_word_i` | 2,572 ps | `rst_word_ni`, `phy_*`, `pps_i`, `tod_*`, `frame_start_o`, `word_frame_o`, `word_count_o`, and `clk_i` of `elw_brx` |
+| `clk_word_i` | 2,572 ps | `rst_word_ni`, `phy_*`, `pps_i`, `tod_*`, `frame_start_o`, `word_*` (`word_frame_o` and `word_count_o` on the top), and `clk_i` of `elw_brx` |
 
 | Delay | Value |
 |---|---|
@@ -451,18 +451,34 @@ takes the channel from the address.
 `syn/pnr/config.mk`, and the SDC above, once for each run in `PNR_RUNS`. A
 run is named after the module and the build, with `_reduced` for the reduced
 sizes, for example `elw_evt_single`, `elw_dba_dual` or
-`elw_top_single_reduced`. A dual run sets `NUM_CHANNELS` to 2 on the module.
-The configuration offers every fake macro of the platform, since the RAM
-wrappers pick the shapes.
+`elw_top_single_reduced`. A dual run sets `NUM_CHANNELS` to 2 on the module,
+so only the units with that parameter (`elw_regs`, `elw_rpt`, `elw_sla`,
+`elw_dba`, `elw_cts` and `elw_evt`) have dual runs. The others are the same in
+both builds. The configuration offers every fake macro of the platform, since
+the RAM wrappers pick the shapes.
 
-The configuration departs from the platform defaults in four places.
+The two clock-crossing FIFOs of each channel are laid out through the
+wrappers `elw_expect_fifo` and `elw_rx_fifo` in `syn/pnr/`, which only the
+layout reads. Each holds one `elw_fifo_async` with the parameters of
+`u_expect_fifo` or `u_rx_fifo` in `elw_top`, and names its ports so that the
+SDC finds both clocks. A port whose name begins with `word_` is on the word
+clock.
+
+A run continues from the last step the flow finished for it. After a change
+to the configuration, the SDC or the RTL, run `make pnr-clean PNR_RUNS=<run>`
+first, which removes the run's files.
+
+The configuration departs from the platform defaults in these places.
 
 | Setting | Value | Reason |
 |---|---|---|
 | `MACRO_PLACE_HALO` | 5 um | The rows stop 2 um short of a macro. At a 2 um halo the macro placer packed the 56 macros of `elw_dba` edge to edge, no row was left between them, and detailed placement could not move 1,100 buffers of the macro pins out of the clusters (DPL-0036). At 5 um, 6 um of rows run between two macros. |
-| `CORE_UTILIZATION` | 30 % for `elw_dba_dual`, 40 % otherwise | room for the halos of 56 macros |
+| `CORE_UTILIZATION` | 30 % for `elw_dba`, 25 % for `elw_rpt`, 20 % for `elw_map` and `elw_regs`, 40 % otherwise | Room for the macro halos. At 40 % the macro placer found no place for the 16 macros of `elw_rpt` (MPL-0003) or the 36 narrow `fakeram_512x8` macros of `elw_map` (MPL-0065). The register block has 4,416 pins in the single build and 4,465 in the dual build, and at 40 % its die edge had positions for 3,664 (PPL-0024). |
 | `ELW_MAX_BUFFER_PERCENT` | 40 % of the cells | Timing repair stops at 20 % by default (RSZ-0060), which ended the layout of `elw_evt` in clock tree synthesis. `syn/pnr/repair.tcl` passes the higher limit to every repair in clock tree synthesis and global routing. |
 | `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | `syn/pnr/repair.tcl` | Before each timing repair after clock tree synthesis it counts the port delays from the register clock pin of median clock arrival of each clock, as the Constraints section describes. |
+| `PDN_TCL` for `elw_map` | `syn/pnr/pdn.tcl` | The platform's grid, with M5 straps at 2.7 um over every macro. The core grid's M5 straps lie 5.4 um apart and missed some of the 4.18 um wide `fakeram_512x8` macros, whose power pins then stayed unconnected (PDN-0233). |
+| `NUM_CORES` | `PNR_CORES` of `syn/syn.mk`, 2 | The flow's threads. The machine is shared with other builds. |
+| `PRE_DETAIL_ROUTE_TCL` | `syn/pnr/route.tcl` | It sets the detailed router's threads to `ELW_ROUTE_THREADS`, 1 for `elw_dba_dual` and `NUM_CORES` otherwise, because the router's memory grows with its threads. |
 
 The tiling choice of the RAM wrappers still counts a 2 um halo.
 
@@ -486,13 +502,50 @@ end of global routing, with parasitics estimated from the global routes, and
 prints the same cells, area and four slacks per clock. These figures are
 not sign-off figures and are not judged.
 
-Memory limits what is laid out here. Detailed routing of `elw_dba` of the
-dual build, the smallest unit of the table below, grew past 21 GB at a fifth
-of its first pass, on a machine with 24 GB.
+### Units and sizes
+
+Each unit of `elw_top` is laid out alone. A unit with a `NUM_CHANNELS`
+parameter has a run of each build, and every other unit has a single run,
+which stands for both builds and both channels. Units of up to about 46,000
+cells are laid out at full size. `elw_cts`, `elw_plc` and `elw_brx` are laid
+out at the reduced sizes of `syn/syn.mk`, because they have 86,000 to
+278,000 cells at full size and the detailed routing of `elw_dba_dual`, at
+46,505 cells, already grew past 21 GB on this machine of 24 GB.
+
+| Unit | Runs | Sizes | Cells of `make synth`, single / dual |
+|---|---|---|---|
+| `elw_tod` | `elw_tod_single` | full | 7,887 / 7,846 |
+| `u_rx_fifo` through `elw_rx_fifo` | `elw_rx_fifo_single` | full | 4,211 / 4,205 |
+| `u_expect_fifo` through `elw_expect_fifo` | `elw_expect_fifo_single` | full | 6,974 / 6,970 |
+| `elw_rpt` | `elw_rpt_single`, `elw_rpt_dual` | full | 10,344 / 10,418 |
+| `elw_map` | `elw_map_single` | full | 13,778 / 13,761 |
+| `elw_regs` | `elw_regs_single`, `elw_regs_dual` | full | 20,811 / 20,860 |
+| `elw_sla` | `elw_sla_single`, `elw_sla_dual` | full | 31,536 / 43,166 |
+| `elw_evt` | `elw_evt_single`, `elw_evt_dual` | full | 33,979 / 37,816 |
+| `elw_dba` | `elw_dba_single`, `elw_dba_dual` | full | 42,134 / 46,039 |
+| `elw_rng` | `elw_rng_single` | full | 44,777 / 44,758 |
+| `elw_brx` | `elw_brx_single_reduced` | reduced | 86,757 / 86,420 at full size |
+| `elw_plc` | `elw_plc_single_reduced` | reduced | 115,873 / 115,819 at full size |
+| `elw_cts` | `elw_cts_single_reduced`, `elw_cts_dual_reduced` | reduced | 183,241 / 278,122 at full size |
+
+### Layout results
+
+Each finished run below was laid out with `make pnr PNR_RUNS=<run>` on the
+RTL of commit 89f93f4, and its figures are those that `make pnr` printed
+from `syn/pnr_check.py`. Setup slack is at `WC` and hold slack at `BC`.
+
+| Run | Cells after synthesis | Cells after layout | Utilization | Nets routed, unrouted | DRC | Setup core | Setup word | Hold core | Hold word | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `elw_expect_fifo_single` | 8,017 | 7,119 | 0.397 | 7,142, 0 | 0 | +629.9 ps | +729.8 ps | +30.8 ps | +26.4 ps | met |
+
+The runs of the Units and sizes table that are missing here have not
+finished a layout. The earlier attempts are below.
 
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
 | `elw_dba_dual` | full | 46,505 | globally routed with timing met, stopped in detailed routing by lack of memory | `make pnr PNR_RUNS=elw_dba_dual` |
+| `elw_rpt_single` | full | 11,155 | At 40 % utilization the macro placer found no place for the 16 macros (MPL-0003). At 25 % the timing repair of clock tree synthesis added 128 hold buffers, and that of global routing found no setup or hold miss. Detailed routing stopped at 5.8 GB, at the 6 GB address-space limit it was started under, in the first tenth of its first pass. | `make pnr PNR_RUNS=elw_rpt_single` |
+| `elw_map_single` | full | 15,213 | At 40 % utilization the macro placer found no place for the 36 macros (MPL-0065). At 20 % the power grid left some `fakeram_512x8` macros unconnected (PDN-0233) until `syn/pnr/pdn.tcl` strapped them. The timing repair of clock tree synthesis then added 29 hold buffers, and that of global routing found no setup or hold miss. Detailed routing grew from 1.3 GB to 5.6 GB in the first tenth of its first pass and stopped at 5.8 GB, at the 6 GB address-space limit it was started under. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_top_single_reduced` | reduced | 245,249 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
 | `elw_top_dual_reduced` | reduced | 375,528, before the map lead rule | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
 
@@ -538,24 +591,6 @@ tree leaves about 350 ps of skew between the clock pins of the
 `fakeregfile_128x64` macros. The median pin lay 410 ps after the ideal edge
 at `BC` in clock tree synthesis, and 347 ps with the parasitics of global
 routing.
-
-These units of the full-size design have more than 40,000 cells in at least
-one build. The counts are those of `make synth` on this revision. Only `elw_dba` of the dual build was attempted, and
-each of the others is larger, so none of them fits in this machine's memory
-either.
-
-| Unit | Single | Dual |
-|---|---|---|
-| `elw_cts` | 183,241 | 278,122 |
-| `elw_plc`, each channel | 115,873 | 115,819 and 115,978 |
-| `elw_brx`, each channel | 86,757 | 86,420 and 86,607 |
-| `elw_rng`, each channel | 44,777 | 44,758 and 44,816 |
-| `elw_dba` | 42,134 | 46,039 |
-| `elw_sla` | 31,536 | 43,166 |
-
-The remaining units (`elw_evt`, `elw_regs`, `elw_map`, `elw_rpt`, `elw_tod`
-and the clock-crossing FIFOs) have fewer than 38,000 cells each. Of these
-only `elw_tod` has been laid out, on an earlier revision.
 
 ## Gate-level checks
 
