@@ -11,7 +11,8 @@ T1 was found by a top-level test that failed on the RTL. T2 and T3 were known
 issues, and their tests failed on the unfixed design. T4 was found by reading
 the RTL against the Equalization section of the interface specification. C1
 and C2 were found by reading the commit checks against the window plans and
-the service interval.
+the service interval. C3 was found by tracing a failing top-level test
+through the reference model.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -352,3 +353,22 @@ yet says so.
        the ONUs' occurrences in the frames ahead); unit-rng (a hold taken at
        once, a held update released, builds stopped behind a hold); unit-cts
        (occurrences of a held ONU refused as ``BLOCKED``)
+   * - C3
+     - The host writes the EqD of 256 ONUs before building. The writes take
+       effect eight a frame on each channel, and each move is above the
+       guard, so each ONU is blocked for one frame. An assured queue whose
+       service falls in that frame gets nothing, and its next service comes
+       ``k`` frames later. At ``k = 4`` with a window every 5 frames, queues
+       544 and 560 are blocked in frame 24, frame 28 holds a window, and
+       they get no words in frames 21 to 28.
+     - medium
+     - None in this revision. A blocked frame is known only at its own
+       build, so it cannot be served in advance as a window is. Serving
+       the queue in the frame after the blocked one still leaves, at ``k =
+       4`` with a window in its next service frame, a span that holds only
+       seven frames of allowance, which is short of the target for a
+       profile of small overhead. The specification states the gap of
+       ``3 * k - 1`` frames, and the README lists it.
+     - top ``load`` with ``+assured_spans`` on both builds (fails, listed
+       known issue); with ``+assured_settled`` it measures from the frame
+       after the last EqD move
