@@ -181,7 +181,7 @@ again after that change.
 | Core clock, 575 MHz | no negative setup slack | single +116.5 ps, dual +54.0 ps, no failing endpoint | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | single +115.8 ps, dual +93.8 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
-| Layout | routed, no DRC violation, no negative slack | `elw_expect_fifo` (the core-to-word crossing FIFO) at full size: 8,017 cells after synthesis, 7,119 after layout, utilization 0.397, every net routed, 0 DRC violations, worst setup slack +629.9 ps (core) and +729.8 ps (word) at the slow corner, worst hold slack +30.8 ps (core) and +26.4 ps (word) at the fast corner. `elw_tod` of the single build at full size, on an earlier revision: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word), worst hold slack +26.9 ps (core) and +27.6 ps (word). `elw_rpt` of the single build at full size (11,155 cells) had no setup or hold miss in the timing repair of global routing and stopped in detailed routing at the 6 GB address-space limit it was started under, and so did `elw_map` (15,213 cells). The other units have no finished layout (see known issues and the Layout section of `syn/README.md`) | `make pnr PNR_RUNS=elw_expect_fifo_single`, `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_rpt_single`, `make pnr PNR_RUNS=elw_map_single` |
+| Layout | routed, no DRC violation, no negative slack | `elw_expect_fifo` (the core-to-word crossing FIFO) at full size: 8,017 cells after synthesis, 7,119 after layout, utilization 0.397, every net routed, 0 DRC violations, worst setup slack +629.9 ps (core) and +729.8 ps (word) at the slow corner, worst hold slack +30.8 ps (core) and +26.4 ps (word) at the fast corner. `elw_rx_fifo` (the word-to-core crossing FIFO) at full size: 4,264 cells after layout, every net routed, 0 DRC violations, worst setup slack +536.4 ps (core) and +1,186.8 ps (word), worst hold slack +30.8 ps (core) and +26.8 ps (word). `elw_tod` of the single build at full size, on an earlier revision: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word), worst hold slack +26.9 ps (core) and +27.6 ps (word). `elw_rpt` of the single build at full size (11,155 cells) had no setup or hold miss in the timing repair of global routing and stopped in detailed routing at the 6 GB address-space limit it was started under, and so did `elw_map` (15,213 cells). The other units have no finished layout (see known issues and the Layout section of `syn/README.md`) | `make pnr PNR_RUNS=elw_expect_fifo_single`, `make pnr PNR_RUNS=elw_rx_fifo_single`, `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_rpt_single`, `make pnr PNR_RUNS=elw_map_single` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,387 of 1,408), 98.6% of branches (2,184 of 2,214), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
@@ -415,9 +415,20 @@ Verification and sign-off:
   of the dual build (46,505 cells after synthesis) met setup and hold after
   global routing, but detailed routing was killed by the kernel at 21.4 GB, a
   fifth of the way through its first pass, on this 24 GB machine. `elw_cts`
-  (278,122 cells in the dual build) is six times larger and was not
-  attempted. These are the second and third attempts at `elw_dba`, and the
-  layout stays a miss here.
+  (278,122 cells in the dual build) is six times larger. A fourth attempt at
+  `elw_dba` ran detailed routing on one thread under a 12 GB address-space
+  limit and stopped at that limit at 10 % of its first pass, so the router's
+  memory does not come from its threads. The layout of `elw_dba` stays a miss
+  here, with the global-routing figures above as its best.
+- `elw_cts` of the single build at the reduced sizes (62,993 cells, 2
+  macros) misses setup by 83.6 ps on the core clock at `WC` after global
+  routing, with 33 endpoints that timing repair could not fix, and keeps
+  +3.7 ps of hold at `BC` (`make pnr-grt-figures
+  PNR_RUNS=elw_cts_single_reduced`). Clock tree synthesis found no hold miss,
+  but at the reduced sizes the arrays whose macro write pins miss hold in
+  `make synth` are flops, so the run does not show those pins. Its detailed
+  routing stopped at the 3 GB limit it was started under. The failing path
+  was not read out.
 - The synthesized netlist runs one top-level test, `smoke` on the reduced
   single build. The gate-level bench leaves out the cover points and the
   bound property checkers, which probe RTL hierarchy, and takes its two flop

@@ -537,6 +537,7 @@ from `syn/pnr_check.py`. Setup slack is at `WC` and hold slack at `BC`.
 | Run | Cells after synthesis | Cells after layout | Utilization | Nets routed, unrouted | DRC | Setup core | Setup word | Hold core | Hold word | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `elw_expect_fifo_single` | 8,017 | 7,119 | 0.397 | 7,142, 0 | 0 | +629.9 ps | +729.8 ps | +30.8 ps | +26.4 ps | met |
+| `elw_rx_fifo_single` | | 4,264 | | 4,278, 0 | 0 | +536.4 ps | +1,186.8 ps | +30.8 ps | +26.8 ps | met |
 
 The runs of the Units and sizes table that are missing here have not
 finished a layout. The earlier attempts are below.
@@ -546,6 +547,8 @@ finished a layout. The earlier attempts are below.
 | `elw_dba_dual` | full | 46,505 | globally routed with timing met, stopped in detailed routing by lack of memory | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_rpt_single` | full | 11,155 | At 40 % utilization the macro placer found no place for the 16 macros (MPL-0003). At 25 % the timing repair of clock tree synthesis added 128 hold buffers, and that of global routing found no setup or hold miss. Detailed routing stopped at 5.8 GB, at the 6 GB address-space limit it was started under, in the first tenth of its first pass. | `make pnr PNR_RUNS=elw_rpt_single` |
 | `elw_map_single` | full | 15,213 | At 40 % utilization the macro placer found no place for the 36 macros (MPL-0065). At 20 % the power grid left some `fakeram_512x8` macros unconnected (PDN-0233) until `syn/pnr/pdn.tcl` strapped them. The timing repair of clock tree synthesis then added 29 hold buffers, and that of global routing found no setup or hold miss. Detailed routing grew from 1.3 GB to 5.6 GB in the first tenth of its first pass and stopped at 5.8 GB, at the 6 GB address-space limit it was started under. | `make pnr PNR_RUNS=elw_map_single` |
+| `elw_dba_dual`, fourth attempt | full | 46,505 | Detailed routing on one thread, under a 12 GB address-space limit. It reached 10 % of its first pass with no violation and then stopped at the limit (12.4 GB peak, signal 6) after 22 minutes. One thread instead of four did not lower the router's memory at 10 %, so its growth does not come from the threads. | `make pnr PNR_RUNS=elw_dba_dual` |
+| `elw_cts_single_reduced` | reduced | 62,993 | Clock tree synthesis found no hold miss. After global routing the core clock missed setup by 83.6 ps at `WC` (33 endpoints the timing repair could not fix) and kept +3.7 ps of hold at `BC`, from `make pnr-grt-figures`. Detailed routing stopped at the 3 GB address-space limit it was started under. At the reduced sizes `elw_cts` has 2 macros, so this run does not show the hold of the full-size macro write pins. | `make pnr PNR_RUNS=elw_cts_single_reduced` |
 | `elw_top_single_reduced` | reduced | 245,249 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
 | `elw_top_dual_reduced` | reduced | 375,528, before the map lead rule | not laid out, too large | `make pnr PNR_RUNS=elw_top_dual_reduced` |
 
