@@ -140,96 +140,82 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 ## Results
 
 Simulation figures were measured with Verilator 5.052 on this revision's
-RTL and testbench, in one run of `.ci/run` on a clean clone (`make test` with
-94 top-level runs and 13 unit benches, then `make coverage`, `make elab`,
-`make formal` and `make mutants`). That run failed only at mutant m01, whose
-line had moved in the sequencer. With the row's line number corrected,
-`make mutants` was run again in the same folder. `make assured`, `make cycles`
-and `make proof` were measured on an earlier revision and not rerun. Since
-then the reference model decodes the channel of the periodic and EqD tables
-from the address, which changes nothing at full size, and the sequencer
-follows the new map lead rule, which changes only builds after a lowered
-lead. Its twelve `window_assured` runs of `make assured` were started in
-parallel by hand with the target's plusargs, to save time. The synthesis
-rows were measured with `make synth` on this revision, before placement,
-with setup at the slow corner and hold at the fast corner. The `elw_tod`
-layout comes from an earlier revision. The gate-level rows were measured on
-the netlist of `make synth-reduced` at the reduced sizes in `syn/syn.mk`, as
-the rows say.
-`make synth` took 46 minutes for both builds on a shared machine, with a
-peak of 4.4 GB.
-
-After these runs and the synthesis, a large EqD move of an ONU with a
-fronthaul entry came to hold the ONU at admission (see the Equalization
-section of the interface specification). This adds a cycle to each EqD
-update that a build takes, four 256-bit ONU sets per channel to `elw_rng`
-(fronthaul ONUs of both banks, holds and holds to lift) and a hold input to
-the blocking passes of `elw_cts`. None of the figures below was measured
-again after that change.
+RTL and testbench, in one run of `.ci/run` on a clean clone held to six of
+the eight cores of this machine (`make test` with 109 top-level runs and 13
+unit benches, then `make coverage`, `make elab`, `make formal` and `make
+mutants`). `make assured`, `make cycles`, `make proof` and `make coop` ran on
+the revision before the reserve proof and the `+assured_settled` mode of
+`load`, whose RTL is the same. The synthesis rows come from `make synth` on
+this revision's RTL, before placement, with setup at the slow corner and hold
+at the fast corner. It took 42 minutes for both builds with two cores each on
+a shared machine, with a peak of 3.9 GB, and failed on the hold misses
+listed in the known issues. The layout rows were measured on the RTL of an
+earlier revision, as `syn/README.md` says per run, and the gate-level rows
+on the netlist of `make synth-reduced` of an earlier revision, at the reduced
+sizes in `syn/syn.mk`.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 189,858 expected strobe sets over the 94 top-level runs, 0 errors | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map (4,641 normal, 10 fallback, 7 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
-| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run. On each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four | `make assured`, `make test` |
+| Strobes exact to the word | zero-word error | 295,098 expected strobe sets over the 109 top-level runs, 0 errors | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map (5,406 normal, 15 fallback, 10 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
+| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run. On each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four and windows of six frames at word 10,000. `load +assured_settled` measures 2,304 spans on each build with the assured queue first in every ONU, 0 short, smallest margin 21 words. `load +assured_spans`, which also measures the frames in which EqD moves block ONUs, has short spans on both builds and is a listed known issue | `make assured`, `make test` |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
-| DBA plus placement per frame | within 18,000 core cycles | at most 11,280 core cycles (single) and 11,286 (dual) from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`. The `cycles` run of `make cycles` gives 10,319 (single, frame 13) and 11,280 (dual, frame 21) | `make test`, `make cycles` |
+| DBA plus placement per frame | within 18,000 core cycles | at most 11,286 core cycles from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`. The `cycles` run of `make cycles` gives 10,319 (single, frame 13) and 11,280 (dual, frame 21) | `make test`, `make cycles` |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
-| Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
+| Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 46 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 48 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
-| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 2,637 admitted over every top-level cooperative run, 0 misses, 311 (single) and 623 (dual) of them in the short `coop_load` runs. The full-load run of `make coop` was not repeated on this revision | `make test`; `make coop` not run |
-| Core clock, 575 MHz | no negative setup slack | single +116.5 ps, dual +54.0 ps, no failing endpoint | `make synth` |
-| Word clock, 388.8 MHz | no negative setup slack | single +115.8 ps, dual +93.8 ps, no failing endpoint | `make synth` |
+| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 3,399 admitted over every top-level cooperative run, 0 misses, 308 (single) and 623 (dual) of them in the short `coop_load` runs. The 40-frame runs of `make coop` passed 10 of 10, and its `coop_load` runs admitted 2,742 (single) and 5,521 (dual) requests at 85% load with 31% of it fronthaul, 0 misses, smallest slack 4 words | `make test`, `make coop` |
+| Core clock, 575 MHz | no negative setup slack | single +103.6 ps, dual +49.7 ps, no failing endpoint | `make synth` |
+| Word clock, 388.8 MHz | no negative setup slack | single +136.4 ps, dual +145.9 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative slack | `elw_expect_fifo` (the core-to-word crossing FIFO) at full size: 8,017 cells after synthesis, 7,119 after layout, utilization 0.397, every net routed, 0 DRC violations, worst setup slack +629.9 ps (core) and +729.8 ps (word) at the slow corner, worst hold slack +30.8 ps (core) and +26.4 ps (word) at the fast corner. `elw_rx_fifo` (the word-to-core crossing FIFO) at full size: 4,264 cells after layout, every net routed, 0 DRC violations, worst setup slack +536.4 ps (core) and +1,186.8 ps (word), worst hold slack +30.8 ps (core) and +26.8 ps (word). `elw_tod` of the single build at full size, on an earlier revision: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word), worst hold slack +26.9 ps (core) and +27.6 ps (word). `elw_rpt` of the single build at full size (11,155 cells) had no setup or hold miss in the timing repair of global routing and stopped in detailed routing at the 6 GB address-space limit it was started under, and so did `elw_map` (15,213 cells). The other units have no finished layout (see known issues and the Layout section of `syn/README.md`) | `make pnr PNR_RUNS=elw_expect_fifo_single`, `make pnr PNR_RUNS=elw_rx_fifo_single`, `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_rpt_single`, `make pnr PNR_RUNS=elw_map_single` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
-| Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,387 of 1,408), 98.6% of branches (2,184 of 2,214), 82 cover points hit and 1 missed, listed with its reason | `make coverage` |
-| Formal | collision-freedom and map progress at 8 queues and 16 grants | `make formal` now holds 16 proofs and covers. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. The reserve's three proofs and covers passed on this revision in a run of `make formal` limited to them (`FORMAL_PROOFS`), the longest, with three periodic entries, in 76 s of processor time. The merge and appends proofs and covers passed on the revision before in the same way, the merge proof in 206 s of processor time, the longest of all proofs. The other 9 passed on an earlier revision, whose longest proof took 98 seconds, and their units and proofs have not changed | `make formal` |
+| Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,406 of 1,427), 98.7% of branches (2,234 of 2,264), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | 16 of 16 proofs and covers pass. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. In the run of `.ci/run` the longest proof, the merge, took 138 s | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
 | CI run time | the six CI targets aim at half an hour | 79.6 minutes for the whole of `.ci/run` on two cores, every target passed. Not measured on eight cores at this revision | `bash .ci/run` |
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
-rows exist in the dual build only. The `u_brx` and `u_plc` rows were measured
-before the receiver's EqD notices and the periodic table banks moved onto
-macros, and `make synth` has not been rerun since. `make synth-unit` gives
-49,993 cells and 84 macros for `elw_brx` and 48,294 cells and 20 macros for
-`elw_plc` after the move, against 85,845 and 117,184 cells before it. The
-section Receiver and placement arrays of Synthesis and timing lists them per
-instance.
+rows exist in the dual build only. Since the revision before, `u_brx` and
+`u_plc` lost about 36,000 and 68,000 cells when the receiver's EqD notices
+and the periodic table banks moved onto macros, `u_sla` gained the phase
+banks of the service interval and their ranking, and `u_rng` the ONU sets of
+the EqD holds. The section Receiver and placement arrays of Synthesis and
+timing lists `elw_brx` and `elw_plc` per sub-unit.
 
 | Instance | Single cells | Single macros | Single area | Dual cells | Dual macros | Dual area |
 |---|---|---|---|---|---|---|
-| `g_channel[0].u_brx` | 86,757 | 80 | 33,798.2 | 86,420 | 80 | 33,787.9 |
+| `g_channel[0].u_brx` | 50,138 | 84 | 30,147.1 | 50,279 | 84 | 30,161.7 |
 | `g_channel[0].u_core_up_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
-| `g_channel[0].u_expect_fifo` | 6,974 | 0 | 1,010.0 | 6,970 | 0 | 1,008.7 |
-| `g_channel[0].u_map` | 13,778 | 36 | 8,126.5 | 13,761 | 36 | 8,128.9 |
-| `g_channel[0].u_plc` | 115,873 | 16 | 21,856.7 | 115,819 | 16 | 21,857.7 |
-| `g_channel[0].u_rng` | 44,777 | 10 | 9,225.8 | 44,758 | 10 | 9,224.4 |
-| `g_channel[0].u_rx_fifo` | 4,211 | 0 | 610.6 | 4,205 | 0 | 609.7 |
-| `g_channel[1].u_brx` |  |  |  | 86,607 | 80 | 33,779.8 |
+| `g_channel[0].u_expect_fifo` | 6,974 | 0 | 1,010.0 | 6,974 | 0 | 1,010.0 |
+| `g_channel[0].u_map` | 13,812 | 36 | 8,132.7 | 13,785 | 36 | 8,132.3 |
+| `g_channel[0].u_plc` | 47,686 | 20 | 12,364.3 | 47,694 | 20 | 12,362.7 |
+| `g_channel[0].u_rng` | 53,719 | 10 | 10,361.0 | 53,601 | 10 | 10,377.7 |
+| `g_channel[0].u_rx_fifo` | 4,211 | 0 | 610.6 | 4,211 | 0 | 610.6 |
+| `g_channel[1].u_brx` |  |  |  | 49,749 | 84 | 30,132.1 |
 | `g_channel[1].u_core_up_sync` |  |  |  | 5 | 0 | 0.9 |
-| `g_channel[1].u_expect_fifo` |  |  |  | 6,970 | 0 | 1,008.7 |
-| `g_channel[1].u_map` |  |  |  | 13,749 | 36 | 8,127.4 |
-| `g_channel[1].u_plc` |  |  |  | 115,978 | 16 | 21,911.5 |
-| `g_channel[1].u_rng` |  |  |  | 44,816 | 10 | 9,233.4 |
-| `g_channel[1].u_rx_fifo` |  |  |  | 4,205 | 0 | 609.7 |
+| `g_channel[1].u_expect_fifo` |  |  |  | 6,974 | 0 | 1,010.0 |
+| `g_channel[1].u_map` |  |  |  | 13,825 | 36 | 8,133.7 |
+| `g_channel[1].u_plc` |  |  |  | 47,698 | 20 | 12,368.7 |
+| `g_channel[1].u_rng` |  |  |  | 53,561 | 10 | 10,376.3 |
+| `g_channel[1].u_rx_fifo` |  |  |  | 4,211 | 0 | 610.6 |
 | `u_core_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
-| `u_cts` | 183,241 | 24 | 29,456.7 | 278,122 | 48 | 47,203.0 |
-| `u_dba` | 42,134 | 48 | 19,162.3 | 46,039 | 56 | 21,888.3 |
-| `u_evt` | 33,979 | 18 | 9,864.7 | 37,816 | 18 | 10,339.1 |
+| `u_cts` | 184,058 | 24 | 29,687.6 | 281,901 | 48 | 47,820.6 |
+| `u_dba` | 41,824 | 48 | 19,122.4 | 46,023 | 56 | 21,883.7 |
+| `u_evt` | 33,988 | 18 | 9,864.2 | 37,784 | 18 | 10,334.3 |
 | `u_lengths` | 29 | 0 | 2.1 | 65 | 0 | 5.5 |
-| `u_regs` | 20,811 | 0 | 2,877.8 | 20,860 | 0 | 2,889.9 |
-| `u_rpt` | 10,344 | 16 | 5,903.9 | 10,418 | 16 | 5,905.9 |
-| `u_sla` | 31,536 | 24 | 20,027.5 | 43,166 | 24 | 21,775.2 |
-| `u_tod` | 7,887 | 0 | 1,220.9 | 7,846 | 0 | 1,218.0 |
+| `u_regs` | 21,040 | 0 | 2,904.2 | 21,119 | 0 | 2,911.8 |
+| `u_rpt` | 10,255 | 16 | 5,899.0 | 10,419 | 16 | 5,908.2 |
+| `u_sla` | 65,062 | 24 | 24,759.4 | 76,716 | 24 | 26,493.9 |
+| `u_tod` | 7,846 | 0 | 1,218.0 | 7,846 | 0 | 1,218.0 |
 | `u_word_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | top level | 4 | 0 | 0.2 | 4 | 0 | 0.3 |
-| whole design | 602,350 | 272 | 163,146.5 | 988,614 | 446 | 260,516.5 |
+| whole design | 540,661 | 280 | 156,085.5 | 834,459 | 462 | 241,866.3 |
 
 `make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
-builds). `make coop` was not rerun on this revision.
+builds).
 
 The CI run time was measured on 2026-12-22 on a clean clone of revision
 `74bbfa4`, the revision of this RTL and testbench, with `bash .ci/run` held
@@ -280,11 +266,11 @@ Design:
   TEST=load` with the plusargs of `dv/tests/tests.txt`).
 - Both builds meet setup before placement, but with little margin for the
   wire delay that placement adds. The worst core clock path of the dual
-  build (+54.0 ps) runs from the region descriptor macros of `elw_cts`
-  through the store's decide logic. The worst of the single build (+116.5 ps)
-  is the map buffer address, one net from the emitter's address multiplexer
-  to the 18 `fakeram_512x8` macros of a buffer. The worst word clock path
-  (+93.8 ps, dual) runs from the receiver slots of `elw_brx` to its match
+  build (+49.7 ps) runs from the region descriptor macros of `elw_cts`
+  through the store's decide logic. The worst of the single build (+103.6 ps)
+  runs from the allocator's bucket request to the read of the phase banks
+  in `elw_sla`, one net that drives 84 fF. The worst word clock path
+  (+136.4 ps, single) runs from the receiver slots of `elw_brx` to its match
   result.
 - Only the expected-arrival table, the queue state and the queue counters
   give each macro row its own read address register. Every other tiled RAM
@@ -311,9 +297,9 @@ Design:
   their reasons. The ONU and profile tables stay in the register block, and
   placement reads them through 256-way multiplexers.
 - `elw_sla` keeps the phase of each queue in two banks of 1,024 by 3 bits,
-  which the synthesis view holds in flops. The synthesis, timing and layout
-  figures above were measured before these banks were added and were not
-  rerun.
+  which the synthesis view holds in flops. With the ranking that fills them
+  at commit, `u_sla` grew from 31,536 to 65,062 cells in the single build and
+  from 43,166 to 76,716 in the dual (`make synth`).
 - A map whose last beat the framer takes in the very cycle in which the core
   sees a timeline restart writes its EqD updates, but the emitter asks for no
   replay of it, so its granted bytes are not counted and the grants a fallback
