@@ -240,8 +240,8 @@ Design:
 - `WINDOW_CAPACITY` counts payload words only. Burst overheads, periodic
   footprints, partly quiet frames, the tail carried in from the frame before
   and the poll grants of the other queues of a phase are not counted, and
-  directed ranging windows are not covered. A queue's service frame is skipped for a slice of
-  any size.
+  directed ranging windows are not covered. A queue's service frame is
+  skipped for a slice of any size.
 - An assured queue gets nothing in a service frame in which its ONU is
   blocked by an EqD move, and nothing is served in advance of that frame.
   When its next service falls under a discovery window, it gets no assured
