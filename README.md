@@ -174,7 +174,7 @@ sizes in `syn/syn.mk`.
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,406 of 1,427), 98.7% of branches (2,234 of 2,264), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 16 of 16 proofs and covers pass. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. In the run of `.ci/run` the longest proof, the merge, took 138 s | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors. In the run of `.ci/run` the row of m01 named a line that the sequencer's new rule had moved, and the target failed on it. With the row corrected, m01 alone was run again in the same folder and killed | `make mutants` |
-| CI run time | the six CI targets aim at half an hour | 79.6 minutes for the whole of `.ci/run` on two cores, every target passed. Not measured on eight cores at this revision | `bash .ci/run` |
+| CI run time | the six CI targets aim at half an hour | 96.2 minutes for the whole of `.ci/run` on two cores, and 47.9 minutes on six cores shared with other work. Both runs failed only at the m01 row of `make mutants` described above. An earlier revision with 94 top-level runs and 9 proofs took 79.6 minutes on two cores | `bash .ci/run` |
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
@@ -217,21 +217,21 @@ timing lists `elw_brx` and `elw_plc` per sub-unit.
 `make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
 builds).
 
-The CI run time was measured on 2026-12-22 on a clean clone of revision
-`74bbfa4`, the revision of this RTL and testbench, with `bash .ci/run` held
-to two of the eight cores of this machine by `taskset -c 0,1` while other
-work ran on the other six. The run started from an empty build folder and
-compiler cache, installed `ccache` first, and took 1 hour 19 minutes 35
-seconds with 155 CPU-minutes (194% of one core). The table below gives each
-part.
+The CI run times were measured on 2026-12-22, each on a clean clone of this
+revision's RTL and testbench with an empty build folder, compiler cache and
+`HOME`. One run was held to two of the eight cores of this machine by
+`taskset -c 0,1` and took 1 hour 36 minutes 9 seconds with 189 CPU-minutes
+(196% of one core). The other ran at the same time on the other six cores,
+beside synthesis and measurement runs, and took 47 minutes 53 seconds. The
+table below gives each part of the two-core run.
 
 | Part | Wall time | CPU time |
 |---|---|---|
-| `ccache` install and `make lint` | 20 seconds | |
-| `make test`, 107 passed and 0 failed | 65 minutes | 103 CPU-minutes in the 94 top-level runs, 15 in the 13 unit benches, 9 in the two simulation builds |
-| `make coverage` and `make elab` | 28 seconds | |
-| `make formal`, 9 of 9 proofs passed | 1.6 minutes | |
-| `make mutants`, 52 rows passed, 2 at a time | 12.6 minutes | 24 CPU-minutes |
+| `ccache` install and `make lint` | under 1 minute | |
+| `make test`, 120 passed, 0 failed and 2 known issues failed as listed | 77 minutes | 132 CPU-minutes in the 109 top-level runs, 13 in the 13 unit benches, 9 in the two simulation builds |
+| `make coverage` and `make elab` | under 1 minute | |
+| `make formal`, 16 of 16 proofs passed | 5 minutes | |
+| `make mutants`, 51 rows passed and m01 failed on its moved line, 2 at a time | 14.5 minutes | 28 CPU-minutes |
 
 ## Known issues
 
@@ -422,12 +422,13 @@ Verification and sign-off:
   the platform's flops. Yosys flattens the cells into the top before
   Verilator reads it, and removes only logic that reaches no port, flop or
   macro (Synthesis and timing, Gate-level checks).
-- `.ci/run` takes 80 minutes on two cores, not the half hour that CI aims at.
-  On all eight cores an earlier revision took 45 minutes beside a layout and
-  a gate-level build, and this revision was not run on eight cores. Its
-  top-level runs took 143 CPU-minutes there against 103 on the two cores kept
-  for the run here, so CPU times measured on a loaded machine overstate a
-  two-core run.
+- `.ci/run` takes 96 minutes on two cores, past the 90 minutes aimed at here
+  and far from the half hour that CI aims at, though inside CI's limit of
+  120 minutes. An earlier revision took 79.6 minutes on two cores. Since then
+  15 top-level runs and 7 proofs and covers were added, and the two-core
+  run's top-level CPU time grew from 103 to 132 minutes. This is the second
+  measured attempt, and the miss stays listed with 79.6 minutes as its best
+  figure, on a revision with fewer tests.
   The two-core figure follows two changes, two mutant rows at a time on two
   cores and three unit benches that hand their most called task to one
   process, but no two-core run was made without them, so their share is not
@@ -438,8 +439,8 @@ Verification and sign-off:
   and a discovery window comes 16 frames or more after it is enabled, so
   `corners`, `commit_wrap`, `window_sequence`, `commit_region` and
   `commit_profile` simulate 67 to 92 frames each, and their dual runs took
-  158 to 240 CPU-seconds each in the two-core run. Those commits are what the
-  tests check, so the tests keep them.
+  158 to 240 CPU-seconds each in the earlier two-core run. Those commits are
+  what the tests check, so the tests keep them.
 - Coverage makes a top-level run about a third longer. `smoke` on the single
   build took 18.0 to 18.6 CPU-seconds in four runs of the simulation of `make
   test` and 13.0 to 14.5 in four runs of one built with `COVERAGE_FLAGS=`.
