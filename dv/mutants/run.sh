@@ -133,7 +133,8 @@ find_text() {
     }' "$@")
 }
 
-# Find the row's line by number, else by its text in the named file, else in the unit's other files
+# Find the row's line by number, else by its text in the named file, else in the unit's other files,
+# taking the nearest of several hits
 locate() {
   local unit=$1 file=$2 line=$3
   local others=() hits= path
@@ -153,8 +154,26 @@ locate() {
   case $(printf '%s' "$hits" | grep -c .) in
     0) echo gone ;;
     1) echo "$hits" ;;
-    *) echo ambiguous ;;
+    *) nearest "$line" "$hits" ;;
   esac
+}
+
+# Pick the hit nearest the row's line number, since an edit above a line moves it by a few lines
+# and the same text may stand twice in one file. Hits in two files or at equal distance stay ambiguous.
+nearest() {
+  printf '%s\n' "$2" | awk -F'\t' -v line="$1" '
+    {
+      files[$1] = 1
+      distance = $2 - line
+      if (distance < 0) distance = -distance
+      if (NR == 1 || distance < best) { best = distance; hit = $0; ties = 0 }
+      else if (distance == best) ties = 1
+    }
+    END {
+      count = 0
+      for (name in files) count++
+      print (count == 1 && !ties) ? hit : "ambiguous"
+    }'
 }
 
 # List the RTL sources a unit bench compiles, following nested file lists
