@@ -173,8 +173,8 @@ sizes in `syn/syn.mk`.
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,406 of 1,427), 98.7% of branches (2,234 of 2,264), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 16 of 16 proofs and covers pass. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. In the run of `.ci/run` the longest proof, the merge, took 138 s | `make formal` |
-| Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors. In the run of `.ci/run` the row of m01 named a line that the sequencer's new rule had moved, and the target failed on it. With the row corrected, m01 alone was run again in the same folder and killed | `make mutants` |
-| CI run time | the six CI targets aim at half an hour | 96.2 minutes for the whole of `.ci/run` on two cores, and 47.9 minutes on six cores shared with other work. Both runs failed only at the m01 row of `make mutants` described above. An earlier revision with 94 top-level runs and 9 proofs took 79.6 minutes on two cores | `bash .ci/run` |
+| Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors. In the two timed runs of `.ci/run` the row of m01 named a line that the sequencer's new rule had moved, and the target failed on it. With the row corrected, a later run of `.ci/run` on a clean clone passed all 52 rows, m01 killed | `make mutants` |
+| CI run time | the six CI targets aim at half an hour | 96.2 minutes for the whole of `.ci/run` on two cores, and 47.9 minutes on six cores shared with other work. Both runs failed only at the m01 row of `make mutants` described above. With that row corrected, a run on a clean clone on eight cores shared with helper builds passed every target in about 29 minutes. An earlier revision with 94 top-level runs and 9 proofs took 79.6 minutes on two cores | `bash .ci/run` |
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
