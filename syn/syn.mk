@@ -5,6 +5,7 @@ SYN_BUILDS ?= single dual
 SYN_PATHS ?= 20
 SYN_ABC_PERIOD_PS := 1739
 UNIT ?= elw_cts
+UNIT_BUILD ?= single
 
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
@@ -104,11 +105,16 @@ synth: $(SYN_STD_LIBS) $(SYN_BC_LIBS) $(SYN_BC_MACRO_LIBS)
 	if [ $$status -eq 0 ]; then echo "synth: every build met setup and hold timing"; fi; \
 	exit $$status
 
-# Synthesize and time one unit with its default parameters
+# Synthesize and time one unit with the top-level parameters of a build, single
+# by default. A run of another build carries the build in its name.
+UNIT_NAME = $(UNIT)$(if $(filter-out single,$(UNIT_BUILD)),_$(UNIT_BUILD))
+
 synth-unit: $(SYN_STD_LIBS) $(SYN_BC_LIBS) $(SYN_BC_MACRO_LIBS)
 	@grep -qE "^module $(UNIT)\b" rtl/$(UNIT).sv 2>/dev/null \
 		|| { echo "synth-unit: no module $(UNIT) in rtl/$(UNIT).sv"; exit 2; }
-	@$(call syn_run,$(UNIT),rtl/elw_single.f,$(UNIT))
+	@test -f rtl/elw_$(UNIT_BUILD).f \
+		|| { echo "synth-unit: no build $(UNIT_BUILD), use single or dual"; exit 2; }
+	@$(call syn_run,$(UNIT),rtl/elw_$(UNIT_BUILD).f,$(UNIT_NAME))
 
 # Compare the macro view of every RAM configuration in the design with the plain view
 synth-check: | syn-flow-home
