@@ -397,39 +397,76 @@ module elw_sla
   // ---------------------------------------------------------------------------
 
   // The check writes the phase of every entry into the shadow bank, and the banks swap with the
-  // service banks, so the pass reads the phases of the tables in force
-  queue_t       phase_addr_q;
-  logic   [2:0] phase_rdata  [2];
-  logic   [2:0] phase_read;
+  // service banks, so the pass reads the phases of the tables in force. Each bank word holds the
+  // phases of eight neighbouring queues, which gives a shape that has a macro.
+  localparam int unsigned PHASE_GROUP = 8;
+  localparam int unsigned PHASE_SLOT_W = $clog2(PHASE_GROUP);
+  localparam int unsigned PHASE_WORDS = NUM_QUEUES / PHASE_GROUP;
+  localparam int unsigned PHASE_WORD_W = 3 * PHASE_GROUP;
+  localparam int unsigned PHASE_ADDR_W = (PHASE_WORDS > 1) ? $clog2(PHASE_WORDS) : 1;
+  // Each bank alone stays under the flop limit, so count both banks to choose macros
+  localparam bit PHASE_ON_MACROS = 2 * 3 * NUM_QUEUES > RAM_FLOP_MAX_BITS;
+
+  if (PHASE_WORDS * PHASE_GROUP != NUM_QUEUES) begin : g_phase_check
+    $error("the phase banks need a multiple of eight queues");
+  end
+
+  queue_t                         phase_addr_q;
+  logic   [ PHASE_GROUP-2:0][2:0] phase_group_q;
+  logic   [PHASE_WORD_W-1:0]      phase_word;
+  logic                           phase_group_last;
+  logic   [PHASE_ADDR_W-1:0]      phase_raddr;
+  logic   [PHASE_ADDR_W-1:0]      phase_waddr;
+  logic   [PHASE_SLOT_W-1:0]      phase_slot_q;
+  logic   [ PHASE_GROUP-1:0][2:0] phase_rdata      [2];
+  logic   [             2:0]      phase_read;
 
   always_ff @(posedge clk_i) begin
     phase_addr_q <= sweep_addr_q;
   end
 
+  // Write a bank word when the last queue of its group arrives. The sweep writes every queue
+  // once in index order, so the shift register then holds the seven queues before it.
+  always_ff @(posedge clk_i) begin
+    if (phase_write) begin
+      phase_group_q <= {phase_written, phase_group_q[PHASE_GROUP-2:1]};
+    end
+  end
+
+  assign phase_group_last = (phase_addr_q[PHASE_SLOT_W-1:0] == '1);
+  assign phase_word = (mode_q == MODE_CLEAR) ? '0 : {phase_written, phase_group_q};
+  assign phase_waddr = (mode_q == MODE_CLEAR) ? PHASE_ADDR_W'(sweep_addr_q >> PHASE_SLOT_W) :
+      PHASE_ADDR_W'(phase_addr_q >> PHASE_SLOT_W);
+  assign phase_raddr = PHASE_ADDR_W'(request_data_i.queue >> PHASE_SLOT_W);
+
   for (genvar b = 0; b < 2; b++) begin : g_phase_bank
-    logic   phase_write_bank;
-    queue_t phase_waddr;
+    logic phase_write_bank;
 
     assign phase_write_bank = (mode_q == MODE_CLEAR) ||
-        (phase_write && (active_bank_q != 1'(b)));
-    assign phase_waddr = (mode_q == MODE_CLEAR) ? sweep_addr_q : phase_addr_q;
+        (phase_write && phase_group_last && (active_bank_q != 1'(b)));
 
     elw_ram_1r1w #(
-        .WIDTH(3),
-        .DEPTH(NUM_QUEUES)
+        .WIDTH    (PHASE_WORD_W),
+        .DEPTH    (PHASE_WORDS),
+        .ON_MACROS(PHASE_ON_MACROS)
     ) u_phase_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .read_i (request_i),
-        .raddr_i(request_data_i.queue),
+        .raddr_i(phase_raddr),
         .rdata_o(phase_rdata[b]),
         .write_i(phase_write_bank),
         .waddr_i(phase_waddr),
-        .wdata_i((mode_q == MODE_CLEAR) ? 3'd0 : phase_written)
+        .wdata_i(phase_word)
     );
   end : g_phase_bank
 
-  assign phase_read = phase_rdata[active_bank_q];
+  // Pick the queue of the read from the active word
+  always_ff @(posedge clk_i) begin
+    phase_slot_q <= PHASE_SLOT_W'(request_data_i.queue);
+  end
+
+  assign phase_read = phase_rdata[active_bank_q][phase_slot_q];
 
   // ---------------------------------------------------------------------------
   // Copy sweep results
@@ -726,6 +763,8 @@ module elw_sla
               (request_i && q1_valid_q) |-> (request_data_i.queue != q1_request_q.queue))
   `ELW_ASSERT_F(copy_after_requests, clk_i, rst_ni,
                 !((mode_q == MODE_COPY) && (q1_valid_q || q2_valid_q || q3_valid_q || q4_valid_q)))
+  `ELW_ASSERT(phase_write_follows_read, clk_i, rst_ni, check_read |=> phase_write)
+  `ELW_ASSERT(phase_write_needs_read, clk_i, rst_ni, !check_read |=> !phase_write)
   `ELW_ASSERT(request_not_busy, clk_i, rst_ni, request_i |-> !busy_o)
   `ELW_ASSERT(response_latency, clk_i, rst_ni, request_i |-> ##SLA_LATENCY response_o)
   `ELW_ASSERT(swap_not_checking, clk_i, rst_ni, commit_swap_i |-> (mode_q != MODE_CHECK))
