@@ -378,6 +378,7 @@ Storage                            Entries     Kind       Unit
 =================================  ==========  =========  ======
 service table, two banks           1,024       1RW        sla
 token buckets                      1,024       1R1W       sla
+phase banks, two                   128         1R1W       sla
 queue state                        1,024       1R1W       rpt
 allocator queue state              1,024       1R1W       dba
 deficits                           1,024       1R1W       dba
@@ -428,6 +429,44 @@ Two bucket requests for one queue must be at least two cycles apart, which
 the allocator meets because every pass visits each queue once. A commit swap
 waits until the bucket requests in flight have written, because the copy
 sweep then takes the bucket write port.
+
+Service unit arrays
+-------------------
+
+``elw_sla`` reads its service table, token buckets and phases one queue a
+cycle, so they sit behind the RAM wrappers. Each phase bank word holds the
+3-bit phases of eight neighbouring queues, which makes a bank 128 words of
+24 bits at full size. The check's sweep writes one phase for each entry it
+reads, in queue order, in the cycle after the read. The unit shifts the
+first seven phases of a group into a register and writes the whole word into
+the shadow bank with the eighth. The clear sweep after reset writes zero
+words into both banks.
+
+A bucket request reads the word of its queue from both banks. In the next
+cycle the unit takes the queue's 3 bits from the active word, so the phase
+reaches the pipeline in the same stage as the bucket.
+
+A bank alone holds 3,072 bits, under the flop limit, so the unit sets
+``ON_MACROS`` when the two banks together exceed it, and each bank takes one
+``fakeregfile_128x64``. The word gathering relies on the order of the sweep.
+Two assertions of ``elw_sla`` check that a phase write comes in the cycle
+after every sweep read of the check and at no other time.
+
+The arrays below stay in flops.
+
+=====================  ==========================================================
+Array                  Reason for flops
+=====================  ==========================================================
+queue active bits      reset clears all 1,024, and ``elw_rpt`` reads one through a
+                       port of all of them and registers it in the same cycle, so
+                       a RAM would add a stage to its pipeline
+ONU seen bits          the start of a check clears all 256 in one cycle
+phase counts and sums  the sweep adds to any phase of any channel, and the adder
+                       stages after it read all of them at once
+written buckets        the forwarding stage compares the read queue with all
+                       three in one cycle
+phase group register   the word write takes all seven phases at once
+=====================  ==========================================================
 
 Quiet window planning
 ---------------------
@@ -822,8 +861,8 @@ sweep, the served queues of each of the eight phases modulo 8 per channel
 and the assured words of each phase per home channel. Two 3-bit counters
 give the ranks of the assured and the other entries as the sweep passes
 them, and the checker writes each entry's phase modulo 8, the assured rank
-or the other rank inverted, into the shadow one of two phase banks of
-1,024 by 3 bits. The phase banks swap with the service banks, and the
+or the other rank inverted, into the shadow one of two phase banks, which
+hold 3 bits for each queue. The phase banks swap with the service banks, and the
 bucket pipeline reads the active one beside the bucket and returns the
 phase with the response. A phase modulo ``k`` is then its low bits, so one
 code serves every interval. After the

@@ -296,10 +296,12 @@ Design:
   `elw_brx` keep in flops only the arrays that the design guide lists with
   their reasons. The ONU and profile tables stay in the register block, and
   placement reads them through 256-way multiplexers.
-- `elw_sla` keeps the phase of each queue in two banks of 1,024 by 3 bits,
-  which the synthesis view holds in flops. With the ranking that fills them
-  at commit, `u_sla` grew from 31,536 to 65,062 cells in the single build and
-  from 43,166 to 76,716 in the dual (`make synth`).
+- The `u_sla` rows of the Results table were measured with the phase banks
+  in flops, and `make synth` has not been rerun since they moved onto macros.
+  `make synth-unit UNIT=elw_sla` now gives 32,549 cells and 26 macros in
+  place of 65,167 and 24, and the dual build 43,644 in place of 76,750. The
+  write pins of the two phase bank macros miss hold by 2.0 ps in these runs,
+  for the reason given in the hold item above.
 - A map whose last beat the framer takes in the very cycle in which the core
   sees a timeline restart writes its EqD updates, but the emitter asks for no
   replay of it, so its granted bytes are not counted and the grants a fallback

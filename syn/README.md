@@ -45,6 +45,7 @@ earlier table entry. Unused columns of the last macro are written as zero.
 | 1R1W 32 x 256 | 1 / 1 | ONU counters (evt) | `fakeregfile_128x64` | 2 x 1 |
 | 1R1W 26 x 256, 18 x 256 | 2 / 4 | filter state and EqD table (rng) | `fakeregfile_128x64` | 2 x 1 |
 | 1R1W 60 x 64 | 4 / 8 | region descriptors (cts), on macros through `ON_MACROS` although under 4,096 bits | `fakeregfile_64x64` | 1 x 1 |
+| 1R1W 24 x 128 | 2 / 2 | phase banks (sla), eight queues a word, on macros through `ON_MACROS` although under 4,096 bits | `fakeregfile_128x64` | 1 x 1 |
 | 1R1W 40 x 64, 42 x 32 | 2 / 3 | event FIFO (evt), plans (rng) | flops | |
 
 The macro view reproduces the plain view exactly. Read data appears one cycle
@@ -87,7 +88,8 @@ register file meet on one word, which the tiles never use.
 |---|---|---|
 | `make synth-check` | Verilator comparison of the macro view and the plain view of every RAM configuration in both builds, with random traffic | `check/run.log` |
 | `make synth` | synthesis and timing of both builds at full size | `report_elw_top_single.txt`, `report_elw_top_dual.txt` |
-| `make synth-unit UNIT=elw_cts` | the same synthesis and timing of one module with its default parameters | `report_elw_cts.txt` |
+| `make synth-unit UNIT=elw_cts` | the same synthesis and timing of one module with the top-level parameters of the single build | `report_elw_cts.txt` |
+| `make synth-unit UNIT=elw_sla UNIT_BUILD=dual` | the same with the top-level parameters of the dual build | `report_elw_sla_dual.txt` |
 | `make unit SIM_MACROS=1`, `make top-test SIM_MACROS=1` | the unit and top-level tests on the macro view and the macro models | as without `SIM_MACROS` |
 | `make synth-reduced` | synthesis and timing of the reduced top of both builds | `report_elw_top_single_reduced.txt`, `report_elw_top_dual_reduced.txt` |
 | `make reduced-test TEST=smoke BUILD=single` | one top-level test on the RTL at the reduced sizes | `reduced/top_single/smoke.log` |
@@ -311,6 +313,30 @@ the two builds, among them the notice copies (1R1W 20 x 256) and the periodic
 table banks (1RW 32 x 128), and the macro view agrees with the plain view in
 all 28. With `SEED=1`, `make unit-brx SIM_MACROS=1` passes 10 of 10 tests
 and `make unit-plc SIM_MACROS=1` passes 52,499 checks, none failed.
+
+### Phase banks of the service unit
+
+The two phase banks of `elw_sla` moved from flops onto one
+`fakeregfile_128x64` each, with the phases of eight queues in every word (see
+Service unit arrays in the design guide). The table gives
+`make synth-unit UNIT=elw_sla` and `make synth-unit UNIT=elw_sla UNIT_BUILD=dual`
+before the move, on the RTL of commit 8744045, and after it. Setup is timed
+at `WC` and hold at `BC`.
+
+| Design | Cells | Macros | Area | Phase banks, cells each | Setup | Hold |
+|---|---|---|---|---|---|---|
+| `elw_sla` single, before | 65,167 | 24 | 24,776.7 um2 | 16,733 | +323.2 ps | +19.6 ps |
+| `elw_sla` single, after | 32,549 | 26 | 20,737.5 um2 | 279 | +611.3 ps | -2.0 ps, 64 endpoints |
+| `elw_sla` dual, before | 76,750 | 24 | 26,493.8 um2 | 16,733 | +323.2 ps | +19.6 ps |
+| `elw_sla` dual, after | 43,644 | 26 | 22,410.4 um2 | 279 | +540.9 ps | -2.0 ps, 64 endpoints |
+
+The worst setup path before the move ran from the request's queue through
+the 1,024-way read multiplexer of a phase bank. After it, the commit checks
+lead both builds. Every failing hold endpoint is a write pin of a phase bank
+macro, the enable, the 7 address bits and the 24 data bits of each bank,
+driven straight from the tile's write buffer flop. These are the hold misses
+of the `elw_cts` macros that the known issues of the README describe. Each
+Yosys run took between 65 and 97 seconds and at most 0.4 GB.
 
 ### Fast corner and reduced build
 
