@@ -873,9 +873,50 @@ covers the advance. A frame that is both the ``f1`` of one run and the
 ``f0`` of the next serves at most ``(2J + 1) * k`` rates, which the cap of
 ``k * burst_size`` holds and ``(J + 1) * k`` frames of refill cover. Words
 that the rounds grant from this credit in between are served inside the
-same span. Burst overheads and the capacity of partly quiet frames are not
-part of this argument, and the words condition of ``WINDOW_CAPACITY`` counts
-payload only.
+same span.
+
+Directed ranging windows take services in the same way. ``J`` is therefore
+taken from the longer of the two kinds of window, and the planner keeps 4
+frames free of slices after a directed window and before one, so every gap
+between two windows holds a service of every phase at any interval up to 4.
+``(J + 1) * k`` at most 8 leaves no larger interval beside a window.
+
+The services themselves need room in their frames. A service frame holds no
+slice on the home channel, so the frame loses words only to the reserved
+items and overheads that placement and the allocator spend there. The words
+condition of ``WINDOW_CAPACITY`` counts each of them once.
+
+=====================================  ======================================
+Spend in a service frame               Term
+=====================================  ======================================
+assured words of the phase             ``k * (2J + 1) * S``
+overhead of each granted queue         ``V``, each queue with its own profile
+poll grants                            ``U * G``
+periodic footprints, one gap each      ``F``, in the frame with most
+tail carried in, early next footprint  ``R``, at least ``MAX_SPAN``
+gap before the build limit             ``O``
+=====================================  ======================================
+
+The tail is at least ``MAX_SPAN`` because the bursts of the frame before
+may run that far into the service frame.
+
+The allocator charges one overhead per ONU, and ``V`` charges one per queue,
+so the sum is an upper bound that needs no per-ONU state in the checker.
+The budget takes one ``ovh_max`` off for every gap, and a frame with ``n``
+footprints has at most ``n + 1`` gaps, which the ``O`` of each entry in
+``F`` and the last ``O`` pay for. The build limit of a frame before a slice
+is 48,600, so the count assumes no words beyond the frame end.
+
+The periodic checker finds ``F`` without listing frames. In the pairs pass
+it takes each entry ``A`` in turn and adds the footprints of the entries
+``B`` that share a frame with ``A`` and whose period is at most ``A``'s.
+Each such ``B`` occurs in every frame of ``A``, so the sum never exceeds a
+real frame, and for the frame with the largest sum, ``A`` taken as its
+entry of the longest period gives that sum exactly.
+
+A queue that has been idle can gather up to ``k * burst_size`` words of
+allowance and take them in one service, which is more than the condition
+counts. The queues served after it in that frame can then fall short.
 
 Event FIFO
 ----------

@@ -12,7 +12,8 @@ issues, and their tests failed on the unfixed design. T4 was found by reading
 the RTL against the Equalization section of the interface specification. C1
 and C2 were found by reading the commit checks against the window plans and
 the service interval. C3 was found by tracing a failing top-level test
-through the reference model.
+through the reference model. C4 was found by counting what placement and the
+allocator spend in a service frame against the words condition.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -312,6 +313,24 @@ yet says so.
        which checks that phases by index would refuse its windows and that
        the commit is accepted. Its assured rate over every 8-frame span
        fails on both builds and is a listed known issue
+   * - C4
+     - 512 assured queues of 29 words on one channel at ``k = 1`` beside
+       one-frame discovery windows need 3 * 14,848 = 44,544 payload words
+       in the service frame before a window, and a payload-only count
+       accepts them. With 30 overhead words per queue and an 8,192-word
+       tail from the frame before, that frame needs 68,096 words, so the
+       queues at the end of the pass can fall short. Directed ranging
+       windows and ``REPORT_POLL`` grants were not counted at all.
+     - high
+     - The words condition of ``WINDOW_CAPACITY`` counts the overheads of
+       the granted queues, the poll grants, the periodic footprints of a
+       frame with one gap overhead each, the carried tail and an early
+       footprint of the next frame. ``J`` covers directed ranging windows,
+       which keep 4 free frames from every other window. ``REPORT_POLL``
+       is shadowed.
+     - unit-sla, unit-plc, unit-rng and unit-regs (each new term just inside
+       and just past its limit, the spacing of directed windows, the
+       shadowed poll register)
    * - T2
      - A word reset right after the last beat of a map stops its replay at the
        first expected arrival, and the restart then drops the rest of the

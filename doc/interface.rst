@@ -330,7 +330,7 @@ Offset   Name                  Type   Reset       Fields
 0x0028   ``FILTER_COUNT``      RW     4           [3:0] equal residuals before an EqD update, 1 to 15
 0x002C   ``FRONTHAUL_MARGIN``  RW     0           [15:0] words taken off every converted deadline
 0x0030   ``REPORT_POLL``       RW     0           [7:0] poll interval in frames (0 off),
-                                                  [31:16] poll grant words
+                                                  [31:16] poll grant words. Shadowed.
 0x0034   ``DISCOVERY``         RW     0           [0] enable, [15:8] period in frames,
                                                   [18:16] maximum deferral. Shadowed.
 0x0038   ``DISCOVERY_WINDOW``  RW     0           [15:0] offset word of a discovery window,
@@ -525,23 +525,32 @@ Status                Check on the shadow banks
                       queue indices. Entries that are not valid may lie inside it.
 ``PROFILE_OFFSET``    Every strobe offset is at most ``guard + preamble + delimiter``
                       of its profile.
-``WINDOW_CAPACITY``   With discovery enabled and a non-zero ``DISCOVERY_LENGTH``, every
-                      discovery window leaves the assured service of its channel
-                      whole. The conditions are listed below.
+``WINDOW_CAPACITY``   Every quiet window that can be planned leaves the assured
+                      service of its channel whole. The conditions are listed below.
 ====================  =============================================================
 
-``WINDOW_CAPACITY`` is judged with the service interval ``k`` of the shadow
-tables, the discovery period ``P`` (0 counts as 1), the discovery offset
-``o`` and length ``L``. Let ``w = floor((o + L - 1) / 48600) + 1`` be the
-number of frames a discovery window touches, and ``J = ceil(w / k)`` the
-number of services of one queue it can cover. An assured queue is a valid
-entry with a non-zero ``assured_rate`` whose tier is not
-``TIER_FRONTHAUL``. The check fails when any of these holds:
+``WINDOW_CAPACITY`` is judged when a discovery window can be planned
+(discovery enabled and ``DISCOVERY_LENGTH`` not zero) or a directed ranging
+window can be planned (the length of ``RANGING_WINDOW`` not zero), and passes
+otherwise. It uses the service interval ``k`` and the phases of the shadow
+tables, the shadow ``DISCOVERY``, ``DISCOVERY_WINDOW``, ``DISCOVERY_LENGTH``,
+``RANGING_WINDOW`` and ``REPORT_POLL`` registers, the shadow ONU, profile and
+periodic tables, and ``DRIFT_MARGIN`` as it is when the checks start. A later
+write of ``DRIFT_MARGIN`` is not judged again.
 
-* ``w`` is above 6, so the window would reach past the frames that the
+A window at offset ``o`` with length ``L`` touches ``floor((o + L - 1) /
+48600) + 1`` frames. Let ``wd`` be the frames a discovery window touches (0
+when none can be planned), ``wr`` the frames a directed ranging window
+touches (0 when none can be planned), ``w = max(wd, wr)`` and ``J = ceil(w /
+k)``, the number of services of one queue that one window can cover. ``P`` is
+the discovery period, where 0 counts as 1. An assured queue is a valid entry
+with a non-zero ``assured_rate`` whose tier is not ``TIER_FRONTHAUL``. The
+check fails when any of these holds:
+
+* ``wd`` is above 6, so the window would reach past the frames that the
   window plans hold;
-* ``P`` is below ``w + k``, so some queue would find no frame to be served in
-  between two windows;
+* a discovery window can be planned and ``P`` is below ``wd + k``, so some
+  queue would find no frame to be served in between two discovery windows;
 * ``(J + 1) * k`` is above 8, so an 8-frame span could lie between two
   services of a queue;
 * an assured queue has ``max_rate - 256 * fixed_rate`` below ``(J + 1) *
@@ -550,22 +559,52 @@ entry with a non-zero ``assured_rate`` whose tier is not
 * an assured queue has ``256 * burst_size`` below ``(2 * J + 1) *
   assured_rate``, so its caps cannot hold the words of a window on each
   side of one service;
-* on some channel ``c`` and for some phase ``p``, ``k * (2 * J + 1) *
-  S(c, p) + X(c)`` is above 48,600, where ``S(c, p)`` is the sum of the
-  integer part of ``assured_rate`` over the assured queues in phase ``p``
-  whose home channel is ``c``, and ``X(c)`` the sum of ``fixed_rate`` over
-  the valid entries whose home channel is ``c``.
+* on some channel ``c`` and for some phase ``p`` below ``k``, the words of a
+  service frame are above 48,600:
 
-The last condition counts payload words only. Burst overheads, the
-footprints of periodic entries, the slices of partly quiet frames, the tail
-that the frame before carries in, and the poll grants of the other queues of
-the phase are not counted, so a configuration close to the capacity of a
-frame can pass the check and still leave a served queue short. Services
-lost to an ONU blocked by an EqD move are not covered either. Directed ranging windows are
-planned on request and are not covered by the check. A queue whose
-``max_rate`` and ``burst_size`` equal its ``assured_rate`` has no room for
-the words served on both sides of a window, so any discovery window refuses
-it.
+  ``k * (2 * J + 1) * S(c, p) + V(c, p) + U(c, p) * G + F(c) + R(c) + O >
+  48600``
+
+The home channel of a service entry is the channel its policy names (channel
+0 in the single build). A queue of phase ``p`` on channel ``c`` is a valid
+entry whose tier is not ``TIER_FRONTHAUL``, whose phase modulo ``k`` is ``p``
+and whose home channel is ``c``. For a profile, ``ovh = 2 * m + guard +
+preamble + delimiter``, where ``m`` is ``DRIFT_MARGIN``, and the ``ovh`` of a
+queue or periodic entry is that of its ONU's profile. The terms are these.
+
+=============  ==============================================================
+Term           Meaning
+=============  ==============================================================
+``S(c, p)``    The sum of the integer part of ``assured_rate`` over the assured
+               queues of phase ``p`` on channel ``c``.
+``V(c, p)``    The sum of ``ovh`` over the queues of phase ``p`` on channel ``c``
+               that the assured pass can grant. These are the assured queues, and
+               every queue of the phase when the poll interval is not zero.
+``U(c, p)``    The number of queues of phase ``p`` on channel ``c`` when the poll
+               interval is not zero, and 0 otherwise.
+``G``          The poll grant words of ``REPORT_POLL``.
+``O``          The largest ``ovh`` of the four profiles.
+``F(c)``       The largest sum, over the frames, of ``length + ovh + O`` taken
+               over the used entries of channel ``c``'s periodic table that occur
+               in that frame. The ``O`` of each entry pays for the gap that
+               follows its footprint.
+``R(c)``       ``max(MAX_SPAN, e) + h``, where ``e`` is the largest ``offset +
+               length + m - 48600`` and ``h`` the largest ``pre - offset`` over the
+               used entries of channel ``c``'s periodic table, each floored at 0,
+               with ``pre = ovh - m``. A frame can lose these words to the tail
+               carried in and to an entry of the next frame whose footprint
+               starts early.
+=============  ==============================================================
+
+The words condition bounds what the allocator and placement spend in a
+service frame, which holds no slice on the home channel. A queue served in
+advance and after a window is granted at most ``(2 * J + 1) * k`` assured
+rates in one build. A queue that was idle can gather an allowance of up to
+``k * burst_size`` words and take it in one build, which the condition does
+not count. Services lost to an ONU blocked by an EqD move are not covered
+either. A queue whose ``max_rate`` and ``burst_size`` equal its
+``assured_rate`` has no room for the words served on both sides of a window,
+so any configuration in which a window can be planned refuses it.
 
 Events and interrupts
 ---------------------
@@ -1085,6 +1124,14 @@ Waiting
   When the candidate would start before the end of the channel's last planned
   window, nothing is planned at this build and the candidate is tried again
   at the next one. This is not a deferral.
+
+  When the candidate or the channel's last planned window is a directed
+  ranging window, the candidate also waits while ``P`` is below ``g + 5``,
+  where ``g`` is the last frame that the last planned window touches. The 4
+  frames in between hold no slice, so every phase of any service interval
+  that ``WINDOW_CAPACITY`` accepts beside a window, at most 4, is served
+  between two windows. A discovery window that waits moves the next
+  discovery frame with it.
 
 Deferral
   The candidate meets a fronthaul entry of the channel's periodic table in

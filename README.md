@@ -237,11 +237,11 @@ table below gives each part of the two-core run.
 
 Design:
 
-- `WINDOW_CAPACITY` counts payload words only. Burst overheads, periodic
-  footprints, partly quiet frames, the tail carried in from the frame before
-  and the poll grants of the other queues of a phase are not counted, and
-  directed ranging windows are not covered. A queue's service frame is
-  skipped for a slice of any size.
+- The words condition of `WINDOW_CAPACITY` bounds each assured queue by
+  `(2J + 1) * k` assured rates per service. A queue that was idle can take
+  an allowance of up to `k * burst_size` words in one service, and the
+  queues after it in that frame can then fall short. A queue's service
+  frame is skipped for a slice of any size.
 - An assured queue gets nothing in a service frame in which its ONU is
   blocked by an EqD move, and nothing is served in advance of that frame.
   When its next service falls under a discovery window, it gets no assured
