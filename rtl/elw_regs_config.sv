@@ -107,8 +107,7 @@ module elw_regs_config
     register_refused = 1'b0;
     lead_refused = 1'b0;
     case (register_offset_i)
-      OFFSET_CONTROL, OFFSET_QUANTUM, OFFSET_AGE_LIMIT, OFFSET_FRONTHAUL_MARGIN,
-      OFFSET_REPORT_POLL: begin
+      OFFSET_CONTROL, OFFSET_QUANTUM, OFFSET_AGE_LIMIT, OFFSET_FRONTHAUL_MARGIN: begin
         register_refused = 1'b0;
       end
       OFFSET_RANGING: begin
@@ -133,7 +132,7 @@ module elw_regs_config
       OFFSET_FILTER_COUNT: begin
         register_refused = (access_wdata_i[FILTER_W-1:0] == '0);
       end
-      OFFSET_DISCOVERY: begin
+      OFFSET_DISCOVERY, OFFSET_REPORT_POLL: begin
         register_refused = commit_pending_i;
       end
       OFFSET_DISCOVERY_WINDOW, OFFSET_RANGING_WINDOW: begin
@@ -374,8 +373,6 @@ module elw_regs_config
         config_q.age_limit <= config_written_q.age_limit;
         config_q.filter_count <= config_written_q.filter_count;
         config_q.fronthaul_margin <= config_written_q.fronthaul_margin;
-        config_q.report_interval <= config_written_q.report_interval;
-        config_q.report_grant_words <= config_written_q.report_grant_words;
       end
       if (!config_q.enable) begin
         config_q.map_lead <= config_written_q.map_lead;
@@ -388,6 +385,8 @@ module elw_regs_config
         config_q.discovery_length <= config_written_q.discovery_length;
         config_q.ranging_offset <= config_written_q.ranging_offset;
         config_q.ranging_length <= config_written_q.ranging_length;
+        config_q.report_interval <= config_written_q.report_interval;
+        config_q.report_grant_words <= config_written_q.report_grant_words;
       end
     end
   end

@@ -108,6 +108,7 @@ module tb_regs;
     logic [31:0] service;
     logic [31:0] periodic;
     logic [18:0] discovery_length;
+    logic [15:0] report_grant_words;
   } bank_view_t;
 
   // ---------------------------------------------------------------------------
@@ -664,6 +665,7 @@ module tb_regs;
     view.periodic =
         g_dual_owner[TPORT_PLC+1].u_owner.active_value(TBL_PERIODIC, 1'b1, MARK_ENTRY, 2'd1);
     view.discovery_length = dual_config.discovery_length;
+    view.report_grant_words = dual_config.report_grant_words;
     return view;
   endfunction
 
@@ -1015,15 +1017,18 @@ module tb_regs;
               && dual_config.quantum == values[4][15:0] && dual_config.round_limit == values[5][3:0]
               && dual_config.age_limit == values[6][7:0] &&
               dual_config.filter_count == values[7][3:0] &&
-              dual_config.fronthaul_margin == values[8][15:0] &&
-              dual_config.report_interval == values[9][7:0] &&
-              dual_config.report_grant_words == values[9][31:16],
+              dual_config.fronthaul_margin == values[8][15:0],
         "config_o takes the direct fields at the tick");
     check(
         dual_config.discovery_enable == 0 && dual_config.discovery_offset == 0 &&
               dual_config.discovery_length == 0 && dual_config.discovery_period == 0 &&
-              dual_config.ranging_offset == 0 && dual_config.ranging_length == 0,
-        "config_o keeps shadowed window fields until a commit");
+              dual_config.ranging_offset == 0 && dual_config.ranging_length == 0 &&
+              dual_config.report_interval == 0 && dual_config.report_grant_words == 0,
+        "config_o keeps shadowed window and poll fields until a commit");
+    check(
+        dual_config_shadow.report_interval == values[9][7:0] &&
+              dual_config_shadow.report_grant_words == values[9][31:16],
+        "config_shadow_o report poll");
     read_expect(ADDR_FRAME, 32'd100, '1, "FRAME follows the tick");
 
     // Write reserved bits and check the fields alone change
@@ -1465,13 +1470,16 @@ module tb_regs;
                  expected, {what, " periodic"});
     write_expect(ADDR_DISCOVERY_LENGTH, 32'(1000 * generation), expected, {what, " DISCOVERY_LENGTH"
                  });
+    write_expect(ADDR_REPORT_POLL, {16'(100 + generation), 8'd0, 8'd2}, expected, {
+                 what, " REPORT_POLL"});
   endtask
 
   function automatic bit view_is(bank_view_t view, int generation);
     return view.onu == 5'(generation + 3) && view.rx_reset_offset == 8'(generation) &&
         view.service == 32'hC0DE_0000 + 32'(generation) &&
         view.periodic == 32'hBEEF_0000 + 32'(generation) &&
-        view.discovery_length == 19'(1000 * generation);
+        view.discovery_length == 19'(1000 * generation) &&
+        view.report_grant_words == 16'(100 + generation);
   endfunction
 
   // Check the banks of every logged build against the frame that takes the new generation
@@ -1934,6 +1942,7 @@ module tb_regs;
     check_delay  = '{400, 10, 10};
     check_result = '{COMMIT_OK, COMMIT_OK, COMMIT_OK};
     write_expect(BASE_ONU + 16'h0020, 32'h0000_0003, OKAY, "ONU before the commit");
+    write_expect(ADDR_REPORT_POLL, 32'h0008_0001, OKAY, "REPORT_POLL before the commit");
     write_expect(ADDR_COMMIT, 32'd1, OKAY, "COMMIT");
     wait_cycles(2);
     table_log.delete();
@@ -1946,6 +1955,7 @@ module tb_regs;
     write_expect(ADDR_DISCOVERY_WINDOW, 32'h0000_0001, SLVERR, "DISCOVERY_WINDOW while pending");
     write_expect(ADDR_DISCOVERY_LENGTH, 32'h0000_0001, SLVERR, "DISCOVERY_LENGTH while pending");
     write_expect(ADDR_RANGING_WINDOW, 32'h0001_0001, SLVERR, "RANGING_WINDOW while pending");
+    write_expect(ADDR_REPORT_POLL, 32'h0010_0002, SLVERR, "REPORT_POLL while pending");
     write_expect(BASE_PERIODIC0 + 16'h0010, 32'h1, SLVERR, "periodic 0 while pending");
     write_expect(BASE_PERIODIC1 + 16'h0010, 32'h1, SLVERR, "periodic 1 while pending");
     write_expect(BASE_SERVICE + 16'h0100, 32'h1, SLVERR, "service while pending");
@@ -1956,6 +1966,7 @@ module tb_regs;
     read_expect(ADDR_DISCOVERY_WINDOW, 32'd0, '1, "DISCOVERY_WINDOW unchanged");
     read_expect(ADDR_DISCOVERY_LENGTH, 32'd0, '1, "DISCOVERY_LENGTH unchanged");
     read_expect(ADDR_RANGING_WINDOW, 32'd0, '1, "RANGING_WINDOW unchanged");
+    read_expect(ADDR_REPORT_POLL, 32'h0008_0001, '1, "REPORT_POLL unchanged");
     read_expect(ADDR_COMMIT_STATUS, 32'(COMMIT_PENDING), 32'hF, "still pending");
 
     // Keep run-time tables and direct registers open
@@ -1976,6 +1987,7 @@ module tb_regs;
     write_expect(ADDR_DISCOVERY, 32'h0000_0001, OKAY, "DISCOVERY after the swap");
     write_expect(ADDR_DISCOVERY_LENGTH, 32'h0000_0001, OKAY, "DISCOVERY_LENGTH after the swap");
     write_expect(ADDR_RANGING_WINDOW, 32'h0001_0001, OKAY, "RANGING_WINDOW after the swap");
+    write_expect(ADDR_REPORT_POLL, 32'h0010_0002, OKAY, "REPORT_POLL after the swap");
     table_log.delete();
     end_test();
   endtask
