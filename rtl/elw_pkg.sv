@@ -22,6 +22,9 @@ package elw_pkg;
   localparam int unsigned EXPECTED_RECORDS = (MAX_LEAD + 2) * MAX_GRANTS;
   localparam int unsigned MAX_WINDOW_FRAMES = 6;
 
+  // A directed window keeps the frames of the longest service interval beside a window free
+  localparam int unsigned WINDOW_SPACING = 5;
+
   // Buffer depths and slot counts
   localparam int unsigned EVENT_FIFO_DEPTH = 64;
   localparam int unsigned BURST_SLOTS = 8;

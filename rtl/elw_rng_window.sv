@@ -142,6 +142,8 @@ module elw_rng_window
   logic discovery_due;
   logic ending_here;
   logic before_end;
+  logic last_directed_q;
+  logic too_close;
 
   // Slice writes
   frame_t write_frame_q;
@@ -264,6 +266,10 @@ module elw_rng_window
   assign before_end = has_last_q && (end_distance_q[FRAME_W-1] ||
       ((end_distance_q == '0) && (candidate_start_q < last_end_word_q)));
 
+  // Keep free frames between a directed window and its neighbours
+  assign too_close = has_last_q && (last_directed_q || !candidate_discovery_q) &&
+      (end_distance_q[FRAME_W-1] || (end_distance_q < frame_t'(WINDOW_SPACING)));
+
   // Plan P on the committed bank when P is at or after the accepted E
   assign commit_distance = plan_frame_i + frame_t'(BOOKING_HORIZON) - commit_frame_i;
   assign plan_committed_o = committed_q;
@@ -281,6 +287,7 @@ module elw_rng_window
       has_last_q <= 1'b0;
       last_end_frame_q <= '0;
       last_end_word_q <= '0;
+      last_directed_q <= 1'b0;
       check_start_q <= 1'b0;
       meet_q <= 1'b0;
       discovery_distance_q <= '0;
@@ -382,7 +389,7 @@ module elw_rng_window
         PLAN_WAITING: begin
           window_low_q <= $signed(POSITION_W'(candidate_start_q)) + LOOKBACK_WORDS;
           window_end_q <= SPAN_W'(candidate_start_q) + SPAN_W'(candidate_length_q);
-          state_q <= before_end ? PLAN_IDLE : PLAN_WINDOW;
+          state_q <= (before_end || too_close) ? PLAN_IDLE : PLAN_WINDOW;
         end
 
         PLAN_WINDOW: begin
@@ -451,6 +458,7 @@ module elw_rng_window
             has_last_q <= 1'b1;
             last_end_frame_q <= write_frame_q;
             last_end_word_q <= slice_end;
+            last_directed_q <= !candidate_discovery_q;
             state_q <= PLAN_IDLE;
           end
         end
@@ -529,6 +537,7 @@ module elw_rng_window
 
   `ELW_ASSERT(plan_when_idle, clk_i, rst_ni, plan_start_i |-> (state_q == PLAN_IDLE))
   `ELW_ASSERT(event_taken, clk_i, rst_ni, (state_q == PLAN_DECIDE) |-> !event_valid_o)
+  `ELW_ASSERT(directed_spaced, clk_i, rst_ni, (state_q == PLAN_WINDOW) |-> !too_close)
   `ELW_ASSERT(slices_in_frame, clk_i, rst_ni, write |-> (slice_end <= word_t'(WORDS_PER_FRAME)))
   `ELW_ASSERT(window_in_bound, clk_i, rst_ni,
               write |-> (window_end_q <= SPAN_W'(MAX_WINDOW_WORDS + WORDS_PER_FRAME)))

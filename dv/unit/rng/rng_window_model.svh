@@ -16,6 +16,7 @@ typedef struct {
 
 frame_slices_t slices[frame_t];
 bit last_valid = 0;
+bit last_directed = 0;
 frame_t last_frame = '0;
 int last_word = 0;
 bit armed = 1;
@@ -48,6 +49,7 @@ int discovery_windows = 0;
 int ranging_windows = 0;
 int windows_by_frames[8];
 int waits = 0;
+int spacing_waits = 0;
 int deferred_windows = 0;
 int forced_windows = 0;
 int forced_by_crossing = 0;
@@ -169,6 +171,14 @@ function automatic void model_plan(frame_t frame);
     return;
   end
 
+  // A directed window keeps WINDOW_SPACING - 1 free frames from its neighbours
+  if (last_valid && (last_directed || !discovery) &&
+      $signed(planned - last_frame) < int'(WINDOW_SPACING)) begin
+    waits++;
+    spacing_waits++;
+    return;
+  end
+
   meet = model_meets(planned, start, length, committed, crossing);
   if (meet && deferrals < int'(plan_config.max_deferral)) begin
     deferrals++;
@@ -219,6 +229,7 @@ function automatic void model_plan(frame_t frame);
     covered++;
     if (stop - k * int'(WORDS_PER_FRAME) <= int'(WORDS_PER_FRAME)) begin
       last_valid = 1;
+      last_directed = !discovery;
       last_frame = planned + frame_t'(k);
       last_word  = stop - k * int'(WORDS_PER_FRAME);
       break;

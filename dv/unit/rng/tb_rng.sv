@@ -12,7 +12,7 @@ module tb_rng;
 
   // Fronthaul entries name ONUs that get no EqD update, so that no update holds its ONU
   localparam int FRONTHAUL_ONU_FIRST = 128;
-  localparam int DRAIN_FRAMES = 40;
+  localparam int DRAIN_FRAMES = 100;
   localparam int HOLD_FRAMES = 30;
   localparam int HOLD_ONU = 200;
   localparam int DIRECTED_FRAMES = 30;
@@ -1022,7 +1022,8 @@ module tb_rng;
     $display("cycle %0d: directed case, %0d requests queued", cycle, requests.size());
 
     // Queue two requests, plan every request and drain the queue to 12 until
-    // the next frame built holds a planned request
+    // the next frame built holds a planned request and the last planned window
+    // leaves room for a new window at the next plan
     if (requests.size() <= RANGING_QUEUE_DEPTH - 2) request_ranging(2);
     frames  = 0;
     drained = 0;
@@ -1031,7 +1032,9 @@ module tb_rng;
       frames++;
       unplanned = 0;
       foreach (requests[i]) unplanned += !requests[i].planned;
-      drained = unplanned == 0 && requests.size() <= 12 && planned_into(directed_build);
+      drained = unplanned == 0 && requests.size() <= 12 && planned_into(directed_build) &&
+          (!last_valid || $signed(directed_build + frame_t'(BOOKING_HORIZON) - last_frame) >=
+           WINDOW_SPACING);
     end
     check(drained, $sformatf(
           "directed case: %0d requests and %0d unplanned after %0d frames",
@@ -1041,27 +1044,36 @@ module tb_rng;
           ));
     $display("cycle %0d: directed case drained in %0d frames", cycle, frames);
 
-    // Write one request the cycle before a build start and three at and after
-    // the next one. The map of the first build commits late, so its request
-    // leaves the queue just after the second build start.
+    // Write one request the cycle before a build start, then, five builds later when the
+    // spacing allows the next window, three at and after that build start. The map of the
+    // first build commits late, so its request leaves the queue just after the second build
+    // start. Each later window waits for the spacing after the one before.
     first = directed_build;
     first_offsets = '{-1};
     first_onus = '{onu_t'(201)};
     late_offsets = '{0, 5, 400};
     late_onus = '{onu_t'(202), onu_t'(203), onu_t'(204)};
     directed_frame(first_offsets, first_onus, 1'b0, 1'b1);
+    repeat (WINDOW_SPACING - 1) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
     directed_frame(late_offsets, late_onus, 1'b0, 1'b0);
-    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
-    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
-    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    repeat (3 * WINDOW_SPACING + 1) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
     wait_cycle(directed_tick + FRAME_CYCLES);
 
     first = first + frame_t'(BOOKING_HORIZON);
     check_opened(first, 1'b1, onu_t'(201), "written the cycle before");
-    check_opened(first + 1, 1'b0, '0, "written at and after");
-    check_opened(first + 2, 1'b1, onu_t'(202), "written at the build start");
-    check_opened(first + 3, 1'b1, onu_t'(203), "written 5 cycles after");
-    check_opened(first + 4, 1'b1, onu_t'(204), "written 400 cycles after");
+    for (int n = 1; n < WINDOW_SPACING; n++) begin
+      check_opened(first + frame_t'(n), 1'b0, '0, "spacing after a directed window");
+    end
+    check_opened(first + frame_t'(WINDOW_SPACING), 1'b0, '0, "written at and after");
+    check_opened(first + frame_t'(WINDOW_SPACING + 1), 1'b1, onu_t'(202),
+                 "written at the build start");
+    for (int n = WINDOW_SPACING + 2; n <= 2 * WINDOW_SPACING; n++) begin
+      check_opened(first + frame_t'(n), 1'b0, '0, "spacing after the second window");
+    end
+    check_opened(first + frame_t'(2 * WINDOW_SPACING + 1), 1'b1, onu_t'(203),
+                 "written 5 cycles after");
+    check_opened(first + frame_t'(3 * WINDOW_SPACING + 1), 1'b1, onu_t'(204),
+                 "written 400 cycles after");
   endtask
 
   initial begin
@@ -1284,6 +1296,7 @@ module tb_rng;
     check(windows_by_frames[1] > 0 && windows_by_frames[2] > 0 && windows_by_frames[6] > 0,
           "windows of 1, 2 and 6 frames planned");
     check(waits > 0 && shared_frames > 0, "waiting and back-to-back windows");
+    check(spacing_waits > 0, "directed windows waiting for the spacing");
     check(deferred_windows > 0 && forced_by_crossing > 0, "deferral then forcing at a crossing");
     check(full_seen > 0, "ranging queue full");
     check(requeued_fallback > 0 && requeued_lost > 0 && requeued_restart > 0,
@@ -1298,6 +1311,7 @@ module tb_rng;
              windows_by_frames[5], windows_by_frames[6], windows_by_frames[7]);
     $display("waits %0d, shared frames %0d, deferred %0d, forced %0d (%0d by a crossing entry)",
              waits, shared_frames, deferred_windows, forced_windows, forced_by_crossing);
+    $display("waits for the spacing beside a directed window %0d", spacing_waits);
     $display("requeued %0d fallback, %0d lost, %0d restart, queue full %0d times",
              requeued_fallback, requeued_lost, requeued_restart, full_seen);
     $display("longest slices latency %0d cycles, longest plan %0d cycles", slices_latency,
