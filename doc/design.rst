@@ -449,6 +449,11 @@ committed entries waits until their stream has ended. Otherwise a plan waits
 three cycles, so that its frame distances and the register values of its
 bank have settled.
 
+The planner keeps the last frame of its last window and whether that window
+was directed. The distance from that frame to P, which it already forms for
+the waiting rule, also decides the spacing, so a candidate beside a directed
+window waits while the distance is below ``WINDOW_SPACING``, 5 frames.
+
 ``elw_rng_fronthaul`` keeps the channel's fronthaul entries in two banks of a
 256-entry RAM. A stream writes the bank that the walk does not use, and the
 banks swap at its last beat. The deferral check reads one entry at a time and
@@ -833,9 +838,21 @@ that each ``elw_plc_check`` reports, and pick ``k``. The per-queue
 conditions of ``WINDOW_CAPACITY`` do not know ``J`` during the sweep, so the
 checker keeps, for every ``J`` from 1 to 7, whether every assured queue so
 far meets them, from the odd and even multiples of its assured rate formed
-with one adder each. The checker holds its idle output low for 16 cycles
-after the last change of a sum or of a periodic count, so the commit status
-waits for these stages. ``elw_sla`` takes the new ``k`` at the swap and
+with one adder each.
+
+The words condition needs two more sums. One stage after each read, the
+checker looks up the ``ovh`` of the entry's ONU from the shadow ONU and
+profile tables, and the next stage adds the poll words, so the tally adds a
+single term per phase and home channel. The same adder stages that fold the
+assured sums into the phases of 4, 2 and 1 fold these sums. Each
+``elw_plc_check`` hands over its frame reserve, ``F + R``, when its pairs pass
+ends. The reserve and ``O`` are added to the folded sum one stage before it
+meets the scaled assured words, and the compare with 48,600 takes the next
+stage.
+
+The checker holds its idle output low for 16 cycles after the last change of
+a sum, a periodic count or a reserve, and while a periodic check still runs,
+so the commit status waits for these stages. ``elw_sla`` takes the new ``k`` at the swap and
 scales the cap of the general credit and the allowance by shifting the burst
 size, saturating at the bucket width.
 

@@ -85,6 +85,7 @@ package elw_pkg;
   localparam int unsigned EVENT_DATA_W = 20;
   localparam int unsigned RANGING_QUEUE_DEPTH = 16;
   localparam int unsigned MAX_WINDOW_WORDS = MAX_WINDOW_FRAMES * WORDS_PER_FRAME;
+  localparam int unsigned RESERVE_W = 24;
 
   // Time base constants
   localparam logic [NS_W-1:0] NS_PER_SECOND = 30'd1_000_000_000;
@@ -288,6 +289,30 @@ package elw_pkg;
     logic [7:0]  preamble;
     logic [7:0]  guard;
   } profile_entry_t;
+
+  // Burst overhead of a profile, twice the drift margin beside guard, preamble and delimiter
+  localparam int unsigned PROFILE_OVERHEAD_W = 10;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the guard, preamble and delimiter of a profile take part
+  function automatic logic [PROFILE_OVERHEAD_W-1:0] burst_overhead(
+      input profile_entry_t profile, input logic [MARGIN_W-1:0] margin);
+    return PROFILE_OVERHEAD_W'({margin, 1'b0}) + PROFILE_OVERHEAD_W'(profile.guard) +
+        PROFILE_OVERHEAD_W'(profile.preamble) + PROFILE_OVERHEAD_W'(profile.delimiter);
+  endfunction
+
+  function automatic logic [PROFILE_OVERHEAD_W-1:0] largest_overhead(
+      input profile_entry_t profiles[NUM_PROFILES], input logic [MARGIN_W-1:0] margin);
+    logic [PROFILE_OVERHEAD_W-1:0] largest;
+    largest = '0;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      if (burst_overhead(profiles[p], margin) > largest) begin
+        largest = burst_overhead(profiles[p], margin);
+      end
+    end
+    return largest;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef enum logic [1:0] {
     PERIODIC_UNUSED    = 2'd0,

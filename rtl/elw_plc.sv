@@ -35,8 +35,9 @@ module elw_plc
     output len_t   fixed_length_o,
     output logic   fixed_done_o,
 
-    // Used entries of the shadow table, for the service interval
+    // Used entries and frame reserve of the shadow table, for the service check
     output logic [ENTRY_W:0] periodic_used_o,
+    output logic [RESERVE_W-1:0] periodic_reserve_o,
 
     // Frame schedule
     input logic   build_start_i,
@@ -332,7 +333,8 @@ module elw_plc
       .fixed_queue_o   (fixed_queue_o),
       .fixed_length_o  (fixed_length_o),
       .fixed_done_o    (fixed_done_o),
-      .used_count_o    (periodic_used_o)
+      .used_count_o    (periodic_used_o),
+      .reserve_o       (periodic_reserve_o)
   );
 
   // Reserved list, gaps and budget

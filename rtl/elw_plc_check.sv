@@ -40,7 +40,10 @@ module elw_plc_check
     output logic   fixed_done_o,
 
     // Used entries of the shadow table, final once the lengths are done
-    output logic [ENTRY_W:0] used_count_o
+    output logic [ENTRY_W:0] used_count_o,
+
+    // Words a service frame loses to periodic footprints and frame ends, final once done
+    output logic [RESERVE_W-1:0] reserve_o
 );
 
   `include "elw_assert.svh"
@@ -74,6 +77,9 @@ module elw_plc_check
   // Shadow and active costs and the phases of E and E - 1
   logic [POS_W-1:0] margin_q;
   logic [POS_W-1:0] pre_q[NUM_PROFILES];
+  logic [POS_W-1:0] overhead_q[NUM_PROFILES];
+  logic [POS_W-1:0] overhead_max_q;
+  logic [POS_W-1:0] charge_q[NUM_PROFILES];
   logic [POS_W-1:0] rest_q[NUM_PROFILES];
   logic [POS_W-1:0] pre_active_q[NUM_PROFILES];
   logic [PHASE_W-1:0] new_phase_q;
@@ -101,6 +107,7 @@ module elw_plc_check
   periodic_entry_t lookup_entry_q;
   logic [POS_W-1:0] lookup_pre_q;
   logic [POS_W-1:0] lookup_rest_q;
+  logic [POS_W-1:0] lookup_charge_q;
   logic foot_valid_q;
   read_role_e foot_role_q;
   entry_index_t foot_index_q;
@@ -113,6 +120,9 @@ module elw_plc_check
   logic [POS_W-1:0] foot_end_q;
   logic [POS_W-1:0] foot_start_next_q;
   logic [POS_W-1:0] foot_end_next_q;
+  logic [POS_W-1:0] foot_cost_q;
+  logic [POS_W-1:0] foot_overshoot;
+  logic [POS_W-1:0] foot_lead_q;
   logic pipe_empty;
 
   // Active entry read beside each shadow entry
@@ -135,6 +145,14 @@ module elw_plc_check
   logic held_occurs_q;
   logic [POS_W-1:0] held_start_next_q;
   logic [POS_W-1:0] held_end_next_q;
+
+  // Frame reserve
+  logic [RESERVE_W-1:0] frame_sum_q;
+  logic [RESERVE_W-1:0] frame_max_q;
+  logic [POS_W-1:0] overshoot_max_q;
+  logic [POS_W-1:0] lead_max_q;
+  logic [RESERVE_W-1:0] ends_q;
+  logic [RESERVE_W-1:0] reserve_q;
 
   // Findings
   logic seen_unused_q;
@@ -181,7 +199,10 @@ module elw_plc_check
       rest_q[p] <= FRAME_WORDS - pre_q[p];
       pre_active_q[p] <= POS_W'(config_shadow_i.drift_margin) + POS_W'(profile_active_i[p].guard) +
           POS_W'(profile_active_i[p].preamble) + POS_W'(profile_active_i[p].delimiter);
+      overhead_q[p] <= pre_q[p] + margin_q;
+      charge_q[p] <= overhead_q[p] + overhead_max_q;
     end
+    overhead_max_q <= POS_W'(largest_overhead(profile_shadow_i, config_shadow_i.drift_margin));
     new_phase_q <= check_frame_i[PHASE_W-1:0];
     old_phase_q <= check_frame_i[PHASE_W-1:0] - 1'b1;
   end
@@ -323,6 +344,7 @@ module elw_plc_check
     lookup_entry_q <= read_data_i;
     lookup_pre_q <= pre_q[onu_shadow_i[read_data_i.onu].profile];
     lookup_rest_q <= rest_q[onu_shadow_i[read_data_i.onu].profile];
+    lookup_charge_q <= charge_q[onu_shadow_i[read_data_i.onu].profile];
     old_entry_q <= active_data_i;
     old_pre_q <= pre_active_q[onu_active_i[active_data_i.onu].profile];
   end
@@ -340,7 +362,13 @@ module elw_plc_check
     foot_end_q <= POS_W'(lookup_entry_q.offset) + POS_W'(lookup_entry_q.length) + margin_q;
     foot_end_next_q <= POS_W'(lookup_entry_q.offset) + POS_W'(lookup_entry_q.length) +
         (margin_q + FRAME_WORDS);
+    foot_cost_q <= POS_W'(lookup_entry_q.length) + lookup_charge_q;
+    foot_lead_q <= (lookup_pre_q > POS_W'(lookup_entry_q.offset)) ?
+        lookup_pre_q - POS_W'(lookup_entry_q.offset) : '0;
   end
+
+  // Measure how far the footprint runs past the frame end
+  assign foot_overshoot = (foot_end_q > FRAME_WORDS) ? foot_end_q - FRAME_WORDS : '0;
 
   // Work out the active footprint in E - 1. A start below zero counts as zero, since no new
   // footprint reaches below word 0 of E - 1.
@@ -470,6 +498,55 @@ module elw_plc_check
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Frame reserve
+  // ---------------------------------------------------------------------------
+
+  // Sum, for each first entry A, the costs of the entries B that occur in every frame of A. B
+  // shares a frame with A and has no longer period, and A itself is one of them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_sum_q <= '0;
+      frame_max_q <= '0;
+      overshoot_max_q <= '0;
+      lead_max_q <= '0;
+    end else if (check_start_i) begin
+      frame_sum_q <= '0;
+      frame_max_q <= '0;
+      overshoot_max_q <= '0;
+      lead_max_q <= '0;
+    end else begin
+      if (frame_sum_q > frame_max_q) begin
+        frame_max_q <= frame_sum_q;
+      end
+
+      if (foot_valid_q && (foot_role_q == ROLE_WALK) && foot_used_q) begin
+        if (foot_overshoot > overshoot_max_q) overshoot_max_q <= foot_overshoot;
+        if (foot_lead_q > lead_max_q) lead_max_q <= foot_lead_q;
+      end
+
+      if (foot_valid_q && (foot_role_q == ROLE_FIRST)) begin
+        frame_sum_q <= '0;
+      end
+
+      if (foot_valid_q && (foot_role_q == ROLE_SECOND) && foot_used_q &&
+          (foot_entry_q.period_log2 <= held_log2_q) && share_frame(
+              held_phase_q, held_log2_q, foot_entry_q.phase, foot_entry_q.period_log2, 1'b0
+          )) begin
+        frame_sum_q <= frame_sum_q + RESERVE_W'(foot_cost_q);
+      end
+    end
+  end
+
+  // Add the carried tail, at least MAX_SPAN, and the longest lead into the frame before
+  always_ff @(posedge clk_i) begin
+    ends_q <= ((overshoot_max_q > POS_W'(MAX_SPAN)) ? RESERVE_W'(overshoot_max_q) :
+        RESERVE_W'(MAX_SPAN)) + RESERVE_W'(lead_max_q);
+    reserve_q <= frame_max_q + ends_q;
+  end
+
+  assign reserve_o = reserve_q;
+
   // Check sequencing
   `ELW_ASSERT_F(done_when_idle, clk_i, rst_ni, (state_q == CHECK_IDLE) == done_q)
   `ELW_ASSERT_F(pairs_within_used, clk_i, rst_ni,
@@ -480,5 +557,7 @@ module elw_plc_check
   `ELW_ASSERT(done_drops_after_start, clk_i, rst_ni, check_start_i |=> !check_done_o)
   `ELW_ASSERT_F(fixed_push_kept, clk_i, rst_ni, !fixed_push || fixed_push_ready)
   `ELW_ASSERT(fixed_done_after_start, clk_i, rst_ni, check_start_i |=> !fixed_done_o)
+  `ELW_ASSERT_F(frame_sum_within_max, clk_i, rst_ni,
+                (state_q != CHECK_DONE) || (frame_sum_q <= frame_max_q))
 
 endmodule

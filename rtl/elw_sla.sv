@@ -8,15 +8,13 @@ module elw_sla
     input logic clk_i,
     input logic rst_ni,
 
-    // Discovery settings for the window capacity check
-    input config_t config_shadow_i,
+    // Window, poll and margin settings and the profiles for the window capacity check
+    input config_t        config_shadow_i,
+    input profile_entry_t profile_shadow_i[NUM_PROFILES],
 
     // ONU tables
     input onu_entry_t onu_active_i[NUM_ONUS],
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The copy sweep runs after the ONU banks have swapped, so it reads the active bank
     input onu_entry_t onu_shadow_i[NUM_ONUS],
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Commit
     input  logic                            check_start_i,
@@ -27,19 +25,21 @@ module elw_sla
     output logic                            busy_o,
 
     // Fixed entry lengths from the periodic checks
-    input  logic   fixed_valid_i,
-    output logic   fixed_ready_o,
-    input  queue_t fixed_queue_i,
-    input  len_t   fixed_length_i,
-    input  logic   fixed_done_i,
-    input  logic   [$clog2(PERIODIC_ENTRIES):0] periodic_used_i[NUM_CHANNELS],
+    input logic fixed_valid_i,
+    output logic fixed_ready_o,
+    input queue_t fixed_queue_i,
+    input len_t fixed_length_i,
+    input logic fixed_done_i,
+    input logic [$clog2(PERIODIC_ENTRIES):0] periodic_used_i[NUM_CHANNELS],
+    input logic [RESERVE_W-1:0] periodic_reserve_i[NUM_CHANNELS],
+    input logic [NUM_CHANNELS-1:0] periodic_done_i,
 
     // Bucket operations from the allocator
-    input  logic                   request_i,
-    input  sla_req_t               request_data_i,
-    output logic     [        1:0] interval_log2_o,
-    output logic                   response_o,
-    output sla_rsp_t               response_data_o,
+    input  logic           request_i,
+    input  sla_req_t       request_data_i,
+    output logic     [1:0] interval_log2_o,
+    output logic           response_o,
+    output sla_rsp_t       response_data_o,
 
     // Host table and events
     /* verilator lint_off UNUSEDSIGNAL */
@@ -94,27 +94,27 @@ module elw_sla
   // Mode sequencing
   // ---------------------------------------------------------------------------
 
-  sla_mode_e mode_q;
-  queue_t    sweep_addr_q;
-  logic      sweep_last;
-  logic      copy_write_q;
-  logic      active_bank_q;
-  logic      first_commit_q;
-  logic      swap_pending_q;
-  logic      check_pending_q;
-  logic      check_reads_done_q;
-  logic      check_drained;
-  logic      check_read;
-  logic      check_idle;
-  logic      host_start;
-  logic      host_write_q;
-  logic      table_busy_q;
-  logic      ack_q;
-  logic      apply_valid_q;
-  logic      fixed_take;
-  logic      phase_write;
-  logic [2:0] phase_written;
-  logic      bucket_idle;
+  sla_mode_e       mode_q;
+  queue_t          sweep_addr_q;
+  logic            sweep_last;
+  logic            copy_write_q;
+  logic            active_bank_q;
+  logic            first_commit_q;
+  logic            swap_pending_q;
+  logic            check_pending_q;
+  logic            check_reads_done_q;
+  logic            check_drained;
+  logic            check_read;
+  logic            check_idle;
+  logic            host_start;
+  logic            host_write_q;
+  logic            table_busy_q;
+  logic            ack_q;
+  logic            apply_valid_q;
+  logic            fixed_take;
+  logic            phase_write;
+  logic      [2:0] phase_written;
+  logic            bucket_idle;
 
   assign sweep_last = (sweep_addr_q == queue_t'(NUM_QUEUES - 1));
   assign check_drained = check_reads_done_q && check_idle && fixed_done_i;
@@ -373,23 +373,27 @@ module elw_sla
   elw_sla_check #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_check (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .config_shadow_i(config_shadow_i),
-      .start_i        (check_start_i),
-      .clean_i        ((mode_q == MODE_IDLE) && check_pending_q && !swap_pending_q),
-      .entry_read_i   (check_read),
-      .fixed_read_i   (fixed_take),
-      .finish_i       ((mode_q == MODE_CHECK) && check_drained),
-      .entry_i        (shadow_entry),
-      .fixed_length_i (fixed_length_i),
-      .periodic_used_i(periodic_used_i),
-      .done_o         (check_done_o),
-      .status_o       (check_status_o),
-      .interval_log2_o(check_interval_log2),
-      .idle_o         (check_idle),
-      .phase_write_o  (phase_write),
-      .phase_o        (phase_written)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .config_shadow_i   (config_shadow_i),
+      .onu_shadow_i      (onu_shadow_i),
+      .profile_shadow_i  (profile_shadow_i),
+      .start_i           (check_start_i),
+      .clean_i           ((mode_q == MODE_IDLE) && check_pending_q && !swap_pending_q),
+      .entry_read_i      (check_read),
+      .fixed_read_i      (fixed_take),
+      .finish_i          ((mode_q == MODE_CHECK) && check_drained),
+      .entry_i           (shadow_entry),
+      .fixed_length_i    (fixed_length_i),
+      .periodic_used_i   (periodic_used_i),
+      .periodic_reserve_i(periodic_reserve_i),
+      .periodic_done_i   (periodic_done_i),
+      .done_o            (check_done_o),
+      .status_o          (check_status_o),
+      .interval_log2_o   (check_interval_log2),
+      .idle_o            (check_idle),
+      .phase_write_o     (phase_write),
+      .phase_o           (phase_written)
   );
 
   // ---------------------------------------------------------------------------
@@ -410,8 +414,7 @@ module elw_sla
     logic   phase_write_bank;
     queue_t phase_waddr;
 
-    assign phase_write_bank = (mode_q == MODE_CLEAR) ||
-        (phase_write && (active_bank_q != 1'(b)));
+    assign phase_write_bank = (mode_q == MODE_CLEAR) || (phase_write && (active_bank_q != 1'(b)));
     assign phase_waddr = (mode_q == MODE_CLEAR) ? sweep_addr_q : phase_addr_q;
 
     elw_ram_1r1w #(
@@ -515,13 +518,13 @@ module elw_sla
   bucket_t                       bucket_wdata;
   logic                          request_write;
   logic           [FORWARDS-1:0] written_valid_q;
-  queue_t                        written_queue_q [FORWARDS];
-  bucket_t                       written_bucket_q[FORWARDS];
+  queue_t                        written_queue_q   [FORWARDS];
+  bucket_t                       written_bucket_q  [FORWARDS];
   bucket_sum_t                   delta;
   bucket_t                       bucket;
   bucket_t                       updated;
   logic           [CREDIT_W-1:0] cap;
-  logic           [BURST_W+2:0]  interval_cap;
+  logic           [ BURST_W+2:0] interval_cap;
   logic                          refill_skipped;
 
   logic                          response_q;

@@ -10,12 +10,16 @@ module elw_sla_check
     input logic rst_ni,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the discovery fields are checked here
-    input config_t config_shadow_i,
+    // Only the window, poll and margin fields are checked here
+    input config_t        config_shadow_i,
+    input onu_entry_t     onu_shadow_i    [    NUM_ONUS],
+    input profile_entry_t profile_shadow_i[NUM_PROFILES],
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Used periodic entries of each channel's shadow table
-    input logic [USED_W-1:0] periodic_used_i[NUM_CHANNELS],
+    // Used periodic entries and frame reserve of each channel's shadow table
+    input logic [   USED_W-1:0] periodic_used_i   [NUM_CHANNELS],
+    input logic [RESERVE_W-1:0] periodic_reserve_i[NUM_CHANNELS],
+    input logic [NUM_CHANNELS-1:0] periodic_done_i,
 
     // Check sequence from the mode sequencer
     input logic start_i,
@@ -31,14 +35,14 @@ module elw_sla_check
     /* verilator lint_on UNUSEDSIGNAL */
     input len_t           fixed_length_i,
 
-    output logic           done_o,
-    output commit_status_e status_o,
-    output logic [    1:0] interval_log2_o,
-    output logic           idle_o,
+    output logic                 done_o,
+    output commit_status_e       status_o,
+    output logic           [1:0] interval_log2_o,
+    output logic                 idle_o,
 
     // Phase of each swept entry, one cycle after its read
-    output logic           phase_write_o,
-    output logic [    2:0] phase_o
+    output logic       phase_write_o,
+    output logic [2:0] phase_o
 );
 
   `include "elw_assert.svh"
@@ -49,8 +53,11 @@ module elw_sla_check
   localparam int unsigned COUNT_LIMIT = (NUM_QUEUES > MAX_GRANTS) ? NUM_QUEUES : MAX_GRANTS;
   localparam int unsigned COUNT_W = $clog2(COUNT_LIMIT + 1);
   localparam int unsigned PHASE_SUM_W = RATE_INT_W + $clog2(NUM_QUEUES);
-  localparam int unsigned FIXED_SUM_W = RATE_INT_W + $clog2(NUM_QUEUES);
+  localparam int unsigned EXTRA_W = LEN_W + 1;
+  localparam int unsigned EXTRA_SUM_W = EXTRA_W + $clog2(NUM_QUEUES);
   localparam int unsigned PRODUCT_W = PHASE_SUM_W + 8;
+  localparam int unsigned LOAD_W = PRODUCT_W + 1;
+  localparam int unsigned RANGING_REACH_W = LEN_W + 1;
   localparam int unsigned MULTIPLE_W = RATE_W + 4;
   localparam int unsigned REACH_W = WINDOW_LEN_W + 1;
   localparam int unsigned SETTLE = 16;
@@ -67,48 +74,57 @@ module elw_sla_check
     logic [MAX_ADVANCE:1] hold_ok;
     logic [NUM_CHANNELS-1:0][PHASES-1:0][COUNT_W-1:0] served;
     logic [NUM_CHANNELS-1:0][PHASES-1:0][PHASE_SUM_W-1:0] assured;
-    logic [NUM_CHANNELS-1:0][FIXED_SUM_W-1:0] fixed;
+    logic [NUM_CHANNELS-1:0][PHASES-1:0][EXTRA_SUM_W-1:0] extra;
   } tally_t;
 
-  tally_t                            tally_q;
-  logic                              c1_valid_q;
-  logic                              c2_valid_q;
-  logic                              c3_valid_q;
-  logic                              c4_valid_q;
-  logic                              fixed_check_q;
-  logic                              check_done_q;
-  commit_status_e                    check_status_q;
-  logic           [             2:0] assured_rank_q;
-  logic           [             2:0] other_rank_q;
-  logic                              entry_ranked;
-  logic                              entry_assured;
-  logic           [             2:0] entry_phase;
-  logic           [             2:0] c2_phase_q;
-  logic                              c2_entry_valid_q;
-  logic           [      CREDIT_W:0] c2_rate_sum_q;
-  logic           [      RATE_W-1:0] c2_max_rate_q;
-  logic                              c2_burst_fail_q;
-  logic                              c2_range_fail_q;
-  onu_t                              previous_onu_q;
-  logic                              range_break;
-  len_t                              fixed_length_q;
-  logic                              c2_home_q;
-  logic           [NUM_CHANNELS-1:0] c2_allowed_q;
-  logic                              c2_assured_q;
-  logic           [  RATE_INT_W-1:0] c2_assured_words_q;
-  logic           [  RATE_INT_W-1:0] c2_fixed_q;
-  logic           [      RATE_W-1:0] c2_rate_q;
-  logic signed    [      RATE_W+1:0] c2_refill_q;
-  logic           [      RATE_W-1:0] c2_hold_q;
-  logic                              c3_assured_q;
-  logic signed    [      RATE_W+1:0] c3_refill_q;
-  logic           [      RATE_W-1:0] c3_hold_q;
-  logic           [    MULTIPLE_W-1:0] c3_multiple_q[2:15];
-  logic                              c4_assured_q;
-  logic           [MAX_ADVANCE:1]    c4_refill_ok_q;
-  logic           [MAX_ADVANCE:1]    c4_hold_ok_q;
-  logic           [    MULTIPLE_W-1:0] multiple[2:15];
-  logic                              window_failed_q;
+  tally_t                                  tally_q;
+  logic                                    c1_valid_q;
+  logic                                    c2_valid_q;
+  logic                                    c3_valid_q;
+  logic                                    c4_valid_q;
+  logic                                    fixed_check_q;
+  logic                                    check_done_q;
+  commit_status_e                          check_status_q;
+  logic           [                   2:0] assured_rank_q;
+  logic           [                   2:0] other_rank_q;
+  logic                                    entry_ranked;
+  logic                                    entry_assured;
+  logic           [                   2:0] entry_phase;
+  logic           [                   2:0] c2_phase_q;
+  logic                                    c2_entry_valid_q;
+  logic           [            CREDIT_W:0] c2_rate_sum_q;
+  logic           [            RATE_W-1:0] c2_max_rate_q;
+  logic                                    c2_burst_fail_q;
+  logic                                    c2_range_fail_q;
+  onu_t                                    previous_onu_q;
+  logic                                    range_break;
+  len_t                                    fixed_length_q;
+  logic                                    c2_home_q;
+  logic           [      NUM_CHANNELS-1:0] c2_allowed_q;
+  logic                                    c2_assured_q;
+  logic           [        RATE_INT_W-1:0] c2_assured_words_q;
+  logic                                    c2_ranked_q;
+  logic           [PROFILE_OVERHEAD_W-1:0] c2_overhead_q;
+  logic                                    c3_extra_valid_q;
+  logic                                    c3_home_q;
+  logic           [                   2:0] c3_phase_q;
+  logic           [           EXTRA_W-1:0] c3_extra_q;
+  logic           [            RATE_W-1:0] c2_rate_q;
+  logic signed    [            RATE_W+1:0] c2_refill_q;
+  logic           [            RATE_W-1:0] c2_hold_q;
+  logic                                    c3_assured_q;
+  logic signed    [            RATE_W+1:0] c3_refill_q;
+  logic           [            RATE_W-1:0] c3_hold_q;
+  logic           [        MULTIPLE_W-1:0] c3_multiple_q      [        2:15];
+  logic                                    c4_assured_q;
+  logic           [         MAX_ADVANCE:1] c4_refill_ok_q;
+  logic           [         MAX_ADVANCE:1] c4_hold_ok_q;
+  logic           [        MULTIPLE_W-1:0] multiple           [        2:15];
+  logic                                    window_failed_q;
+  logic           [PROFILE_OVERHEAD_W-1:0] overhead_q         [NUM_PROFILES];
+  logic           [PROFILE_OVERHEAD_W-1:0] overhead_max_q;
+  logic                                    poll_on_q;
+  len_t                                    poll_words_q;
 
   // Number the assured queues upwards from phase 0 and the other served queues downwards from
   // phase 7, each in index order, so that every phase of every interval holds its share of both
@@ -184,12 +200,18 @@ module elw_sla_check
           if (c2_allowed_q[c]) begin
             tally_q.served[c][c2_phase_q] <= tally_q.served[c][c2_phase_q] + 1'b1;
           end
-          if (c2_home_q == 1'(c)) begin
-            tally_q.fixed[c] <= tally_q.fixed[c] + FIXED_SUM_W'(c2_fixed_q);
-            if (c2_assured_q) begin
-              tally_q.assured[c][c2_phase_q] <= tally_q.assured[c][c2_phase_q] +
-                  PHASE_SUM_W'(c2_assured_words_q);
-            end
+          if ((c2_home_q == 1'(c)) && c2_assured_q) begin
+            tally_q.assured[c][c2_phase_q] <= tally_q.assured[c][c2_phase_q] +
+                PHASE_SUM_W'(c2_assured_words_q);
+          end
+        end
+      end
+
+      // Add the overheads and poll words that the pass can grant in each phase
+      if (c3_valid_q && c3_extra_valid_q) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (c3_home_q == 1'(c)) begin
+            tally_q.extra[c][c3_phase_q] <= tally_q.extra[c][c3_phase_q] + EXTRA_SUM_W'(c3_extra_q);
           end
         end
       end
@@ -197,7 +219,7 @@ module elw_sla_check
       // Keep the advances that every assured queue can refill and hold
       if (c4_valid_q && c4_assured_q) begin
         tally_q.refill_ok <= tally_q.refill_ok & c4_refill_ok_q;
-        tally_q.hold_ok <= tally_q.hold_ok & c4_hold_ok_q;
+        tally_q.hold_ok   <= tally_q.hold_ok & c4_hold_ok_q;
       end
 
       // Report the first failing check in commit order
@@ -231,11 +253,38 @@ module elw_sla_check
     end
     c2_assured_q <= (entry_i.tier != TIER_FRONTHAUL) && (entry_i.assured_rate != '0);
     c2_assured_words_q <= entry_i.assured_rate[RATE_W-1:RATE_FRAC_W];
-    c2_fixed_q <= entry_i.fixed_rate;
+    c2_ranked_q <= entry_ranked;
+    c2_overhead_q <= overhead_q[onu_shadow_i[entry_i.onu].profile];
     c2_rate_q <= entry_i.assured_rate;
-    c2_refill_q <= $signed({2'b00, entry_i.max_rate}) -
-        $signed((RATE_W + 2)'({entry_i.fixed_rate, RATE_FRAC_W'(0)}));
+    c2_refill_q <= $signed(
+        {2'b00, entry_i.max_rate}
+    ) - $signed(
+        (RATE_W + 2)'({entry_i.fixed_rate, RATE_FRAC_W'(0)})
+    );
     c2_hold_q <= {entry_i.burst_size, RATE_FRAC_W'(0)};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overheads and poll words of each granted queue
+  // ---------------------------------------------------------------------------
+
+  // Work out ovh of each profile and the largest of them
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      overhead_q[p] <= burst_overhead(profile_shadow_i[p], config_shadow_i.drift_margin);
+    end
+    overhead_max_q <= largest_overhead(profile_shadow_i, config_shadow_i.drift_margin);
+    poll_on_q <= (config_shadow_i.report_interval != '0);
+    poll_words_q <= config_shadow_i.report_grant_words;
+  end
+
+  // Charge an assured queue its overhead, and every queue of the phase the poll words and
+  // overhead while polling is on
+  always_ff @(posedge clk_i) begin
+    c3_extra_valid_q <= c2_entry_valid_q && c2_ranked_q && (c2_assured_q || poll_on_q);
+    c3_home_q <= c2_home_q;
+    c3_phase_q <= c2_phase_q;
+    c3_extra_q <= EXTRA_W'(c2_overhead_q) + (poll_on_q ? EXTRA_W'(poll_words_q) : '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -267,7 +316,7 @@ module elw_sla_check
     for (int m = 2; m <= 15; m++) begin
       c3_multiple_q[m] <= multiple[m];
     end
-    c3_multiple_q[6] <= multiple[3] << 1;
+    c3_multiple_q[6]  <= multiple[3] << 1;
     c3_multiple_q[10] <= multiple[5] << 1;
     c3_multiple_q[12] <= multiple[3] << 2;
     c3_multiple_q[14] <= multiple[7] << 1;
@@ -348,7 +397,12 @@ module elw_sla_check
   // ---------------------------------------------------------------------------
 
   logic [REACH_W-1:0] reach_q;
+  logic [RANGING_REACH_W-1:0] ranging_reach_q;
+  logic discovery_on_q;
+  logic ranging_on_q;
   logic [2:0] touched_q;
+  logic [2:0] ranging_touched_q;
+  logic [2:0] widest_q;
   logic [3:0] advance_q;
   logic [7:0] period_q;
   logic reach_long_q;
@@ -358,57 +412,95 @@ module elw_sla_check
   logic [NUM_CHANNELS-1:0][PHASES-1:0][PHASE_SUM_W-1:0] assured4_q;
   logic [NUM_CHANNELS-1:0][PHASES-1:0][PHASE_SUM_W-1:0] assured2_q;
   logic [NUM_CHANNELS-1:0][PHASES-1:0][PHASE_SUM_W-1:0] chosen_q;
+  logic [NUM_CHANNELS-1:0][PHASES-1:0][EXTRA_SUM_W-1:0] extra4_q;
+  logic [NUM_CHANNELS-1:0][PHASES-1:0][EXTRA_SUM_W-1:0] extra2_q;
+  logic [NUM_CHANNELS-1:0][PHASES-1:0][EXTRA_SUM_W:0] extra_chosen_q;
+  logic [NUM_CHANNELS-1:0][RESERVE_W:0] reserve_plus_q;
+  logic [NUM_CHANNELS-1:0][PHASES-1:0][LOAD_W-1:0] extra_total_q;
   logic [NUM_CHANNELS-1:0][PHASES-1:0][PRODUCT_W-1:0] part_low_q;
   logic [NUM_CHANNELS-1:0][PHASES-1:0][PRODUCT_W-1:0] part_high_q;
   logic [NUM_CHANNELS-1:0][PHASES-1:0][PRODUCT_W-1:0] scaled_q;
-  logic [NUM_CHANNELS-1:0][PHASES-1:0][PRODUCT_W-1:0] load_q;
+  logic [NUM_CHANNELS-1:0][PHASES-1:0][LOAD_W-1:0] load_q;
   logic words_over_q;
   logic window_check_q;
 
-  // Count the frames a discovery window touches, with compares in place of a divide
+  // Register the window settings, a period of 0 counting as 1
   always_ff @(posedge clk_i) begin
     reach_q <= REACH_W'(config_shadow_i.discovery_offset) +
         REACH_W'(config_shadow_i.discovery_length) - 1'b1;
-    period_q <= (config_shadow_i.discovery_period == '0) ? 8'd1 :
-        config_shadow_i.discovery_period;
-    window_check_q <= config_shadow_i.discovery_enable &&
-        (config_shadow_i.discovery_length != '0);
+    ranging_reach_q <= RANGING_REACH_W'(config_shadow_i.ranging_offset) +
+        RANGING_REACH_W'(config_shadow_i.ranging_length) - 1'b1;
+    period_q <= (config_shadow_i.discovery_period == '0) ? 8'd1 : config_shadow_i.discovery_period;
+    discovery_on_q <= config_shadow_i.discovery_enable && (config_shadow_i.discovery_length != '0);
+    ranging_on_q <= (config_shadow_i.ranging_length != '0);
+    window_check_q <= discovery_on_q || ranging_on_q;
   end
 
+  // Count the frames each kind of window touches, with compares in place of a divide
   always_ff @(posedge clk_i) begin
-    touched_q <= 3'd1;
+    touched_q <= discovery_on_q ? 3'd1 : 3'd0;
     for (int j = 1; j < 7; j++) begin
-      if (reach_q >= REACH_W'(j * WORDS_PER_FRAME)) touched_q <= 3'(j + 1);
+      if (discovery_on_q && (reach_q >= REACH_W'(j * WORDS_PER_FRAME))) touched_q <= 3'(j + 1);
     end
+    ranging_touched_q <= ranging_on_q ? 3'd1 : 3'd0;
+    for (int j = 1; j < 3; j++) begin
+      if (ranging_on_q && (ranging_reach_q >= RANGING_REACH_W'(j * WORDS_PER_FRAME))) begin
+        ranging_touched_q <= 3'(j + 1);
+      end
+    end
+    widest_q <= (ranging_touched_q > touched_q) ? ranging_touched_q : touched_q;
   end
 
   // Services a window covers, and the reach and interval conditions
   always_ff @(posedge clk_i) begin
     reach_long_q <= touched_q > 3'(MAX_WINDOW_FRAMES);
-    advance_q <= 4'((5'(touched_q) + (5'd1 << interval_log2_q) - 5'd1) >> interval_log2_q);
-    gap_short_q <= {1'b0, period_q} < (9'(touched_q) + (9'd1 << interval_log2_q));
+    advance_q <= 4'((5'(widest_q) + (5'd1 << interval_log2_q) - 5'd1) >> interval_log2_q);
+    gap_short_q <= discovery_on_q &&
+        ({1'b0, period_q} < (9'(touched_q) + (9'd1 << interval_log2_q)));
     span_long_q <= ((8'(advance_q) + 8'd1) << interval_log2_q) > 8'd8;
     queue_short_q <= (advance_q > 4'(MAX_ADVANCE)) || ((advance_q != '0) &&
         (!tally_q.refill_ok[3'(advance_q)] || !tally_q.hold_ok[3'(advance_q)]));
   end
 
-  // Sum the assured words of the phases of each interval
+  // Sum the assured words, overheads and poll words of the phases of each interval
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int p = 0; p < PHASES; p++) begin
         assured4_q[c][p] <= (p < 4) ? tally_q.assured[c][p] + tally_q.assured[c][p+4] : '0;
         assured2_q[c][p] <= (p < 2) ? assured4_q[c][p] + assured4_q[c][p+2] : '0;
+        extra4_q[c][p]   <= (p < 4) ? tally_q.extra[c][p] + tally_q.extra[c][p+4] : '0;
+        extra2_q[c][p]   <= (p < 2) ? extra4_q[c][p] + extra4_q[c][p+2] : '0;
         unique case (interval_log2_q)
-          2'd0: chosen_q[c][p] <= (p == 0) ? assured2_q[c][0] + assured2_q[c][1] : '0;
-          2'd1: chosen_q[c][p] <= assured2_q[c][p];
-          2'd2: chosen_q[c][p] <= assured4_q[c][p];
-          default: chosen_q[c][p] <= tally_q.assured[c][p];
+          2'd0: begin
+            chosen_q[c][p] <= (p == 0) ? assured2_q[c][0] + assured2_q[c][1] : '0;
+            extra_chosen_q[c][p] <= (p == 0) ? {1'b0, extra2_q[c][0]} + {1'b0, extra2_q[c][1]} : '0;
+          end
+          2'd1: begin
+            chosen_q[c][p] <= assured2_q[c][p];
+            extra_chosen_q[c][p] <= {1'b0, extra2_q[c][p]};
+          end
+          2'd2: begin
+            chosen_q[c][p] <= assured4_q[c][p];
+            extra_chosen_q[c][p] <= {1'b0, extra4_q[c][p]};
+          end
+          default: begin
+            chosen_q[c][p] <= tally_q.assured[c][p];
+            extra_chosen_q[c][p] <= {1'b0, tally_q.extra[c][p]};
+          end
         endcase
       end
     end
   end
 
-  // Scale each phase by k * (2J + 1) with shifts and two adder stages, then add the fixed words
+  // Add O to each channel's frame reserve
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      reserve_plus_q[c] <= (RESERVE_W + 1)'(periodic_reserve_i[c]) + (RESERVE_W + 1)'(overhead_max_q);
+    end
+  end
+
+  // Scale each phase by k * (2J + 1) with shifts and two adder stages, and add the other spend
+  // of the frame beside it
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int p = 0; p < PHASES; p++) begin
@@ -416,17 +508,21 @@ module elw_sla_check
             (advance_q[0] ? PRODUCT_W'(chosen_q[c][p]) << 1 : '0);
         part_high_q[c][p] <= (advance_q[1] ? PRODUCT_W'(chosen_q[c][p]) << 2 : '0) +
             (advance_q[2] ? PRODUCT_W'(chosen_q[c][p]) << 3 : '0);
+        extra_total_q[c][p] <= LOAD_W'(extra_chosen_q[c][p]) + LOAD_W'(reserve_plus_q[c]);
         scaled_q[c][p] <= part_low_q[c][p] + part_high_q[c][p];
-        load_q[c][p] <= (scaled_q[c][p] << interval_log2_q) + PRODUCT_W'(tally_q.fixed[c]);
+        load_q[c][p] <= LOAD_W'(scaled_q[c][p] << interval_log2_q) + extra_total_q[c][p];
       end
     end
   end
 
+  // Compare the phases in use with the frame
   always_ff @(posedge clk_i) begin
     words_over_q <= 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int p = 0; p < PHASES; p++) begin
-        if (load_q[c][p] > PRODUCT_W'(WORDS_PER_FRAME)) words_over_q <= 1'b1;
+        if ((p < (1 << interval_log2_q)) && (load_q[c][p] > LOAD_W'(WORDS_PER_FRAME))) begin
+          words_over_q <= 1'b1;
+        end
       end
     end
     window_failed_q <= window_check_q &&
@@ -439,12 +535,15 @@ module elw_sla_check
 
   logic [SETTLE_W-1:0] settle_q;
   logic [USED_W-1:0] used_seen_q[NUM_CHANNELS];
-  logic used_moved;
+  logic [RESERVE_W-1:0] reserve_seen_q[NUM_CHANNELS];
+  logic periodic_moved;
 
+  // Treat a periodic check still running as a change, since its reserve is not final
   always_comb begin
-    used_moved = 1'b0;
+    periodic_moved = !(&periodic_done_i);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (periodic_used_i[c] != used_seen_q[c]) used_moved = 1'b1;
+      if (periodic_used_i[c] != used_seen_q[c]) periodic_moved = 1'b1;
+      if (periodic_reserve_i[c] != reserve_seen_q[c]) periodic_moved = 1'b1;
     end
   end
 
@@ -452,10 +551,16 @@ module elw_sla_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-      for (int c = 0; c < NUM_CHANNELS; c++) used_seen_q[c] <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        used_seen_q[c] <= '0;
+        reserve_seen_q[c] <= '0;
+      end
     end else begin
-      for (int c = 0; c < NUM_CHANNELS; c++) used_seen_q[c] <= periodic_used_i[c];
-      if (clean_i || c1_valid_q || c2_valid_q || c3_valid_q || c4_valid_q || used_moved) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        used_seen_q[c] <= periodic_used_i[c];
+        reserve_seen_q[c] <= periodic_reserve_i[c];
+      end
+      if (clean_i || c1_valid_q || c2_valid_q || c3_valid_q || c4_valid_q || periodic_moved) begin
         settle_q <= SETTLE_W'(SETTLE);
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
@@ -472,13 +577,14 @@ module elw_sla_check
     end
   end
 
-  assign done_o   = check_done_q;
+  assign done_o = check_done_q;
   assign status_o = check_status_q;
   assign idle_o   = !c1_valid_q && !c2_valid_q && !c3_valid_q && !c4_valid_q && !fixed_check_q &&
-      (settle_q == '0) && !used_moved;
+      (settle_q == '0) && !periodic_moved;
 
   `ELW_ASSERT(reads_apart, clk_i, rst_ni, !(entry_read_i && fixed_read_i))
   `ELW_ASSERT(finish_when_idle, clk_i, rst_ni, finish_i |-> idle_o)
+  `ELW_ASSERT(finish_after_periodic, clk_i, rst_ni, finish_i |-> (&periodic_done_i))
   `ELW_ASSERT_KNOWN(status_known, clk_i, rst_ni, {done_o, status_o, interval_log2_o})
 
 endmodule

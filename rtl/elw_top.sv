@@ -157,6 +157,8 @@ module elw_top
   logic [NUM_CHANNELS-1:0] window_plan_valid;
   window_plan_t window_plan[NUM_CHANNELS];
   logic [ENTRY_W:0] channel_periodic_used[NUM_CHANNELS];
+  logic [RESERVE_W-1:0] channel_periodic_reserve[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] channel_periodic_done;
 
   table_req_t table_req;
   table_rsp_t table_rsp[TABLE_PORTS];
@@ -321,31 +323,34 @@ module elw_top
   elw_sla #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_sla (
-      .clk_i          (clk_core_i),
-      .rst_ni         (rst_core_n),
-      .onu_active_i   (onu_active),
-      .onu_shadow_i   (onu_shadow),
-      .config_shadow_i(config_shadow),
-      .check_start_i  (check_start),
-      .check_done_o   (check_done[CHECK_SLA]),
-      .check_status_o (check_status[CHECK_SLA]),
-      .commit_swap_i  (commit_swap),
-      .queue_active_o (queue_active),
-      .busy_o         (sla_busy),
-      .fixed_valid_i  (fixed_valid),
-      .fixed_ready_o  (fixed_ready),
-      .fixed_queue_i  (fixed_queue),
-      .fixed_length_i (fixed_length),
-      .fixed_done_i   (fixed_done),
-      .periodic_used_i(channel_periodic_used),
-      .request_i      (sla_request),
-      .request_data_i (sla_req),
-      .interval_log2_o(sla_interval_log2),
-      .response_o     (sla_response),
-      .response_data_o(sla_rsp),
-      .table_req_i    (table_req),
-      .table_rsp_o    (table_rsp[TPORT_SLA]),
-      .event_o        (event_bus[EVENT_SLA])
+      .clk_i             (clk_core_i),
+      .rst_ni            (rst_core_n),
+      .onu_active_i      (onu_active),
+      .onu_shadow_i      (onu_shadow),
+      .config_shadow_i   (config_shadow),
+      .profile_shadow_i  (profile_shadow),
+      .check_start_i     (check_start),
+      .check_done_o      (check_done[CHECK_SLA]),
+      .check_status_o    (check_status[CHECK_SLA]),
+      .commit_swap_i     (commit_swap),
+      .queue_active_o    (queue_active),
+      .busy_o            (sla_busy),
+      .fixed_valid_i     (fixed_valid),
+      .fixed_ready_o     (fixed_ready),
+      .fixed_queue_i     (fixed_queue),
+      .fixed_length_i    (fixed_length),
+      .fixed_done_i      (fixed_done),
+      .periodic_used_i   (channel_periodic_used),
+      .periodic_reserve_i(channel_periodic_reserve),
+      .periodic_done_i   (channel_periodic_done),
+      .request_i         (sla_request),
+      .request_data_i    (sla_req),
+      .interval_log2_o   (sla_interval_log2),
+      .response_o        (sla_response),
+      .response_data_o   (sla_rsp),
+      .table_req_i       (table_req),
+      .table_rsp_o       (table_rsp[TPORT_SLA]),
+      .event_o           (event_bus[EVENT_SLA])
   );
 
   logic [NUM_CHANNELS-1:0] preload_valid;
@@ -520,6 +525,8 @@ module elw_top
     rx_event_t rx_write;
     logic core_up;
 
+    assign channel_periodic_done[ch] = check_done[CHECK_PLC+ch];
+
     elw_plc #(
         .CHANNEL(ch)
     ) u_plc (
@@ -544,6 +551,7 @@ module elw_top
         .fixed_length_o    (channel_fixed_length[ch]),
         .fixed_done_o      (channel_fixed_done[ch]),
         .periodic_used_o   (channel_periodic_used[ch]),
+        .periodic_reserve_o(channel_periodic_reserve[ch]),
         .build_start_i     (build_start),
         .build_frame_i     (build_frame),
         .timeline_restart_i(timeline_restart),

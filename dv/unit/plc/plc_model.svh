@@ -544,4 +544,38 @@ class plc_model;
     return status;
   endfunction
 
+  // Words a service frame loses to the shadow table, as the WINDOW_CAPACITY terms F and R give
+  // them: the largest per-frame sum of length + ovh + O, then MAX_SPAN or the largest
+  // overshoot past the frame end, and the largest lead into the frame before
+  function longint frame_reserve(periodic_entry_t shadow[PERIODIC_ENTRIES]);
+    longint largest_frame = 0;
+    int overshoot = 0;
+    int lead = 0;
+    int largest_ovh = 0;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      int o = 2 * margin + int'(profile_new[p].guard) + int'(profile_new[p].preamble) +
+          int'(profile_new[p].delimiter);
+      if (o > largest_ovh) largest_ovh = o;
+    end
+    for (int f = 0; f < (1 << PHASE_W); f++) begin
+      longint sum = 0;
+      foreach (shadow[i]) begin
+        if (occurs(shadow[i], f)) begin
+          sum += longint'(shadow[i].length) + longint'(pre_new(onu_new[shadow[i].onu].profile)) +
+              longint'(margin) + longint'(largest_ovh);
+        end
+      end
+      if (sum > largest_frame) largest_frame = sum;
+    end
+    foreach (shadow[i]) begin
+      if (used(shadow[i])) begin
+        int end_word = int'(shadow[i].offset) + int'(shadow[i].length) + margin;
+        int early = pre_new(onu_new[shadow[i].onu].profile) - int'(shadow[i].offset);
+        if (end_word - int'(WORDS_PER_FRAME) > overshoot) overshoot = end_word - WORDS_PER_FRAME;
+        if (early > lead) lead = early;
+      end
+    end
+    return largest_frame + longint'((overshoot > MAX_SPAN) ? overshoot : MAX_SPAN) + longint'(lead);
+  endfunction
+
 endclass

@@ -59,6 +59,7 @@ module tb_plc;
   table_rsp_t table_rsp;
   event_t event_bus;
   logic [15:0] suspended_count;
+  logic [RESERVE_W-1:0] reserve;
 
   elw_plc #(
       .CHANNEL(CHANNEL)
@@ -111,7 +112,8 @@ module tb_plc;
       .table_req_i       (table_req),
       .table_rsp_o       (table_rsp),
       .event_o           (event_bus),
-      .suspended_count_o (suspended_count)
+      .suspended_count_o (suspended_count),
+      .periodic_reserve_o(reserve)
   );
 
   // ---------------------------------------------------------------------------
@@ -443,6 +445,7 @@ module tb_plc;
   endtask
 
   int unsigned check_cycles = 0;
+  int unsigned reserve_checks = 0;
 
   task automatic run_check(output commit_status_e status);
     int waited = 0;
@@ -526,6 +529,12 @@ module tb_plc;
     score(status == expected, $sformatf(
           "commit check status %0s, model %0s", status.name(), expected.name()));
     check_fixed_stream(t);
+    if (status == COMMIT_OK) begin
+      wait_cycles(3);
+      score(longint'(reserve) == model.frame_reserve(t), $sformatf(
+            "frame reserve %0d, model %0d", reserve, model.frame_reserve(t)));
+      reserve_checks++;
+    end
     if (swap && status == COMMIT_OK) begin
       swap_pending = 1;
       commit_accepted = 1;
@@ -1165,6 +1174,82 @@ module tb_plc;
     set_discovery(0, 20000, 500);
   endtask
 
+  // Give one periodic entry of ONU 1, whose profile has ovh 38 at a drift margin of 2
+  function automatic periodic_entry_t reserve_entry(int period_log2, int phase, int offset,
+                                                    int length);
+    return '{
+        kind: PERIODIC_FIXED,
+        queue: 10'd4,
+        period_log2: 3'(period_log2),
+        phase: 7'(phase),
+        onu: 8'd1,
+        reserved: '0,
+        offset: 16'(offset),
+        length: 16'(length)
+    };
+  endfunction
+
+  task automatic reserve_expect(input periodic_entry_t t[PERIODIC_ENTRIES], input int expected,
+                                input string what);
+    commit_status_e status;
+    commit_table(t, 0, 0, status);
+    score(status == COMMIT_OK && int'(reserve) == expected, $sformatf(
+          "%s: status %0s, reserve %0d, expected %0d", what, status.name(), reserve, expected));
+  endtask
+
+  // Frame reserve: per-frame footprint sums, the carried tail and the early lead
+  task automatic reserve_cases();
+    periodic_entry_t t[PERIODIC_ENTRIES];
+    profile_entry_t keep_profiles[NUM_PROFILES];
+    onu_entry_t keep_onus[NUM_ONUS];
+    $display("test: frame reserve of the window capacity check");
+    keep_profiles = profile_shadow;
+    keep_onus = onu_shadow;
+    set_margin(2);
+    foreach (profile_shadow[p]) profile_shadow[p] = '0;
+    profile_shadow[0].guard = 8'd10;
+    profile_shadow[0].preamble = 8'd20;
+    profile_shadow[0].delimiter = 4'd4;
+    onu_shadow[1].profile = '0;
+    foreach (t[i]) t[i] = '0;
+
+    // An empty table leaves MAX_SPAN, and one entry adds length + ovh + O
+    reserve_expect(t, MAX_SPAN, "empty table");
+    t[0] = reserve_entry(0, 0, 1000, 300);
+    reserve_expect(t, MAX_SPAN + 376, "one entry in every frame");
+
+    // Frame 0 of 4 holds A and B, frame 1 holds C alone, so the largest frame moves with C
+    t[0] = reserve_entry(2, 0, 1000, 300);
+    t[1] = reserve_entry(1, 0, 2000, 500);
+    t[2] = reserve_entry(1, 1, 3000, 1000);
+    reserve_expect(t, MAX_SPAN + 1076, "frame of C above frame of A and B");
+    t[2].length = 16'd400;
+    reserve_expect(t, MAX_SPAN + 952, "frame of A and B above frame of C");
+    t[0].phase = 7'd1;
+    reserve_expect(t, MAX_SPAN + 852, "A moved to the frame of C");
+
+    // A tail up to MAX_SPAN past the frame end adds nothing, one word more adds one
+    foreach (t[i]) t[i] = '0;
+    t[0] = reserve_entry(0, 0, 48000, 8790);
+    reserve_expect(t, MAX_SPAN + 8866, "overshoot of exactly MAX_SPAN");
+    t[0].length = 16'd8791;
+    reserve_expect(t, MAX_SPAN + 1 + 8867, "overshoot one word past MAX_SPAN");
+
+    // An entry whose footprint starts before word 0 adds its lead
+    t[0] = reserve_entry(0, 0, 36, 100);
+    reserve_expect(t, MAX_SPAN + 176, "footprint starting at word 0");
+    t[0].offset = 16'd30;
+    reserve_expect(t, MAX_SPAN + 6 + 176, "footprint starting 6 words early");
+
+    // The largest ovh of the four profiles is O, even for a profile no ONU uses
+    profile_shadow[3].guard = 8'd50;
+    reserve_expect(t, MAX_SPAN + 6 + 100 + 38 + 54, "O from an unused profile");
+
+    profile_shadow = keep_profiles;
+    onu_shadow = keep_onus;
+    set_margin(2);
+  endtask
+
   // Fill every gap of a build up to its limit with one large request
   function automatic void fill_to_limit();
     sweep_override = '{'{queue: 10'd20, onu: 8'd5, words: 60000}};
@@ -1758,6 +1843,7 @@ module tb_plc;
     clear_after_reset();
     host_readback();
     commit_checks();
+    reserve_cases();
 
     $display("test: random builds, moderate tables");
     new_phase();
@@ -1846,6 +1932,8 @@ module tb_plc;
     score(model.suspended_by_prev > 1 && model.suspended_by_next > 1,
           "random builds suspended entries across the boundary both ways");
     score(new_head_builds > 20, "random builds took the head of E from the new tables");
+    score(reserve_checks > 20, $sformatf("frame reserve compared on %0d passing checks",
+                                         reserve_checks));
     $display("tb_plc: done at cycle %0d", cycle);
     $finish;
   end

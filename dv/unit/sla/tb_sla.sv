@@ -31,6 +31,9 @@ module tb_sla;
   logic           [           7:0] periodic_used       [       2];
   logic           [           1:0] build_interval_log2 [       2];
   config_t                         config_shadow;
+  profile_entry_t                  profile_shadow      [NUM_PROFILES];
+  logic           [ RESERVE_W-1:0] periodic_reserve    [       2];
+  logic           [           1:0] periodic_done;
   logic                            response;
   sla_rsp_t                        response_data;
   table_req_t                      table_req;
@@ -53,9 +56,13 @@ module tb_sla;
   // Both builds see the same stimulus, and the single build counts every policy on channel 0
   for (genvar b = 0; b < 2; b++) begin : g_build
     logic [7:0] used_ports[b+1];
+    logic [RESERVE_W-1:0] reserve_ports[b+1];
 
     always_comb begin
-      for (int c = 0; c <= b; c++) used_ports[c] = periodic_used[c];
+      for (int c = 0; c <= b; c++) begin
+        used_ports[c] = periodic_used[c];
+        reserve_ports[c] = periodic_reserve[c];
+      end
     end
 
     elw_sla #(
@@ -64,6 +71,7 @@ module tb_sla;
         .clk_i          (clk),
         .rst_ni         (rst_n),
         .config_shadow_i(config_shadow),
+        .profile_shadow_i(profile_shadow),
         .onu_active_i   (onu_active),
         .onu_shadow_i   (onu_shadow),
         .check_start_i  (check_start),
@@ -78,6 +86,8 @@ module tb_sla;
         .fixed_length_i (fixed_length),
         .fixed_done_i   (fixed_done),
         .periodic_used_i(used_ports),
+        .periodic_reserve_i(reserve_ports),
+        .periodic_done_i(periodic_done[b:0]),
         .request_i      (request),
         .request_data_i (request_data),
         .interval_log2_o(build_interval_log2[b]),
@@ -214,38 +224,75 @@ module tb_sla;
     return 3;
   endfunction
 
+  // Frame reserve that the periodic checkers hand over when they finish, and their delay
+  longint unsigned m_reserve[2];
+  int unsigned m_periodic_delay;
+
+  // Frames a window at offset o of length L touches, 0 when it cannot be planned
+  function automatic int model_touched(bit on, int offset, int length);
+    if (!on) return 0;
+    return (offset + length - 1) / WORDS_PER_FRAME + 1;
+  endfunction
+
+  function automatic int model_overhead(int profile);
+    return 2 * int'(config_shadow.drift_margin) + int'(profile_shadow[profile].guard) +
+        int'(profile_shadow[profile].preamble) + int'(profile_shadow[profile].delimiter);
+  endfunction
+
   // Window capacity as the Commit section lists its conditions
   function automatic bit model_window_fail(int channels);
     int log2k;
     int k;
-    int touched;
+    int discovery;
+    int ranging;
+    int widest;
     int period;
     int advance;
+    int largest;
+    bit discovery_on;
+    bit ranging_on;
+    bit poll_on;
     longint assured[2][8];
-    longint fixed[2];
-    if (!config_shadow.discovery_enable || config_shadow.discovery_length == 0) begin
-      return 1'b0;
-    end
+    longint extra[2][8];
+    discovery_on = config_shadow.discovery_enable && config_shadow.discovery_length != 0;
+    ranging_on = config_shadow.ranging_length != 0;
+    if (!discovery_on && !ranging_on) return 1'b0;
     log2k = model_interval(channels);
     k = 1 << log2k;
-    touched = (int'(config_shadow.discovery_offset) + int'(config_shadow.discovery_length) - 1) /
-        WORDS_PER_FRAME + 1;
+    discovery = model_touched(discovery_on, int'(config_shadow.discovery_offset),
+                              int'(config_shadow.discovery_length));
+    ranging = model_touched(ranging_on, int'(config_shadow.ranging_offset),
+                            int'(config_shadow.ranging_length));
+    widest = (discovery > ranging) ? discovery : ranging;
     period = (config_shadow.discovery_period == 0) ? 1 : int'(config_shadow.discovery_period);
-    advance = (touched + k - 1) / k;
-    if (touched > MAX_WINDOW_FRAMES) return 1'b1;
-    if (period < touched + k) return 1'b1;
+    advance = (widest + k - 1) / k;
+    if (discovery > MAX_WINDOW_FRAMES) return 1'b1;
+    if (discovery_on && period < discovery + k) return 1'b1;
     if ((advance + 1) * k > 8) return 1'b1;
-    foreach (assured[c, p]) assured[c][p] = 0;
-    fixed[0] = 0;
-    fixed[1] = 0;
+    poll_on = config_shadow.report_interval != 0;
+    largest = 0;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      if (model_overhead(p) > largest) largest = model_overhead(p);
+    end
+    foreach (assured[c, p]) begin
+      assured[c][p] = 0;
+      extra[c][p] = 0;
+    end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       service_entry_t entry;
       int home;
+      int phase;
+      bit is_assured;
       entry = m_shadow[q];
-      if (!entry.valid) continue;
+      if (!entry.valid || entry.tier == TIER_FRONTHAUL) continue;
       home = model_home(entry, channels);
-      fixed[home] += longint'(entry.fixed_rate);
-      if (entry.tier == TIER_FRONTHAUL || entry.assured_rate == 0) continue;
+      phase = m_shadow_phase[q] % k;
+      is_assured = entry.assured_rate != 0;
+      if (is_assured || poll_on) begin
+        extra[home][phase] += longint'(model_overhead(int'(onu_shadow[entry.onu].profile)));
+      end
+      if (poll_on) extra[home][phase] += longint'(config_shadow.report_grant_words);
+      if (!is_assured) continue;
       if (longint'(entry.max_rate) - longint'(entry.fixed_rate) * 256 <
           longint'(advance + 1) * longint'(entry.assured_rate)) begin
         return 1'b1;
@@ -254,11 +301,12 @@ module tb_sla;
       begin
         return 1'b1;
       end
-      assured[home][m_shadow_phase[q]%k] += longint'(entry.assured_rate >> RATE_FRAC_W);
+      assured[home][phase] += longint'(entry.assured_rate >> RATE_FRAC_W);
     end
     for (int c = 0; c < channels; c++) begin
       for (int p = 0; p < k; p++) begin
-        if (longint'(k * (2 * advance + 1)) * assured[c][p] + fixed[c] > WORDS_PER_FRAME) begin
+        if (longint'(k * (2 * advance + 1)) * assured[c][p] + extra[c][p] +
+            longint'(m_reserve[c]) + longint'(largest) > WORDS_PER_FRAME) begin
           return 1'b1;
         end
       end
@@ -568,10 +616,17 @@ module tb_sla;
     single_interval = model_interval(1);
     check_start <= 1'b1;
     fixed_done  <= 1'b0;
+    periodic_done <= '0;
     @(posedge clk);
     check_start <= 1'b0;
     fork
       stream_fixed();
+      begin
+        cycles(m_periodic_delay);
+        periodic_reserve[0] <= RESERVE_W'(m_reserve[0]);
+        periodic_reserve[1] <= RESERVE_W'(m_reserve[1]);
+        periodic_done <= '1;
+      end
     join_none
     @(posedge clk);
     check(!check_done, "check_done low in the cycle after the start");
@@ -582,6 +637,7 @@ module tb_sla;
     end
     status = check_status;
     check(fixed_done && !fixed_valid, "check done after the last fixed entry");
+    check(&periodic_done, "check done after the periodic checks");
     check(status == expected, $sformatf(
           "check status %s, expected %s", status.name(), expected.name()));
     check(single_check_done && single_check_status == model_check(1), $sformatf(
@@ -1115,7 +1171,7 @@ module tb_sla;
     int maximum;
     int burst;
     int assured1;
-    int fixed0;
+    int reserve0;
     commit_status_e dual;
     commit_status_e single;
     string what;
@@ -1124,15 +1180,18 @@ module tb_sla;
   window_case_t window_cases[$];
 
   function automatic void window_case(int period, int offset, int length, int assured,
-                                      int maximum, int burst, int assured1, int fixed0,
+                                      int maximum, int burst, int assured1, int reserve0,
                                       commit_status_e dual, commit_status_e single, string what);
     window_case_t item;
-    item = '{period, offset, length, assured, maximum, burst, assured1, fixed0, dual, single, what};
+    item = '{period, offset, length, assured, maximum, burst, assured1, reserve0, dual, single,
+             what};
     window_cases.push_back(item);
   endfunction
 
   // List the cases with the status the specification gives for each build. With two queues
-  // k is 1, so a window touching w frames covers J = w services.
+  // k is 1, so a window touching w frames covers J = w services. The profiles are empty and the
+  // drift margin 0, so no overhead is counted, and each channel's reserve is MAX_SPAN plus
+  // reserve0 on channel 0.
   function automatic void window_boundaries();
     commit_status_e full;
     commit_status_e ok;
@@ -1165,15 +1224,46 @@ module tb_sla;
     window_case(1, 0, 48600, 1000, 2000, 3000, 0, 0, full, full, "one frame every frame");
     window_case(0, 0, 1, 1000, 2000, 3000, 0, 0, full, full, "period 0");
 
-    // Words: 3 * S + X of a channel within 48,600
-    window_case(16, 0, 1000, 16200, 32400, 48600, 0, 0, ok, ok, "48600 words of a phase");
-    window_case(16, 0, 1000, 16000, 32000, 48000, 0, 600, ok, ok, "48000 words and 600 fixed");
-    window_case(16, 0, 1000, 16000, 32000, 48000, 0, 601, full, full, "one fixed word over");
+    // Words: 3 * S and the reserve of a channel within 48,600
+    window_case(16, 0, 1000, 13469, 26938, 40407, 0, 0, ok, ok, "40407 words and MAX_SPAN");
+    window_case(16, 0, 1000, 13469, 26938, 40407, 0, 1, ok, ok, "reserve to the last word");
+    window_case(16, 0, 1000, 13469, 26938, 40407, 0, 2, full, full, "reserve one word over");
+    window_case(16, 0, 1000, 13470, 26940, 40410, 0, 0, full, full, "assured one word over");
     window_case(16, 0, 1000, 10000, 20000, 30000, 10000, 0, ok, full, "10000 words on each channel");
+    window_case(16, 0, 1000, 1000, 2000, 3000, 0, 37408, ok, ok, "reserve of 45600 words");
+    window_case(16, 0, 1000, 1000, 2000, 3000, 0, 37409, full, full, "reserve of 45601 words");
 
-    // Nothing is checked without discovery or without a length
+    // Nothing is checked without a length
     window_case(16, 0, 0, 1000, 1000, 1000, 0, 0, ok, ok, "zero length");
   endfunction
+
+  task automatic window_run_cases();
+    foreach (window_cases[k]) begin
+      window_discovery(1'b1, window_cases[k].period, window_cases[k].offset,
+                       window_cases[k].length);
+      window_entries(window_cases[k].assured, window_cases[k].maximum, window_cases[k].burst,
+                     window_cases[k].assured1, 0);
+      m_reserve[0] = MAX_SPAN + window_cases[k].reserve0;
+      window_commit(window_cases[k].dual, window_cases[k].single, window_cases[k].what);
+    end
+    m_reserve[0] = MAX_SPAN;
+  endtask
+
+  task automatic window_ranging(int offset, int length);
+    config_shadow.ranging_offset = word_t'(offset);
+    config_shadow.ranging_length = len_t'(length);
+  endtask
+
+  task automatic window_poll(int interval, int words);
+    config_shadow.report_interval = 8'(interval);
+    config_shadow.report_grant_words = len_t'(words);
+  endtask
+
+  task automatic window_profile(int profile, int guard, int preamble, int delimiter);
+    profile_shadow[profile].guard = 8'(guard);
+    profile_shadow[profile].preamble = 8'(preamble);
+    profile_shadow[profile].delimiter = 4'(delimiter);
+  endtask
 
   task automatic test_window_capacity();
     service_entry_t entry;
@@ -1186,16 +1276,15 @@ module tb_sla;
 
     // Run the boundary cases
     window_boundaries();
-    foreach (window_cases[k]) begin
-      window_discovery(1'b1, window_cases[k].period, window_cases[k].offset,
-                       window_cases[k].length);
-      window_entries(window_cases[k].assured, window_cases[k].maximum, window_cases[k].burst,
-                     window_cases[k].assured1, window_cases[k].fixed0);
-      window_commit(window_cases[k].dual, window_cases[k].single, window_cases[k].what);
-    end
+    window_run_cases();
     window_discovery(1'b0, 16, 0, 48600);
     window_entries(1000, 1000, 1000, 0, 0);
     window_commit(COMMIT_OK, COMMIT_OK, "discovery disabled");
+
+    // The fixed rate takes no words of the frame, since the reserve holds its footprints
+    window_discovery(1'b1, 16, 0, 1000);
+    window_entries(13469, 26938, 40407, 0, 5000);
+    window_commit(COMMIT_OK, COMMIT_OK, "fixed rate beside a full phase");
 
     // With 600 queues k is 2, so a one-frame window covers J = 1 service of a queue
     entry = '0;
@@ -1213,8 +1302,11 @@ module tb_sla;
     window_entries(1000, 4000, 7000, 0, 0);
     window_commit(COMMIT_OK, COMMIT_OK, "six frames every 8 at k = 2");
     window_discovery(1'b1, 8, 0, 48600);
-    window_entries(8200, 16400, 24600, 0, 0);
-    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY, "2 * 3 * 8200 words at k = 2");
+    window_entries(6734, 13468, 20202, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "2 * 3 * 6734 words and MAX_SPAN at k = 2");
+    window_entries(6735, 13470, 20205, 0, 0);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY,
+                  "2 * 3 * 6735 words and MAX_SPAN at k = 2");
 
     // Report the rate check ahead of the window check
     window_entries(1000, 1000, 1000, 0, 0);
@@ -1228,6 +1320,129 @@ module tb_sla;
       host_write_entry(q, '0);
     end
     window_discovery(1'b0, 0, 0, 0);
+  endtask
+
+  // Directed ranging windows count as windows of their own, with or without discovery
+  task automatic test_window_ranging();
+    $display("test window_ranging: directed windows set J and enable the check on their own");
+    window_discovery(1'b0, 0, 0, 0);
+    window_ranging(0, 48600);
+    window_entries(1000, 1000, 1000, 0, 0);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY,
+                  "ranging window alone refuses rates equal to the assured");
+    window_ranging(0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "ranging length 0 leaves the check off");
+
+    // One frame to the last word, then one word past it
+    window_ranging(0, 48600);
+    window_entries(1000, 2000, 3000, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "one-frame ranging window, J = 1");
+    window_ranging(1, 48600);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY,
+                  "two-frame ranging window with one frame of room");
+    window_entries(1000, 3000, 5000, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "two-frame ranging window, J = 2");
+
+    // The longest ranging window touches three frames
+    window_ranging(48599, 48602);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY,
+                  "three-frame ranging window with two frames of room");
+    window_entries(1000, 4000, 7000, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "three-frame ranging window, J = 3");
+    window_ranging(48599, 48601);
+    window_entries(1000, 3000, 5000, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "ranging window one word short of a third frame");
+
+    // The wider of the two windows sets J, and only discovery sets the period condition
+    window_discovery(1'b1, 2, 0, 48600);
+    window_ranging(1, 48600);
+    window_entries(1000, 2000, 3000, 0, 0);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY,
+                  "one-frame discovery beside a two-frame ranging window");
+    window_entries(1000, 3000, 5000, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "period 2 holds beside a two-frame ranging window");
+    window_discovery(1'b1, 16, 0, 97201);
+    window_ranging(0, 48600);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY,
+                  "three-frame discovery beside a one-frame ranging window");
+
+    window_discovery(1'b0, 0, 0, 0);
+    window_ranging(0, 0);
+  endtask
+
+  // Overheads of the granted queues, the largest overhead and the poll grants
+  task automatic test_window_overheads();
+    service_entry_t entry;
+    $display("test window_overheads: ovh per granted queue, O and the poll words in a phase");
+    window_discovery(1'b1, 16, 0, 1000);
+    config_shadow.drift_margin = 3'd3;
+
+    // Profile 1 has ovh 164, ONU 0 uses it and is the only profile in use
+    window_profile(1, 100, 50, 8);
+    onu_shadow[0].profile = 2'd1;
+    window_entries(13360, 26720, 40080, 0, 0);
+    window_commit(COMMIT_OK, COMMIT_OK, "3 * 13360 + 164 + 8192 + 164 words");
+    m_reserve[0] = MAX_SPAN + 1;
+    m_reserve[1] = MAX_SPAN + 1;
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY, "one word past with overheads");
+    m_reserve = '{MAX_SPAN, MAX_SPAN};
+
+    // A larger profile that no ONU uses still sets O
+    window_profile(3, 101, 50, 8);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY, "O from an unused profile");
+    window_profile(3, 100, 50, 8);
+    window_commit(COMMIT_OK, COMMIT_OK, "O equal to the profile in use");
+
+    // The drift margin counts twice in every overhead
+    config_shadow.drift_margin = 3'd4;
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY, "drift margin one word more");
+    config_shadow.drift_margin = 3'd3;
+
+    // A best effort queue of the phase counts only while polling is on
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.tier = TIER_BEST_EFFORT;
+    entry.policy = POLICY_BOTH_CH0;
+    host_write_entry(2, entry);
+    window_entries(10000, 20000, 30000, 0, 0);
+    window_poll(0, 60000);
+    window_commit(COMMIT_OK, COMMIT_OK, "poll words off");
+    window_poll(4, 4958);
+    window_commit(COMMIT_OK, COMMIT_OK, "two queues polled to the last word");
+    window_poll(4, 4959);
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY, "two queues polled, one over");
+
+    // A fronthaul queue is never polled by the pass
+    entry.tier = TIER_FRONTHAUL;
+    host_write_entry(2, entry);
+    window_commit(COMMIT_OK, COMMIT_OK, "fronthaul queue not polled");
+
+    // A best effort queue homed on channel 1 counts there in the dual build
+    entry.tier = TIER_BEST_EFFORT;
+    entry.policy = POLICY_BOTH_CH1;
+    entry.onu = 8'd0;
+    host_write_entry(2, entry);
+    window_commit(COMMIT_OK, COMMIT_WINDOW_CAPACITY, "polled queue on channel 1");
+
+    // A late periodic reserve is waited for
+    window_poll(0, 0);
+    host_write_entry(2, '0);
+    window_entries(13360, 26720, 40080, 0, 0);
+    m_periodic_delay = 3000;
+    m_reserve[0] = MAX_SPAN + 1;
+    window_commit(COMMIT_WINDOW_CAPACITY, COMMIT_WINDOW_CAPACITY,
+                  "reserve one word over after the sweep");
+    m_reserve[0] = MAX_SPAN;
+    window_commit(COMMIT_OK, COMMIT_OK, "reserve to the last word after the sweep");
+    m_periodic_delay = 0;
+
+    for (int p = 0; p < NUM_PROFILES; p++) profile_shadow[p] = '0;
+    onu_shadow[0].profile = '0;
+    config_shadow.drift_margin = '0;
+    window_discovery(1'b0, 0, 0, 0);
+    for (int q = 0; q < 3; q++) begin
+      if (m_shadow[q] != '0) host_write_entry(q, '0);
+    end
   endtask
 
   task automatic test_invalid_refill();
@@ -1423,6 +1638,11 @@ module tb_sla;
     request = 1'b0;
     request_data = '0;
     config_shadow = '0;
+    for (int p = 0; p < NUM_PROFILES; p++) profile_shadow[p] = '0;
+    m_reserve = '{MAX_SPAN, MAX_SPAN};
+    m_periodic_delay = 0;
+    periodic_reserve = '{RESERVE_W'(MAX_SPAN), RESERVE_W'(MAX_SPAN)};
+    periodic_done = '1;
     table_req = '0;
     model_reset();
     cycles(3);
@@ -1438,6 +1658,8 @@ module tb_sla;
     test_interval_cap();
     test_invalid_refill();
     test_window_capacity();
+    test_window_ranging();
+    test_window_overheads();
     load_table();
     commit_ok();
     test_random_buckets(5000);

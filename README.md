@@ -52,9 +52,11 @@ arrives. The core runs at 575 MHz and the PHY word clock at 388.8 MHz
   frame, deferred around fronthaul regions up to a maximum and then forced,
   kept as quiet slices of every frame they cover. Periodic occurrences under
   a slice are suspended and blocked at admission, and a directed ranging
-  request is re-queued after a fallback or lost map. Assured queues whose
-  service frames fall under a slice are served those words in advance and
-  repaid after the window.
+  request is re-queued after a fallback or lost map. A directed window keeps
+  four frames free of slices on each side. Assured queues whose service
+  frames fall under a slice are served those words in advance and repaid
+  after the window, and the commit checks make sure the service frames have
+  room for them.
 - Cooperative fronthaul admission: deadline conversion from time of day,
   bookings in periodic fronthaul regions within a 16-frame horizon, a credit
   mirror per fronthaul queue, and a verdict with its reason. Requests in
