@@ -139,6 +139,12 @@ package elw_model_pkg;
   // Word clock cycles after a commit in which a match may still change the tracked residual
   localparam longint EQD_NOTICE_WORDS = 64;
 
+  // Frames from the last frame of a directed window to the next window, and back
+  localparam int WINDOW_SPACING = 5;
+
+  // Frames after which every periodic entry occurs again
+  localparam int unsigned PERIODIC_CYCLE = 1 << ((1 << PERIOD_LOG2_W) - 1);
+
   // Frames from NEXT_FRAME at the check start to the effective frame of a commit
   localparam int COMMIT_AHEAD = BOOKING_HORIZON + 1;
 
@@ -159,6 +165,18 @@ package elw_model_pkg;
     WINDOW_LIMIT_BURST,
     WINDOW_LIMIT_CAPACITY
   } window_limit_e;
+
+  // Terms of the WINDOW_CAPACITY words condition of one channel and phase
+  typedef struct {
+    longint factor;
+    longint assured;
+    longint overheads;
+    longint polls;
+    longint periodic;
+    longint edges;
+    longint gap;
+    longint total;
+  } window_words_t;
 
   // Report counter indices
   localparam int COUNT_MALFORMED = 0;
@@ -290,6 +308,7 @@ package elw_model_pkg;
     int unsigned discovery_next[2];
     int unsigned deferrals[2];
     bit last_window_valid[2];
+    bit last_window_directed[2];
     longint last_window_end[2];
     int unsigned deferred_count[2];
     int unsigned forced_count[2];
@@ -654,6 +673,7 @@ package elw_model_pkg;
         discovery_next[c] = 0;
         deferrals[c] = 0;
         last_window_valid[c] = 0;
+        last_window_directed[c] = 0;
         last_window_end[c] = 0;
       end
     endfunction
@@ -858,7 +878,7 @@ package elw_model_pkg;
       if (address >= 16'h2000 && address < 16'h2400) return 1;
       if (address >= 16'h3000 && address < 16'h3800) return 1;
       if (address >= 16'h8000 && address < 16'hC000) return 1;
-      return address inside {16'h0034, 16'h0038, 16'h0040, 16'h0064, 16'h0068};
+      return address inside {16'h0030, 16'h0034, 16'h0038, 16'h0040, 16'h0064, 16'h0068};
     endfunction
 
     // True while an accepted commit keeps frame E and later from the cooperative path
@@ -1052,7 +1072,7 @@ package elw_model_pkg;
         for (int e = 0; e < PERIODIC_ENTRIES; e++) periodic_active[c][e] = periodic_shadow[c][e];
       end
 
-      // Take the shadowed discovery registers, which swap with the tables
+      // Take the shadowed registers, which swap with the tables
       accepted = commit_state == COMMIT_ACCEPTED;
       discovery_was_enabled = active_config.discovery_enable;
       active_config.discovery_enable = host_config.discovery_enable;
@@ -1062,6 +1082,8 @@ package elw_model_pkg;
       active_config.discovery_length = host_config.discovery_length;
       active_config.ranging_offset = host_config.ranging_offset;
       active_config.ranging_length = host_config.ranging_length;
+      active_config.report_interval = host_config.report_interval;
+      active_config.report_grant_words = host_config.report_grant_words;
       // An accepted commit has planned its frames with the new registers since the build of
       // E - 16, so only an anchor it has not used yet carries over.
       if (accepted) begin
@@ -1088,6 +1110,8 @@ package elw_model_pkg;
       next.discovery_length = active_config.discovery_length;
       next.ranging_offset = active_config.ranging_offset;
       next.ranging_length = active_config.ranging_length;
+      next.report_interval = active_config.report_interval;
+      next.report_grant_words = active_config.report_grant_words;
       active_config = next;
     endfunction
 
@@ -1342,6 +1366,12 @@ package elw_model_pkg;
       // Wait for the end of the last planned window
       if (last_window_valid[channel] && window.first_word < last_window_end[channel]) return;
 
+      // Keep a directed window clear of the window before it, or of the one after it
+      if (last_window_valid[channel] && (!window.discovery || last_window_directed[channel]) &&
+          longint'(frame) < (last_window_end[channel] - 1) / FRAME_WORDS + WINDOW_SPACING) begin
+        return;
+      end
+
       // Defer one frame, or force at the maximum deferral
       if (fronthaul_meets(channel, window.first_word, window.end_word, committed_at(frame))) begin
         if (deferrals[channel] < int'(settings.max_deferral)) begin
@@ -1357,6 +1387,7 @@ package elw_model_pkg;
       // Plan the window
       deferrals[channel] = 0;
       last_window_valid[channel] = 1;
+      last_window_directed[channel] = !window.discovery;
       last_window_end[channel] = window.end_word;
       windows[channel].push_back(window);
       if (window.discovery) begin
@@ -3214,41 +3245,147 @@ package elw_model_pkg;
       return {16'(counts[1]), 16'(counts[0])};
     endfunction
 
-    // First WINDOW_CAPACITY condition that fails on the shadow banks and the shadowed discovery
-    // registers, in the order of the specification, or WINDOW_FITS
+    // Frames touched by a window at an offset with a length, or 0 without a window
+    static function int window_frames(int offset, int length);
+      if (length == 0) return 0;
+      return (offset + length - 1) / FRAME_WORDS + 1;
+    endfunction
+
+    // Frames touched by the windows the shadowed registers can plan, discovery and directed
+    function void window_reach(output int discovery, output int directed);
+      discovery = 0;
+      if (host_config.discovery_enable) begin
+        discovery = window_frames(int'(host_config.discovery_offset),
+                                  int'(host_config.discovery_length));
+      end
+      directed = window_frames(int'(host_config.ranging_offset), int'(host_config.ranging_length));
+    endfunction
+
+    // Take DRIFT_MARGIN as the register holds it when the checks start, which is the last value
+    // written even before a tick has put it in force
+    function int written_margin();
+      return int'(host_config.drift_margin);
+    endfunction
+
+    // Overhead of a shadow profile
+    function int shadow_overhead(int profile);
+      profile_entry_t entry;
+      entry = profile_shadow[profile];
+      return 2 * written_margin() + int'(entry.guard) + int'(entry.preamble) +
+          int'(entry.delimiter);
+    endfunction
+
+    function int shadow_overhead_max();
+      int result;
+      result = 0;
+      for (int p = 0; p < NUM_PROFILES; p++) result = max2(result, shadow_overhead(p));
+      return result;
+    endfunction
+
+    // Largest per-frame sum of the shadow periodic entries of a channel, each with its overhead
+    // and one largest overhead for the gap after it
+    function longint shadow_periodic_words(int channel);
+      periodic_entry_t entry;
+      longint sum;
+      longint result;
+      int largest;
+      largest = shadow_overhead_max();
+      result  = 0;
+      for (int unsigned g = 0; g < PERIODIC_CYCLE; g++) begin
+        sum = 0;
+        for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+          entry = periodic_shadow[channel][e];
+          if (entry.kind == PERIODIC_UNUSED || !occurs(entry, g)) continue;
+          sum += longint'(entry.length) + shadow_overhead(int'(onu_shadow[entry.onu].profile)) +
+              largest;
+        end
+        result = (sum > result) ? sum : result;
+      end
+      return result;
+    endfunction
+
+    // Words a frame can lose to the carried tail and to an early footprint of the next frame
+    function longint shadow_edge_words(int channel);
+      periodic_entry_t entry;
+      int tail;
+      int head;
+      int pre;
+      tail = 0;
+      head = 0;
+      for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
+        entry = periodic_shadow[channel][e];
+        if (entry.kind == PERIODIC_UNUSED) continue;
+        pre  = shadow_overhead(int'(onu_shadow[entry.onu].profile)) - written_margin();
+        tail = max2(tail, int'(entry.offset) + int'(entry.length) + written_margin() - FRAME_WORDS);
+        head = max2(head, pre - int'(entry.offset));
+      end
+      return longint'(max2(int'(MAX_SPAN), tail) + head);
+    endfunction
+
+    // Terms of the words condition of WINDOW_CAPACITY for one channel and phase
+    function void window_words(int channel, int phase, output window_words_t words);
+      service_entry_t entry;
+      int interval;
+      int discovery;
+      int directed;
+      int covered;
+      bit polled;
+      interval = int'(shadow_interval());
+      window_reach(discovery, directed);
+      covered = (max2(discovery, directed) + interval - 1) / interval;
+      polled = host_config.report_interval != 0;
+      words = '{default: 0};
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        entry = service_shadow[q];
+        if (!entry.valid || entry.tier == TIER_FRONTHAUL) continue;
+        if (home_channel(entry.policy) != channel || int'(shadow_phase[q]) % interval != phase) begin
+          continue;
+        end
+        if (entry.assured_rate != 0) begin
+          words.assured += longint'(entry.assured_rate >> RATE_FRAC_W);
+        end
+        if (entry.assured_rate != 0 || polled) begin
+          words.overheads += shadow_overhead(int'(onu_shadow[entry.onu].profile));
+        end
+        if (polled) words.polls += longint'(host_config.report_grant_words);
+      end
+      words.factor = interval * (2 * covered + 1);
+      words.assured *= words.factor;
+      words.periodic = shadow_periodic_words(channel);
+      words.edges = shadow_edge_words(channel);
+      words.gap = shadow_overhead_max();
+      words.total = words.assured + words.overheads + words.polls + words.periodic + words.edges +
+          words.gap;
+    endfunction
+
+    // First WINDOW_CAPACITY condition that fails on the shadow banks and the shadowed registers,
+    // in the order of the specification, or WINDOW_FITS
     function window_limit_e window_capacity_limit();
       service_entry_t entry;
-      longint fixed_words[2];
-      longint phase_words[2][8];
+      window_words_t words;
       longint rate;
       window_limit_e limit;
       int interval;
       int period;
-      int touched;
+      int discovery;
+      int directed;
       int covered;
-      int home;
-      if (!host_config.discovery_enable || host_config.discovery_length == 0) return WINDOW_FITS;
+      window_reach(discovery, directed);
+      if (discovery == 0 && directed == 0) return WINDOW_FITS;
 
       // Frames a window touches and the services of one queue it covers
       interval = int'(shadow_interval());
       period = max2(int'(host_config.discovery_period), 1);
-      touched = (int'(host_config.discovery_offset) + int'(host_config.discovery_length) - 1) /
-          FRAME_WORDS + 1;
-      covered = (touched + interval - 1) / interval;
-      if (touched > MAX_WINDOW_FRAMES) return WINDOW_LIMIT_REACH;
-      if (period < touched + interval) return WINDOW_LIMIT_PERIOD;
+      covered = (max2(discovery, directed) + interval - 1) / interval;
+      if (discovery > MAX_WINDOW_FRAMES) return WINDOW_LIMIT_REACH;
+      if (discovery > 0 && period < discovery + interval) return WINDOW_LIMIT_PERIOD;
       if ((covered + 1) * interval > 8) return WINDOW_LIMIT_SPAN;
 
-      // Credit and caps of every assured queue, and the words of each phase
+      // Check the credit and caps of every assured queue
       limit = WINDOW_FITS;
-      fixed_words = '{0, 0};
-      for (int c = 0; c < 2; c++) for (int p = 0; p < 8; p++) phase_words[c][p] = 0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         entry = service_shadow[q];
-        if (!entry.valid) continue;
-        home = home_channel(entry.policy);
-        fixed_words[home] += longint'(entry.fixed_rate);
-        if (entry.assured_rate == 0 || entry.tier == TIER_FRONTHAUL) continue;
+        if (!entry.valid || entry.assured_rate == 0 || entry.tier == TIER_FRONTHAUL) continue;
         rate = longint'(entry.assured_rate);
         if (longint'(entry.max_rate) - (longint'(entry.fixed_rate) << RATE_FRAC_W) <
             (covered + 1) * rate) begin
@@ -3258,14 +3395,14 @@ package elw_model_pkg;
             limit == WINDOW_FITS) begin
           limit = WINDOW_LIMIT_BURST;
         end
-        phase_words[home][shadow_phase[q]%interval] += rate >> RATE_FRAC_W;
       end
       if (limit != WINDOW_FITS) return limit;
+
+      // Check the words of a service frame on every channel and phase
       for (int c = 0; c < int'(num_channels); c++) begin
         for (int p = 0; p < interval; p++) begin
-          if (interval * (2 * covered + 1) * phase_words[c][p] + fixed_words[c] > FRAME_WORDS) begin
-            return WINDOW_LIMIT_CAPACITY;
-          end
+          window_words(c, p, words);
+          if (words.total > FRAME_WORDS) return WINDOW_LIMIT_CAPACITY;
         end
       end
       return WINDOW_FITS;

@@ -1509,7 +1509,7 @@ module tb_model;
   endtask
 
   // A ranging window meeting the region of every frame is deferred twice and forced, and the
-  // next request waits for the end of the first window
+  // next request waits for the end of the first window and four free frames after it
   task automatic case_deferral();
     elw_model model;
     window_t window;
@@ -1539,14 +1539,18 @@ module tb_model;
     model.planned_window(0, 121, window);
     check("onu 8 waits for the end of the window", window.valid, 0);
     check("waiting is not a deferral", model.deferred_count[0], 2);
-    model.frame_tick(104);
+    tick_range(model, 104, 107);
+    model.planned_window(0, 125, window);
+    check("onu 8 waits four free frames after frame 121", window.valid, 0);
+    check("spacing is not a deferral", model.deferred_count[0], 2);
+    model.frame_tick(108);
     check("onu 8 deferred once", model.deferred_count[0], 3);
 
     for (int i = 0; i < 14; i++) model.host_write(RANGING, 32'h0000_0009);
     check("queue of 16", model.ranging_waiting(0), 16);
     check("a full queue refuses", model.ranging_refused(32'h0000_0009), 1);
 
-    tick_range(model, 105, 118);
+    tick_range(model, 109, 118);
     model.get_map(0, 120, records);
     check("map of 120 holds only the window", records.size(), 2);
     check("window record", records[1], grant(0, 7, 19000, 65535, 0, 5'b00101));
@@ -1673,23 +1677,34 @@ module tb_model;
     check("queue 7 granted nothing in 106", model.granted_dynamic(7), 0);
   endtask
 
-  // WINDOW_CAPACITY with a window over two frames: k = 1, J = 2, so the period must reach 3,
-  // each assured queue needs a maximum rate of 3 and a burst size of 5 frames of its assured rate,
-  // and 5 times the assured words plus the fixed words must fit one frame. Queue 2's fraction
-  // counts in its rates and not in the frame.
+  // WINDOW_CAPACITY with a window over two frames: k = 1, J = 2, so the period must reach 3 and
+  // each assured queue needs a maximum rate of 3 and a burst size of 5 frames of its assured rate.
+  // Profile 0 has an overhead of 22 and the other profiles 2 until they are written. Five times the 7,860 assured words,
+  // the overheads of the two assured queues (44), the fixed entry of 998 words with its overhead
+  // and one largest overhead (1,042), the tail of MAX_SPAN (8,192) and the largest overhead (22)
+  // fill the frame. Queue 2's fraction counts in its rates and not in the frame.
   task automatic case_window_capacity();
     elw_model model;
+    window_words_t words;
 
     $display("case window capacity: the commit check on the shadow banks");
     model = setup(1);
+    write_onu(model, 1, 1, 0);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 998);
     write_service(model, 1, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 5000, 1000 << 8, 3000 << 8);
-    write_service(model, 2, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 43605, (8720 << 8) + 255,
-                  26163 << 8);
+    write_service(model, 2, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 34305, (6860 << 8) + 255,
+                  5269245);
     model.host_write(DISCOVERY_WINDOW, 10000);
     model.host_write(DISCOVERY_LENGTH, 48600);
     check("discovery disabled", model.window_capacity_limit(), WINDOW_FITS);
     model.host_write(DISCOVERY, 32'h0000_0301);
     check("exact fit", model.window_capacity_limit(), WINDOW_FITS);
+    model.window_words(0, 0, words);
+    check("assured words", words.assured, 39300);
+    check("overheads", words.overheads, 44);
+    check("periodic words", words.periodic, 1042);
+    check("edge words", words.edges, 8192);
+    check("words of the frame", words.total, 48600);
     model.host_write(DISCOVERY, 32'h0000_0201);
     check("period 2", model.window_capacity_limit(), WINDOW_LIMIT_PERIOD);
     model.host_write(DISCOVERY, 32'h0000_0001);
@@ -1701,10 +1716,64 @@ module tb_model;
     write_service(model, 1, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 4999, 1000 << 8, 3000 << 8);
     check("burst size one word short", model.window_capacity_limit(), WINDOW_LIMIT_BURST);
     write_service(model, 1, 2, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 5000, 1000 << 8, 3000 << 8);
+
+    // Grow each term of the words condition by one word
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 999);
+    check("one periodic word over", model.window_capacity_limit(), WINDOW_LIMIT_CAPACITY);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 48000, 998);
+    check("tail of 399 words", model.window_capacity_limit(), WINDOW_FITS);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 21, 998);
+    check("footprint from word 0", model.window_capacity_limit(), WINDOW_FITS);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 20, 998);
+    check("footprint from the frame before", model.window_capacity_limit(),
+          WINDOW_LIMIT_CAPACITY);
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 998);
+    write_profile(model, 1, 8, 10, 3, 0, 0, 0);
+    check("a largest overhead one word above profile 0", model.window_capacity_limit(),
+          WINDOW_LIMIT_CAPACITY);
+
+    // Move the assured queues to a profile one word lighter, then one word heavier
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 1000);
+    write_profile(model, 1, 8, 10, 1, 0, 0, 0);
+    write_onu(model, 2, 1, 1);
+    check("assured overheads of 21 words", model.window_capacity_limit(), WINDOW_FITS);
+    write_profile(model, 1, 8, 10, 2, 0, 0, 0);
+    check("assured overheads of 22 words", model.window_capacity_limit(), WINDOW_LIMIT_CAPACITY);
+    write_profile(model, 1, 0, 0, 0, 0, 0, 0);
+    write_onu(model, 2, 1, 0);
+
+    // Poll two queues of 16 words, paid by a shorter fixed entry
+    write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 966);
+    model.host_write(REPORT_POLL, {16'd16, 8'd0, 8'd2});
+    check("two polls of 16 words", model.window_capacity_limit(), WINDOW_FITS);
+    model.host_write(REPORT_POLL, {16'd17, 8'd0, 8'd2});
+    check("two polls of 17 words", model.window_capacity_limit(), WINDOW_LIMIT_CAPACITY);
+    model.host_write(REPORT_POLL, 0);
     write_service(model, 3, 2, TIER_BEST_EFFORT, POLICY_CH0, 1, 1, 1, 0, 1 << 8);
-    check("one fixed word over", model.window_capacity_limit(), WINDOW_LIMIT_CAPACITY);
+    check("a best-effort queue beside no poll", model.window_capacity_limit(), WINDOW_FITS);
+    model.host_write(REPORT_POLL, {16'd3, 8'd0, 8'd2});
+    check("three polls of 3 words with three overheads", model.window_capacity_limit(),
+          WINDOW_FITS);
+    model.host_write(REPORT_POLL, {16'd4, 8'd0, 8'd2});
+    check("three polls of 4 words with three overheads", model.window_capacity_limit(),
+          WINDOW_LIMIT_CAPACITY);
+    model.host_write(REPORT_POLL, 0);
     model.host_write(DISCOVERY_LENGTH, 0);
     check("no window", model.window_capacity_limit(), WINDOW_FITS);
+
+    // Directed windows alone judge no period, and one over three frames covers three services
+    model.host_write(DISCOVERY, 32'h0000_0001);
+    model.host_write(RANGING_WINDOW, {16'd40000, 16'd10000});
+    check("directed window over two frames", model.window_capacity_limit(), WINDOW_FITS);
+    model.host_write(RANGING_WINDOW, {16'd49200, 16'd48000});
+    check("directed window to the last word of its second frame", model.window_capacity_limit(),
+          WINDOW_FITS);
+    model.host_write(RANGING_WINDOW, {16'd49201, 16'd48000});
+    check("directed window over three frames", model.window_capacity_limit(),
+          WINDOW_LIMIT_MAX_RATE);
+    model.host_write(RANGING_WINDOW, 0);
+    model.host_write(DISCOVERY, 32'h0000_0301);
+    model.host_write(DISCOVERY_LENGTH, 48600);
 
     // Six frames of window at word 10,000 touch seven, past the reach of the window plans
     for (int q = 10; q < 610; q++) begin
@@ -1718,6 +1787,32 @@ module tb_model;
     model.host_write(DISCOVERY_WINDOW, 10000);
     check("six frames at k = 2 reach the rate conditions", model.window_capacity_limit(),
           WINDOW_LIMIT_MAX_RATE);
+  endtask
+
+  // A directed window keeps four free frames after its last frame, and the window after it waits
+  task automatic case_window_spacing();
+    elw_model model;
+    window_t window;
+    int unsigned planned[$];
+
+    $display("case window spacing: directed windows keep four free frames on each side");
+    model = discovery_setup(32'h0000_0801, 10000, 10000);
+    model.host_write(RANGING_WINDOW, {16'd40000, 16'd20000});
+    model.host_write(RANGING, 32'h0000_0005);
+    model.host_write(RANGING, 32'h0000_0006);
+    model.commit_accepted();
+    model.frame_tick(99);
+    model.host_write(CONTROL, 1);
+    tick_range(model, 100, 118);
+    for (int unsigned f = 110; f < 140; f++) begin
+      model.planned_window(0, f, window);
+      if (window.valid) planned.push_back(f);
+    end
+    check("windows planned", planned.size(), 4);
+    check("first discovery window", planned[0], 118);
+    check("directed window after it", planned[1], 123);
+    check("discovery window after the directed one", planned[2], 129);
+    check("directed window after the second discovery window", planned[3], 134);
   endtask
 
   // Put ONUs 1 and 2 on channel 0 with profile 0
@@ -1806,6 +1901,7 @@ module tb_model;
     case_window_service();
     case_service_interval();
     case_window_capacity();
+    case_window_spacing();
     case_periodic_wrap();
     $finish;
   end
