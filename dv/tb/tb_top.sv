@@ -609,6 +609,7 @@ module tb_top
   `include "test_windows.svh"
   `include "test_ranging.svh"
   `include "test_window_assured.svh"
+  `include "test_window_capacity.svh"
   `include "test_commit_frame.svh"
   `include "test_commit_wrap.svh"
   `include "test_commit_restart.svh"
@@ -648,6 +649,7 @@ module tb_top
       "ranging_requeue": test_ranging_requeue();
       "ranging_queue": test_ranging_queue();
       "window_assured": test_window_assured();
+      "window_capacity": test_window_capacity();
       "window_sequence": test_window_sequence();
       "commit_region": test_commit_region();
       "commit_crossing": test_commit_crossing();
