@@ -168,6 +168,7 @@ package elw_model_pkg;
 
   // Terms of the WINDOW_CAPACITY words condition of one channel and phase
   typedef struct {
+    longint queues;
     longint factor;
     longint assured;
     longint overheads;
@@ -3342,6 +3343,7 @@ package elw_model_pkg;
           continue;
         end
         if (entry.assured_rate != 0) begin
+          words.queues++;
           words.assured += longint'(entry.assured_rate >> RATE_FRAC_W);
         end
         if (entry.assured_rate != 0 || polled) begin

@@ -134,6 +134,9 @@ task automatic test_coop_load();
   reg_write(REG_DISCOVERY_WINDOW, 32'd3000);
   reg_write(REG_DISCOVERY_LENGTH, 32'd2400);
 
+  // Lower the assured rates to what WINDOW_CAPACITY takes
+  fit_assured_rates();
+
   start_building();
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     env.sinks[c].ready_mode = READY_RANDOM;

@@ -34,13 +34,57 @@ function automatic bit load_refused_by_index();
   return refused;
 endfunction
 
+// Give the largest assured rate that the words condition of WINDOW_CAPACITY takes for every
+// assured queue alike, from the model's other terms on every channel and phase
+function automatic int unsigned largest_assured_rate();
+  window_words_t words;
+  longint spare;
+  longint largest;
+  largest = WORDS_PER_FRAME;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int p = 0; p < int'(model.shadow_interval()); p++) begin
+      model.window_words(c, p, words);
+      if (words.queues == 0) continue;
+      spare = WORDS_PER_FRAME - (words.total - words.assured);
+      if (spare < 0) spare = 0;
+      if (spare / (words.factor * words.queues) < largest) begin
+        largest = spare / (words.factor * words.queues);
+      end
+    end
+  end
+  return int'(largest);
+endfunction
+
+// Lower every assured rate above the largest that the capacity check takes to that rate
+task automatic fit_assured_rates();
+  service_entry_t entry;
+  int unsigned largest;
+  int unsigned lowered;
+  largest = largest_assured_rate();
+  lowered = 0;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    entry = model.service_shadow[q];
+    if (!entry.valid || (entry.assured_rate >> RATE_FRAC_W) <= largest) continue;
+    entry.assured_rate = largest << RATE_FRAC_W;
+    write_service(q, entry);
+    if (env.measure.assured_target.exists(q)) begin
+      env.measure.add_assured(q, largest, env.tables.overhead_shadow(
+                              model.onu_shadow[entry.onu].profile));
+    end
+    lowered++;
+  end
+  info($sformatf("%0d assured queues lowered to %0d words, the largest WINDOW_CAPACITY takes",
+                 lowered, largest));
+endtask
+
 // Every ONU and queue in use with full backlog, mixed tiers and weights, for 16 frames. Each ONU
 // has four queues with the assured queue first. With +frame_start the first fixed entry of each
 // channel starts at word 0 of even frames and the discovery windows at word 0, so the build
 // limit of a frame before an even frame or a window comes from the first item of the next frame.
-// With +assured_spans the assured queues take 45 words per frame, which the windows accept only
+// With +assured_spans the assured queues ask for 45 words per frame, which the windows accept only
 // with the assured queues spread over the phases, and every 8-frame span of every assured queue
-// is measured. The EqD writes of the 256 ONUs take effect eight a frame on each channel and block
+// is measured. Assured rates above what WINDOW_CAPACITY takes beside its other terms are lowered
+// to that rate before the commit. The EqD writes of the 256 ONUs take effect eight a frame on each channel and block
 // each ONU for the frame of its move, so an assured queue whose service falls in that frame is
 // short. With +assured_settled as well, the spans are measured from the frame after the last of
 // these moves, so that only the windows and the load meet the rate.
@@ -115,6 +159,9 @@ task automatic test_load();
   reg_write(REG_DISCOVERY_WINDOW, frame_start ? 32'd0 : 32'd46_000);
   reg_write(REG_DISCOVERY_LENGTH, 32'd1500);
   if (frame_start) info("load: fixed entries and discovery windows at the start of the frame");
+
+  // Lower the assured rates to what WINDOW_CAPACITY takes
+  fit_assured_rates();
 
   // Show that the windows fit only with the assured queues spread over the phases
   if (assured_spans) begin

@@ -64,6 +64,24 @@ task automatic window_assured_extra(bit valid);
   end
 endtask
 
+// Give the largest assured rate of the measured queues that the words condition of
+// WINDOW_CAPACITY takes on every channel, from the model's other terms
+function automatic int unsigned window_assured_largest();
+  window_words_t words;
+  longint spare;
+  longint largest;
+  largest = WORDS_PER_FRAME;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    model.window_words(c, 0, words);
+    spare = WORDS_PER_FRAME - (words.total - words.assured);
+    if (spare < 0) spare = 0;
+    if (spare / (words.factor * WINDOW_ASSURED_QUEUES) < largest) begin
+      largest = spare / (words.factor * WINDOW_ASSURED_QUEUES);
+    end
+  end
+  return int'(largest);
+endfunction
+
 // Refuse one configuration past each limit of WINDOW_CAPACITY, starting each from a base that
 // fits: windows over three frames every fourth frame, assured queues of 800 words with a maximum
 // rate of 8 and a burst size of 15 frames of it
@@ -95,8 +113,8 @@ task automatic window_assured_refusals();
                        (4 * RATE) << RATE_FRAC_W);
   window_assured_commit("a burst size one word short", WINDOW_LIMIT_BURST);
 
-  // Assured words of seven frames plus the fixed words just past one frame
-  capacity_rate = (WORDS_PER_FRAME - WINDOW_ASSURED_FIXED) / (7 * WINDOW_ASSURED_QUEUES) + 1;
+  // Assured words one past the frame that the model's other terms leave
+  capacity_rate = window_assured_largest() + 1;
   window_assured_rates(capacity_rate, 4 * capacity_rate, 7 * capacity_rate);
   window_assured_commit($sformatf("three queues of %0d words", capacity_rate),
                         WINDOW_LIMIT_CAPACITY);
@@ -176,19 +194,7 @@ task automatic test_window_assured();
     window_assured_reach(offset, length);
   end
 
-  // Fill 85 percent of the frame the capacity condition gives at service interval 1
   touched = (offset + length - 1) / WORDS_PER_FRAME + 1;
-  assured = (WORDS_PER_FRAME - WINDOW_ASSURED_FIXED) * 85 / 100 / (2 * touched + 1) /
-      WINDOW_ASSURED_QUEUES;
-  info($sformatf(
-       "window_assured: windows of %0d words at word %0d every %0d frames touch %0d frames, %0d assured queues of %0d words per channel",
-       length,
-       offset,
-       period,
-       touched,
-       WINDOW_ASSURED_QUEUES,
-       assured
-       ));
   setup_profiles();
   reg_write(REG_REPORT_POLL, {16'd16, 8'd0, 8'd2});
 
@@ -198,9 +204,8 @@ task automatic test_window_assured();
     for (int k = 0; k < WINDOW_ASSURED_QUEUES; k++) begin
       onu = 8 * c + k;
       add_random_onu(onu, k, 2'(1 << c));
-      add_queue(4 * onu, onu, TIER_NON_ASSURED, policy, 16, 0, (2 * touched + 1) * assured,
-                assured, (touched + 1) * assured, 0, 1);
-      env.measure.add_assured(4 * onu, assured, env.tables.overhead_shadow(k));
+      add_queue(4 * onu, onu, TIER_NON_ASSURED, policy, 16, 0, 2 * touched + 1, 1, touched + 1,
+                0, 1);
     end
     onu = 8 * c + 3;
     fixed_queue[c] = 4 * onu;
@@ -212,6 +217,27 @@ task automatic test_window_assured();
       onu = 8 * c + k;
       add_random_onu(onu, k % 4, 2'(1 << c));
       add_queue(4 * onu, onu, TIER_BEST_EFFORT, policy, 50, 0, 20_000, 0, 20_000, 0, 1);
+    end
+  end
+
+  // Fill 85 percent of what the model's other terms leave at service interval 1
+  assured = window_assured_largest() * 85 / 100;
+  info($sformatf(
+       "window_assured: windows of %0d words at word %0d every %0d frames touch %0d frames, %0d assured queues of %0d words per channel",
+       length,
+       offset,
+       period,
+       touched,
+       WINDOW_ASSURED_QUEUES,
+       assured
+       ));
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    policy = (c == 0) ? POLICY_CH0 : POLICY_CH1;
+    for (int k = 0; k < WINDOW_ASSURED_QUEUES; k++) begin
+      onu = 8 * c + k;
+      add_queue(4 * onu, onu, TIER_NON_ASSURED, policy, 16, 0, (2 * touched + 1) * assured,
+                assured, (touched + 1) * assured, 0, 1);
+      env.measure.add_assured(4 * onu, assured, env.tables.overhead_shadow(k));
     end
   end
   window_assured_commit("the measured windows", WINDOW_FITS);
