@@ -330,7 +330,10 @@ yet says so.
        is shadowed.
      - unit-sla, unit-plc, unit-rng and unit-regs (each new term just inside
        and just past its limit, the spacing of directed windows, the
-       shadowed poll register)
+       shadowed poll register); unit-model (each term, the spacing); top
+       ``window_capacity`` on both builds (every service frame filled to
+       48,600 words with 0 short spans, one word past each term refused, the
+       poll register locked while a commit is pending)
    * - T2
      - A word reset right after the last beat of a map stops its replay at the
        first expected arrival, and the restart then drops the rest of the

@@ -243,7 +243,12 @@ Design:
   `(2J + 1) * k` assured rates per service. A queue that was idle can take
   an allowance of up to `k * burst_size` words in one service, and the
   queues after it in that frame can then fall short. A queue's service
-  frame is skipped for a slice of any size.
+  frame is skipped for a slice of any size. `window_capacity` fills the
+  service frame of every channel to exactly 48,600 words with every term of
+  the condition, and its assured queues are served only by the assured pass.
+  No span is short, 64 spans of 8 frames on the single build (seed 87) and
+  128 on the dual build (seed 88), smallest margin 21 words, and a commit
+  one word past each term is refused.
 - An assured queue gets nothing in a service frame in which its ONU is
   blocked by an EqD move, and nothing is served in advance of that frame.
   When its next service falls under a discovery window, it gets no assured
