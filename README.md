@@ -253,13 +253,14 @@ Design:
   blocked by an EqD move, and nothing is served in advance of that frame.
   When its next service falls under a discovery window, it gets no assured
   words for `3 * k - 1` frames. `load` with `+assured_spans` shows it. Each
-  of its 256 ONUs has four queues with a 45-word assured queue first, and the
-  EqD writes of all ONUs take effect eight a frame on each channel, each
-  blocking its ONU for that frame. On the single build (seed 94, `k = 4`), 18
-  assured queues are short in 66 of 2,304 spans of 8 frames. Queues 544 and
-  560 are blocked in frame 24, frame 28 holds a window, and they get no words
-  in frames 21 to 28. On the dual build (seed 95, `k = 2`), 12 are short in
-  21 of 2,304 spans. Every short queue of the single run was traced through
+  of its 256 ONUs has four queues with an assured queue first, which asks for
+  45 words and is lowered to the largest rate that `WINDOW_CAPACITY` takes,
+  29 words on the single build and 31 on the dual build. The EqD writes of
+  all ONUs take effect eight a frame on each channel, each blocking its ONU
+  for that frame. On the single build (seed 94, `k = 4`), 18 assured queues
+  are short in 66 of 2,304 spans of 8 frames. Queues 544 and 560 are blocked
+  in frame 24, frame 28 holds a window, and they get no words in frames 21 to
+  28. On the dual build (seed 95, `k = 2`), 8 are short in 13 of 2,304 spans. Every short queue of the single run was traced through
   the reference model to a service frame in which its ONU was blocked, and
   every short queue of the dual run belongs to an ONU whose move falls in
   the queue's service frame by the order of the writes. The maps match the
@@ -270,7 +271,9 @@ Design:
   after the last EqD move, and no span is short: 0 of 2,304 on the single
   build (seed 96, frames 39 to 54) and 0 of 2,304 on the dual build (seed
   97, frames 31 to 46), smallest margin 21 words on both (`make top-test
-  TEST=load` with the plusargs of `dv/tests/tests.txt`).
+  TEST=load` with the plusargs of `dv/tests/tests.txt`). The traces, the
+  print of the model's pass and the `+assured_settled` figures come from
+  runs with 45-word assured queues.
 - Both builds meet setup before placement, but with little margin for the
   wire delay that placement adds. The worst core clock path of the dual
   build (+49.7 ps) runs from the region descriptor macros of `elw_cts`
