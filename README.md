@@ -52,9 +52,11 @@ arrives. The core runs at 575 MHz and the PHY word clock at 388.8 MHz
   frame, deferred around fronthaul regions up to a maximum and then forced,
   kept as quiet slices of every frame they cover. Periodic occurrences under
   a slice are suspended and blocked at admission, and a directed ranging
-  request is re-queued after a fallback or lost map. Assured queues whose
-  service frames fall under a slice are served those words in advance and
-  repaid after the window.
+  request is re-queued after a fallback or lost map. A directed window keeps
+  four frames free of slices on each side. Assured queues whose service
+  frames fall under a slice are served those words in advance and repaid
+  after the window, and the commit checks make sure the service frames have
+  room for them.
 - Cooperative fronthaul admission: deadline conversion from time of day,
   bookings in periodic fronthaul regions within a 16-frame horizon, a credit
   mirror per fronthaul queue, and a verdict with its reason. Requests in
@@ -237,22 +239,28 @@ table below gives each part of the two-core run.
 
 Design:
 
-- `WINDOW_CAPACITY` counts payload words only. Burst overheads, periodic
-  footprints, partly quiet frames, the tail carried in from the frame before
-  and the poll grants of the other queues of a phase are not counted, and
-  directed ranging windows are not covered. A queue's service frame is
-  skipped for a slice of any size.
+- The words condition of `WINDOW_CAPACITY` bounds each assured queue by
+  `(2J + 1) * k` assured rates per service. A queue that was idle can take
+  an allowance of up to `k * burst_size` words in one service, and the
+  queues after it in that frame can then fall short. A queue's service
+  frame is skipped for a slice of any size. `window_capacity` fills the
+  service frame of every channel to exactly 48,600 words with every term of
+  the condition, and its assured queues are served only by the assured pass.
+  No span is short, 64 spans of 8 frames on the single build (seed 87) and
+  128 on the dual build (seed 88), smallest margin 21 words, and a commit
+  one word past each term is refused.
 - An assured queue gets nothing in a service frame in which its ONU is
   blocked by an EqD move, and nothing is served in advance of that frame.
   When its next service falls under a discovery window, it gets no assured
   words for `3 * k - 1` frames. `load` with `+assured_spans` shows it. Each
-  of its 256 ONUs has four queues with a 45-word assured queue first, and the
-  EqD writes of all ONUs take effect eight a frame on each channel, each
-  blocking its ONU for that frame. On the single build (seed 94, `k = 4`), 18
-  assured queues are short in 66 of 2,304 spans of 8 frames. Queues 544 and
-  560 are blocked in frame 24, frame 28 holds a window, and they get no words
-  in frames 21 to 28. On the dual build (seed 95, `k = 2`), 12 are short in
-  21 of 2,304 spans. Every short queue of the single run was traced through
+  of its 256 ONUs has four queues with an assured queue first, which asks for
+  45 words and is lowered to the largest rate that `WINDOW_CAPACITY` takes,
+  29 words on the single build and 31 on the dual build. The EqD writes of
+  all ONUs take effect eight a frame on each channel, each blocking its ONU
+  for that frame. On the single build (seed 94, `k = 4`), 18 assured queues
+  are short in 66 of 2,304 spans of 8 frames. Queues 544 and 560 are blocked
+  in frame 24, frame 28 holds a window, and they get no words in frames 21 to
+  28. On the dual build (seed 95, `k = 2`), 8 are short in 13 of 2,304 spans. Every short queue of the single run was traced through
   the reference model to a service frame in which its ONU was blocked, and
   every short queue of the dual run belongs to an ONU whose move falls in
   the queue's service frame by the order of the writes. The maps match the
@@ -263,7 +271,9 @@ Design:
   after the last EqD move, and no span is short: 0 of 2,304 on the single
   build (seed 96, frames 39 to 54) and 0 of 2,304 on the dual build (seed
   97, frames 31 to 46), smallest margin 21 words on both (`make top-test
-  TEST=load` with the plusargs of `dv/tests/tests.txt`).
+  TEST=load` with the plusargs of `dv/tests/tests.txt`). The traces, the
+  print of the model's pass and the `+assured_settled` figures come from
+  runs with 45-word assured queues.
 - Both builds meet setup before placement, but with little margin for the
   wire delay that placement adds. The worst core clock path of the dual
   build (+49.7 ps) runs from the region descriptor macros of `elw_cts`
