@@ -501,6 +501,11 @@ bank wait during the copy. When a check fails, nothing changes,
 ``COMMIT_STATUS`` gives the first failing check in the order below and
 ``EVT_COMMIT_REFUSED`` is raised.
 
+The checks that take a drift margin, ``PERIODIC_OVERLAP``, ``CARRIED_TAIL``
+and ``WINDOW_CAPACITY``, use the value last written to ``DRIFT_MARGIN`` when
+the checks start, even when no tick has put it in force yet. A later write of
+``DRIFT_MARGIN`` is not judged again.
+
 ====================  =============================================================
 Status                Check on the shadow banks
 ====================  =============================================================
@@ -535,11 +540,10 @@ window can be planned (the length of ``RANGING_WINDOW`` not zero), and passes
 otherwise. It uses the service interval ``k`` and the phases of the shadow
 tables, the shadow ``DISCOVERY``, ``DISCOVERY_WINDOW``, ``DISCOVERY_LENGTH``,
 ``RANGING_WINDOW`` and ``REPORT_POLL`` registers, the shadow ONU, profile and
-periodic tables, and the value last written to ``DRIFT_MARGIN`` when the
-checks start, even when no tick has put it in force yet. A later write of
-``DRIFT_MARGIN`` is not judged again. Every used entry of the periodic table
-counts in ``F`` and ``R``, and every entry that the terms name counts in
-``V`` and ``U``, whether or not its ONU is active or on the channel.
+periodic tables, and the drift margin given above. Every used entry of the
+periodic table counts in ``F`` and ``R``, and every entry that the terms name
+counts in ``V`` and ``U``, whether or not its ONU is active or on the
+channel.
 
 A window at offset ``o`` with length ``L`` touches ``floor((o + L - 1) /
 48600) + 1`` frames. Let ``wd`` be the frames a discovery window touches (0
