@@ -244,6 +244,10 @@ Design:
   an allowance of up to `k * burst_size` words in one service, and the
   queues after it in that frame can then fall short. A queue's service
   frame is skipped for a slice of any size.
+- A directed ranging window keeps four free frames from every other window,
+  and a due discovery window goes first. With discovery enabled and a period
+  below the discovery window's frames plus 5, directed ranging requests stay
+  queued.
 - An assured queue gets nothing in a service frame in which its ONU is
   blocked by an EqD move, and nothing is served in advance of that frame.
   When its next service falls under a discovery window, it gets no assured
