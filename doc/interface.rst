@@ -1139,8 +1139,9 @@ Waiting
   that ``WINDOW_CAPACITY`` accepts beside a window, at most 4, is served
   between two windows. A discovery window that waits moves the next
   discovery frame with it. A discovery window is chosen over a directed one
-  whenever it is due, so while discovery is enabled with a period below
-  ``wd + 5``, no directed ranging window is planned.
+  whenever it is due, so while discovery is enabled with a period below the
+  frames a discovery window touches plus 5, no directed ranging window is
+  planned.
 
 Deferral
   The candidate meets a fronthaul entry of the channel's periodic table in
