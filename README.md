@@ -249,6 +249,10 @@ Design:
   No span is short, 64 spans of 8 frames on the single build (seed 87) and
   128 on the dual build (seed 88), smallest margin 21 words, and a commit
   one word past each term is refused.
+- A directed ranging window keeps four free frames from every other window,
+  and a due discovery window goes first. With discovery enabled and a period
+  below the discovery window's frames plus 5, directed ranging requests stay
+  queued.
 - An assured queue gets nothing in a service frame in which its ONU is
   blocked by an EqD move, and nothing is served in advance of that frame.
   When its next service falls under a discovery window, it gets no assured
