@@ -903,6 +903,18 @@ package elw_model_pkg;
       stop  = int'(entry.offset) + int'(entry.length) + margin();
     endfunction
 
+    // Footprint of a periodic entry as the commit checks take it, with the drift margin last
+    // written and the profiles of the entry's own banks
+    function void checked_footprint(periodic_entry_t entry, bit shadow, output int first,
+                                    output int stop);
+      profile_entry_t profile;
+      profile = shadow ? profile_shadow[onu_shadow[entry.onu].profile] :
+          profile_active[onu_active[entry.onu].profile];
+      first = int'(entry.offset) - written_margin() - int'(profile.guard) -
+          int'(profile.preamble) - int'(profile.delimiter);
+      stop = int'(entry.offset) + int'(entry.length) + written_margin();
+    endfunction
+
     // Two entries share a frame when their phases agree under the shorter period
     static function bit occur_together(periodic_entry_t a, periodic_entry_t b, int shift);
       int unsigned mask;
@@ -941,11 +953,11 @@ package elw_model_pkg;
         for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
           a = periodic_shadow[c][i];
           if (a.kind == PERIODIC_UNUSED) continue;
-          entry_footprint(a, 1, a_first, a_stop);
+          checked_footprint(a, 1, a_first, a_stop);
           for (int j = 0; j < PERIODIC_ENTRIES; j++) begin
             b = periodic_shadow[c][j];
             if (b.kind == PERIODIC_UNUSED) continue;
-            entry_footprint(b, 1, b_first, b_stop);
+            checked_footprint(b, 1, b_first, b_stop);
             if (j > i && occur_together(a, b, 0) && a_first < b_stop && b_first < a_stop) begin
               return COMMIT_PERIODIC_OVERLAP;
             end
@@ -1035,11 +1047,11 @@ package elw_model_pkg;
         for (int i = 0; i < PERIODIC_ENTRIES; i++) begin
           fresh = periodic_shadow[c][i];
           if (fresh.kind == PERIODIC_UNUSED || !occurs(fresh, effective)) continue;
-          entry_footprint(fresh, 1, fresh_first, fresh_stop);
+          checked_footprint(fresh, 1, fresh_first, fresh_stop);
           for (int j = 0; j < PERIODIC_ENTRIES; j++) begin
             held = periodic_active[c][j];
             if (held.kind == PERIODIC_UNUSED || !occurs(held, effective - 1)) continue;
-            entry_footprint(held, 0, held_first, held_stop);
+            checked_footprint(held, 0, held_first, held_stop);
             if (fresh_first < held_stop - FRAME_WORDS && held_first - FRAME_WORDS < fresh_stop) begin
               return 0;
             end
