@@ -264,8 +264,9 @@ Design:
   for that frame. On the single build (seed 94, `k = 4`), 18 assured queues
   are short in 66 of 2,304 spans of 8 frames. Queues 544 and 560 are blocked
   in frame 24, frame 28 holds a window, and they get no words in frames 21 to
-  28. On the dual build (seed 95, `k = 2`), 8 are short in 13 of 2,304 spans. Every short queue of the single run was traced through
-  the reference model to a service frame in which its ONU was blocked, and
+  28. On the dual build (seed 95, `k = 2`), 8 are short in 13 of 2,304
+  spans. Every short queue of the single run was traced through the
+  reference model to a service frame in which its ONU was blocked, and
   every short queue of the dual run belongs to an ONU whose move falls in
   the queue's service frame by the order of the writes. The maps match the
   model. A print of the model's pass, added for one single run and not kept,
