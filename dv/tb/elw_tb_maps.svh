@@ -50,6 +50,11 @@ class elw_tb_map_sink;
   bit hold_fallback;
   longint unsigned hold_word;
   longint unsigned hold_cycle;
+  bit hold_restart;
+  int unsigned hold_offset;
+  int unsigned hold_restarts;
+  longint unsigned hold_taken_cycle;
+  int unsigned cut_maps_taken;
 
   function new(int unsigned index);
     channel = index;
@@ -134,6 +139,21 @@ class elw_tb_map_sink;
       MAP_EQD, MAP_GRANT: begin
         if (!assembling) begin
           check(0, $sformatf("channel %0d record outside a map: %s", channel, record_text(data)));
+          return;
+        end
+
+        // Drop the rest of a map that a timeline restart cut, whose frame belongs to the old
+        // timeline and was forgotten with it
+        if (tolerate_truncation && !frames.exists(assembling_frame)) begin
+          if (last) begin
+            assembling = 0;
+            cut_maps_taken++;
+            info($sformatf(
+                 "channel %0d takes the last beat of frame %0d of the old timeline",
+                 channel,
+                 assembling_frame
+                 ));
+          end
           return;
         end
         maps = state(assembling_frame);
@@ -238,6 +258,17 @@ class elw_tb_map_sink;
     hold_fallback = fallback;
     hold_word = word;
     hold_cycle = cycle;
+    hold_restart = 0;
+  endfunction
+
+  // Hold the tlast beat of the normal map or the fallback of a frame until a number of core
+  // cycles after the cycle in which the core sees the next timeline restart. With offset 0 the
+  // framer takes the beat in that very cycle.
+  function void hold_last_restart(longint unsigned frame, bit fallback, int unsigned offset);
+    hold_last(frame, fallback, 0, 0);
+    hold_restart  = 1;
+    hold_offset   = offset;
+    hold_restarts = restarts_seen;
   endfunction
 
   // Hold every beat of the normal map of a frame, from its header on, until a core cycle
@@ -264,8 +295,15 @@ class elw_tb_map_sink;
   function bit holding(bit valid, bit last);
     if (!hold_armed || !valid || !last || !assembling) return 0;
     if (assembling_frame != hold_frame || assembling_fallback != hold_fallback) return 0;
+    if (hold_restart) begin
+      if (!(hold_offset == 0 && restart_now) &&
+          !(restarts_seen > hold_restarts && core_cycle >= restart_cycle + hold_offset)) begin
+        return 1;
+      end
+    end
     if (word_now >= hold_word && core_cycle >= hold_cycle) begin
       hold_armed = 0;
+      hold_taken_cycle = core_cycle;
       info($sformatf(
            "framer %0d takes the last beat of frame %0d in word %0d of frame %0d",
            channel,

@@ -129,6 +129,11 @@ package elw_tb_pkg;
   int unsigned ticks_done;
   bit verbose;
 
+  // Timeline restart as the core sees it, and the core cycle of the latest one
+  bit restart_now;
+  longint unsigned restart_cycle;
+  int unsigned restarts_seen;
+
   // Count one check and print the first failures
   function automatic void check(bit ok, string what);
     if (ok) begin

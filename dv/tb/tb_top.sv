@@ -113,6 +113,20 @@ module tb_top
 
   always @(posedge clk_core) core_cycle++;
 
+  // Follow the core's timeline restart, so that a held beat can be timed to its cycle. Both are
+  // read at the falling edge, where the cycle count and the restart are stable.
+  always @(u_dut.timeline_restart) restart_now = (u_dut.timeline_restart === 1'b1);
+
+  bit restart_before;
+
+  always @(negedge clk_core) begin
+    if (rst_core_n && restart_now && !restart_before) begin
+      restart_cycle = core_cycle;
+      restarts_seen++;
+    end
+    restart_before = restart_now;
+  end
+
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
@@ -615,6 +629,7 @@ module tb_top
   `include "test_map_lead.svh"
   `include "test_eqd_events.svh"
   `include "test_eqd_fronthaul.svh"
+  `include "test_restart_replay.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -662,6 +677,8 @@ module tb_top
       "eqd_notice": test_eqd_notice();
       "event_order": test_event_order();
       "eqd_fronthaul": test_eqd_fronthaul();
+      "restart_lastbeat": test_restart_lastbeat();
+      "refund_first_sweep": test_refund_first_sweep();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
@@ -709,6 +726,10 @@ module tb_top
     ticks_done = 0;
     frame_starts = 0;
     replay_restarts = '{default: 0};
+    restart_now = 0;
+    restart_cycle = 0;
+    restarts_seen = 0;
+    restart_before = 0;
     num_channels = NUM_CHANNELS;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";

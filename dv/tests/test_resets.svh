@@ -195,7 +195,7 @@ function automatic bit replay_maps_taken(longint unsigned frame);
 endfunction
 
 // Compare the granted bytes of every queue of the test with the model
-task automatic replay_check_granted(string when);
+task automatic replay_check_granted(string label, string when);
   bit [31:0] low;
   bit [31:0] high;
   longint unsigned granted;
@@ -208,7 +208,8 @@ task automatic replay_check_granted(string when);
     if (granted != model.granted_bytes[q]) begin
       differ++;
       info($sformatf(
-           "replay_restart: queue %0d counts %0d granted bytes %s, model %0d",
+           "%s: queue %0d counts %0d granted bytes %s, model %0d",
+           label,
            q,
            granted,
            when,
@@ -217,7 +218,8 @@ task automatic replay_check_granted(string when);
     end
   end
   check(differ == 0, $sformatf(
-        "replay_restart: granted bytes of %0d queues equal to the model %s, %0d differ",
+        "%s: granted bytes of %0d queues equal to the model %s, %0d differ",
+        label,
         REPLAY_QUEUES,
         when,
         differ
@@ -286,7 +288,8 @@ task automatic replay_restart_round(bit fallback);
         busy,
         fallback ? ", channel 0 among them" : ""
         ));
-  replay_check_granted($sformatf("after the restart in the replay of frame %0d", frame));
+  replay_check_granted("replay_restart", $sformatf(
+                       "after the restart in the replay of frame %0d", frame));
 
   // Build again. The first sweep nets the refunds, and every map is compared with the model.
   set_enable(1);
@@ -296,17 +299,14 @@ task automatic replay_restart_round(bit fallback);
   set_enable(0);
   wait_ticks(1);
   wait_core(REPLAY_DRAIN_CYCLES);
-  replay_check_granted("after building again");
+  replay_check_granted("replay_restart", "after building again");
   set_enable(1);
   wait_ticks(2);
 endtask
 
-// A timeline restart in the replay of a normal map and then of a fallback map. The granted
-// bytes are read back and compared with the model. The token buckets are compared through the
-// maps built after the restart. Eight more ONUs get one saturated queue each, whose credit stays
-// far below its cap, so its dynamic grant in the first build after the restart is its refill
-// plus the refunds netted in that build's sweep.
-task automatic test_replay_restart();
+// Give eight more ONUs one saturated queue each, whose credit stays far below its cap, and set
+// the map deadline for the fallback rounds
+task automatic replay_setup();
   int unsigned onu;
   setup_basic();
   for (int k = 0; k < 8; k++) begin
@@ -316,6 +316,15 @@ task automatic test_replay_restart();
               REPLAY_LIMITED_QUEUE + k), 16, 0, REPLAY_LIMITED_BURST, 0, REPLAY_LIMITED_RATE, 0, 1);
   end
   reg_write(REG_MAP_DEADLINE, 32'(REPLAY_DEADLINE));
+endtask
+
+// A timeline restart in the replay of a normal map and then of a fallback map. The granted
+// bytes are read back and compared with the model. The token buckets are compared through the
+// maps built after the restart. Eight more ONUs get one saturated queue each, whose credit stays
+// far below its cap, so its dynamic grant in the first build after the restart is its refill
+// plus the refunds netted in that build's sweep.
+task automatic test_replay_restart();
+  replay_setup();
   start_building();
   wait_ticks(env.tables.map_lead + 3);
 
