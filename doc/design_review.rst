@@ -9,7 +9,8 @@ that S4 and S5 called for was read once more by a reviewer with only the
 requirements and the plan, who worked cases through it and found W1 to W5.
 T1 was found by a top-level test that failed on the RTL. T2 and T3 were known
 issues, and their tests failed on the unfixed design. T4 was found by reading
-the RTL against the Equalization section of the interface specification. C1
+the RTL against the Equalization section of the interface specification. T5
+is a known issue whose test fails on this revision. C1
 and C2 were found by reading the commit checks against the window plans and
 the service interval. C3 was found by tracing a failing top-level test
 through the reference model.
@@ -353,6 +354,22 @@ yet says so.
        the ONUs' occurrences in the frames ahead); unit-rng (a hold taken at
        once, a held update released, builds stopped behind a hold); unit-cts
        (occurrences of a held ONU refused as ``BLOCKED``)
+   * - T5
+     - The framer takes the last beat of a map in the very cycle in which the
+       core sees a timeline restart. The core drops the map as if the restart
+       had come first, so its EqD updates are neither written nor raised as
+       events, its granted bytes are not counted and a fallback's dropped
+       grants are not refunded, while the ONUs receive the map. A last beat the framer takes after the restart is dropped the
+       same way, and a fallback taken then still raises ``EVT_MAP_FALLBACK``.
+     - medium
+     - None in this revision.
+     - top ``restart_lastbeat`` on both builds (last beat one cycle before,
+       in and one cycle after the restart cycle, for normal maps with and
+       without EqD updates and for fallbacks; fails, listed known issue);
+       top ``refund_first_sweep`` on both builds (refunds of a replay cut by
+       a restart against the first sweep with building enabled; stopped by
+       the ``map_emitter_busy`` assertion in its second round, listed known
+       issue)
    * - C3
      - The host writes the EqD of 256 ONUs before building. The writes take
        effect eight a frame on each channel, and each move is above the
