@@ -56,6 +56,14 @@ package elw_model_pkg;
     int unsigned ready_frame;
   } elw_model_update_t;
 
+  // Update kept out of a service frame by an assured hold
+  typedef struct {
+    int onu;
+    eqd_t eqd;
+    int unsigned due_frame;
+    bit holds;
+  } elw_model_assured_hold_t;
+
   // Expected arrival held for delimiter matching
   typedef struct {
     int channel;
@@ -269,6 +277,10 @@ package elw_model_pkg;
     int wait_onu[2];
     eqd_t wait_eqd[2];
     int unsigned wait_release[2];
+
+    // Updates of assured holds per channel in the order held, and the ONUs held by this build
+    elw_model_assured_hold_t assured_holds[2][$];
+    bit assured_held[2][NUM_ONUS];
     int capacity[2];
     int slots[2];
     int budget_capacity[2];
@@ -635,6 +647,8 @@ package elw_model_pkg;
         end
         retry_holds[c].delete();
         wait_valid[c] = 0;
+        assured_holds[c].delete();
+        for (int o = 0; o < NUM_ONUS; o++) assured_held[c][o] = 0;
       end
       maps.delete();
       map_keys.delete();
@@ -1448,6 +1462,7 @@ package elw_model_pkg;
     // while it is held
     function bit update_waiting(int channel, int onu);
       if (wait_valid[channel] && wait_onu[channel] == onu) return 1;
+      if (assured_hold_of(channel, onu)) return 1;
       foreach (updates_waiting[i]) begin
         if (updates_waiting[i].channel == channel && updates_waiting[i].onu == onu) return 1;
       end
@@ -1466,6 +1481,33 @@ package elw_model_pkg;
         if (frame_diff32(rx_frame, waiting[i].ready_frame) >= 0)
           updates_queued.push_back(waiting[i]);
         else updates_waiting.push_back(waiting[i]);
+      end
+    endfunction
+
+    // No update is queued, waiting for its tick or held on any channel
+    function bit eqd_settled();
+      if (updates_queued.size() != 0 || updates_waiting.size() != 0) return 0;
+      for (int c = 0; c < int'(num_channels); c++) begin
+        if (wait_valid[c] || assured_holds[c].size() != 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit assured_hold_of(int channel, int onu);
+      foreach (assured_holds[channel][i]) if (assured_holds[channel][i].onu == onu) return 1;
+      return 0;
+    endfunction
+
+    // Mark the ONUs with a valid assured queue outside TIER_FRONTHAUL in phase in a frame
+    function void assured_in_phase(int unsigned frame, output bit in_phase[NUM_ONUS]);
+      service_entry_t entry;
+      int unsigned mask;
+      mask = service_interval - 1;
+      for (int o = 0; o < NUM_ONUS; o++) in_phase[o] = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        entry = service_active[q];
+        if (!entry.valid || entry.tier == TIER_FRONTHAUL || entry.assured_rate == 0) continue;
+        if ((active_phase[q] & mask) == (frame & mask)) in_phase[entry.onu] = 1;
       end
     endfunction
 
@@ -1529,8 +1571,15 @@ package elw_model_pkg;
       bit stop;
       bit move_large;
       bit needs_hold;
+      bit in_phase[NUM_ONUS];
+      bit hold_open;
+      elw_model_assured_hold_t held;
 
+      assured_in_phase(frame, in_phase);
+      hold_open = (service_interval == 1 || service_interval == 2 || service_interval == 4) &&
+          !has_slice(channel, frame) && !has_slice(channel, frame + 2 * service_interval);
       for (int o = 0; o < NUM_ONUS; o++) begin
+        assured_held[channel][o] = 0;
         blocked[channel][o] = 0;
         current[o] = eqd_table[channel][o];
         if (eqd_hold_clear[channel][o] && !(wait_valid[channel] && wait_onu[channel] == o))
@@ -1566,6 +1615,15 @@ package elw_model_pkg;
         taken++;
       end
 
+      // Take the due updates of assured holds in the order held, as retried ones
+      while (assured_holds[channel].size() > 0 &&
+             frame_diff32(frame, assured_holds[channel][0].due_frame) >= 0 &&
+             taken < int'(MAX_EQD_PER_FRAME)) begin
+        held = assured_holds[channel].pop_front();
+        take_update(channel, frame, built, current, held.onu, held.eqd, held.holds);
+        taken++;
+      end
+
       foreach (updates_queued[i]) begin
         if (updates_queued[i].channel != channel || taken >= int'(MAX_EQD_PER_FRAME) || stop) begin
           rest.push_back(updates_queued[i]);
@@ -1578,7 +1636,7 @@ package elw_model_pkg;
         needs_hold = move_large && has_fronthaul_entry(channel, onu);
 
         // Keep the queue order behind an update that must wait
-        if ((wait_valid[channel] && wait_onu[channel] == onu) ||
+        if ((wait_valid[channel] && wait_onu[channel] == onu) || assured_hold_of(channel, onu) ||
             (needs_hold && (eqd_hold[channel][onu] || (!fronthaul_idle() && wait_valid[channel]))))
         begin
           stop = 1;
@@ -1592,6 +1650,19 @@ package elw_model_pkg;
           wait_eqd[channel] = updates_queued[i].eqd;
           wait_release[channel] = rx_frame + BOOKING_HORIZON + 1;
           hold_frame[channel][onu] = -1;
+          continue;
+        end
+
+        // Keep a large move out of a service frame of the ONU's assured queues for k frames
+        if (move_large && hold_open && in_phase[onu] && !blocked[channel][onu] &&
+            assured_holds[channel].size() < int'(MAX_EQD_PER_FRAME)) begin
+          held.onu = onu;
+          held.eqd = updates_queued[i].eqd;
+          held.due_frame = frame + service_interval;
+          held.holds = needs_hold;
+          assured_holds[channel].push_back(held);
+          assured_held[channel][onu] = 1;
+          if (needs_hold) hold_frame[channel][onu] = -1;
           continue;
         end
         take_update(channel, frame, built, current, onu, updates_queued[i].eqd, needs_hold);
@@ -2041,8 +2112,9 @@ package elw_model_pkg;
 
         // Serve the services under the coming slices in advance, in whole words of each part
         whole_allowance = allowance[queue] >> CAP_SHIFT;
-        ahead = (services_under_slices(queue, frame) * int'(service_interval) *
-                 int'(entry.assured_rate)) >> CAP_SHIFT;
+        ahead = services_under_slices(queue, frame);
+        if (ahead == 0 && (assured_held[0][entry.onu] || assured_held[1][entry.onu])) ahead = 1;
+        ahead = (ahead * int'(service_interval) * int'(entry.assured_rate)) >> CAP_SHIFT;
         request = min2(dynamic_demand(queue), min2(whole_allowance + ahead, 16'hFFFF));
 
         // Raise to the poll words, with the poll age as a plain 32-bit frame distance

@@ -20,6 +20,8 @@ endclass
 class elw_tb_onus;
   longint delay_base[NUM_ONUS];
   int drift[NUM_ONUS];
+  longint step_frame[NUM_ONUS][$];
+  longint step_micro[NUM_ONUS][$];
   longint unsigned frame_offset;
   int unsigned eqd_initial[TB_CHANNELS][NUM_ONUS];
   eqd_change_t eqd_history[TB_CHANNELS][NUM_ONUS][$];
@@ -80,7 +82,19 @@ class elw_tb_onus;
   endfunction
 
   function longint delay_micro(int unsigned onu, longint unsigned frame);
-    return delay_base[onu] + longint'(drift[onu]) * longint'(frame + frame_offset);
+    longint delay;
+    delay = delay_base[onu] + longint'(drift[onu]) * longint'(frame + frame_offset);
+    foreach (step_frame[onu][i]) begin
+      if (longint'(frame + frame_offset) >= step_frame[onu][i]) delay += step_micro[onu][i];
+    end
+    return delay;
+  endfunction
+
+  // Lengthen or shorten an ONU's fiber by whole words from a frame on, as a protection switch
+  // would. Call it before the map of that frame commits, since bursts are planned at the commit.
+  function void step_fiber(int unsigned onu, int words, longint unsigned from_frame);
+    step_frame[onu].push_back(longint'(from_frame + frame_offset));
+    step_micro[onu].push_back(longint'(words) * MICROWORDS);
   endfunction
 
   function int unsigned delay_words(int unsigned onu, longint unsigned frame);
@@ -91,6 +105,8 @@ class elw_tb_onus;
   function void set_fiber(int unsigned onu, int unsigned words, int unsigned fraction,
                           int drift_per_frame, longint unsigned at_frame);
     drift[onu] = drift_per_frame;
+    step_frame[onu] = {};
+    step_micro[onu] = {};
     delay_base[onu] = longint'(words) * MICROWORDS + longint'(fraction) -
         longint'(drift_per_frame) * longint'(at_frame + frame_offset);
     for (int c = 0; c < TB_CHANNELS; c++) begin

@@ -615,6 +615,7 @@ module tb_top
   `include "test_map_lead.svh"
   `include "test_eqd_events.svh"
   `include "test_eqd_fronthaul.svh"
+  `include "test_eqd_assured.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -662,6 +663,7 @@ module tb_top
       "eqd_notice": test_eqd_notice();
       "event_order": test_event_order();
       "eqd_fronthaul": test_eqd_fronthaul();
+      "eqd_assured": test_eqd_assured();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
