@@ -508,6 +508,35 @@ their bits fall at the next build start, except the ONU of a waiting update.
 The hold bits therefore change only at a build start and in the decisions of
 that build.
 
+Assured holds
+~~~~~~~~~~~~~
+
+``elw_rng`` keeps the updates of assured holds in a list of
+``MAX_EQD_PER_FRAME`` entries, each with the ONU, the EqD, the due frame and
+the flag that the update holds its ONU at admission. After the retried list
+and a released wait, the build moves due entries from the head of the list
+into the update list as retried updates, so they take the filter control and
+the table read of a retry and are not decided again. A fresh decision
+registers three inputs during the table read. These are the ONU's assured
+phases, whether an entry of the list has the same ONU, and the quiet bits of
+``T`` and ``T + 2k``. The decision cycle then only combines registered bits.
+
+``elw_sla`` builds the assured phases, four bits per ONU, beside its phase
+banks. While the check writes an entry's phase into the shadow phase bank,
+the same cycle sets bit ``phase mod 4`` of the entry's ONU in the shadow
+phase set when the entry is assured. The check start clears the shadow set,
+and the sets swap with the phase banks. Bit ``p`` of an ONU means an assured
+queue in phase ``p`` at ``k = 4``. The rng folds the bits for ``k = 2`` and
+``k = 1`` and never holds at ``k = 8``.
+
+The quiet bits come from ``elw_dba_ahead``, which exports bits 0 to 8 of each
+channel's map. Bits 0 to 8 stand for ``T`` to ``T + 8`` from the build start
+on, and no plan broadcast writes them during a build, because every plan
+opens 16 frames ahead. The rng sets the ONU's bit in a held set, one bit per
+ONU and channel, that falls at the next build start like the blocked set.
+The allocator reads it next to the blocked bit of the same ONU, after the
+equalization step of the build is done.
+
 ``elw_cts`` reports ``fh_idle_o`` while every outstanding count is zero and no
 request is between the store's waiting stage and its verdict stage, whose
 admission the counts show one cycle after the verdict stage. A request that
@@ -802,7 +831,9 @@ one adder or compare. It decides whether the queue is served, which needs
 its phase, ``T mod k`` against the phase that ``elw_sla`` returns with the
 bucket, and the quiet slice of
 ``T`` on its home channel, and forms the rate times the advance ``J * k``
-from two partial sums. It then adds the sum, the words of the advance, to
+from two partial sums. A queue whose ONU is in the held set of any channel
+takes ``k`` as its advance when the channel's advance is 0, which is a
+select on registered bits. It then adds the sum, the words of the advance, to
 the allowance, saturating at 65,535, takes the smaller of that and the
 dynamic demand, and finally applies the poll raise. The credit cap follows
 as before.
@@ -876,6 +907,13 @@ that the rounds grant from this credit in between are served inside the
 same span. Burst overheads and the capacity of partly quiet frames are not
 part of this argument, and the words condition of ``WINDOW_CAPACITY`` counts
 payload only.
+
+An assured hold moves the frame that a large EqD move blocks from ``T`` to
+``T + k`` and serves ``T`` with ``J = 1``, so for the held ONU it is a run of
+one lost service with ``f0 = T`` and ``f1 = T + 2k``. The hold is not taken
+when ``T + 2k`` holds a slice, so the run never joins a window's run, and
+the argument above holds for the ONU's queues with ``J = 1`` in place of the
+window's ``J``.
 
 Event FIFO
 ----------

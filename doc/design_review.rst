@@ -12,7 +12,7 @@ issues, and their tests failed on the unfixed design. T4 was found by reading
 the RTL against the Equalization section of the interface specification. C1
 and C2 were found by reading the commit checks against the window plans and
 the service interval. C3 was found by tracing a failing top-level test
-through the reference model.
+through the reference model, and E1 is its fix.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -362,13 +362,23 @@ yet says so.
        544 and 560 are blocked in frame 24, frame 28 holds a window, and
        they get no words in frames 21 to 28.
      - medium
-     - None in this revision. A blocked frame is known only at its own
-       build, so it cannot be served in advance as a window is. Serving
-       the queue in the frame after the blocked one still leaves, at ``k =
-       4`` with a window in its next service frame, a span that holds only
-       seven frames of allowance, which is short of the target for a
-       profile of small overhead. The specification states the gap of
-       ``3 * k - 1`` frames, and the README lists it.
+     - See E1. Serving the queue in the frame after the blocked one would
+       still leave, at ``k = 4`` with a window in its next service frame, a
+       span that holds only seven frames of allowance.
      - top ``load`` with ``+assured_spans`` on both builds (fails, listed
        known issue); with ``+assured_settled`` it measures from the frame
        after the last EqD move
+   * - E1
+     - As C3. A large move blocks its ONU in a service frame of an assured
+       queue, and the next service of that queue falls under a window.
+     - medium
+     - An assured hold keeps such a move out of ``T`` and makes it in
+       ``T + k``, and the allocator serves the held ONU's in-phase assured
+       queues at ``T`` with the advance of one quiet frame. The hold is not
+       taken at ``k = 8``, when ``T`` or ``T + 2k`` holds a slice, when an
+       earlier update blocks the ONU or when ``MAX_EQD_PER_FRAME`` holds are
+       kept. Retried updates are never held.
+     - unit-rng (a hold taken, holds not taken for a slice in ``T + 2k`` and
+       for the limit, holds dropped by a timeline restart); unit-dba (the
+       advance of a held ONU); unit-sla (the assured phases of each ONU);
+       top ``load`` with ``+assured_spans`` on both builds

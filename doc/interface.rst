@@ -689,8 +689,8 @@ unbuilt.
 The build of frame ``T`` runs these steps, on every channel at once:
 
 1. Planning. The quiet slices of ``T - 1``, ``T`` and ``T + 1`` and the EqD
-   updates that take effect in ``T`` are fixed, and the window that opens in
-   ``T + 16`` is planned (see Quiet windows).
+   updates that take effect in ``T`` or are held from it are fixed, and the
+   window that opens in ``T + 16`` is planned (see Quiet windows).
 2. Reserved list. Placement lists the reserved items of ``T``, works out the
    gaps between them and preloads the fixed grants into the allocator.
 3. Allocation. The refill and assured pass, the non-assured rounds, the
@@ -828,7 +828,9 @@ Refill and assured pass
   of the allowance plus the integer part of ``J * k * assured_rate``, at most
   65,535, so a queue whose next services fall under a window is served their
   assured words in advance. A frame holds a slice when a window planned
-  before the build start of ``T`` covers any of its words. The
+  before the build start of ``T`` covers any of its words. When the queue's
+  ONU has an update held by an assured hold in the build of ``T``, on any
+  channel, and ``J`` is 0, ``J`` is 1 (see Assured holds). The
   dynamic demand is ``max(D - F, 0)``. The assured request is ``min(dynamic
   demand, A)``. When ``REPORT_POLL`` is enabled and the last grant of the
   queue lies ``interval`` or more frames before ``T`` (or never happened),
@@ -845,9 +847,10 @@ Refill and assured pass
   A served queue whose ONU is blocked for ``T`` on every channel that the
   queue may use is granted nothing by the pass, and the pointer stays. Its
   allowance and credit keep the words for its next service ``k`` frames
-  later. Nothing is served in advance of a blocked frame, so when that next
-  service falls in a frame with a slice, the queue gets no assured words for
-  ``3 * k - 1`` frames and can miss its assured rate.
+  later. The assured holds of the Equalization section keep a large EqD move
+  out of the service frames of the ONU's assured queues, so a queue is
+  blocked in a frame where it is served only in the cases that section
+  lists.
 
 Rounds
   Then up to ``ROUND_LIMIT`` rounds over ``TIER_NON_ASSURED`` queues, then up to
@@ -989,7 +992,8 @@ build that starts at the tick of frame ``F + 2``, so its timing does not depend
 on clock-crossing delays. A host write is queued for the next build. At each
 build, up to ``MAX_EQD_PER_FRAME`` updates take effect in the frame being built
 and go into its map. The updates of a lost map come first, then a held update
-that is due (see Holds of fronthaul ONUs below), then the queued updates, oldest
+that is due (see Holds of fronthaul ONUs below), then the updates of assured
+holds that are due (see Assured holds below), then the queued updates, oldest
 first. An update that moves an ONU's EqD by more than its profile's guard, a
 large move, blocks that ONU for the frame: it gets no burst in it, neither
 fixed, dynamic nor fronthaul. The table changes when the map commits, normal or
@@ -1034,6 +1038,75 @@ Holds of fronthaul ONUs
   every other update does. Requests refused while their ONU is held get the
   reason ``BLOCKED``, and a timeline restart drops a held update with the
   queued ones.
+
+Assured holds
+  A large move must not block an ONU in a frame where one of its assured
+  queues is served. Let ``k`` be the service interval in force at the build
+  of ``T`` on channel ``c``. A queued update that the rules above let take
+  effect in ``T`` at once, as a large move, is held instead by an assured
+  hold when all of the following are true.
+
+  * ``k`` is 1, 2 or 4.
+  * The ONU has an assured queue in phase in ``T``. That is a valid service
+    entry of the ONU whose tier is not ``TIER_FRONTHAUL``, whose
+    ``assured_rate`` is not zero and whose phase is ``T mod k``, whatever its
+    policy.
+  * Neither ``T`` nor ``T + 2k`` holds a slice on channel ``c``, with a slice
+    taken as for ``J`` in the Allocation section.
+  * No update taken earlier in this build blocks the ONU on channel ``c``.
+  * Fewer than ``MAX_EQD_PER_FRAME`` updates are held by assured holds on
+    channel ``c``.
+
+  The held update leaves the queue and is due at frame ``T + k``. It takes
+  effect at the first build of a frame at or after that, as the rest of this
+  section describes for any update, so the frame it blocks is ``T + k`` while
+  every tick builds. The updates of assured holds of a channel leave in the
+  order in which they were held. One that is due waits behind an earlier one
+  that is not, and one that finds no update slot waits for the next build.
+
+  In the build of ``T``, the allocator serves every in-phase assured queue
+  of a held ONU with the advance of one quiet frame, as it does before a
+  slice. Frame ``T + k`` then acts for that ONU as a slice does for every
+  queue. The ONU is not served in it, and its first service after it pays
+  the allowance kept, as after a window. ``T + 2k`` holds no slice, so the
+  run of lost services is one frame long, which the caps of ``k *
+  burst_size`` hold.
+
+  A build stops taking updates when the next one is of an ONU that has an
+  update held by an assured hold on the channel, so the updates of an ONU
+  keep their order. When the held update is a large move of an ONU with a
+  fronthaul entry on the channel, the fronthaul hold of that ONU starts at
+  the build of ``T``, as for an update that takes effect at once, and lasts
+  until the first build after the commit of the map that carries the update.
+  The update is decided against the fronthaul rule first. One that goes to
+  the wait register of the fronthaul hold is never held by an assured hold.
+  The EqD table changes and ``EVT_EQD_UPDATE`` is raised at the commit of
+  the map that carries the update, normal or fallback, as for every other
+  update. A timeline restart drops the updates of assured holds with the
+  queued ones. A build that restarts the frame count keeps them.
+
+  The following updates are never held by an assured hold, and you should
+  expect the assured rate to suffer from them.
+
+  ==============================  ============================================
+  Update                          Effect on an assured queue in phase in ``T``
+  ==============================  ============================================
+  any, at ``k = 8``               The queue loses its service in ``T``. Its
+                                  next service is at ``T + 8``, so an 8-frame
+                                  span that holds ``T`` holds no service, and
+                                  the queue can miss its assured rate.
+  kept in ``T`` by a slice in     The queue loses its service in ``T``. Its
+  ``T + 2k``, by the limit of     service at ``T + k`` pays the allowance
+  holds, or because an earlier    kept, up to the cap.
+  update blocks the ONU
+  retried after a lost map, or    The update is not decided again. When it
+  released from the wait          blocks a service frame, the queue loses
+  register of a fronthaul hold    that service, and when its next service
+                                  falls under a slice, it gets no assured
+                                  words for ``3 * k - 1`` frames.
+  of an assured hold, taking      As for a retried update. The advance served
+  effect after ``T + k``          in ``T`` covered ``T + k`` only.
+  ==============================  ============================================
 
 Quiet windows
 -------------
