@@ -31,11 +31,13 @@ module elw_dba
     input  logic            [NUM_CHANNELS-1:0] budget_valid_i,
     input  channel_budget_t                    budget_i       [NUM_CHANNELS],
     input  logic            [    NUM_ONUS-1:0] blocked_onus_i [NUM_CHANNELS],
+    input  logic            [    NUM_ONUS-1:0] held_onus_i    [NUM_CHANNELS],
 
     // Quiet slices in frame T, and the planned slices of later frames, per channel
-    input logic         [NUM_CHANNELS-1:0] quiet_frame_i,
-    input logic         [NUM_CHANNELS-1:0] window_plan_valid_i,
-    input window_plan_t                    window_plan_i      [NUM_CHANNELS],
+    input  logic         [NUM_CHANNELS-1:0]      quiet_frame_i,
+    input  logic         [NUM_CHANNELS-1:0]      window_plan_valid_i,
+    input  window_plan_t                         window_plan_i      [NUM_CHANNELS],
+    output logic         [NUM_CHANNELS-1:0][8:0] quiet_ahead_o,
 
     // Report ingest
     output logic                         rpt_lock_o,
@@ -280,6 +282,7 @@ module elw_dba
       .overhead_i         (overhead),
       .onu_active_i       (onu_active_i),
       .blocked_onus_i     (blocked_onus_i),
+      .held_onus_i        (held_onus_i),
       .quiet_frame_i      (quiet_frame_i),
       .assured_start_i    (assured_start),
       .assured_first_i    (assured_first),
@@ -428,7 +431,8 @@ module elw_dba
       .window_plan_i      (window_plan_i),
       .sample_i           (assured_start),
       .interval_log2_i    (sla_interval_log2_i),
-      .advance_o          (advance)
+      .advance_o          (advance),
+      .quiet_o            (quiet_ahead_o)
   );
 
   // Share the bucket port between refill and debit

@@ -20,7 +20,10 @@ module elw_dba_ahead
     // Advance of the pass, taken at its start
     input  logic                         sample_i,
     input  logic [                  1:0] interval_log2_i,
-    output logic [NUM_CHANNELS-1:0][2:0] advance_o
+    output logic [NUM_CHANNELS-1:0][2:0] advance_o,
+
+    // Quiet frames T to T + 8 for the assured holds of equalization
+    output logic [NUM_CHANNELS-1:0][8:0] quiet_o
 );
 
   `include "elw_assert.svh"
@@ -82,6 +85,10 @@ module elw_dba_ahead
     end
   end
 
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_quiet
+    assign quiet_o[c] = quiet_q[c][8:0];
+  end : g_quiet
+
   // Count the quiet frames T + k, T + 2k and on, up to 8 / k - 1 of them, and scale by k
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,5 +126,11 @@ module elw_dba_ahead
 
   `ELW_ASSERT(plan_not_at_start, clk_i, rst_ni,
               (|beat_valid_q) |-> !(build_start_i || $past(build_start_i)))
+
+  // Equalization reads bits 0 to 8 during the build, which no plan of the build may touch
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_near_check
+    `ELW_ASSERT(plan_not_near, clk_i, rst_ni,
+                (beat_valid_q[c] && !build_start_i) |-> (beat_offset_q[c] > frame_t'(8)))
+  end : g_near_check
 
 endmodule

@@ -19,6 +19,7 @@ module elw_dba_pass
     input logic       [  OVERHEAD_W-1:0] overhead_i     [NUM_PROFILES],
     input onu_entry_t                    onu_active_i   [    NUM_ONUS],
     input logic       [    NUM_ONUS-1:0] blocked_onus_i [NUM_CHANNELS],
+    input logic       [    NUM_ONUS-1:0] held_onus_i    [NUM_CHANNELS],
     input logic       [NUM_CHANNELS-1:0] quiet_frame_i,
 
     // Refill and assured pass
@@ -153,6 +154,7 @@ module elw_dba_pass
   logic [15:0] a4_product_high_q;
   onu_entry_t a4_onu_q;
   logic [NUM_CHANNELS-1:0] a4_blocked_q;
+  logic a4_held_q;
   logic b_served_q;
   logic b_poll_q;
   logic [DEMAND_W-1:0] b_demand_q;
@@ -191,6 +193,8 @@ module elw_dba_pass
   logic [2:0] phase_mask_q;
   logic [NUM_CHANNELS-1:0] quiet_q;
   logic [NUM_CHANNELS-1:0][2:0] advance_q;
+  logic [2:0] held_step_q;
+  logic [2:0] window_step;
   logic [BURST_W-1:0] response_credit;
   logic [BURST_W-1:0] response_allowance;
   onu_entry_t response_onu;
@@ -299,8 +303,12 @@ module elw_dba_pass
     a4_product_low_q <= DEFICIT_W'(16'(sla_response_data_i.entry.weight) * 16'(quantum_i[7:0]));
     a4_product_high_q <= 16'(sla_response_data_i.entry.weight) * 16'(quantum_i[QUANTUM_W-1:8]);
     a4_onu_q <= response_onu;
+    a4_held_q <= 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       a4_blocked_q[c] <= blocked_onus_i[c][sla_response_data_i.entry.onu];
+      if (held_onus_i[c][sla_response_data_i.entry.onu]) begin
+        a4_held_q <= 1'b1;
+      end
     end
   end
 
@@ -319,7 +327,10 @@ module elw_dba_pass
     home = (NUM_CHANNELS > 1) && (a4_policy_q == POLICY_CH1 || a4_policy_q == POLICY_BOTH_CH1);
     served = a4_entry_valid_q && (a4_tier_q != TIER_FRONTHAUL) && a4_in_phase_q &&
         !(home ? quiet_q[NUM_CHANNELS-1] : quiet_q[0]);
-    advance_step = !served ? '0 : home ? advance_q[NUM_CHANNELS-1] : advance_q[0];
+    window_step = home ? advance_q[NUM_CHANNELS-1] : advance_q[0];
+
+    // Serve a held ONU's frame T + k in advance, as a quiet frame of its own
+    advance_step = !served ? '0 : (window_step == '0 && a4_held_q) ? held_step_q : window_step;
   end
 
   // Gather the refill state of the queue for the write-back
@@ -574,10 +585,12 @@ module elw_dba_pass
       quiet_q <= '0;
       phase_mask_q <= '0;
       advance_q <= '0;
+      held_step_q <= '0;
     end else begin
       if (assured_start_i) begin
         quiet_q <= quiet_frame_i;
         phase_mask_q <= ~(3'b111 << interval_log2_i);
+        held_step_q <= (interval_log2_i == 2'd3) ? '0 : 3'(1) << interval_log2_i;
       end
       if (issue_q) begin
         advance_q <= advance_i;
@@ -735,6 +748,15 @@ module elw_dba_pass
   `ELW_ASSERT(sweep_read_alone, clk_i, rst_ni, sweep_read_i |-> !(round_issue_i || busy_o))
   `ELW_ASSERT(clear_alone, clk_i, rst_ni, clear_i |-> !busy_o)
   `ELW_ASSERT(start_when_idle, clk_i, rst_ni, assured_start_i |-> !busy_o)
+
+  // Flatten the held sets, since Verilator samples no unpacked element for $stable
+  logic [NUM_CHANNELS-1:0][NUM_ONUS-1:0] held_all;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) held_all[c] = held_onus_i[c];
+  end
+
+  `ELW_ASSERT(held_stable_in_pass, clk_i, rst_ni, busy_o |-> $stable(held_all))
   `ELW_ASSERT_F(grant_within_credit, clk_i, rst_ni,
                 !b1_valid_q || (b1_total_q <= SUM_W'(b1_state_q.credit)))
   `ELW_ASSERT_F(grant_within_want, clk_i, rst_ni, !b1_valid_q || (b1_total_q <= SUM_W'(b1_want_q)))

@@ -44,8 +44,17 @@ module elw_rng
     output logic          [NUM_ONUS-1:0] blocked_onus_o,
     output logic          [NUM_ONUS-1:0] eqd_hold_o,
     input  logic                         fh_idle_i,
-    output logic                         window_plan_valid_o,
-    output window_plan_t                 window_plan_o,
+
+    // Assured holds, from the service interval, the assured phases and the quiet frames ahead
+    input  logic         [         1:0]      interval_log2_i,
+    input  logic         [NUM_ONUS-1:0][3:0] assured_phases_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the frames T and T + 2k of the intervals 1, 2 and 4 are read
+    input  logic         [         8:0]      quiet_ahead_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [NUM_ONUS-1:0]      held_onus_o,
+    output logic                             window_plan_valid_o,
+    output window_plan_t                     window_plan_o,
 
     // EqD update records to the map
     output logic     eqd_valid_o,
@@ -129,6 +138,14 @@ module elw_rng
     rframe_t due_frame;
   } held_update_t;
 
+  // Update kept off a service frame of an assured queue until frame T + k
+  typedef struct packed {
+    onu_t onu;
+    eqd_t eqd;
+    rframe_t due_frame;
+    logic fronthaul;
+  } assured_update_t;
+
   // EqD table
   logic table_clearing_q;
   onu_t table_clear_onu_q;
@@ -189,6 +206,20 @@ module elw_rng
   logic [SLOT_COUNT_W-1:0] retry_base;
   logic release_wait;
   logic [NUM_ONUS-1:0] wait_mask;
+
+  // Assured holds
+  assured_update_t assured_q[MAX_EQD_PER_FRAME];
+  logic [SLOT_COUNT_W-1:0] assured_count_q;
+  logic releasing_q;
+  logic assured_open_q;
+  logic assured_match_q;
+  logic phase_hit;
+  logic quiet_clear;
+  logic assured_match;
+  logic assured_due;
+  logic release_assured;
+  logic goes_assured;
+  logic [RFRAME_W-1:0] interval_frames;
 
   // Build and in-flight list
   build_state_e build_state_q;
@@ -384,19 +415,19 @@ module elw_rng
   assign update_take = (build_state_q == BUILD_CHECK) && fresh_q && !must_stop;
 
   elw_rng_updates u_updates (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (timeline_restart_i),
-      .tick_frame_i  (tick_frame_q),
-      .filter_push_i (filter_push),
-      .filter_onu_i  (pending_completion_q.onu),
-      .filter_eqd_i  (corrected_eqd),
-      .filter_frame_i(pending_completion_q.frame),
-      .filter_full_o (filter_full),
-      .host_push_i   (host_push),
-      .host_onu_i    (host_onu_q),
-      .host_eqd_i    (host_wdata_q),
-      .host_full_o   (host_full),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (timeline_restart_i),
+      .tick_frame_i   (tick_frame_q),
+      .filter_push_i  (filter_push),
+      .filter_onu_i   (pending_completion_q.onu),
+      .filter_eqd_i   (corrected_eqd),
+      .filter_frame_i (pending_completion_q.frame),
+      .filter_full_o  (filter_full),
+      .host_push_i    (host_push),
+      .host_onu_i     (host_onu_q),
+      .host_eqd_i     (host_wdata_q),
+      .host_full_o    (host_full),
       .candidate_o    (update_candidate),
       .candidate_onu_o(candidate_onu),
       .candidate_eqd_o(candidate_eqd),
@@ -425,14 +456,80 @@ module elw_rng
   assign move_large = (current_eqd < move_low_q) || (current_eqd > move_high_q);
   assign needs_hold = move_large && fh_onus[slot_onu_q[slot]];
   assign must_stop = (wait_valid_q && wait_q.onu == slot_onu_q[slot]) ||
-      (needs_hold && (hold_q[slot_onu_q[slot]] || (!fh_idle_i && wait_valid_q)));
+      (needs_hold && (hold_q[slot_onu_q[slot]] || (!fh_idle_i && wait_valid_q))) ||
+      assured_match_q;
   assign goes_waiting = needs_hold && !fh_idle_i;
 
   // Keep the hold of a waiting update when an earlier update of its ONU commits
   always_comb begin
     wait_mask = '0;
     wait_mask[wait_q.onu] = wait_valid_q;
+    for (int i = 0; i < MAX_EQD_PER_FRAME; i++) begin
+      if (SLOT_COUNT_W'(i) < assured_count_q && assured_q[i].fronthaul) begin
+        wait_mask[assured_q[i].onu] = 1'b1;
+      end
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assured holds
+  // ---------------------------------------------------------------------------
+
+  // Fold the ONU's assured phases modulo 4 into the phase of T at the interval in force
+  always_comb begin
+    logic [3:0] phases;
+    phases = assured_phases_i[slot_onu_q[slot]];
+    unique case (interval_log2_i)
+      2'd0: phase_hit = |phases;
+      2'd1: phase_hit = phases[{1'b0, build_frame_q[0]}] || phases[{1'b1, build_frame_q[0]}];
+      2'd2: phase_hit = phases[build_frame_q[1:0]];
+      default: phase_hit = 1'b0;
+    endcase
+  end
+
+  // Require no slice in T nor in T + 2k
+  always_comb begin
+    unique case (interval_log2_i)
+      2'd0: quiet_clear = !quiet_ahead_i[0] && !quiet_ahead_i[2];
+      2'd1: quiet_clear = !quiet_ahead_i[0] && !quiet_ahead_i[4];
+      2'd2: quiet_clear = !quiet_ahead_i[0] && !quiet_ahead_i[8];
+      default: quiet_clear = 1'b0;
+    endcase
+  end
+
+  // Find an earlier held update of the same ONU
+  always_comb begin
+    assured_match = 1'b0;
+    for (int i = 0; i < MAX_EQD_PER_FRAME; i++) begin
+      if (SLOT_COUNT_W'(i) < assured_count_q && assured_q[i].onu == slot_onu_q[slot]) begin
+        assured_match = 1'b1;
+      end
+    end
+  end
+
+  // Register the inputs of the decision during the table read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      assured_open_q  <= 1'b0;
+      assured_match_q <= 1'b0;
+    end else if (build_state_q == BUILD_READ) begin
+      assured_open_q <= phase_hit && quiet_clear && !blocked_onus_o[slot_onu_q[slot]] &&
+          (assured_count_q != SLOT_COUNT_W'(MAX_EQD_PER_FRAME));
+      assured_match_q <= fresh_q && assured_match;
+    end
+  end
+
+  assign interval_frames = RFRAME_W'(1) << interval_log2_i;
+  assign goes_assured = (build_state_q == BUILD_CHECK) && fresh_q && !must_stop && !goes_waiting &&
+      move_large && assured_open_q;
+
+  // Release the oldest held update once it is due, before any fresh update of the build
+  assign assured_due = (assured_count_q != '0) && ($signed(
+      build_frame_q[RFRAME_W-1:0] - assured_q[0].due_frame
+  ) >= 0);
+  assign release_assured = (build_state_q == BUILD_NEXT) && releasing_q &&
+      (slot_index_q == retry_count_q) && (slot_index_q != SLOT_COUNT_W'(MAX_EQD_PER_FRAME)) &&
+      assured_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -452,6 +549,9 @@ module elw_rng
       wait_valid_q <= 1'b0;
       fresh_q <= 1'b0;
       stop_q <= 1'b0;
+      held_onus_o <= '0;
+      assured_count_q <= '0;
+      releasing_q <= 1'b0;
     end else begin
       slices_valid_o <= 1'b0;
       if (slices_done) begin
@@ -466,6 +566,7 @@ module elw_rng
         BUILD_IDLE: begin
           if (build_start_i) begin
             blocked_onus_o <= '0;
+            held_onus_o    <= '0;
             window_done_q  <= 1'b0;
             hold_q         <= hold_q & ~(hold_clear_q & ~wait_mask);
             hold_clear_q   <= '0;
@@ -484,6 +585,7 @@ module elw_rng
             list_state_q  <= LIST_EMPTY;
             fresh_q       <= 1'b0;
             stop_q        <= 1'b0;
+            releasing_q   <= 1'b1;
             build_state_q <= BUILD_NEXT;
             if (release_wait) begin
               wait_valid_q <= 1'b0;
@@ -494,10 +596,14 @@ module elw_rng
         BUILD_NEXT: begin
           if (slot_index_q < retry_count_q) begin
             build_state_q <= BUILD_TAKE;
+          end else if (release_assured) begin
+            retry_count_q   <= retry_count_q + 1'b1;
+            assured_count_q <= assured_count_q - 1'b1;
           end else if (slot_index_q == SLOT_COUNT_W'(MAX_EQD_PER_FRAME) || stop_q) begin
             build_state_q <= BUILD_FINISH;
           end else if (update_candidate) begin
             fresh_q <= 1'b1;
+            releasing_q <= 1'b0;
             build_state_q <= BUILD_GUARD;
           end else if (updates_settled) begin
             build_state_q <= BUILD_FINISH;
@@ -531,7 +637,11 @@ module elw_rng
           if (fresh_q && !must_stop && goes_waiting) begin
             wait_valid_q <= 1'b1;
           end
-          if (fresh_q && (must_stop || goes_waiting)) begin
+          if (goes_assured) begin
+            held_onus_o[slot_onu_q[slot]] <= 1'b1;
+            assured_count_q <= assured_count_q + 1'b1;
+          end
+          if (fresh_q && (must_stop || goes_waiting || goes_assured)) begin
             fresh_q <= 1'b0;
             build_state_q <= BUILD_NEXT;
           end else begin
@@ -593,15 +703,18 @@ module elw_rng
       // Finish writing a committed list across a restart, because its map
       // already sent the new EqD to the ONUs
       if (timeline_restart_i) begin
-        build_state_q  <= BUILD_IDLE;
-        retry_count_q  <= '0;
-        blocked_onus_o <= '0;
-        quiet_this_o   <= 1'b0;
-        hold_q         <= '0;
-        hold_clear_q   <= '0;
-        wait_valid_q   <= 1'b0;
-        fresh_q        <= 1'b0;
-        stop_q         <= 1'b0;
+        build_state_q   <= BUILD_IDLE;
+        retry_count_q   <= '0;
+        blocked_onus_o  <= '0;
+        held_onus_o     <= '0;
+        assured_count_q <= '0;
+        releasing_q     <= 1'b0;
+        quiet_this_o    <= 1'b0;
+        hold_q          <= '0;
+        hold_clear_q    <= '0;
+        wait_valid_q    <= 1'b0;
+        fresh_q         <= 1'b0;
+        stop_q          <= 1'b0;
         if (!list_applies) begin
           list_state_q <= LIST_EMPTY;
           slot_count_q <= '0;
@@ -621,7 +734,7 @@ module elw_rng
       tick_frame_q  <= rx_frame_i[RFRAME_W-1:0];
     end
     if (build_state_q == BUILD_NEXT && slot_index_q >= retry_count_q && !stop_q &&
-        slot_index_q != SLOT_COUNT_W'(MAX_EQD_PER_FRAME) && update_candidate) begin
+        slot_index_q != SLOT_COUNT_W'(MAX_EQD_PER_FRAME) && update_candidate && !release_assured) begin
       slot_onu_q[slot] <= candidate_onu;
       slot_eqd_q[slot] <= candidate_eqd;
     end
@@ -641,9 +754,27 @@ module elw_rng
       };
     end
     if (release_wait) begin
-      slot_onu_q[retry_base[SLOT_W-1:0]] <= wait_q.onu;
-      slot_eqd_q[retry_base[SLOT_W-1:0]] <= wait_q.eqd;
+      slot_onu_q[retry_base[SLOT_W-1:0]]  <= wait_q.onu;
+      slot_eqd_q[retry_base[SLOT_W-1:0]]  <= wait_q.eqd;
       slot_hold_q[retry_base[SLOT_W-1:0]] <= 1'b1;
+    end
+
+    // Move a due assured hold into the list as a retried update, and keep a new one at the tail
+    if (release_assured) begin
+      slot_onu_q[slot]  <= assured_q[0].onu;
+      slot_eqd_q[slot]  <= assured_q[0].eqd;
+      slot_hold_q[slot] <= assured_q[0].fronthaul;
+      for (int i = 0; i < MAX_EQD_PER_FRAME - 1; i++) begin
+        assured_q[i] <= assured_q[i+1];
+      end
+    end
+    if (goes_assured) begin
+      assured_q[assured_count_q[SLOT_W-1:0]] <= assured_update_t'{
+          onu: slot_onu_q[slot],
+          eqd: slot_eqd_q[slot],
+          due_frame: build_frame_q[RFRAME_W-1:0] + interval_frames,
+          fronthaul: needs_hold
+      };
     end
 
     // Bound the current EqD before it is read, so the check only compares the RAM word
@@ -881,6 +1012,12 @@ module elw_rng
   `ELW_ASSERT(build_when_idle, clk_i, rst_ni, build_start_i |-> (build_state_q == BUILD_IDLE))
   `ELW_ASSERT(take_when_picked, clk_i, rst_ni, update_take |-> update_taken)
   `ELW_ASSERT(wait_held, clk_i, rst_ni, wait_valid_q |-> hold_q[wait_q.onu])
+  `ELW_ASSERT(read_after_start, clk_i, rst_ni, (build_state_q == BUILD_READ) |-> !build_start_i)
+  `ELW_ASSERT(release_before_fresh, clk_i, rst_ni,
+              release_assured |-> (!fresh_q && slot_index_q == retry_count_q))
+  `ELW_ASSERT(assured_not_waiting, clk_i, rst_ni, goes_assured |-> !goes_waiting)
+  `ELW_ASSERT(assured_interval, clk_i, rst_ni, goes_assured |-> (interval_log2_i != 2'd3))
+  `ELW_ASSERT_F(assured_bound, clk_i, rst_ni, assured_count_q <= SLOT_COUNT_W'(MAX_EQD_PER_FRAME))
   `ELW_ASSERT_F(slot_bound, clk_i, rst_ni, slot_count_q <= SLOT_COUNT_W'(MAX_EQD_PER_FRAME))
   `ELW_ASSERT_F(completion_level_bound, clk_i, rst_ni, completion_level <= 4'd8)
 

@@ -35,11 +35,12 @@ module elw_sla
     input  logic   [$clog2(PERIODIC_ENTRIES):0] periodic_used_i[NUM_CHANNELS],
 
     // Bucket operations from the allocator
-    input  logic                   request_i,
-    input  sla_req_t               request_data_i,
-    output logic     [        1:0] interval_log2_o,
-    output logic                   response_o,
-    output sla_rsp_t               response_data_o,
+    input  logic                         request_i,
+    input  sla_req_t                     request_data_i,
+    output logic     [         1:0]      interval_log2_o,
+    output logic     [NUM_ONUS-1:0][3:0] assured_phases_o,
+    output logic                         response_o,
+    output sla_rsp_t                     response_data_o,
 
     // Host table and events
     /* verilator lint_off UNUSEDSIGNAL */
@@ -432,6 +433,39 @@ module elw_sla
   assign phase_read = phase_rdata[active_bank_q];
 
   // ---------------------------------------------------------------------------
+  // Assured phases of each ONU
+  // ---------------------------------------------------------------------------
+
+  // Bit p of an ONU is set when one of its assured queues has phase p modulo 4. The sets swap
+  // with the phase banks, so equalization reads the phases of the tables in force.
+  logic [NUM_ONUS-1:0][3:0] assured_phases_q[2];
+  logic check_begin;
+  logic phase_assured;
+
+  assign check_begin = (mode_q == MODE_IDLE) && !swap_pending_q && check_pending_q;
+  assign phase_assured = phase_write && shadow_entry.valid &&
+      (shadow_entry.tier != TIER_FRONTHAUL) && (shadow_entry.assured_rate != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      assured_phases_q[0] <= '0;
+      assured_phases_q[1] <= '0;
+    end else begin
+      // Clear the shadow set as the check begins
+      if (check_begin) begin
+        assured_phases_q[!active_bank_q] <= '0;
+      end
+
+      // Note each assured entry's phase
+      if (phase_assured) begin
+        assured_phases_q[!active_bank_q][shadow_entry.onu][phase_written[1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign assured_phases_o = assured_phases_q[active_bank_q];
+
+  // ---------------------------------------------------------------------------
   // Copy sweep results
   // ---------------------------------------------------------------------------
 
@@ -729,6 +763,7 @@ module elw_sla
   `ELW_ASSERT(request_not_busy, clk_i, rst_ni, request_i |-> !busy_o)
   `ELW_ASSERT(response_latency, clk_i, rst_ni, request_i |-> ##SLA_LATENCY response_o)
   `ELW_ASSERT(swap_not_checking, clk_i, rst_ni, commit_swap_i |-> (mode_q != MODE_CHECK))
+  `ELW_ASSERT(phase_in_check, clk_i, rst_ni, phase_write |-> (mode_q == MODE_CHECK))
   `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)
   `ELW_ASSERT_F(table_ack_has_request, clk_i, rst_ni, !ack_q || table_busy_q)
   `ELW_ASSERT_F(check_done_idle, clk_i, rst_ni, !(check_done_o && (mode_q == MODE_CHECK)))

@@ -154,6 +154,7 @@ module elw_top
   logic [15:0] items_suspended[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] quiet_frame;
   logic [1:0] sla_interval_log2;
+  logic [NUM_ONUS-1:0][3:0] assured_phases;
   logic [NUM_CHANNELS-1:0] window_plan_valid;
   window_plan_t window_plan[NUM_CHANNELS];
   logic [ENTRY_W:0] channel_periodic_used[NUM_CHANNELS];
@@ -321,31 +322,32 @@ module elw_top
   elw_sla #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_sla (
-      .clk_i          (clk_core_i),
-      .rst_ni         (rst_core_n),
-      .onu_active_i   (onu_active),
-      .onu_shadow_i   (onu_shadow),
-      .config_shadow_i(config_shadow),
-      .check_start_i  (check_start),
-      .check_done_o   (check_done[CHECK_SLA]),
-      .check_status_o (check_status[CHECK_SLA]),
-      .commit_swap_i  (commit_swap),
-      .queue_active_o (queue_active),
-      .busy_o         (sla_busy),
-      .fixed_valid_i  (fixed_valid),
-      .fixed_ready_o  (fixed_ready),
-      .fixed_queue_i  (fixed_queue),
-      .fixed_length_i (fixed_length),
-      .fixed_done_i   (fixed_done),
-      .periodic_used_i(channel_periodic_used),
-      .request_i      (sla_request),
-      .request_data_i (sla_req),
-      .interval_log2_o(sla_interval_log2),
-      .response_o     (sla_response),
-      .response_data_o(sla_rsp),
-      .table_req_i    (table_req),
-      .table_rsp_o    (table_rsp[TPORT_SLA]),
-      .event_o        (event_bus[EVENT_SLA])
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_core_n),
+      .onu_active_i    (onu_active),
+      .onu_shadow_i    (onu_shadow),
+      .config_shadow_i (config_shadow),
+      .check_start_i   (check_start),
+      .check_done_o    (check_done[CHECK_SLA]),
+      .check_status_o  (check_status[CHECK_SLA]),
+      .commit_swap_i   (commit_swap),
+      .queue_active_o  (queue_active),
+      .busy_o          (sla_busy),
+      .fixed_valid_i   (fixed_valid),
+      .fixed_ready_o   (fixed_ready),
+      .fixed_queue_i   (fixed_queue),
+      .fixed_length_i  (fixed_length),
+      .fixed_done_i    (fixed_done),
+      .periodic_used_i (channel_periodic_used),
+      .request_i       (sla_request),
+      .request_data_i  (sla_req),
+      .interval_log2_o (sla_interval_log2),
+      .assured_phases_o(assured_phases),
+      .response_o      (sla_response),
+      .response_data_o (sla_rsp),
+      .table_req_i     (table_req),
+      .table_rsp_o     (table_rsp[TPORT_SLA]),
+      .event_o         (event_bus[EVENT_SLA])
   );
 
   logic [NUM_CHANNELS-1:0] preload_valid;
@@ -355,6 +357,8 @@ module elw_top
   channel_budget_t budget[NUM_CHANNELS];
   logic [NUM_ONUS-1:0] blocked_onus[NUM_CHANNELS];
   logic [NUM_ONUS-1:0] eqd_hold[NUM_CHANNELS];
+  logic [NUM_ONUS-1:0] held_onus[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0][8:0] quiet_ahead;
   logic fh_idle;
   logic [NUM_CHANNELS-1:0] sweep_valid;
   logic [NUM_CHANNELS-1:0] sweep_ready;
@@ -386,9 +390,11 @@ module elw_top
       .budget_valid_i      (budget_valid),
       .budget_i            (budget),
       .blocked_onus_i      (blocked_onus),
+      .held_onus_i         (held_onus),
       .quiet_frame_i       (quiet_frame),
       .window_plan_valid_i (window_plan_valid),
       .window_plan_i       (window_plan),
+      .quiet_ahead_o       (quiet_ahead),
       .sla_interval_log2_i (sla_interval_log2),
       .rpt_lock_o          (rpt_lock),
       .demand_request_o    (demand_request),
@@ -609,6 +615,10 @@ module elw_top
         .blocked_onus_o     (blocked_onus[ch]),
         .eqd_hold_o         (eqd_hold[ch]),
         .fh_idle_i          (fh_idle),
+        .interval_log2_i    (sla_interval_log2),
+        .assured_phases_i   (assured_phases),
+        .quiet_ahead_i      (quiet_ahead[ch]),
+        .held_onus_o        (held_onus[ch]),
         .window_plan_valid_o(window_plan_valid[ch]),
         .window_plan_o      (window_plan[ch]),
         .eqd_valid_o        (eqd_valid),

@@ -46,6 +46,8 @@ module tb_dba_env
   logic [NUM_CHANNELS-1:0] budget_valid;
   channel_budget_t budget[NUM_CHANNELS];
   logic [NUM_ONUS-1:0] blocked_onus[NUM_CHANNELS];
+  logic [NUM_ONUS-1:0] held_onus[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0][8:0] quiet_ahead;
   logic [NUM_CHANNELS-1:0] quiet_frame;
   logic rpt_lock;
   logic demand_request;
@@ -93,9 +95,11 @@ module tb_dba_env
       .budget_valid_i      (budget_valid),
       .budget_i            (budget),
       .blocked_onus_i      (blocked_onus),
+      .held_onus_i         (held_onus),
       .quiet_frame_i       (quiet_frame),
       .window_plan_valid_i (window_plan_valid),
       .window_plan_i       (window_plan),
+      .quiet_ahead_o       (quiet_ahead),
       .rpt_lock_o          (rpt_lock),
       .demand_request_o    (demand_request),
       .demand_queue_o      (demand_queue),
@@ -135,6 +139,7 @@ module tb_dba_env
   preload_t preloads[2][$];
   channel_budget_t budget_value[2];
   logic [NUM_ONUS-1:0] blocked_value[2];
+  logic [NUM_ONUS-1:0] held_value[2];
   bit quiet_value[2];
   int interval_value;
   int plan_percent;
@@ -218,6 +223,9 @@ module tb_dba_env
               plc_index[c] <= 0;
               plc_state[c] <= 1;
               blocked_onus[c] <= '1;
+
+              // Equalization settles the held ONUs before placement starts
+              held_onus[c] <= held_value[c];
             end
           end
           1: begin
@@ -644,13 +652,18 @@ module tb_dba_env
         end
       endcase
       blocked_value[c] = '0;
+      held_value[c] = '0;
       quiet_value[c]   = (kind != KIND_WORST) && (c < NUM_CHANNELS) && ($urandom_range(2) == 0);
       if (kind != KIND_WORST) begin
         for (int k = 0; k < 6; k++) begin
           blocked_value[c][$urandom_range(NUM_ONUS-1)] = 1'b1;
+          if (c < NUM_CHANNELS) held_value[c][$urandom_range(NUM_ONUS-1)] = 1'b1;
         end
         if (NUM_QUEUES_P < 64 && $urandom_range(3) == 0) begin
           blocked_value[c][$urandom_range(3)] = 1'b1;
+        end
+        if (NUM_QUEUES_P < 64 && c < NUM_CHANNELS && $urandom_range(1) == 0) begin
+          held_value[c][$urandom_range(3)] = 1'b1;
         end
       end
     end
@@ -677,6 +690,7 @@ module tb_dba_env
       model.quiet[c] = quiet_value[c];
       for (int o = 0; o < NUM_ONUS; o++) begin
         model.blocked[c][o] = blocked_value[c][o];
+        model.held[c][o] = held_value[c][o];
       end
     end
     model.run_passes(preloads);
@@ -968,6 +982,7 @@ module tb_dba_env
     for (int c = 0; c < 2; c++) begin
       preloads[c].delete();
       blocked_value[c] = '0;
+      held_value[c] = '0;
       budget_value[c].capacity = DEMAND_W'(56000);
       budget_value[c].slots = 11'(MAX_GRANTS);
       quiet_value[c] = (b == 16) && (c == NUM_CHANNELS - 1);
@@ -1121,6 +1136,9 @@ module tb_dba_env
     build_start = 1'b0;
     build_frame = '0;
     quiet_frame = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) held_onus[c] = '0;
+    for (int c = 0; c < 2; c++) held_value[c] = '0;
+    model.held_served = 0;
     timeline_restart = 1'b0;
     sla_busy = 1'b0;
     ready_percent = 80;
@@ -1186,6 +1204,13 @@ module tb_dba_env
     end
 
     $display("%s: %0d random builds served queues in advance of a window", NAME, advanced_builds);
+    $display("%s: %0d queues served in advance of an assured hold", NAME, model.held_served);
+    if (model.held_served > 0) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("%s: no queue was served in advance of an assured hold", NAME);
+    end
     run_window_story(0);
     run_window_story(1);
 

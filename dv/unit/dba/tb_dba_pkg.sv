@@ -103,6 +103,8 @@ package tb_dba_pkg;
     word_bucket_t bucket[];
     int demand[];
     bit blocked[2][NUM_ONUS];
+    bit held[2][NUM_ONUS];
+    int held_served;
     int capacity[2];
     int slots[2];
     bit quiet[2];
@@ -327,6 +329,7 @@ package tb_dba_pkg;
         int dynamic_demand;
         int request;
         int granted;
+        int step;
         bit served;
         service_entry_t e;
         q = (assured_start + i) % num_queues;
@@ -343,8 +346,15 @@ package tb_dba_pkg;
         served = e.valid && e.tier != TIER_FRONTHAUL &&
             ((int'(frame[2:0]) ^ q) & ((1 << interval_log2) - 1)) == 0 && !quiet[home_of(q)];
         dynamic_demand = max2(demand[q] - fixed_words[q], 0);
-        request = min2(dynamic_demand, min2(allowance +
-                       ((advance[home_of(q)] * int'(e.assured_rate)) >> 8), CAP_WORDS_MAX));
+
+        // Serve the frame that an assured hold blocks in advance, as a quiet frame
+        step = advance[home_of(q)];
+        if (step == 0 && interval_log2 != 3 && (held[0][e.onu] || held[1][e.onu])) begin
+          step = 1 << interval_log2;
+          if (served) held_served++;
+        end
+        request = min2(dynamic_demand, min2(allowance + ((step * int'(e.assured_rate)) >> 8),
+                                            CAP_WORDS_MAX));
         if (served && cfg.report_interval != 0 &&
             (never[q] || (frame - frame_t'(last_frame[q])) >= frame_t'(cfg.report_interval))) begin
           request = max2(request, int'(cfg.report_grant_words));

@@ -17,6 +17,7 @@ module tb_rng;
   localparam int HOLD_ONU = 200;
   localparam int DIRECTED_FRAMES = 30;
   localparam int LATE_STREAM = 700;
+  localparam int ASSURED_ONU = 220;
 
   typedef struct {
     onu_t onu;
@@ -73,6 +74,10 @@ module tb_rng;
   event_t event_all[2];
   logic [NUM_ONUS-1:0] eqd_hold_all[2];
   logic fh_idle = 1'b1;
+  logic [1:0] interval_log2 = '0;
+  logic [NUM_ONUS-1:0][3:0] assured_phases = '0;
+  logic [8:0] quiet_ahead = '0;
+  logic [NUM_ONUS-1:0] held_onus_all[2];
 
   // The unit on channel 1 sees the same inputs and must give the same window
   // and ranging events with its own channel in them
@@ -108,6 +113,10 @@ module tb_rng;
         .blocked_onus_o     (blocked_onus_all[c]),
         .eqd_hold_o         (eqd_hold_all[c]),
         .fh_idle_i          (fh_idle),
+        .interval_log2_i    (interval_log2),
+        .assured_phases_i   (assured_phases),
+        .quiet_ahead_i      (quiet_ahead),
+        .held_onus_o        (held_onus_all[c]),
         .window_plan_valid_o(window_plan_valid_all[c]),
         .window_plan_o      (window_plan_all[c]),
         .eqd_valid_o        (eqd_valid_all[c]),
@@ -235,6 +244,20 @@ module tb_rng;
   } hold_counts_t;
   hold_counts_t holds = '{default: 0};
 
+  // Assured holds
+  update_t assured_list[$];
+  rframe_t assured_due[$];
+  bit assured_fronthaul[$];
+  logic [NUM_ONUS-1:0] want_held = '0;
+  typedef struct {
+    int taken;
+    int released;
+    int quiet;
+    int limit;
+    int dropped;
+  } assured_counts_t;
+  assured_counts_t assured = '{default: 0};
+
   `include "rng_window_model.svh"
 
   function automatic int serial(rframe_t a, rframe_t b);
@@ -283,6 +306,10 @@ module tb_rng;
     retry_holds.delete();
     inflight_holds.delete();
     wait_valid = 0;
+    assured.dropped += assured_list.size();
+    assured_list.delete();
+    assured_due.delete();
+    assured_fronthaul.delete();
     foreach (hold[o]) begin
       hold[o] = 0;
       hold_clear[o] = 0;
@@ -303,16 +330,46 @@ module tb_rng;
     return move > guard_of(update.onu) || -move > guard_of(update.onu);
   endfunction
 
-  // Take retried updates, then a held update that is due, then the oldest eligible ones, and
-  // plan T + 16. A large move of a fronthaul ONU holds it, and waits while fh_idle is low.
+  // Return whether the ONU has an assured queue in phase in the frame at the interval in force
+  function automatic bit assured_in_phase(onu_t onu, frame_t frame);
+    int k;
+    bit hit;
+    if (interval_log2 == 2'd3) return 0;
+    k = 1 << interval_log2;
+    hit = 0;
+    for (int p = 0; p < 4; p++) begin
+      if (assured_phases[onu][p] && (p % k) == int'(frame % k)) hit = 1;
+    end
+    return hit;
+  endfunction
+
+  // Return whether an assured hold of the ONU is kept
+  function automatic bit assured_kept(onu_t onu);
+    foreach (assured_list[i]) begin
+      if (assured_list[i].onu == onu) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Take retried updates, then a held update that is due, then the due assured holds, then the
+  // oldest eligible ones, and plan T + 16. A large move of a fronthaul ONU holds it, and waits
+  // while fh_idle is low. A large move that would block a service frame of an assured queue is
+  // kept for k frames.
   function automatic void model_build(frame_t frame, rframe_t tick);
+    logic [NUM_ONUS-1:0] blocked_now;
     foreach (hold_clear[o]) begin
-      if (hold_clear[o] && !(wait_valid && wait_update.onu == onu_t'(o))) hold[o] = 0;
+      bit kept;
+      kept = 0;
+      foreach (assured_list[i]) begin
+        if (assured_list[i].onu == onu_t'(o) && assured_fronthaul[i]) kept = 1;
+      end
+      if (hold_clear[o] && !(wait_valid && wait_update.onu == onu_t'(o)) && !kept) hold[o] = 0;
       hold_clear[o] = 0;
     end
     want_records.delete();
     want_hold_flags.delete();
     want_blocked = '0;
+    want_held = '0;
     foreach (retry[k]) want_records.push_back(retry[k]);
     foreach (retry_holds[k]) want_hold_flags.push_back(retry_holds[k]);
     retried += retry.size();
@@ -324,6 +381,17 @@ module tb_rng;
       want_hold_flags.push_back(1);
       wait_valid = 0;
       holds.released++;
+    end
+    while (assured_list.size() > 0 && want_records.size() < MAX_EQD_PER_FRAME &&
+           serial(rframe_t'(frame), assured_due[0]) >= 0) begin
+      want_records.push_back(assured_list.pop_front());
+      want_hold_flags.push_back(assured_fronthaul.pop_front());
+      void'(assured_due.pop_front());
+      assured.released++;
+    end
+    blocked_now = '0;
+    foreach (want_records[k]) begin
+      if (large_move(want_records[k])) blocked_now[want_records[k].onu] = 1'b1;
     end
     while (want_records.size() < MAX_EQD_PER_FRAME) begin
       bit filter_ok;
@@ -342,7 +410,8 @@ module tb_rng;
       end
       needs_hold = large_move(pick) && fh_onus[pick.onu];
       if ((wait_valid && wait_update.onu == pick.onu) ||
-          (needs_hold && (hold[pick.onu] || (!fh_idle && wait_valid)))) begin
+          (needs_hold && (hold[pick.onu] || (!fh_idle && wait_valid))) ||
+          assured_kept(pick.onu)) begin
         holds.stopped++;
         break;
       end
@@ -361,7 +430,24 @@ module tb_rng;
         holds.waited++;
         continue;
       end
+      if (large_move(pick) && assured_in_phase(pick.onu, frame) && !blocked_now[pick.onu]) begin
+        int k;
+        k = 1 << interval_log2;
+        if (quiet_ahead[0] || quiet_ahead[2*k]) begin
+          assured.quiet++;
+        end else if (assured_list.size() == MAX_EQD_PER_FRAME) begin
+          assured.limit++;
+        end else begin
+          assured_list.push_back(pick);
+          assured_due.push_back(rframe_t'(frame) + rframe_t'(k));
+          assured_fronthaul.push_back(needs_hold);
+          want_held[pick.onu] = 1'b1;
+          assured.taken++;
+          continue;
+        end
+      end
       if (needs_hold) holds.at_once++;
+      if (large_move(pick)) blocked_now[pick.onu] = 1'b1;
       want_records.push_back(pick);
       want_hold_flags.push_back(needs_hold);
     end
@@ -437,6 +523,7 @@ module tb_rng;
       if (slices_valid) begin
         check(blocked_onus == want_blocked, "blocked ONUs");
         check(eqd_hold_all[0] == want_hold, "held ONUs");
+        check(held_onus_all[0] == want_held, "ONUs of assured holds");
         check(slices_prev == want_prev, $sformatf(
               "slices of T - 1 %p, expected %p", slices_prev, want_prev));
         check(slices_this == want_this, $sformatf(
@@ -997,6 +1084,79 @@ module tb_rng;
     table_entries.delete();
   endtask
 
+  // Keep large moves of ONUs with an assured queue in phase off their service frames at k = 4.
+  // Moves are held and released k frames later, stay when T + 2k is quiet or eight holds are
+  // kept, and a timeline restart drops the held ones.
+  task automatic run_assured_holds();
+    int no_offsets[$];
+    onu_t no_onus[$];
+    assured_counts_t earlier;
+
+    start_fresh_timeline();
+    interval_log2 = 2'd2;
+    quiet_ahead = '0;
+    for (int o = 0; o < 12; o++) assured_phases[ASSURED_ONU+o] = 4'hf;
+    table_entries.delete();
+    directed_tick  = cycle;
+    directed_build = rx_frame + frame_t'(LEAD + 1);
+    directed_frame(no_offsets, no_onus, 1'b1, 1'b0);
+
+    // Hold three moves and release them four frames later
+    earlier = assured;
+    for (int o = 0; o < 3; o++) begin
+      host_access(1'b1, ASSURED_ONU + o, eqd_t'(int'(eqd_table[ASSURED_ONU+o]) +
+                                                guard_of(onu_t'(ASSURED_ONU + o)) + 7));
+    end
+    for (int n = 0; n < 6; n++) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    check(assured.taken == earlier.taken + 3 && assured.released == earlier.released + 3,
+          $sformatf("assured holds: %0d taken, %0d released, expected 3 of each",
+                    assured.taken - earlier.taken, assured.released - earlier.released));
+    $display("cycle %0d: assured holds, %0d taken and released", cycle,
+             assured.released - earlier.released);
+
+    // Make the move at once when T + 2k holds a slice
+    earlier = assured;
+    quiet_ahead[8] = 1'b1;
+    host_access(1'b1, ASSURED_ONU + 3, eqd_t'(int'(eqd_table[ASSURED_ONU+3]) +
+                                              guard_of(onu_t'(ASSURED_ONU + 3)) + 9));
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    quiet_ahead = '0;
+    check(assured.quiet == earlier.quiet + 1 && assured.taken == earlier.taken,
+          "a slice in T + 2k keeps the move in T");
+    $display("cycle %0d: assured holds, a slice in T + 2k lets the move go on", cycle);
+
+    // Keep at most eight, so the ninth goes on in T
+    earlier = assured;
+    for (int o = 0; o < MAX_EQD_PER_FRAME + 2; o++) begin
+      host_access(1'b1, ASSURED_ONU + o, eqd_t'(int'(eqd_table[ASSURED_ONU+o]) +
+                                                guard_of(onu_t'(ASSURED_ONU + o)) + 11));
+    end
+    for (int n = 0; n < 7; n++) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    check(assured.taken == earlier.taken + MAX_EQD_PER_FRAME && assured.limit > earlier.limit,
+          $sformatf("assured holds: %0d taken, %0d at the limit", assured.taken - earlier.taken,
+                    assured.limit - earlier.limit));
+    $display("cycle %0d: assured holds, %0d taken, %0d went on at the limit", cycle,
+             assured.taken - earlier.taken, assured.limit - earlier.limit);
+
+    // Drop held moves at a timeline restart
+    earlier = assured;
+    for (int o = 0; o < 2; o++) begin
+      host_access(1'b1, ASSURED_ONU + o, eqd_t'(int'(eqd_table[ASSURED_ONU+o]) +
+                                                guard_of(onu_t'(ASSURED_ONU + o)) + 13));
+    end
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    start_fresh_timeline();
+    directed_tick  = cycle;
+    directed_build = rx_frame + frame_t'(LEAD + 1);
+    directed_frame(no_offsets, no_onus, 1'b1, 1'b0);
+    for (int n = 0; n < 5; n++) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    check(assured.taken == earlier.taken + 2 && assured.dropped == earlier.dropped + 2 &&
+          assured.released == earlier.released, "a timeline restart drops the assured holds");
+    $display("cycle %0d: assured holds, %0d dropped by a restart", cycle,
+             assured.dropped - earlier.dropped);
+    interval_log2 = '0;
+  endtask
+
   task automatic run_directed();
     int frames;
     int unplanned;
@@ -1109,6 +1269,7 @@ module tb_rng;
     foreach (onu_active[o]) onu_active[o] = onu_entry_t'($urandom);
     foreach (eqd_table[o]) eqd_table[o] = '0;
     foreach (drift[o]) drift[o] = 0;
+    for (int o = 0; o < DRIFTING + 12; o++) assured_phases[o] = 4'($urandom);
     lost_due   = 0;
     building   = 0;
     next_build = '0;
@@ -1137,6 +1298,10 @@ module tb_rng;
         if (config_value.discovery_enable && !was) armed = 1;
       end
       if ($urandom_range(15) == 0) config_value.filter_count = 4'(1 + $urandom_range(4));
+
+      // Vary the interval and the quiet frames ahead of the assured holds
+      if ($urandom_range(9) == 0) interval_log2 = 2'($urandom_range(3));
+      quiet_ahead = ($urandom_range(3) == 0) ? 9'($urandom) : '0;
       new_table = choose_fronthaul(k, entries);
       if (new_table) fronthaul = entries;
       @(negedge clk);
@@ -1268,9 +1433,11 @@ module tb_rng;
         );
     end
 
+    quiet_ahead = '0;
     run_directed();
     run_committed_windows();
     run_holds();
+    run_assured_holds();
     repeat (FRAME_CYCLES) @(negedge clk);
 
     // Final host reads of every ONU that ever drifted
@@ -1291,6 +1458,8 @@ module tb_rng;
     check(plan_latency < CORE_CYCLES_PER_FRAME, "plan done within a frame");
     $display("builds %0d, filter completions %0d, blocked %0d, retried %0d", builds_checked,
              completions, blocked_total, retried);
+    $display("assured holds: %0d taken, %0d released, %0d kept by a slice, %0d at the limit, %0d dropped",
+             assured.taken, assured.released, assured.quiet, assured.limit, assured.dropped);
     $display("windows: %0d discovery, %0d ranging, %0d plans seen", discovery_windows,
              ranging_windows, plans_seen);
     $display("windows by frames covered: 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7:%0d",

@@ -49,6 +49,8 @@ module tb_sla;
   sla_rsp_t                        build_response_data [       2];
   table_rsp_t                      build_table_rsp     [       2];
   event_t                          build_event         [       2];
+  logic [NUM_ONUS-1:0][3:0]        build_assured_phases[       2];
+  int                              assured_onus_seen = 0;
 
   // Both builds see the same stimulus, and the single build counts every policy on channel 0
   for (genvar b = 0; b < 2; b++) begin : g_build
@@ -81,6 +83,7 @@ module tb_sla;
         .request_i      (request),
         .request_data_i (request_data),
         .interval_log2_o(build_interval_log2[b]),
+        .assured_phases_o(build_assured_phases[b]),
         .response_o     (build_response[b]),
         .response_data_o(build_response_data[b]),
         .table_req_i    (table_req),
@@ -606,6 +609,28 @@ module tb_sla;
             build_interval_log2[1], build_interval_log2[0], m_interval, single_interval));
       wait_idle();
       check(queue_active == m_queue_active, "queue_active recomputed");
+      check_assured_phases();
+    end
+  endtask
+
+  // Compare each ONU's assured phases modulo 4 in both builds with the active tables
+  task automatic check_assured_phases();
+    logic [NUM_ONUS-1:0][3:0] expected;
+    int onus;
+    expected = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (m_active[q].valid && m_active[q].tier != TIER_FRONTHAUL &&
+          m_active[q].assured_rate != 0) begin
+        expected[m_active[q].onu][m_active_phase[q]%4] = 1'b1;
+      end
+    end
+    onus = 0;
+    for (int o = 0; o < NUM_ONUS; o++) onus += (expected[o] != 0);
+    assured_onus_seen += onus;
+    for (int b = 0; b < 2; b++) begin
+      check(build_assured_phases[b] == expected, $sformatf(
+            "assured phases of build %0d differ from the tables, %0d ONUs with an assured queue",
+            b, onus));
     end
   endtask
 
@@ -1443,6 +1468,9 @@ module tb_sla;
     test_random_buckets(5000);
     test_reset_traffic();
     test_forward_fraction();
+    $display("assured phases checked at every swap, %0d ONUs with an assured queue in all",
+             assured_onus_seen);
+    check(assured_onus_seen > 0, "assured phases compared on tables with assured queues");
 
     $finish;
   end
