@@ -61,7 +61,9 @@ arrives. The core runs at 575 MHz and the PHY word clock at 388.8 MHz
   flight when the blocked bits change are refused with `BLOCKING_CHANGED`.
   A large EqD move of an ONU with a fronthaul entry holds the ONU at
   admission and waits, when bookings may exist, for a frame that no booking
-  of the ONU can reach.
+  of the ONU can reach. A large move that would block a service frame of one
+  of the ONU's assured queues is held for `k` frames, and the allocator
+  serves the blocked frame in advance as it does before a window.
 - Shadow and active tables checked on commit and put in force together at
   frame `E`, the first frame that is neither planned nor open for booking,
   with the build before `E` taking its head items of `E` from the new tables.
@@ -242,28 +244,24 @@ Design:
   and the poll grants of the other queues of a phase are not counted, and
   directed ranging windows are not covered. A queue's service frame is
   skipped for a slice of any size.
-- An assured queue gets nothing in a service frame in which its ONU is
-  blocked by an EqD move, and nothing is served in advance of that frame.
-  When its next service falls under a discovery window, it gets no assured
-  words for `3 * k - 1` frames. `load` with `+assured_spans` shows it. Each
-  of its 256 ONUs has four queues with a 45-word assured queue first, and the
-  EqD writes of all ONUs take effect eight a frame on each channel, each
-  blocking its ONU for that frame. On the single build (seed 94, `k = 4`), 18
-  assured queues are short in 66 of 2,304 spans of 8 frames. Queues 544 and
-  560 are blocked in frame 24, frame 28 holds a window, and they get no words
-  in frames 21 to 28. On the dual build (seed 95, `k = 2`), 12 are short in
-  21 of 2,304 spans. Every short queue of the single run was traced through
-  the reference model to a service frame in which its ONU was blocked, and
-  every short queue of the dual run belongs to an ONU whose move falls in
-  the queue's service frame by the order of the writes. The maps match the
-  model. A print of the model's pass, added for one single run and not kept,
-  showed at least 9,102 words and 211 slots left after the assured pass in
-  every build, so the payload-only count of `WINDOW_CAPACITY` is not the
-  cause here. With `+assured_settled` the same test measures from the frame
-  after the last EqD move, and no span is short: 0 of 2,304 on the single
-  build (seed 96, frames 39 to 54) and 0 of 2,304 on the dual build (seed
-  97, frames 31 to 46), smallest margin 21 words on both (`make top-test
-  TEST=load` with the plusargs of `dv/tests/tests.txt`).
+- An assured hold keeps a large EqD move off a service frame only in the
+  cases that the Assured holds part of `doc/interface.rst` lists. When
+  `T + 2k` holds a slice, the move goes on in `T`, and the queue's service
+  at `T + k` pays at most the cap of `k * burst_size`. A queue whose burst
+  size is its assured rate then loses the words of `T`. `load` with
+  `+assured_spans` shows it. Each of its 256 ONUs has four queues with a
+  45-word assured queue first, and the EqD writes of all ONUs take effect
+  eight a frame on each channel. On the single build (seed 94, `k = 4`), 2
+  assured queues are short in 8 of 2,304 spans of 8 frames, against 18
+  queues in 66 spans without the holds. A print of the decisions, added for
+  one run and not kept, showed that the move of ONU 153 in frame 25 was not
+  held because frame 33 holds a window, and queue 612 then got 180 words in
+  frames 18 to 25 against a target of 293. On the dual build (seed 95, `k =
+  2`), 5 are short in 8 spans, against 12 queues in 21 spans before. The
+  maps match the model on both builds. Holding such a move to `T + 2k`,
+  which the queue does not use, would remove this case and is not done. With
+  `+assured_settled` the same test measures from the frame after the last
+  EqD move, and no span is short (single build, seed 96).
 - Both builds meet setup before placement, but with little margin for the
   wire delay that placement adds. The worst core clock path of the dual
   build (+49.7 ps) runs from the region descriptor macros of `elw_cts`
