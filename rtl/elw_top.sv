@@ -154,6 +154,7 @@ module elw_top
   logic [15:0] items_suspended[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] quiet_frame;
   logic [1:0] sla_interval_log2;
+  logic [NUM_ONUS-1:0][3:0] assured_phases;
   logic [NUM_CHANNELS-1:0] window_plan_valid;
   window_plan_t window_plan[NUM_CHANNELS];
   logic [ENTRY_W:0] channel_periodic_used[NUM_CHANNELS];
@@ -346,6 +347,7 @@ module elw_top
       .request_i         (sla_request),
       .request_data_i    (sla_req),
       .interval_log2_o   (sla_interval_log2),
+      .assured_phases_o  (assured_phases),
       .response_o        (sla_response),
       .response_data_o   (sla_rsp),
       .table_req_i       (table_req),
@@ -360,6 +362,8 @@ module elw_top
   channel_budget_t budget[NUM_CHANNELS];
   logic [NUM_ONUS-1:0] blocked_onus[NUM_CHANNELS];
   logic [NUM_ONUS-1:0] eqd_hold[NUM_CHANNELS];
+  logic [NUM_ONUS-1:0] held_onus[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0][8:0] quiet_ahead;
   logic fh_idle;
   logic [NUM_CHANNELS-1:0] sweep_valid;
   logic [NUM_CHANNELS-1:0] sweep_ready;
@@ -391,9 +395,11 @@ module elw_top
       .budget_valid_i      (budget_valid),
       .budget_i            (budget),
       .blocked_onus_i      (blocked_onus),
+      .held_onus_i         (held_onus),
       .quiet_frame_i       (quiet_frame),
       .window_plan_valid_i (window_plan_valid),
       .window_plan_i       (window_plan),
+      .quiet_ahead_o       (quiet_ahead),
       .sla_interval_log2_i (sla_interval_log2),
       .rpt_lock_o          (rpt_lock),
       .demand_request_o    (demand_request),
@@ -617,6 +623,10 @@ module elw_top
         .blocked_onus_o     (blocked_onus[ch]),
         .eqd_hold_o         (eqd_hold[ch]),
         .fh_idle_i          (fh_idle),
+        .interval_log2_i    (sla_interval_log2),
+        .assured_phases_i   (assured_phases),
+        .quiet_ahead_i      (quiet_ahead[ch]),
+        .held_onus_o        (held_onus[ch]),
         .window_plan_valid_o(window_plan_valid[ch]),
         .window_plan_o      (window_plan[ch]),
         .eqd_valid_o        (eqd_valid),

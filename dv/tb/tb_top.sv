@@ -631,6 +631,7 @@ module tb_top
   `include "test_eqd_events.svh"
   `include "test_eqd_fronthaul.svh"
   `include "test_restart_replay.svh"
+  `include "test_eqd_assured.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -681,6 +682,7 @@ module tb_top
       "eqd_fronthaul": test_eqd_fronthaul();
       "restart_lastbeat": test_restart_lastbeat();
       "refund_first_sweep": test_refund_first_sweep();
+      "eqd_assured": test_eqd_assured();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
