@@ -15,6 +15,7 @@ class elw_tb_measure;
   int unsigned received_words[int unsigned][longint unsigned];
   int unsigned assured_target[int unsigned];
   int unsigned assured_slack[int unsigned];
+  longint unsigned assured_excused[int unsigned][$];
   bit assured_quiet;
 
   function new();
@@ -53,6 +54,20 @@ class elw_tb_measure;
     return ((8 * longint'(assured_target[queue]) + 255) >> 8) - longint'(assured_slack[queue]);
   endfunction
 
+  // Leave out of the check every span of a queue that holds a frame in which the specification
+  // lets the queue lose its service
+  function void excuse_assured(int unsigned queue, longint unsigned frame);
+    assured_excused[queue].push_back(frame);
+  endfunction
+
+  function bit span_excused(int unsigned queue, longint unsigned first);
+    if (!assured_excused.exists(queue)) return 0;
+    foreach (assured_excused[queue][i]) begin
+      if (assured_excused[queue][i] >= first && assured_excused[queue][i] < first + 8) return 1;
+    end
+    return 0;
+  endfunction
+
   function longint unsigned span_words(int unsigned queue, longint unsigned first);
     longint unsigned sum;
     sum = 0;
@@ -70,12 +85,14 @@ class elw_tb_measure;
     int unsigned spans;
     int unsigned short_spans;
     int unsigned short_queues;
+    int unsigned excused_spans;
     worst_margin = 64'h7FFF_FFFF_FFFF_FFFF;
     worst_queue = 0;
     worst_span = first;
     spans = 0;
     short_spans = 0;
     short_queues = 0;
+    excused_spans = 0;
     foreach (assured_target[q]) begin
       longint unsigned least;
       longint unsigned least_span;
@@ -91,6 +108,10 @@ class elw_tb_measure;
       // Sum each span and keep the least
       for (longint unsigned f = first; f + 7 <= last; f++) begin
         longint unsigned sum;
+        if (span_excused(q, f)) begin
+          excused_spans++;
+          continue;
+        end
         sum = span_words(q, f);
         queue_spans++;
         if (longint'(sum) < need) queue_short++;
@@ -130,6 +151,10 @@ class elw_tb_measure;
       end
     end
     check(spans > 0, "assured rate measured over at least one 8-frame span");
+    if (excused_spans > 0) begin
+      info($sformatf("measure assured rate: %0d spans left out for services the specification lets a queue lose",
+                     excused_spans));
+    end
     if (spans > 0) begin
       info($sformatf(
            "measure assured rate: %0d queues, %0d spans of 8 frames in frames %0d to %0d, %0d short in %0d queues, smallest margin %0d words (queue %0d, frames %0d to %0d)",

@@ -21,6 +21,10 @@ typedef struct {
   longint unsigned written_for;
   longint unsigned effective;
   bit taken;
+  bit decided;
+  bit held;
+  longint unsigned held_in;
+  bit lost;
   bit slice_after;
   bit served;
 } eqd_assured_move_t;
@@ -153,12 +157,15 @@ task automatic test_eqd_assured();
   int unsigned swaps;
   int unsigned host_from;
   int unsigned model_from;
-  int unsigned failed_before;
   int unsigned maps_before;
   int unsigned held;
   int unsigned slices_after;
   int unsigned pending;
+  int unsigned lost;
   int picked;
+  bit crowded;
+  bit crowded_done;
+  int unsigned crowded_moves;
   bit busy[NUM_ONUS];
   bit [1:0] channels;
   channel_policy_e policy;
@@ -169,7 +176,6 @@ task automatic test_eqd_assured();
   longint unsigned last_frame;
   longint unsigned committed_frame;
   longint unsigned committed_effective;
-  profile_entry_t profile;
 
   if (!$value$plusargs("interval=%d", interval)) interval = 1;
   check(interval == 1 || interval == 2 || interval == 4, $sformatf(
@@ -232,8 +238,7 @@ task automatic test_eqd_assured();
   info($sformatf("eqd_assured: start-up EqD updates taken by the build of frame %0d", frame));
 
   // Require maps equal to the model's before the first move
-  failed_before = checks_failed;
-  maps_before   = env.maps_compared;
+  maps_before = env.maps_compared;
   check(checks_failed == 0 && maps_before > 0, $sformatf(
         "eqd_assured: %0d maps compared before the first EqD move, %0d failed checks",
         maps_before,
@@ -244,13 +249,24 @@ task automatic test_eqd_assured();
   host_from = host_events.size();
   model_from = model.events.size();
   busy = '{default: 0};
+  crowded_done = 0;
+  crowded_moves = 0;
 
   // Write the moves, one round per frame
   for (int unsigned round = 0; round < EQD_ASSURED_ROUNDS + 3 * interval + 4; round++) begin
     frame = model.next_frame();
 
+    // Note the build that held a move, if the model held it before it took effect
+    foreach (moves[i]) begin
+      if (moves[i].decided || !model.assured_hold_of(moves[i].channel, moves[i].onu)) continue;
+      moves[i].decided = 1;
+      moves[i].held = 1;
+      moves[i].held_in = model.last_built_frame();
+    end
+
     // Step the fiber of each moved ONU from the frame the model gave its update
     foreach (moves[i]) begin
+      string how;
       if (moves[i].taken) continue;
       if (!eqd_assured_taken(
               moves[i].channel,
@@ -261,14 +277,23 @@ task automatic test_eqd_assured();
           )) begin
         continue;
       end
-      moves[i].taken = 1;
+      moves[i].taken   = 1;
+      moves[i].decided = 1;
       env.onus.step_fiber(moves[i].onu, moves[i].words, moves[i].effective);
+
+      // Excuse a lost service only where the specification expects one
+      moves[i].lost = model.served(moves[i].onu, moves[i].effective) &&
+          !(moves[i].held && moves[i].effective == moves[i].held_in + interval);
+      if (moves[i].lost) env.measure.excuse_assured(moves[i].onu, moves[i].effective);
+      how = moves[i].held ? $sformatf("held in frame %0d", moves[i].held_in) : "not held";
+      if (moves[i].lost) how = {how, ", loses a service"};
       info($sformatf(
-           "eqd_assured: channel %0d ONU %0d move written for frame %0d takes effect in frame %0d",
+           "eqd_assured: channel %0d ONU %0d move written for frame %0d takes effect in frame %0d, %s",
            moves[i].channel,
            moves[i].onu,
            moves[i].written_for,
-           moves[i].effective
+           moves[i].effective,
+           how
            ));
     end
 
@@ -278,13 +303,19 @@ task automatic test_eqd_assured();
     end
 
     if (round < EQD_ASSURED_ROUNDS) begin
+
+      // Crowd one frame without a slice on any channel with moves in service frames
+      crowded = !crowded_done && round >= EQD_ASSURED_CROWDED_ROUND;
+      for (int c = 0; c < NUM_CHANNELS; c++) if (model.has_slice(c, frame)) crowded = 0;
+      crowded_done |= crowded;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         int unsigned count;
-        count = (round == EQD_ASSURED_CROWDED_ROUND) ? MAX_EQD_PER_FRAME : 1;
+        count = crowded ? MAX_EQD_PER_FRAME : 1;
         for (int unsigned m = 0; m < count + round % 2; m++) begin
           move.served = (m < count);
           picked = eqd_assured_pick(c, frame, move.served, assured_onus, busy);
           if (picked < 0) continue;
+          if (crowded && move.served) crowded_moves++;
           move.channel = c;
           move.onu = picked;
           move.words = ((round + m) % 2 == 0 ? 1 : -1) *
@@ -294,6 +325,10 @@ task automatic test_eqd_assured();
           move.written_for = frame;
           move.effective = 0;
           move.taken = 0;
+          move.decided = 0;
+          move.held = 0;
+          move.held_in = 0;
+          move.lost = 0;
           move.slice_after = model.has_slice(c, frame + 2 * interval);
           busy[picked] = 1;
           write_eqd(c, picked, move.value);
@@ -309,12 +344,13 @@ task automatic test_eqd_assured();
   // Let the last maps commit, then read the events the host has not read yet
   wait_ticks(env.tables.map_lead + 10);
   host_drain_once();
-  last_frame = model.last_built_frame() - env.tables.map_lead - 1;
+  last_frame = model.last_built_frame() - env.tables.map_lead - 2;
 
   // Compare each move's effective frame and map with the model
   held = 0;
   slices_after = 0;
   pending = 0;
+  lost = 0;
   foreach (moves[i]) begin
     move = moves[i];
     if (!move.taken) begin
@@ -327,8 +363,9 @@ task automatic test_eqd_assured();
             ));
       continue;
     end
-    if (move.effective != move.written_for) held++;
-    if (move.slice_after) slices_after++;
+    if (move.held) held++;
+    if (move.lost) lost++;
+    if (move.served && move.slice_after) slices_after++;
     if (eqd_assured_committed(
             move.channel,
             move.onu,
@@ -354,12 +391,18 @@ task automatic test_eqd_assured();
     end
   end
   info($sformatf(
-       "eqd_assured: %0d moves, %0d held by the model, %0d with a slice 2k frames on, %0d untaken",
+       "eqd_assured: %0d moves, %0d held by the model, %0d lose a service, %0d in service frames with a slice 2k frames on, %0d untaken",
        moves.size(),
        held,
+       lost,
        slices_after,
        pending
        ));
+  check(crowded_moves == MAX_EQD_PER_FRAME * NUM_CHANNELS, $sformatf(
+        "eqd_assured: %0d moves in service frames written for one frame", crowded_moves));
+  check(held > 0, $sformatf("eqd_assured: %0d moves held by assured holds", held));
+  check(slices_after > 0, $sformatf(
+        "eqd_assured: %0d moves in service frames with a slice 2k frames on", slices_after));
   check(moves.size() >= (EQD_ASSURED_ROUNDS + MAX_EQD_PER_FRAME) * NUM_CHANNELS, $sformatf(
         "eqd_assured: %0d moves written", moves.size()));
   check_event_order("eqd_assured", {EVT_EQD_UPDATE, EVT_FIXED_DROPPED}, 0, host_from, model_from);
