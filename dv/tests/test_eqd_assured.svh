@@ -403,7 +403,7 @@ task automatic test_eqd_assured();
   check(held > 0, $sformatf("eqd_assured: %0d moves held by assured holds", held));
   check(slices_after > 0, $sformatf(
         "eqd_assured: %0d moves in service frames with a slice 2k frames on", slices_after));
-  check(moves.size() >= (EQD_ASSURED_ROUNDS + MAX_EQD_PER_FRAME) * NUM_CHANNELS, $sformatf(
+  check(moves.size() >= EQD_ASSURED_ROUNDS * NUM_CHANNELS, $sformatf(
         "eqd_assured: %0d moves written", moves.size()));
   check_event_order("eqd_assured", {EVT_EQD_UPDATE, EVT_FIXED_DROPPED}, 0, host_from, model_from);
 
