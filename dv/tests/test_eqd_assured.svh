@@ -1,6 +1,6 @@
 // Assured service through EqD moves
 
-localparam int unsigned EQD_ASSURED_PER_CHANNEL = 32;
+localparam int unsigned EQD_ASSURED_PER_CHANNEL = 40;
 localparam int unsigned EQD_ASSURED_WORDS = 60;
 localparam int unsigned EQD_ASSURED_LOAD_ONU = 200;
 localparam int unsigned EQD_ASSURED_LOAD_PER_CHANNEL = 4;
