@@ -67,10 +67,7 @@ export ELW_MAX_BUFFER_PERCENT ?= 40
 export PRE_CTS_TCL = $(ELW_ROOT)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(ELW_ROOT)/syn/pnr/repair.tcl
 
-# Route the largest runs on one thread, since the detailed router's memory
-# grows with its threads
+# Route on the flow's threads. Fewer threads do not lower the detailed
+# router's peak memory, which follows the die area (syn/README.md).
 export ELW_ROUTE_THREADS ?= $(NUM_CORES)
-ifeq ($(DESIGN_NICKNAME),elw_dba_dual)
-export ELW_ROUTE_THREADS = 1
-endif
 export PRE_DETAIL_ROUTE_TCL = $(ELW_ROOT)/syn/pnr/route.tcl
