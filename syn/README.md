@@ -478,7 +478,7 @@ The configuration departs from the platform defaults in these places.
 | `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | `syn/pnr/repair.tcl` | Before each timing repair after clock tree synthesis it counts the port delays from the register clock pin of median clock arrival of each clock, as the Constraints section describes. |
 | `PDN_TCL` for `elw_map` | `syn/pnr/pdn.tcl` | The platform's grid, with M5 straps at 2.7 um over every macro. The core grid's M5 straps lie 5.4 um apart and missed some of the 4.18 um wide `fakeram_512x8` macros, whose power pins then stayed unconnected (PDN-0233). |
 | `NUM_CORES` | `PNR_CORES` of `syn/syn.mk`, 2 | The flow's threads. The machine is shared with other builds. |
-| `PRE_DETAIL_ROUTE_TCL` | `syn/pnr/route.tcl` | It sets the detailed router's threads to `ELW_ROUTE_THREADS`, 1 for `elw_dba_dual` and `NUM_CORES` otherwise, because the router's memory grows with its threads. |
+| `PRE_DETAIL_ROUTE_TCL` | `syn/pnr/route.tcl` | It sets the detailed router's threads to `ELW_ROUTE_THREADS`, which is `NUM_CORES` for every run, and prints the die area and the router's tile counts, from which its peak memory follows (see Detailed routing memory). `elw_dba_dual` used to route on one thread, which did not lower its memory. |
 
 The tiling choice of the RAM wrappers still counts a 2 um halo.
 
@@ -501,6 +501,54 @@ from the files an earlier `make pnr` left.
 end of global routing, with parasitics estimated from the global routes, and
 prints the same cells, area and four slacks per clock. These figures are
 not sign-off figures and are not judged.
+
+### Detailed routing memory
+
+The detailed router cuts the die into tiles of 7 by 7 global routing cells.
+The flow's cells are 0.57 um wide on ASAP7, so a tile is about 4 um square.
+The first pass routes the tiles in four checkerboard classes, and the router
+keeps everything it built for a tile until the whole class has been routed
+and written back. Its peak memory is therefore set by the tiles of one class,
+a quarter of the die, and not by the cell count, the macros or the threads.
+Before routing, `syn/pnr/route.tcl` prints the die area, the tile count and
+the tiles of the largest class.
+
+The figures below come from the first pass of `elw_rpt_single` on two
+threads, run alone on its global routing result under the 9 GB limit and
+stopped in the second class. The memory held and in use were read from the
+allocator's statistics of the running router.
+
+| Point of the run | Resident | Held by the allocator | In use |
+|---|---|---|---|
+| pin access done, after 9.8 min | 0.3 GB | | |
+| track assignment done | 0.6 GB | | |
+| 10 % of the tiles, after 3.4 min | 3.9 GB | 3.9 GB | 3.9 GB |
+| 20 % of the tiles, after 8.2 min | 6.2 GB | | |
+| end of the first class, peak | 7.2 GB | | |
+| second class, after 9.5 min | 7.1 GB | 7.1 GB | 0.9 GB |
+
+The run has 1,600 tiles and 400 in the largest class, and the class held
+about 16 MB per tile, about 1.1 MB per um2 of die. In use equals held while
+a class is open, so another allocator through `LD_PRELOAD` cannot lower the
+peak, and none was tried. After the class the allocator keeps the freed
+memory for the next class, so the resident size stays at the peak. The
+router's options in the flow (`-droute_end_iter`, `-via_in_pin_*`) act
+after this point or on pin access, and were not varied. The macros are one
+obstruction rectangle per layer in the `fakeregfile_128x64` LEF and add
+little to a tile.
+
+You can estimate the peak of a run as the memory at the start of the pass,
+about 1 GB in the flow, plus 16 MB for each tile of its largest class. Under
+the 9 GB address-space limit that allows about 490 tiles, a die of about
+30,000 um2. The macro units have large dies because the macro placer needs
+20 % to 25 % utilization at a 5 um halo. A higher utilization or a smaller
+halo per unit would shrink them, and neither was tried here.
+
+| Run | Die | Tiles | Largest class | Estimated peak |
+|---|---|---|---|---|
+| `elw_tod_single` | 3,331 um2 | 225 | 64 | 2.0 GB |
+| `elw_rpt_single` | 24,439 um2 | 1,600 | 400 | 7.4 GB |
+| `elw_map_single` | 42,583 um2 | 2,704 | 676 | 11.8 GB |
 
 ### Units and sizes
 
@@ -545,8 +593,10 @@ finished a layout. The earlier attempts are below.
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
 | `elw_dba_dual` | full | 46,505 | globally routed with timing met, stopped in detailed routing by lack of memory | `make pnr PNR_RUNS=elw_dba_dual` |
-| `elw_rpt_single` | full | 11,155 | At 40 % utilization the macro placer found no place for the 16 macros (MPL-0003). At 25 % the timing repair of clock tree synthesis added 128 hold buffers, and that of global routing found no setup or hold miss. Detailed routing stopped at 5.8 GB, at the 6 GB address-space limit it was started under, in the first tenth of its first pass. | `make pnr PNR_RUNS=elw_rpt_single` |
+| `elw_rpt_single` | full | 11,155 | At 40 % utilization the macro placer found no place for the 16 macros (MPL-0003). At 25 % the timing repair of clock tree synthesis added 128 hold buffers, and that of global routing found no setup or hold miss. A first run stopped in detailed routing at the 6 GB address-space limit it was started under, in the first tenth of its first pass. | `make pnr PNR_RUNS=elw_rpt_single` |
+| `elw_rpt_single`, second attempt | full | 11,155 | On the RTL of commit 8744045, with the same 128 hold buffers from clock tree synthesis and no miss in the repair of global routing. After global routing it had 14,619 cells and 16 macros, +335.3 ps setup at `WC` and +10.0 ps hold at `BC` (`make pnr-grt-figures`). Detailed routing ran under the 9 GB limit and peaked at 7.7 GB at the end of the first tile class, as the Detailed routing memory section predicts. It was stopped by hand after 45 minutes, at 40 % of its first pass with 692 violations, because the shared machine gave it too little time to finish. `make pnr-report` reports it as failed in `5_2_route`. | `make pnr PNR_RUNS=elw_rpt_single` |
 | `elw_map_single` | full | 15,213 | At 40 % utilization the macro placer found no place for the 36 macros (MPL-0065). At 20 % the power grid left some `fakeram_512x8` macros unconnected (PDN-0233) until `syn/pnr/pdn.tcl` strapped them. The timing repair of clock tree synthesis then added 29 hold buffers, and that of global routing found no setup or hold miss. Detailed routing grew from 1.3 GB to 5.6 GB in the first tenth of its first pass and stopped at 5.8 GB, at the 6 GB address-space limit it was started under. | `make pnr PNR_RUNS=elw_map_single` |
+| `elw_map_single`, second attempt | full | 15,081 | On the RTL of commit 8744045, clock tree synthesis added 45 hold buffers and global routing 2 more. After global routing it had 16,706 cells and 36 macros, +71.4 ps setup at `WC` and +4.3 ps hold at `BC` (`make pnr-grt-figures`). Its die of 42,583 um2 puts 676 router tiles in the largest class, about 11.8 GB, so detailed routing was not started under the 9 GB limit. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_dba_dual`, fourth attempt | full | 46,505 | Detailed routing on one thread, under a 12 GB address-space limit. It reached 10 % of its first pass with no violation and then stopped at the limit (12.4 GB peak, signal 6) after 22 minutes. One thread instead of four did not lower the router's memory at 10 %, so its growth does not come from the threads. | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_cts_single_reduced` | reduced | 62,993 | Clock tree synthesis found no hold miss. After global routing the core clock missed setup by 83.6 ps at `WC` (33 endpoints the timing repair could not fix) and kept +3.7 ps of hold at `BC`, from `make pnr-grt-figures`. Detailed routing stopped at the 3 GB address-space limit it was started under. At the reduced sizes `elw_cts` has 2 macros, so this run does not show the hold of the full-size macro write pins. | `make pnr PNR_RUNS=elw_cts_single_reduced` |
 | `elw_top_single_reduced` | reduced | 245,249 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
