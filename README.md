@@ -168,7 +168,7 @@ sizes in `syn/syn.mk`.
 | Core clock, 575 MHz | no negative setup slack | single +103.6 ps, dual +49.7 ps, no failing endpoint | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | single +136.4 ps, dual +145.9 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
-| Layout | routed, no DRC violation, no negative slack | `elw_expect_fifo` (the core-to-word crossing FIFO) at full size: 8,017 cells after synthesis, 7,119 after layout, utilization 0.397, every net routed, 0 DRC violations, worst setup slack +629.9 ps (core) and +729.8 ps (word) at the slow corner, worst hold slack +30.8 ps (core) and +26.4 ps (word) at the fast corner. `elw_rx_fifo` (the word-to-core crossing FIFO) at full size: 4,264 cells after layout, every net routed, 0 DRC violations, worst setup slack +536.4 ps (core) and +1,186.8 ps (word), worst hold slack +30.8 ps (core) and +26.8 ps (word). `elw_tod` of the single build at full size, on an earlier revision: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word), worst hold slack +26.9 ps (core) and +27.6 ps (word). `elw_rpt` of the single build at full size (11,155 cells) had +335.3 ps setup and +10.0 ps hold after global routing and peaked at 7.7 GB in detailed routing under a 9 GB address-space limit, but was stopped at 40 % of the router's first pass with 692 violations, a miss. `elw_map` (15,081 cells, +71.4 ps setup and +4.3 ps hold after global routing) needs about 11.8 GB in detailed routing for its die and was not routed. `elw_regs` was not laid out. The other units have no finished layout (see known issues and the Layout section of `syn/README.md`) | `make pnr PNR_RUNS=elw_expect_fifo_single`, `make pnr PNR_RUNS=elw_rx_fifo_single`, `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_rpt_single`, `make pnr PNR_RUNS=elw_map_single` |
+| Layout | routed, no DRC violation, no negative slack | `elw_expect_fifo` (the core-to-word crossing FIFO) at full size: 8,017 cells after synthesis, 7,119 after layout, utilization 0.397, every net routed, 0 DRC violations, worst setup slack +629.9 ps (core) and +729.8 ps (word) at the slow corner, worst hold slack +30.8 ps (core) and +26.4 ps (word) at the fast corner. `elw_rx_fifo` (the word-to-core crossing FIFO) at full size: 4,264 cells after layout, every net routed, 0 DRC violations, worst setup slack +536.4 ps (core) and +1,186.8 ps (word), worst hold slack +30.8 ps (core) and +26.8 ps (word). `elw_tod` of the single build at full size, on an earlier revision: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word), worst hold slack +26.9 ps (core) and +27.6 ps (word). `elw_rpt` of the single build at full size (11,155 cells) had +335.3 ps setup and +10.0 ps hold after global routing and peaked at 7.7 GB in detailed routing under a 9 GB address-space limit, but was stopped at 40 % of the router's first pass with 692 violations, a miss. `elw_map` (15,081 cells, +71.4 ps setup and +4.3 ps hold after global routing) needs about 11.8 GB in detailed routing for its die and was not routed. `elw_tod` on this revision stopped in detailed routing with 1,304 violations in the router's second pass, and after global routing its output `word_up_o` missed setup by 773.3 ps, because the port rules put it on the word clock while it comes from a core-clock synchronizer. `elw_regs` was not laid out. The other units have no finished layout (see known issues and the Layout section of `syn/README.md`) | `make pnr PNR_RUNS=elw_expect_fifo_single`, `make pnr PNR_RUNS=elw_rx_fifo_single`, `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_rpt_single`, `make pnr PNR_RUNS=elw_map_single`, `make pnr-grt-figures PNR_RUNS=elw_map_single` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,406 of 1,427), 98.7% of branches (2,234 of 2,264), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |

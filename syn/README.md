@@ -538,17 +538,20 @@ obstruction rectangle per layer in the `fakeregfile_128x64` LEF and add
 little to a tile.
 
 You can estimate the peak of a run as the memory at the start of the pass,
-about 1 GB in the flow, plus 16 MB for each tile of its largest class. Under
-the 9 GB address-space limit that allows about 490 tiles, a die of about
-30,000 um2. The macro units have large dies because the macro placer needs
-20 % to 25 % utilization at a 5 um halo. A higher utilization or a smaller
-halo per unit would shrink them, and neither was tried here.
+about 1 GB in the flow, plus the memory of each tile of its largest class.
+A tile took about 16 MB at the 25 % utilization of `elw_rpt_single` and
+about 40 MB at the 40 % of `elw_tod_single`, whose first pass also left
+1,696 violations, so a denser die needs more per tile. At the density of
+`elw_rpt_single` the 9 GB address-space limit allows about 490 tiles, a die
+of about 30,000 um2. The macro units have large dies because the macro
+placer needs 20 % to 25 % utilization at a 5 um halo. A higher utilization
+or a smaller halo per unit would shrink them, and neither was tried here.
 
-| Run | Die | Tiles | Largest class | Estimated peak |
-|---|---|---|---|---|
-| `elw_tod_single` | 3,331 um2 | 225 | 64 | 2.0 GB |
-| `elw_rpt_single` | 24,439 um2 | 1,600 | 400 | 7.4 GB |
-| `elw_map_single` | 42,583 um2 | 2,704 | 676 | 11.8 GB |
+| Run | Die | Tiles | Largest class | Estimated peak at 16 MB a tile | Measured peak in the flow |
+|---|---|---|---|---|---|
+| `elw_tod_single` | 3,331 um2 | 225 | 64 | 2.0 GB | 3.2 GB in the first pass, 3.7 GB in the second |
+| `elw_rpt_single` | 24,439 um2 | 1,600 | 400 | 7.4 GB | 7.7 GB |
+| `elw_map_single` | 42,583 um2 | 2,704 | 676 | 11.8 GB | not run |
 
 ### Units and sizes
 
@@ -597,6 +600,8 @@ finished a layout. The earlier attempts are below.
 | `elw_rpt_single`, second attempt | full | 11,155 | On the RTL of commit 8744045, with the same 128 hold buffers from clock tree synthesis and no miss in the repair of global routing. After global routing it had 14,619 cells and 16 macros, +335.3 ps setup at `WC` and +10.0 ps hold at `BC` (`make pnr-grt-figures`). Detailed routing ran under the 9 GB limit and peaked at 7.7 GB at the end of the first tile class, as the Detailed routing memory section predicts. It was stopped by hand after 45 minutes, at 40 % of its first pass with 692 violations, because the shared machine gave it too little time to finish. `make pnr-report` reports it as failed in `5_2_route`. | `make pnr PNR_RUNS=elw_rpt_single` |
 | `elw_map_single` | full | 15,213 | At 40 % utilization the macro placer found no place for the 36 macros (MPL-0065). At 20 % the power grid left some `fakeram_512x8` macros unconnected (PDN-0233) until `syn/pnr/pdn.tcl` strapped them. The timing repair of clock tree synthesis then added 29 hold buffers, and that of global routing found no setup or hold miss. Detailed routing grew from 1.3 GB to 5.6 GB in the first tenth of its first pass and stopped at 5.8 GB, at the 6 GB address-space limit it was started under. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_map_single`, second attempt | full | 15,081 | On the RTL of commit 8744045, clock tree synthesis added 45 hold buffers and global routing 2 more. After global routing it had 16,706 cells and 36 macros, +71.4 ps setup at `WC` and +4.3 ps hold at `BC` (`make pnr-grt-figures`). Its die of 42,583 um2 puts 676 router tiles in the largest class, about 11.8 GB, so detailed routing was not started under the 9 GB limit. | `make pnr PNR_RUNS=elw_map_single` |
+| `elw_regs_single` | full | | Not laid out on this revision, for lack of machine time after `elw_rpt_single`. | `make pnr PNR_RUNS=elw_regs_single` |
+| `elw_tod_single` | full | 8,085 | On the RTL of commit 8744045, clock tree synthesis and global routing found no hold miss. After global routing it had 9,250 cells, +983.4 ps setup and +27.3 ps hold on the core clock and +31.6 ps hold on the word clock, but -773.3 ps setup on the word clock at `WC` (`make pnr-grt-figures`). The one failing endpoint is the output `word_up_o`, which the port rules put on the word clock by its name while `u_word_up_sync` drives it on the core clock, so the path is timed as a synchronous crossing. Detailed routing left 1,696 violations after its first pass, peaked at 3.7 GB and was stopped by hand after 30 minutes, in its second pass with 1,304 violations. `make pnr-report` reports it as failed in `5_2_route`. | `make pnr PNR_RUNS=elw_tod_single` |
 | `elw_dba_dual`, fourth attempt | full | 46,505 | Detailed routing on one thread, under a 12 GB address-space limit. It reached 10 % of its first pass with no violation and then stopped at the limit (12.4 GB peak, signal 6) after 22 minutes. One thread instead of four did not lower the router's memory at 10 %, so its growth does not come from the threads. | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_cts_single_reduced` | reduced | 62,993 | Clock tree synthesis found no hold miss. After global routing the core clock missed setup by 83.6 ps at `WC` (33 endpoints the timing repair could not fix) and kept +3.7 ps of hold at `BC`, from `make pnr-grt-figures`. Detailed routing stopped at the 3 GB address-space limit it was started under. At the reduced sizes `elw_cts` has 2 macros, so this run does not show the hold of the full-size macro write pins. | `make pnr PNR_RUNS=elw_cts_single_reduced` |
 | `elw_top_single_reduced` | reduced | 245,249 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
