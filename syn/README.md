@@ -507,8 +507,8 @@ not sign-off figures and are not judged.
 The detailed router cuts the die into tiles of 7 by 7 global routing cells.
 The flow's cells are 0.57 um wide on ASAP7, so a tile is about 4 um square.
 The first pass routes the tiles in four checkerboard classes, and the router
-keeps everything it built for a tile until the whole class has been routed
-and written back. Its peak memory is therefore set by the tiles of one class,
+keeps everything it built for a tile until the whole class, at most 1,024
+tiles, has been routed and written back. Its peak memory is therefore set by the tiles of one class,
 a quarter of the die, and not by the cell count, the macros or the threads.
 Before routing, `syn/pnr/route.tcl` prints the die area, the tile count and
 the tiles of the largest class.
@@ -522,7 +522,7 @@ allocator's statistics of the running router.
 |---|---|---|---|
 | pin access done, after 9.8 min | 0.3 GB | | |
 | track assignment done | 0.6 GB | | |
-| 10 % of the tiles, after 3.4 min | 3.9 GB | 3.9 GB | 3.9 GB |
+| just after 10 % of the tiles, 3.5 min | 3.9 GB | 3.9 GB | 3.9 GB |
 | 20 % of the tiles, after 8.2 min | 6.2 GB | | |
 | end of the first class, peak | 7.2 GB | | |
 | second class, after 9.5 min | 7.1 GB | 7.1 GB | 0.9 GB |
@@ -597,7 +597,7 @@ finished a layout. The earlier attempts are below.
 |---|---|---|---|---|
 | `elw_dba_dual` | full | 46,505 | globally routed with timing met, stopped in detailed routing by lack of memory | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_rpt_single` | full | 11,155 | At 40 % utilization the macro placer found no place for the 16 macros (MPL-0003). At 25 % the timing repair of clock tree synthesis added 128 hold buffers, and that of global routing found no setup or hold miss. A first run stopped in detailed routing at the 6 GB address-space limit it was started under, in the first tenth of its first pass. | `make pnr PNR_RUNS=elw_rpt_single` |
-| `elw_rpt_single`, second attempt | full | 11,155 | On the RTL of commit 8744045, with the same 128 hold buffers from clock tree synthesis and no miss in the repair of global routing. After global routing it had 14,619 cells and 16 macros, +335.3 ps setup at `WC` and +10.0 ps hold at `BC` (`make pnr-grt-figures`). Detailed routing ran under the 9 GB limit and peaked at 7.7 GB at the end of the first tile class, as the Detailed routing memory section predicts. It was stopped by hand after 45 minutes, at 40 % of its first pass with 692 violations, because the shared machine gave it too little time to finish. `make pnr-report` reports it as failed in `5_2_route`. | `make pnr PNR_RUNS=elw_rpt_single` |
+| `elw_rpt_single`, second attempt | full | 11,155 | On the RTL of commit 8744045, with the same 128 hold buffers from clock tree synthesis and no miss in the repair of global routing. After global routing it had 14,619 cells and 16 macros, +335.3 ps setup at `WC` and +10.0 ps hold at `BC` (`make pnr-grt-figures`). Detailed routing ran under the 9 GB limit and peaked at 7.7 GB in its first two tile classes, close to the estimate of the Detailed routing memory section. It was stopped by hand after 45 minutes, at 40 % of its first pass with 692 violations, because the shared machine gave it too little time to finish. `make pnr-report` reports it as failed in `5_2_route`. | `make pnr PNR_RUNS=elw_rpt_single` |
 | `elw_map_single` | full | 15,213 | At 40 % utilization the macro placer found no place for the 36 macros (MPL-0065). At 20 % the power grid left some `fakeram_512x8` macros unconnected (PDN-0233) until `syn/pnr/pdn.tcl` strapped them. The timing repair of clock tree synthesis then added 29 hold buffers, and that of global routing found no setup or hold miss. Detailed routing grew from 1.3 GB to 5.6 GB in the first tenth of its first pass and stopped at 5.8 GB, at the 6 GB address-space limit it was started under. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_map_single`, second attempt | full | 15,081 | On the RTL of commit 8744045, clock tree synthesis added 45 hold buffers and global routing 2 more. After global routing it had 16,706 cells and 36 macros, +71.4 ps setup at `WC` and +4.3 ps hold at `BC` (`make pnr-grt-figures`). Its die of 42,583 um2 puts 676 router tiles in the largest class, about 11.8 GB, so detailed routing was not started under the 9 GB limit. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_regs_single` | full | | Not laid out on this revision, for lack of machine time after `elw_rpt_single`. | `make pnr PNR_RUNS=elw_regs_single` |
