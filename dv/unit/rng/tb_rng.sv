@@ -330,6 +330,14 @@ module tb_rng;
     return move > guard_of(update.onu) || -move > guard_of(update.onu);
   endfunction
 
+  // Draw the stimulus of the assured holds from a stream of its own, so that the other random
+  // stimulus of a seed stays as it was before the holds existed
+  int assured_stream;
+
+  function automatic int unsigned assured_draw(int unsigned high);
+    return $unsigned($random(assured_stream)) % (high + 1);
+  endfunction
+
   // Return whether the ONU has an assured queue in phase in the frame at the interval in force
   function automatic bit assured_in_phase(onu_t onu, frame_t frame);
     int k;
@@ -1247,6 +1255,7 @@ module tb_rng;
     bit new_table;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    assured_stream = seed ^ 32'h5a5a_0001;
 
     rst_n = 1'b0;
     frame_tick = 1'b0;
@@ -1281,7 +1290,7 @@ module tb_rng;
     foreach (onu_active[o]) onu_active[o] = onu_entry_t'($urandom);
     foreach (eqd_table[o]) eqd_table[o] = '0;
     foreach (drift[o]) drift[o] = 0;
-    for (int o = 0; o < DRIFTING + 12; o++) assured_phases[o] = 4'($urandom);
+    for (int o = 0; o < DRIFTING + 12; o++) assured_phases[o] = 4'(assured_draw(15));
     lost_due   = 0;
     building   = 0;
     next_build = '0;
@@ -1312,8 +1321,8 @@ module tb_rng;
       if ($urandom_range(15) == 0) config_value.filter_count = 4'(1 + $urandom_range(4));
 
       // Vary the interval and the quiet frames ahead of the assured holds
-      if ($urandom_range(9) == 0) interval_log2 = 2'($urandom_range(3));
-      quiet_ahead = ($urandom_range(3) == 0) ? 9'($urandom) : '0;
+      if (assured_draw(9) == 0) interval_log2 = 2'(assured_draw(3));
+      quiet_ahead = (assured_draw(3) == 0) ? 9'(assured_draw(511)) : '0;
       new_table = choose_fronthaul(k, entries);
       if (new_table) fronthaul = entries;
       @(negedge clk);
