@@ -260,19 +260,22 @@ Design:
   `T + 2k` holds a slice, the move goes on in `T`, and the queue's service
   at `T + k` pays at most the cap of `k * burst_size`. A queue whose burst
   size is its assured rate then loses the words of `T`. `load` with
-  `+assured_spans` shows it. Each of its 256 ONUs has four queues with a
-  45-word assured queue first, and the EqD writes of all ONUs take effect
-  eight a frame on each channel. On the single build (seed 94, `k = 4`), 2
-  assured queues are short in 8 of 2,304 spans of 8 frames, against 18
-  queues in 66 spans without the holds. A print of the decisions, added for
-  one run and not kept, showed that the move of ONU 153 in frame 25 was not
-  held because frame 33 holds a window, and queue 612 then got 180 words in
-  frames 18 to 25 against a target of 293. On the dual build (seed 95, `k =
-  2`), 5 are short in 8 spans, against 12 queues in 21 spans before. The
-  maps match the model on both builds. Holding such a move to `T + 2k`,
-  which the queue does not use, would remove this case and is not done. With
-  `+assured_settled` the same test measures from the frame after the last
-  EqD move, and no span is short (single build, seed 96).
+  `+assured_spans` shows it. Each of its 256 ONUs has four queues with an
+  assured queue first, which asks for 45 words and is lowered to the largest
+  rate that `WINDOW_CAPACITY` takes, 29 words on the single build and 31 on
+  the dual build. The EqD writes of all ONUs take effect eight a frame on
+  each channel. On the single build (seed 94, `k = 4`), 2 assured queues are
+  short in 8 of 2,304 spans of 8 frames, smallest margin -73 words, against
+  18 queues in 66 spans without the holds. On the dual build (seed 95,
+  `k = 2`), 3 are short in 4 spans, smallest margin -31 words, against 8
+  queues in 13 spans without the holds. A print of the decisions, added for
+  one single run with 45-word queues and not kept, showed that the move of
+  ONU 153 in frame 25 was not held because frame 33 holds a window, and
+  queue 612 then fell short in frames 18 to 25. The maps match the model on
+  both builds. Holding such a move to `T + 2k`, which the queue does not
+  use, would remove this case and is not done. With `+assured_settled` the
+  same test measures from the frame after the last EqD move, and no span is
+  short (single build, seed 96).
 - Both builds meet setup before placement, but with little margin for the
   wire delay that placement adds. The worst core clock path of the dual
   build (+49.7 ps) runs from the region descriptor macros of `elw_cts`
