@@ -552,6 +552,12 @@ their bits fall at the next build start, except the ONU of a waiting update.
 The hold bits therefore change only at a build start and in the decisions of
 that build.
 
+A timeline restart empties the list, except a list that is being written and
+a list still in flight. The emitter registers its commit, so a map whose last
+beat the framer takes in the restart cycle commits one cycle after the
+restart. A list in flight therefore stays for that cycle, is written when its
+commit arrives, and is dropped otherwise.
+
 ``elw_cts`` reports ``fh_idle_o`` while every outstanding count is zero and no
 request is between the store's waiting stage and its verdict stage, whose
 admission the counts show one cycle after the verdict stage. A request that
@@ -1022,8 +1028,10 @@ the restart. Otherwise the first record offered after a word reset would belong
 to the old timeline and hold up the whole table until its frame came round.
 
 The scans asked for before the restart, and one asked for in the restart
-cycle, go on. The restart marks both buffers stale, and a new scan request
-clears the mark of its buffer. A stale scan sends its granted bytes and
+cycle, go on. A map whose last beat the framer takes in the restart cycle
+asks for its scan in that cycle, and the request arrives one cycle later.
+The restart marks both buffers stale, and a new scan request clears the
+mark of its buffer unless it arrives in the cycle after the restart. A stale scan sends its granted bytes and
 refunds but loads no expected arrival and reports no lost booking, so it
 never waits on the FIFO. Its buffer stays busy until the scan ends, and a
 build of the new timeline waits for that before it writes the buffer. The

@@ -425,12 +425,15 @@ module elw_map_emit
       end
     end
 
+    // Replay a map whose last beat the framer takes in the restart cycle. The
+    // map was committed before the restart, so its counts and refunds stand.
     if (timeline_restart_i) begin
       reader_flush = 1'b1;
       reader_start = 1'b0;
       booking_issue = 1'b0;
       seal_now = 1'b0;
-      scan_now = 1'b0;
+      scan_now = commit_beat;
+      scan_mode = out_fallback ? COMMIT_FALLBACK : COMMIT_NORMAL;
       load_header = 1'b0;
       load_eqd = 1'b0;
       load_grant = 1'b0;
@@ -597,8 +600,7 @@ module elw_map_emit
       .overrun_i        (overrun),
       .lost_now_i       (lost_now),
       .live_frame_i     (frame[live_buffer][RFRAME_W-1:0]),
-      .header_i         (load_header),
-      .fallback_header_i(load_header && kind_q == MAP_FALLBACK),
+      .fallback_commit_i(commit_beat && out_fallback),
       .emit_frame_i     (emit_frame[RFRAME_W-1:0]),
       .event_o          (event_o)
   );

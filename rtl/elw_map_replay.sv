@@ -132,15 +132,20 @@ module elw_map_replay
 
   // Keep scanning across a restart. The maps asked for before it were committed or lost, so
   // their granted bytes and refunds still go out, and only their expected arrivals and lost
-  // bookings belong to the old timeline and are dropped.
+  // bookings belong to the old timeline and are dropped. A scan that arrives in the cycle after
+  // the restart was asked for by a last beat taken in the restart cycle, so it stays stale too.
+  logic restart_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_q <= '0;
+      stale_q   <= '0;
+      restart_q <= 1'b0;
     end else begin
+      restart_q <= timeline_restart_i;
       for (int b = 0; b < 2; b++) begin
         if (timeline_restart_i) begin
           stale_q[b] <= 1'b1;
-        end else if (scan_valid_i && scan_buffer_i == 1'(b)) begin
+        end else if (scan_valid_i && scan_buffer_i == 1'(b) && !restart_q) begin
           stale_q[b] <= 1'b0;
         end
       end

@@ -220,6 +220,8 @@ module elw_rng
   logic [SLOT_COUNT_W-1:0] apply_index_q;
   logic commit_match;
   logic list_applies;
+  logic list_waits;
+  logic restart_q;
 
   // Host access
   host_state_e host_state_q;
@@ -602,10 +604,17 @@ module elw_rng
         wait_valid_q   <= 1'b0;
         fresh_q        <= 1'b0;
         stop_q         <= 1'b0;
-        if (!list_applies) begin
+        if (!list_applies && !list_waits) begin
           list_state_q <= LIST_EMPTY;
           slot_count_q <= '0;
         end
+      end
+
+      // Drop a list in flight one cycle after the restart, since the commit of
+      // a last beat taken in the restart cycle comes through a register
+      if (restart_q && !list_applies && list_state_q == LIST_INFLIGHT) begin
+        list_state_q <= LIST_EMPTY;
+        slot_count_q <= '0;
       end
     end
   end
@@ -613,6 +622,16 @@ module elw_rng
   assign commit_match = map_commit_valid_i && (map_commit_i.frame == list_frame_q) &&
       (list_state_q == LIST_INFLIGHT) && !applying_q;
   assign list_applies = applying_q || (commit_match && map_commit_i.outcome != COMMIT_LOST);
+  assign list_waits = (list_state_q == LIST_INFLIGHT) && !commit_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= timeline_restart_i;
+    end
+  end
+
   assign eqd_hold_o = hold_q;
 
   always_ff @(posedge clk_i) begin
