@@ -626,7 +626,7 @@ Type                      Identifier                    Cause
 ``EVT_COMMIT_DONE``       0                             tables swapped
 ``EVT_COMMIT_REFUSED``    commit status                 a check failed
 ``EVT_LEAD_REFUSED``      0                             MAP_LEAD written while enabled
-``EVT_MAP_FALLBACK``      channel                       fallback map sent
+``EVT_MAP_FALLBACK``      channel                       fallback map committed
 ``EVT_MAP_LOST``          channel                       frame lost
 ``EVT_BUILD_OVERRUN``     channel                       build not done by the deadline
 ``EVT_FIXED_DROPPED``     queue                         fixed grant dropped by an EqD move
@@ -974,6 +974,13 @@ An abort is owed only for a map whose header has been sent, and the emitter
 never starts a map while an abort is owed. A map whose build is not done by the
 deadline is lost with ``EVT_BUILD_OVERRUN``, and nothing of it is sent. A
 fallback map carries no quiet window.
+
+A map commits when the framer accepts its ``tlast`` beat, at the latest in
+the cycle in which the core sees a timeline restart. Such a map is
+committed in full. The emitter goes on offering a held beat after the
+restart, and a map whose ``tlast`` beat you accept after that cycle is not
+committed and raises no event. The emitter follows that beat with an abort
+record for the map's frame, and you must drop the map on it.
 
 A committed map, normal or fallback, is replayed. Each burst gives an expected
 arrival with the strobe offsets of its profile at replay time, flagged

@@ -10,8 +10,7 @@ module elw_map_events
     input logic overrun_i,
     input logic lost_now_i,
     input rframe_t live_frame_i,
-    input logic header_i,
-    input logic fallback_header_i,
+    input logic fallback_commit_i,
     input rframe_t emit_frame_i,
     output event_t event_o
 );
@@ -69,7 +68,7 @@ module elw_map_events
       if (lost_now_i) begin
         lost_pending_q <= 1'b1;
       end
-      if (fallback_header_i) begin
+      if (fallback_commit_i) begin
         fallback_pending_q <= 1'b1;
       end
     end
@@ -82,7 +81,7 @@ module elw_map_events
     if (lost_now_i) begin
       lost_frame_q <= live_frame_i;
     end
-    if (header_i) begin
+    if (fallback_commit_i) begin
       fallback_frame_q <= emit_frame_i;
     end
   end

@@ -741,12 +741,11 @@ module tb_map;
           bi++;
         end
         check(late <= 1, $sformatf("frame %0d: more than the held beat after the tick", f));
-        if (matched > 0) begin
-          want_event.push_back('{valid: 1'b1, event_type: EVT_MAP_FALLBACK, id: 16'd1,
-                               frame: rframe_t'(frame_of(f)), data: '0});
-        end
+        // Expect EVT_MAP_FALLBACK only from a fallback that commits
         if (matched == fallback.size() && beats[bi-1].cycle <= next_tick_cycle[f]) begin
           outcome = COMMIT_FALLBACK;
+          want_event.push_back('{valid: 1'b1, event_type: EVT_MAP_FALLBACK, id: 16'd1,
+                               frame: rframe_t'(frame_of(f)), data: '0});
         end else begin
           outcome = COMMIT_LOST;
           if (matched > 0) begin
