@@ -737,6 +737,13 @@ EqD records, which do not change until the buffer has been emitted, so the
 buffer select stays off the paths to the buffer port. The deadline compare
 runs one cycle ahead on the next age, so the frame status starts from a flop.
 
+The emitter reads the grant records in buffer order and skips, one a cycle,
+each record that its map leaves out. A normal map leaves out only unbooked
+placeholders, at most ``PERIODIC_ENTRIES`` of them. A fallback leaves out
+every record without the fixed flag, so it can offer no beat for up to
+``MAX_GRANTS`` cycles between two fixed records. That is under 1 us at the
+core clock and keeps the fallback well ahead of the tick.
+
 ====================  ==========================================================
 Module                Job
 ====================  ==========================================================

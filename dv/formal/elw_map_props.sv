@@ -6,7 +6,9 @@ module elw_map_props
     // Emitter cycles after the deadline until the frame is resolved, framer waits excluded
     parameter int unsigned DEADLINE_BOUND = 8,
     // Emitter cycles within a map without a beat offered, one per unbooked placeholder skipped
-    parameter int unsigned GAP_BOUND = PERIODIC_ENTRIES + 8
+    parameter int unsigned GAP_BOUND = PERIODIC_ENTRIES + 8,
+    // The same within a fallback, one per grant record without the fixed flag skipped
+    parameter int unsigned FALLBACK_GAP_BOUND = MAX_GRANTS + 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +34,7 @@ module elw_map_props
   `include "elw_formal.svh"
 
   localparam int unsigned DEADLINE_AGE_W = DEADLINE_W + 1;
-  localparam int unsigned WAIT_W = 8;
+  localparam int unsigned WAIT_W = 10;
 
   // Decode the beat on the framer stream
   map_header_t header;
@@ -102,6 +104,7 @@ module elw_map_props
 
   // Map in progress on the stream. A restart does not end it, since the held beat is still sent.
   logic in_map_q;
+  logic fallback_map_q;
   logic [10:0] left_q;
   logic have_start_q;
   word_t prev_start_q;
@@ -110,6 +113,7 @@ module elw_map_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_map_q <= 1'b0;
+      fallback_map_q <= 1'b0;
       left_q <= '0;
       have_start_q <= 1'b0;
       prev_start_q <= '0;
@@ -123,6 +127,7 @@ module elw_map_props
       if (beat) begin
         if (header_beat) begin
           in_map_q <= !m_grant_tlast_o;
+          fallback_map_q <= (header.kind == MAP_FALLBACK);
           left_q <= header.count;
           have_start_q <= 1'b0;
         end else begin
@@ -138,11 +143,12 @@ module elw_map_props
   end
 
   // Map progress: the frame is resolved soon after its deadline, its outcome comes by the next
-  // tick, and a map once started never waits on the emitter
+  // tick, and a map once started waits on the emitter only while it skips records
   `ELW_PROPERTY(map_deadline_resolved, clk_i, rst_ni, late_q <= WAIT_W'(DEADLINE_BOUND))
   `ELW_PROPERTY(map_outcome_by_tick, clk_i, rst_ni,
                 !(build_start_i && !timeline_restart_i && live_q && !outcome_q && !outcome))
-  `ELW_PROPERTY(map_emitter_busy, clk_i, rst_ni, gap_q <= WAIT_W'(GAP_BOUND))
+  `ELW_PROPERTY(map_emitter_busy, clk_i, rst_ni,
+                gap_q <= WAIT_W'(fallback_map_q ? FALLBACK_GAP_BOUND : GAP_BOUND))
 
   // Map records by start word, with the count of the header
   `ELW_PROPERTY(map_start_ascending, clk_i, rst_ni,
