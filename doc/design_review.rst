@@ -10,7 +10,7 @@ requirements and the plan, who worked cases through it and found W1 to W5.
 T1 was found by a top-level test that failed on the RTL. T2 and T3 were known
 issues, and their tests failed on the unfixed design. T4 was found by reading
 the RTL against the Equalization section of the interface specification. T5
-is a known issue whose test fails on this revision. C1
+was a known issue, and its tests failed on the unfixed design. C1
 and C2 were found by reading the commit checks against the window plans and
 the service interval. C3 was found by tracing a failing top-level test
 through the reference model. C4 was found by counting what placement and the
@@ -387,14 +387,20 @@ yet says so.
        grants are not refunded, while the ONUs receive the map. A last beat the framer takes after the restart is dropped the
        same way, and a fallback taken then still raises ``EVT_MAP_FALLBACK``.
      - medium
-     - None in this revision.
+     - A last beat taken in the restart cycle commits its map. The emitter
+       asks for its scan in that cycle, the replay keeps the scan stale, and
+       ``elw_rng`` keeps its list in flight for one more cycle to take the
+       registered commit. A map whose last beat comes after the restart is
+       not committed and is followed by an abort, and ``EVT_MAP_FALLBACK``
+       is raised when a fallback commits, not at its header.
+       ``map_emitter_busy`` allows ``MAX_GRANTS`` + 8 cycles within a
+       fallback, which skips one dropped record a cycle.
      - top ``restart_lastbeat`` on both builds (last beat one cycle before,
        in and one cycle after the restart cycle, for normal maps with and
-       without EqD updates and for fallbacks; fails, listed known issue);
-       top ``refund_first_sweep`` on both builds (refunds of a replay cut by
-       a restart against the first sweep with building enabled; stopped by
-       the ``map_emitter_busy`` assertion in its second round, listed known
-       issue)
+       without EqD updates and for fallbacks); top ``refund_first_sweep`` on
+       both builds (refunds of a replay cut by a restart against the first
+       sweep with building enabled, word resets of 1 to 256 words); unit-map
+       (``EVT_MAP_FALLBACK`` only from a committed fallback)
    * - C3
      - The host writes the EqD of 256 ONUs before building. The writes take
        effect eight a frame on each channel, and each move is above the

@@ -317,36 +317,6 @@ Design:
   place of 65,167 and 24, and the dual build 43,644 in place of 76,750. The
   write pins of the two phase bank macros miss hold by 2.0 ps in these runs,
   for the reason given in the hold item above.
-- A map whose last beat the framer takes in the very cycle in which the core
-  sees a timeline restart is dropped as if the restart had come first. Its
-  EqD updates are not written and raise no `EVT_EQD_UPDATE`, its granted
-  bytes are not counted and the grants a fallback drops are not refunded,
-  although the framer holds the whole map and sends the ONUs its EqD
-  updates. The reference model commits such a map, so the maps built after
-  a fallback of that cycle differ from it.
-  `restart_lastbeat` takes the last beat one cycle before that cycle, in it
-  and one cycle after it, for normal maps with and without EqD updates and
-  for fallbacks, and fails in that cycle on both builds. A beat taken one
-  cycle earlier commits and replays the map in full.
-- The emitter goes on offering a held last beat after a timeline restart, and
-  the framer may take it. The core then drops the map, so the ONUs receive
-  EqD updates that the table never gets. A fallback taken that way still
-  raises `EVT_MAP_FALLBACK`, which the reference model does not expect, and
-  `restart_lastbeat` fails on it. The specification does not say whether a
-  map whose last beat comes after the restart is committed.
-- After a timeline restart the replay finishes the maps committed before it
-  while the first build of the new timeline runs, and that build's final
-  sweep nets their refunds. The core sees the restart 5 or 6 core cycles
-  after the word reset pin rises, and the first frame tick of the new
-  timeline comes with it. `refund_first_sweep` restarts the timeline right
-  after the last beat of a fallback, with building enabled, 60 more ONUs of
-  eight saturated queues each and word resets of 1 to 256 words. In its
-  first round, a reset of one word, the first build's maps equal the
-  reference model on both builds. In its second round the emitter stops
-  inside the held map of frame 6 for longer than `GAP_BOUND` cycles after
-  the framer takes its header past the deadline, and the `map_emitter_busy`
-  assertion ends the run on both builds. The longer resets are therefore not
-  checked with these maps.
 - A large EqD move of an ONU with a fronthaul entry, made while any fronthaul
   queue owes admitted words, takes effect `BOOKING_HORIZON + 1 - L` frames
   later than other updates, and the DU's requests for that ONU are refused
