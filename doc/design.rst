@@ -552,6 +552,12 @@ their bits fall at the next build start, except the ONU of a waiting update.
 The hold bits therefore change only at a build start and in the decisions of
 that build.
 
+A timeline restart empties the list, except a list that is being written and
+a list still in flight. The emitter registers its commit, so a map whose last
+beat the framer takes in the restart cycle commits one cycle after the
+restart. A list in flight therefore stays for that cycle, is written when its
+commit arrives, and is dropped otherwise.
+
 Assured holds
 ~~~~~~~~~~~~~
 
@@ -759,6 +765,13 @@ a built buffer's emission starts, the emitter copies its record counts and
 EqD records, which do not change until the buffer has been emitted, so the
 buffer select stays off the paths to the buffer port. The deadline compare
 runs one cycle ahead on the next age, so the frame status starts from a flop.
+
+The emitter reads the grant records in buffer order and skips, one a cycle,
+each record that its map leaves out. A normal map leaves out only unbooked
+placeholders, at most ``PERIODIC_ENTRIES`` of them. A fallback leaves out
+every record without the fixed flag, so it can offer no beat for up to
+``MAX_GRANTS`` cycles between two fixed records. That is under 1 us at the
+core clock and keeps the fallback well ahead of the tick.
 
 ====================  ==========================================================
 Module                Job
@@ -1060,8 +1073,10 @@ the restart. Otherwise the first record offered after a word reset would belong
 to the old timeline and hold up the whole table until its frame came round.
 
 The scans asked for before the restart, and one asked for in the restart
-cycle, go on. The restart marks both buffers stale, and a new scan request
-clears the mark of its buffer. A stale scan sends its granted bytes and
+cycle, go on. A map whose last beat the framer takes in the restart cycle
+asks for its scan in that cycle, and the request arrives one cycle later.
+The restart marks both buffers stale, and a new scan request clears the
+mark of its buffer unless it arrives in the cycle after the restart. A stale scan sends its granted bytes and
 refunds but loads no expected arrival and reports no lost booking, so it
 never waits on the FIFO. Its buffer stays busy until the scan ends, and a
 build of the new timeline waits for that before it writes the buffer. The
