@@ -314,8 +314,7 @@ yet says so.
        the commit is accepted. Its assured rate over every 8-frame span
        fails on both builds and is a listed known issue. The test lowers
        the assured rate to what the whole ``WINDOW_CAPACITY`` count takes,
-       and at 31 words the dual build's check by index, which still uses the
-       payload-only count, fails
+       and judges phases by index with the model's count of that check
    * - C4
      - 512 assured queues of 29 words on one channel at ``k = 1`` beside
        one-frame discovery windows need 3 * 14,848 = 44,544 payload words

@@ -3335,8 +3335,10 @@ package elw_model_pkg;
       return longint'(max2(int'(MAX_SPAN), tail) + head);
     endfunction
 
-    // Terms of the words condition of WINDOW_CAPACITY for one channel and phase
-    function void window_words(int channel, int phase, output window_words_t words);
+    // Terms of the words condition of WINDOW_CAPACITY for one channel and phase. With by_index
+    // set, each queue counts in the phase of its index instead of its ranked phase.
+    function void window_words(int channel, int phase, output window_words_t words,
+                               input bit by_index = 0);
       service_entry_t entry;
       int interval;
       int discovery;
@@ -3351,7 +3353,8 @@ package elw_model_pkg;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         entry = service_shadow[q];
         if (!entry.valid || entry.tier == TIER_FRONTHAUL) continue;
-        if (home_channel(entry.policy) != channel || int'(shadow_phase[q]) % interval != phase) begin
+        if (home_channel(entry.policy) != channel ||
+            (by_index ? q : int'(shadow_phase[q])) % interval != phase) begin
           continue;
         end
         if (entry.assured_rate != 0) begin

@@ -1,36 +1,25 @@
 // Load test
 
-// Judge the capacity condition of WINDOW_CAPACITY for one-frame windows with each assured queue
-// in the phase of its index, as the service interval once placed them
+// Judge the words condition of WINDOW_CAPACITY with each assured queue in the phase of its
+// index, as the service interval once placed them
 function automatic bit load_refused_by_index();
-  service_entry_t entry;
-  longint assured_words[2][8];
-  longint fixed_words[2];
+  window_words_t words;
   int unsigned interval;
-  int unsigned home;
   bit refused;
 
   interval = model.shadow_interval();
-  fixed_words = '{0, 0};
-  foreach (assured_words[c, p]) assured_words[c][p] = 0;
-  for (int q = 0; q < NUM_QUEUES; q++) begin
-    entry = model.service_shadow[q];
-    if (!entry.valid) continue;
-    home = model.home_channel(entry.policy);
-    fixed_words[home] += longint'(entry.fixed_rate);
-    if (entry.assured_rate == 0 || entry.tier == TIER_FRONTHAUL) continue;
-    assured_words[home][q%interval] += longint'(entry.assured_rate >> RATE_FRAC_W);
-  end
-
-  // A window of one frame covers one service at any interval
-  refused = 0;
+  refused  = 0;
   for (int c = 0; c < NUM_CHANNELS; c++) begin
-    for (int p = 0; p < interval; p++) begin
-      if (3 * interval * assured_words[c][p] + fixed_words[c] > WORDS_PER_FRAME) refused = 1;
+    for (int p = 0; p < int'(interval); p++) begin
+      model.window_words(c, p, words, 1);
+      if (words.total > WORDS_PER_FRAME) refused = 1;
     end
   end
-  info($sformatf("load: service interval %0d, phases by index %s the windows", interval,
-                 refused ? "refuse" : "accept"));
+  info($sformatf(
+       "load: service interval %0d, phases by index %s the windows",
+       interval,
+       refused ? "refuse" : "accept"
+       ));
   return refused;
 endfunction
 
