@@ -18,6 +18,75 @@ function automatic void ranging_list(int unsigned channel, bit discovery, int on
   end
 endfunction
 
+// Windows the model planned on one channel and kind in frame order, of one ONU when onu is not
+// negative
+function automatic void ranging_plan_list(int unsigned channel, bit discovery, int onu,
+                                          output window_span_t list[$]);
+  window_note_plans();
+  list = {};
+  foreach (window_plans[key]) begin
+    if (window_plans[key].channel != channel || window_plans[key].discovery != discovery) continue;
+    if (onu >= 0 && window_plans[key].onu != onu) continue;
+    list.push_back(window_plans[key]);
+  end
+endfunction
+
+// First frame after a given one that the model planned a window of one kind into, or 0
+function automatic longint unsigned ranging_next_plan(int unsigned channel, bit discovery,
+                                                      longint unsigned after);
+  window_span_t plans[$];
+  ranging_plan_list(channel, discovery, -1, plans);
+  foreach (plans[i]) if (plans[i].frame > after) return plans[i].frame;
+  return 0;
+endfunction
+
+// Check that a sent window is the one the model planned into its frame
+function automatic void ranging_expect_plan(window_span_t span);
+  longint unsigned key;
+  key = (longint'(span.channel) << 40) | span.frame;
+  check(window_plans.exists(key
+        ) && window_plans[key].discovery == span.discovery && window_plans[key].onu == span.onu &&
+            window_plans[key].first == span.first && window_plans[key].stop == span.stop,
+        $sformatf(
+        "channel %0d %s window of onu %0d in frame %0d is the one the model planned",
+        span.channel,
+        span.discovery ? "discovery" : "ranging",
+        span.onu,
+        span.frame
+        ));
+endfunction
+
+// Check that each directed window of a channel keeps four free frames from the windows beside it
+function automatic void ranging_check_spacing(int unsigned channel);
+  window_span_t list[$];
+  window_span_t directed[$];
+  longint unsigned last_frame;
+  int position;
+  ranging_list(channel, 1, -1, list);
+  ranging_list(channel, 0, -1, directed);
+  foreach (directed[i]) begin
+    position = list.size();
+    while (position > 0 && list[position-1].first > directed[i].first) position--;
+    list.insert(position, directed[i]);
+  end
+  for (int i = 1; i < list.size(); i++) begin
+    last_frame = (list[i-1].stop - 1) / FRAME_WORDS;
+    check(list[i].first >= list[i-1].stop, $sformatf(
+          "channel %0d window of frame %0d starts after the window of frame %0d ends",
+          channel,
+          list[i].frame,
+          list[i-1].frame
+          ));
+    if (list[i].discovery && list[i-1].discovery) continue;
+    check(list[i].frame >= last_frame + 5, $sformatf(
+          "channel %0d window of frame %0d keeps four free frames after frame %0d",
+          channel,
+          list[i].frame,
+          last_frame
+          ));
+  end
+endfunction
+
 function automatic int unsigned ranging_count(int unsigned channel, bit discovery, int onu = -1);
   window_span_t list[$];
   ranging_list(channel, discovery, onu, list);
@@ -139,7 +208,10 @@ task automatic test_ranging_requeue();
   localparam int unsigned ANSWER = 150;
   longint unsigned fallback_frame;
   longint unsigned lost_frame;
+  longint unsigned last_frame;
+  int unsigned waited;
   window_span_t list[$];
+  window_span_t plans[$];
 
   setup_basic();
   reg_write(REG_MAP_DEADLINE, 32'd30_000);
@@ -148,7 +220,7 @@ task automatic test_ranging_requeue();
   start_building();
   window_run(env.tables.map_lead + 3);
 
-  // Plan each request at the next build and stall the framer on its map
+  // Plan the first request at the next build and stall the framer on its map
   info("ranging_requeue: request of onu 2 planned into a map that falls back");
   ranging_request(2, 0, 0);
   if (NUM_CHANNELS > 1) ranging_request(5, 1, 0);
@@ -158,9 +230,25 @@ task automatic test_ranging_requeue();
   env.sinks[0].stall_cycles = 45_000;
   env.sinks[0].stall_armed = 1;
   window_run(3);
+  ranging_plan_list(0, 0, 2, plans);
+  check(plans.size() == 1 && plans[0].frame == fallback_frame, $sformatf(
+        "model planned the request of onu 2 into frame %0d", fallback_frame));
+
+  // Take the frame of the second window from the model, which keeps it four free frames after
+  // the first
   info("ranging_requeue: request of onu 3 planned into a map that is lost");
   ranging_request(3, 0, 0);
-  lost_frame = latest_build() + 1 + BOOKING_HORIZON;
+  waited = 0;
+  ranging_plan_list(0, 0, 3, plans);
+  while (plans.size() == 0 && waited < 16) begin
+    window_run(1);
+    waited++;
+    ranging_plan_list(0, 0, 3, plans);
+  end
+  check(plans.size() == 1, "model planned the request of onu 3");
+  if (plans.size() == 0) return;
+  lost_frame = plans[0].frame;
+  info($sformatf("ranging_requeue: model planned onu 3 into frame %0d", lost_frame));
 
   // Arm the second stall once the first map has settled
   while (latest_settled() < fallback_frame && current_frame < fallback_frame) window_run(1);
@@ -180,14 +268,20 @@ task automatic test_ranging_requeue();
   check(window_event_count(EVT_MAP_LOST, 0) == 1, "EVT_MAP_LOST raised once");
   check(window_event_count(EVT_RANGING_REQUEUED, 3) == 1, "EVT_RANGING_REQUEUED raised for onu 3");
 
-  // Expect each request planned again within two builds of its map settling
+  // Expect each request sent once, in the frame the model planned it into last
   info("ranging_requeue: both requests planned again, sent and measured");
-  ranging_wait_windows(0, 0, 2, 1, BOOKING_HORIZON + 4);
-  ranging_wait_windows(0, 0, 3, 1, BOOKING_HORIZON + 4);
+  ranging_wait_windows(0, 0, 2, 1, 2 * BOOKING_HORIZON + 8);
+  ranging_wait_windows(0, 0, 3, 1, 2 * BOOKING_HORIZON + 8);
   ranging_list(0, 0, -1, list);
   foreach (list[i]) begin
-    check(list[i].frame > fallback_frame && list[i].frame <= lost_frame + BOOKING_HORIZON + 2,
-          $sformatf(
+    ranging_plan_list(0, 0, list[i].onu, plans);
+    ranging_expect_plan(list[i]);
+    check(plans.size() == 2 && list[i].frame == plans[1].frame, $sformatf(
+          "window of onu %0d in frame %0d, the second frame the model planned it into",
+          list[i].onu,
+          list[i].frame
+          ));
+    check(list[i].frame > ((list[i].onu == 3) ? lost_frame : fallback_frame), $sformatf(
           "window of onu %0d in frame %0d, after the fallback of %0d and the loss of %0d",
           list[i].onu,
           list[i].frame,
@@ -198,7 +292,12 @@ task automatic test_ranging_requeue();
   check(ranging_count(0, 0, 2) == 1 && ranging_count(0, 0, 3) == 1,
         "each request sent in exactly one committed window");
   if (NUM_CHANNELS > 1) check(ranging_count(1, 0, 5) == 1, "channel 1 window of onu 5 sent once");
-  if (list.size() > 0) ranging_run_to(list[list.size()-1].stop / FRAME_WORDS + 2);
+  ranging_check_spacing(0);
+  last_frame = 0;
+  foreach (list[i]) begin
+    if (list[i].stop / FRAME_WORDS > last_frame) last_frame = list[i].stop / FRAME_WORDS;
+  end
+  ranging_run_to(last_frame + 2);
   ranging_expect_windows(ANSWER);
   check(window_event_count(EVT_RANGING_REQUEUED) == 2, "EVT_RANGING_REQUEUED raised twice in all");
 
@@ -215,9 +314,9 @@ task automatic test_ranging_queue();
   localparam int unsigned LENGTH = 2_000;
   int unsigned requested[$];
   window_span_t list[$];
+  window_span_t plans[$];
   bit in_order;
-  bit consecutive;
-  longint unsigned late_frame;
+  int unsigned waited;
 
   setup_basic();
   start_host_drain();
@@ -242,23 +341,21 @@ task automatic test_ranging_queue();
   info("ranging_queue: planned requests stay queued until their maps commit");
   ranging_request(6, 0, 1);
 
-  // One place frees when the first window's map commits. A plan sees only the requests written
-  // before its build start, so the new request opens a window in the frame the next build plans.
+  // One place frees when the first window's map commits, and the new request goes last
   ranging_wait_windows(0, 0, -1, 1, BOOKING_HORIZON + env.tables.map_lead + 4);
   info("ranging_queue: the first committed window frees one place");
   ranging_request(5, 0, 0);
-  late_frame = model.next_frame() + BOOKING_HORIZON;
   requested.push_back(5);
   ranging_request(4, 0, 1);
 
-  // Check the windows follow the requests in order, the queued ones one per frame
-  ranging_wait_windows(0, 0, -1, RANGING_QUEUE_DEPTH + 1, RANGING_QUEUE_DEPTH + 4);
+  // Check the windows follow the requests in order, each in the frame the model planned it into
+  ranging_wait_windows(0, 0, -1, RANGING_QUEUE_DEPTH + 1, 5 * (RANGING_QUEUE_DEPTH + 1) + 8);
   ranging_list(0, 0, -1, list);
+  ranging_plan_list(0, 0, -1, plans);
   in_order = (list.size() == requested.size());
-  consecutive = 1;
   foreach (list[i]) begin
     if (i < requested.size() && list[i].onu != requested[i]) in_order = 0;
-    if (i > 0 && i < RANGING_QUEUE_DEPTH && list[i].frame != list[i-1].frame + 1) consecutive = 0;
+    ranging_expect_plan(list[i]);
     check(list[i].first % FRAME_WORDS == OFFSET && list[i].stop - list[i].first == LENGTH,
           $sformatf(
           "window of frame %0d at word %0d, %0d words",
@@ -269,17 +366,21 @@ task automatic test_ranging_queue();
   end
   check(in_order, $sformatf(
         "%0d windows follow the %0d requests in order", list.size(), requested.size()));
-  check(consecutive, "the queued requests planned in consecutive frames");
-  if (list.size() > RANGING_QUEUE_DEPTH) begin
-    check(list[RANGING_QUEUE_DEPTH].frame == late_frame, $sformatf(
-          "request written after the first commit planned into frame %0d, expected %0d",
-          list[RANGING_QUEUE_DEPTH].frame,
-          late_frame
-          ));
-  end
+  check(plans.size() == requested.size(), $sformatf(
+        "model planned %0d windows for the %0d requests", plans.size(), requested.size()));
+  ranging_check_spacing(0);
   if (NUM_CHANNELS > 1) check(ranging_count(1, 0, 3) == 1, "channel 1 window of onu 3 sent");
 
-  // With every earlier request committed the queue is empty and takes sixteen again
+  // Wait for the last request to leave the queue, which then takes sixteen again
+  waited = 0;
+  while (model.ranging_waiting(
+      0
+  ) != 0 && waited < 8) begin
+    window_run(1);
+    waited++;
+  end
+  check(model.ranging_waiting(0) == 0, $sformatf(
+        "model queue of channel 0 holds %0d requests", model.ranging_waiting(0)));
   info("ranging_queue: the drained queue takes sixteen requests again");
   window_run(1);
   for (int i = 0; i < RANGING_QUEUE_DEPTH; i++) ranging_request(i % 8, 0, 0);
@@ -389,20 +490,23 @@ task automatic test_ranging_reenable();
   expect_strobes();
 endtask
 
-// Windows back to back, a commit during a window, and discovery disabled under planned windows
+// Directed windows between discovery windows, a commit during a window, and discovery disabled
+// under planned windows
 task automatic test_window_sequence();
   localparam int unsigned OFFSET = 30_000;
   localparam int unsigned MOVED_OFFSET = 25_000;
   localparam int unsigned LENGTH = 2 * WORDS_PER_FRAME;
   localparam int unsigned PERIOD = 8;
   longint unsigned first;
+  longint unsigned open_frame;
+  longint unsigned stop_frame;
+  longint unsigned next_frame;
   window_span_t list[$];
-  window_span_t chain[$];
+  window_span_t plans[$];
   window_span_t directed[$];
-  bit chained;
   longint unsigned moved_from;
   longint unsigned stopped_from;
-  int unsigned expected_windows;
+  int unsigned between;
 
   setup_basic();
 
@@ -422,8 +526,9 @@ task automatic test_window_sequence();
   reg_write(REG_DISCOVERY, ranging_discovery_word(1, 2, 0));
   ranging_commit(0);
 
-  // The two directed windows wait for the discovery window, then start where it ends
-  info("window_sequence: discovery every eighth frame with two directed windows behind it");
+  // The two directed windows wait four free frames after each discovery window, and a discovery
+  // window that is due goes first
+  info("window_sequence: discovery every eighth frame with two directed windows between");
   reg_write(REG_DISCOVERY, ranging_discovery_word(1, PERIOD, 0));
   ranging_request(1, 0, 0);
   ranging_request(5, 0, 0);
@@ -433,67 +538,110 @@ task automatic test_window_sequence();
   ranging_list(0, 1, -1, list);
   if (list.size() == 0) return;
   first = list[0].frame;
-  ranging_wait_windows(0, 0, -1, 2, 6);
+  ranging_wait_windows(0, 0, -1, 2, 4 * PERIOD);
   ranging_list(0, 0, -1, directed);
-  chain = {};
-  chain.push_back(list[0]);
-  foreach (directed[i]) chain.push_back(directed[i]);
-  chained = (chain.size() == 3);
-  for (int i = 1; i < chain.size(); i++) begin
-    if (chain[i].first != chain[i-1].stop) chained = 0;
-  end
-  check(chained, "discovery, onu 1 and onu 5 windows back to back");
+  ranging_plan_list(0, 0, -1, plans);
+  check(
+      directed.size() == 2 && plans.size() == 2, $sformatf(
+      "%0d directed windows sent, the model planned %0d, 2 expected", directed.size(), plans.size()
+      ));
   if (directed.size() == 2) begin
     check(directed[0].onu == 1 && directed[1].onu == 5, "directed windows in request order");
-    check(directed[0].frame == first + 2 && directed[1].frame == first + 3, $sformatf(
-          "directed windows in frames %0d and %0d, discovery in %0d",
+    check(directed[0].frame > first, $sformatf(
+          "directed windows in frames %0d and %0d, after the discovery window of frame %0d",
           directed[0].frame,
           directed[1].frame,
           first
           ));
   end
+  foreach (directed[i]) ranging_expect_plan(directed[i]);
+  ranging_check_spacing(0);
 
-  // Commit a new offset while the first window is open at the receiver. The builds of E - 16 on
-  // plan their windows with the committed registers, so the windows move from frame E.
-  ranging_run_to(first + 1);
-  info("window_sequence: a commit during the open window moves the windows of E and later");
+  // Commit a new offset while the next discovery window is open at the receiver. The builds of
+  // E - 16 on plan their windows with the committed registers, so the windows move from frame E.
+  open_frame = ranging_next_plan(0, 1, current_frame);
+  check(open_frame != 0, $sformatf("model planned a discovery window after frame %0d", current_frame
+        ));
+  ranging_run_to(open_frame + 1);
+  info($sformatf(
+       "window_sequence: a commit during the window of frame %0d moves the windows of E and later",
+       open_frame
+       ));
   reg_write(REG_DISCOVERY_WINDOW, MOVED_OFFSET);
   ranging_commit(1);
-  check(current_frame == first + 2, $sformatf(
-        "commit requested in the window of frame %0d accepted in frame %0d", first, current_frame));
+  check(
+      current_frame == open_frame + 2, $sformatf(
+      "commit requested in the window of frame %0d accepted in frame %0d", open_frame, current_frame
+      ));
   moved_from = model.commit_frame();
+
+  // Run the frames up to the swap window by window, so that every plan is recorded
+  while (model.commit_pending() && current_frame < moved_from) window_run(1);
   wait_commit_done();
 
-  // Disable discovery while a window is open, so the windows stop from E
-  ranging_run_to(first + 3 * PERIOD + 1);
-  info("window_sequence: discovery disabled under planned windows");
+  // Disable discovery while the next discovery window is open
+  stop_frame = ranging_next_plan(0, 1, current_frame);
+  check(stop_frame != 0, $sformatf("model planned a discovery window after frame %0d", current_frame
+        ));
+  ranging_run_to(stop_frame + 1);
+  info($sformatf("window_sequence: discovery disabled under the window of frame %0d", stop_frame));
   reg_write(REG_DISCOVERY, ranging_discovery_word(0, PERIOD, 0));
   ranging_commit(1);
   stopped_from = model.commit_frame();
-  expected_windows = (stopped_from - first + PERIOD - 1) / PERIOD;
   info($sformatf(
        "window_sequence: windows move from frame %0d and stop from frame %0d",
        moved_from,
        stopped_from
        ));
-  ranging_run_to(first + expected_windows * PERIOD + 2);
 
-  // Expect every cadence frame before the stop, at the new offset from the moved frame on
+  // Run past the frame that the cadence would have given after the last planned window
+  ranging_plan_list(0, 1, -1, plans);
+  next_frame = plans[plans.size()-1].frame + PERIOD;
+  if (next_frame < stopped_from) next_frame = stopped_from;
+  ranging_run_to(next_frame + 2);
+  ranging_plan_list(0, 1, -1, plans);
+
+  // Expect the model's discovery windows, every eighth frame unless a directed window lies between
   ranging_list(0, 1, -1, list);
-  check(list.size() == expected_windows, $sformatf(
-        "%0d discovery windows on channel 0, %0d expected", list.size(), expected_windows));
+  check(list.size() == plans.size() && list.size() >= 3, $sformatf(
+        "%0d discovery windows on channel 0, the model planned %0d", list.size(), plans.size()));
   foreach (list[i]) begin
-    check(list[i].frame == first + i * PERIOD, $sformatf(
-          "discovery window %0d in frame %0d, expected %0d", i, list[i].frame, first + i * PERIOD));
+    ranging_expect_plan(list[i]);
+    check(list[i].frame < stopped_from, $sformatf(
+          "discovery window %0d in frame %0d, before the stop from frame %0d",
+          i,
+          list[i].frame,
+          stopped_from
+          ));
     check(list[i].first % FRAME_WORDS == ((list[i].frame >= moved_from) ? MOVED_OFFSET : OFFSET),
           $sformatf(
           "discovery window of frame %0d at word %0d", list[i].frame, list[i].first % FRAME_WORDS));
+    if (i == 0) continue;
+    between = 0;
+    foreach (directed[d]) begin
+      if (directed[d].frame > list[i-1].frame && directed[d].frame < list[i].frame) between++;
+    end
+    if (between == 0) begin
+      check(list[i].frame == list[i-1].frame + PERIOD, $sformatf(
+            "discovery window %0d in frame %0d, expected %0d",
+            i,
+            list[i].frame,
+            list[i-1].frame + PERIOD
+            ));
+    end
   end
   if (NUM_CHANNELS > 1) begin
-    check(ranging_count(1, 1) == expected_windows, $sformatf(
-          "%0d discovery windows on channel 1, %0d expected", ranging_count(1, 1), expected_windows
+    ranging_plan_list(1, 1, -1, plans);
+    check(ranging_count(1, 1) == plans.size(), $sformatf(
+          "%0d discovery windows on channel 1, the model planned %0d",
+          ranging_count(
+              1, 1
+          ),
+          plans.size()
           ));
+    ranging_check_spacing(1);
   end
+  ranging_check_spacing(0);
   ranging_expect_windows(-1);
 
   window_expect_model();

@@ -17,6 +17,7 @@ window_span_t window_spans[$];
 bit window_maps_seen[longint unsigned];
 bit window_spans_checked[longint unsigned];
 window_event_t window_events[$];
+window_span_t window_plans[longint unsigned];
 int unsigned window_answer_offsets[$];
 int unsigned window_arrivals_checked;
 int unsigned window_answers_sent;
@@ -96,6 +97,23 @@ function automatic void window_collect();
   end
 endfunction
 
+// Record every window the model has planned, keyed by channel and frame, before the model
+// forgets it
+function automatic void window_note_plans();
+  window_span_t span;
+  for (int c = 0; c < num_channels; c++) begin
+    foreach (model.windows[c][i]) begin
+      span.channel = c;
+      span.onu = model.windows[c][i].onu;
+      span.discovery = model.windows[c][i].discovery;
+      span.frame = model.windows[c][i].frame;
+      span.first = model.windows[c][i].first_word;
+      span.stop = model.windows[c][i].end_word;
+      window_plans[(longint'(c) << 40) | span.frame] = span;
+    end
+  end
+endfunction
+
 // Check every burst footprint and actual arrival against every window seen
 function automatic void window_check_spans(span_t spans[$], int unsigned channel, string what);
   longint unsigned key;
@@ -126,6 +144,7 @@ endfunction
 task automatic window_run(int unsigned frames);
   for (int f = 0; f < frames; f++) begin
     wait_ticks(1);
+    window_note_plans();
     window_collect();
     for (int c = 0; c < num_channels; c++) begin
       window_check_spans(env.receivers[c].ideal_spans, c, "footprint");
