@@ -143,26 +143,31 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 
 ## Results
 
-Simulation figures were measured with Verilator 5.052 on this revision's
-RTL and testbench, in one run of `.ci/run` on a clean clone held to six of
-the eight cores of this machine (`make test` with 109 top-level runs and 13
-unit benches, then `make coverage`, `make elab`, `make formal` and `make
-mutants`). `make assured`, `make cycles`, `make proof` and `make coop` ran on
-the revision before the reserve proof and the `+assured_settled` mode of
-`load`, whose RTL is the same. The synthesis rows come from `make synth` on
-this revision's RTL, before placement, with setup at the slow corner and hold
-at the fast corner. It took 42 minutes for both builds with two cores each on
-a shared machine, with a peak of 3.9 GB, and failed on the hold misses
-listed in the known issues. The layout rows were measured on the RTL of an
-earlier revision, as `syn/README.md` says per run, and the gate-level rows
-on the netlist of `make synth-reduced` of an earlier revision, at the reduced
-sizes in `syn/syn.mk`.
+This revision adds the whole `WINDOW_CAPACITY` check with the spacing of
+directed ranging windows, the assured holds of large EqD moves, the phase
+banks of `elw_sla` on macros and the commit of a map whose last beat meets a
+timeline restart. Unless a row says otherwise, the figures below were
+measured on the revision before it. Its simulation figures come from one run
+of `.ci/run` on a clean clone held to six of the eight cores of this machine
+(`make test` with 109 top-level runs and 13 unit benches, then `make
+coverage`, `make elab`, `make formal` and `make mutants`). `make assured`,
+`make cycles`, `make proof` and `make coop` ran on an earlier revision whose
+RTL is the same as that one's, and none of them has been run on this
+revision. The rows that give results of this revision name them as such. The
+synthesis rows come from `make synth` on the RTL of the revision before,
+before placement, with setup at the slow corner and hold at the fast corner.
+It took 42 minutes for both builds with two cores each on a shared machine,
+with a peak of 3.9 GB, and failed on the hold misses listed in the known
+issues. The layout rows were measured on the RTL of earlier revisions, as
+`syn/README.md` says per run, and the gate-level rows on the netlist of
+`make synth-reduced` of an earlier revision, at the reduced sizes in
+`syn/syn.mk`.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Strobes exact to the word | zero-word error | 295,098 expected strobe sets over the 109 top-level runs, 0 errors | `make test` |
 | Bit-exact maps and collision-freedom | every map | every map (5,406 normal, 15 fallback, 10 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
-| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run. On each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four and windows of six frames at word 10,000. `load +assured_settled` measures 2,304 spans on each build with the assured queue first in every ONU, 0 short, smallest margin 21 words. `load +assured_spans`, which also measures the frames in which EqD moves block ONUs, has short spans on both builds and is a listed known issue | `make assured`, `make test` |
+| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run. On each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four and windows of six frames at word 10,000. `load +assured_settled` measures 2,304 spans on each build with the assured queue first in every ONU, 0 short, smallest margin 21 words. `load +assured_spans`, which also measures the frames in which EqD moves block ONUs, has short spans on both builds and is a listed known issue. On this revision, whose `window_assured`, `load` and `coop_load` take lower assured rates that the whole `WINDOW_CAPACITY` accepts, `window_capacity` fills the service frame of every channel to exactly 48,600 words and measures 64 spans (single, seed 87) and 128 (dual, seed 88), 0 short, smallest margin 21 words, and `eqd_assured` holds large EqD moves off the service frames of assured queues with 0 short spans at service intervals of 1, 2 and 4 frames. `make assured` was not run on this revision | `make assured`, `make test`, `make top-test TEST=window_capacity`, `make top-test TEST=eqd_assured` |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
 | DBA plus placement per frame | within 18,000 core cycles | at most 11,286 core cycles from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`. The `cycles` run of `make cycles` gives 10,319 (single, frame 13) and 11,280 (dual, frame 21) | `make test`, `make cycles` |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
