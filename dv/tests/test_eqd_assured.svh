@@ -297,9 +297,11 @@ task automatic test_eqd_assured();
            ));
     end
 
-    // Free an ONU once its move took effect 3k frames ago
+    // Free an ONU once its latest move took effect 3k frames ago. The model's table changes only
+    // when the map commits, so an ONU freed by an older move would get a new value computed from
+    // the EqD before its latest update.
     foreach (moves[i]) begin
-      if (moves[i].taken && moves[i].effective + 3 * interval < frame) busy[moves[i].onu] = 0;
+      busy[moves[i].onu] = !(moves[i].taken && moves[i].effective + 3 * interval < frame);
     end
 
     if (round < EQD_ASSURED_ROUNDS) begin
