@@ -153,7 +153,7 @@ of `.ci/run` on a clean clone held to six of the eight cores of this machine
 coverage`, `make elab`, `make formal` and `make mutants`). `make assured`,
 `make cycles`, `make proof` and `make coop` ran on an earlier revision whose
 RTL is the same as that one's, and none of them has been run on this
-revision. The rows that give results of this revision name them as such. The
+revision. The rows that give results of this revision name them as such. One run of `.ci/run` of this revision on a clean clone, on the eight cores of this machine shared with other builds, passed every target: `make test` with 121 top-level runs and 13 unit benches (132 passed, 0 failed, and the 2 known issues failed as listed), `make coverage`, `make elab`, 16 of 16 proofs in `make formal` and 52 of 52 rows in `make mutants`, in 79 minutes. The
 synthesis rows come from `make synth` on the RTL of the revision before,
 before placement, with setup at the slow corner and hold at the fast corner.
 It took 42 minutes for both builds with two cores each on a shared machine,
@@ -180,10 +180,10 @@ issues. The layout rows were measured on the RTL of earlier revisions, as
 | Layout | routed, no DRC violation, no negative slack | `elw_expect_fifo` (the core-to-word crossing FIFO) at full size: 8,017 cells after synthesis, 7,119 after layout, utilization 0.397, every net routed, 0 DRC violations, worst setup slack +629.9 ps (core) and +729.8 ps (word) at the slow corner, worst hold slack +30.8 ps (core) and +26.4 ps (word) at the fast corner. `elw_rx_fifo` (the word-to-core crossing FIFO) at full size: 4,264 cells after layout, every net routed, 0 DRC violations, worst setup slack +536.4 ps (core) and +1,186.8 ps (word), worst hold slack +30.8 ps (core) and +26.8 ps (word). `elw_tod` of the single build at full size, on an earlier revision: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word), worst hold slack +26.9 ps (core) and +27.6 ps (word). `elw_rpt` of the single build at full size (11,155 cells) had +335.3 ps setup and +10.0 ps hold after global routing and peaked at 7.7 GB in detailed routing under a 9 GB address-space limit, but was stopped at 40 % of the router's first pass with 692 violations, a miss. `elw_map` (15,081 cells, +71.4 ps setup and +4.3 ps hold after global routing) needs about 11.8 GB in detailed routing for its die and was not routed. `elw_tod` on this revision stopped in detailed routing with 1,304 violations in the router's second pass, and after global routing its output `word_up_o` missed setup by 773.3 ps, because the port rules put it on the word clock while it comes from a core-clock synchronizer. `elw_regs` was not laid out. The other units have no finished layout (see known issues and the Layout section of `syn/README.md`) | `make pnr PNR_RUNS=elw_expect_fifo_single`, `make pnr PNR_RUNS=elw_rx_fifo_single`, `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_rpt_single`, `make pnr PNR_RUNS=elw_map_single`, `make pnr-grt-figures PNR_RUNS=elw_map_single` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
-| Coverage | 90% of the RTL's lines and branches, every cover point | 98.5% of line points (1,406 of 1,427), 98.7% of branches (2,234 of 2,264), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
+| Coverage | 90% of the RTL's lines and branches, every cover point | On this revision, 98.6% of line points (1,441 of 1,462), 98.8% of branches (2,304 of 2,332), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 16 of 16 proofs and covers pass. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. In the run of `.ci/run` the longest proof, the merge, took 138 s | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors. In the two timed runs of `.ci/run` the row of m01 named a line that the sequencer's new rule had moved, and the target failed on it. With the row corrected, a later run of `.ci/run` on a clean clone passed all 52 rows, m01 killed | `make mutants` |
-| CI run time | the six CI targets aim at half an hour | 96.2 minutes for the whole of `.ci/run` on two cores, and 47.9 minutes on six cores shared with other work. Both runs failed only at the m01 row of `make mutants` described above. With that row corrected, a run on a clean clone on eight cores shared with helper builds passed every target in about 29 minutes. An earlier revision with 94 top-level runs and 9 proofs took 79.6 minutes on two cores | `bash .ci/run` |
+| CI run time | the six CI targets aim at half an hour | 79 minutes for this revision on eight cores shared with other builds, with 351 CPU-minutes in the top-level runs of `make test`. No two-core run of this revision was made. 96.2 minutes for the whole of `.ci/run` on two cores, and 47.9 minutes on six cores shared with other work. Both runs failed only at the m01 row of `make mutants` described above. With that row corrected, a run on a clean clone on eight cores shared with helper builds passed every target in about 29 minutes. An earlier revision with 94 top-level runs and 9 proofs took 79.6 minutes on two cores | `bash .ci/run` |
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
@@ -430,7 +430,8 @@ Verification and sign-off:
   the platform's flops. Yosys flattens the cells into the top before
   Verilator reads it, and removes only logic that reaches no port, flop or
   macro (Synthesis and timing, Gate-level checks).
-- `.ci/run` takes 96 minutes on two cores, past the 90 minutes aimed at here
+- This revision adds 12 top-level runs (`window_capacity`, `eqd_assured`, `restart_lastbeat` and `refund_first_sweep`), and its one run of `.ci/run`, on eight cores shared with other builds, took 79 minutes. No two-core run of it was made. Its top-level CPU time, 351 minutes under that load, may put a two-core run past CI's limit of 120 minutes, so the top-level runs must be shortened before the project moves to a two-core machine.
+- `.ci/run` took 96 minutes on two cores on the revision before, past the 90 minutes aimed at here
   and far from the half hour that CI aims at, though inside CI's limit of
   120 minutes. An earlier revision took 79.6 minutes on two cores. Since then
   15 top-level runs and 7 proofs and covers were added, and the two-core
