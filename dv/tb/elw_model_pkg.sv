@@ -54,6 +54,7 @@ package elw_model_pkg;
     int onu;
     eqd_t eqd;
     int unsigned ready_frame;
+    bit host;
   } elw_model_update_t;
 
   // Update kept out of a service frame by an assured hold
@@ -152,6 +153,9 @@ package elw_model_pkg;
 
   // Frames after which every periodic entry occurs again
   localparam int unsigned PERIODIC_CYCLE = 1 << ((1 << PERIOD_LOG2_W) - 1);
+
+  // Host EqD writes each channel queues until a build takes them
+  localparam int HOST_EQD_DEPTH = 256;
 
   // Frames from NEXT_FRAME at the check start to the effective frame of a commit
   localparam int COMMIT_AHEAD = BOOKING_HORIZON + 1;
@@ -383,6 +387,9 @@ package elw_model_pkg;
     int unsigned fh_mirror[NUM_QUEUES];
     int unsigned fh_outstanding[NUM_QUEUES];
     int unsigned fh_sealed[NUM_QUEUES];
+    int unsigned fh_mirror_swept[NUM_QUEUES];
+    int unsigned fh_outstanding_swept[NUM_QUEUES];
+    int unsigned fh_debited[NUM_QUEUES];
     int unsigned deadline_misses[NUM_QUEUES];
     longint last_deadline_word;
 
@@ -588,6 +595,9 @@ package elw_model_pkg;
         fh_mirror[q] = 0;
         fh_outstanding[q] = 0;
         fh_sealed[q] = 0;
+        fh_mirror_swept[q] = 0;
+        fh_outstanding_swept[q] = 0;
+        fh_debited[q] = 0;
         deadline_misses[q] = 0;
       end
       for (int i = 0; i < 6; i++) report_counters[i] = 0;
@@ -1492,14 +1502,35 @@ package elw_model_pkg;
     // Equalization updates
     // -------------------------------------------------------------------------
 
+    // A write that finds the channel's host writes at the queue depth is refused and changes
+    // nothing
     function void queue_host_update(int channel, int onu, eqd_t value);
       elw_model_update_t update;
-      if (channel >= int'(num_channels)) return;
+      if (channel >= int'(num_channels) || host_updates_queued(channel) >= HOST_EQD_DEPTH) return;
       update.channel = channel;
       update.onu = onu;
       update.eqd = value;
       update.ready_frame = 0;
+      update.host = 1;
       updates_queued.push_back(update);
+    endfunction
+
+    // Count the host writes of a channel that no build has taken yet
+    function int unsigned host_updates_queued(int channel);
+      int unsigned count;
+      count = 0;
+      foreach (updates_queued[i]) begin
+        if (updates_queued[i].channel == channel && updates_queued[i].host) count++;
+      end
+      return count;
+    endfunction
+
+    // Return whether a host write of an EqD entry is refused for a full queue
+    function bit eqd_write_refused(bit [15:0] address);
+      int channel;
+      if (address < 16'h3800 || address >= 16'h4000) return 0;
+      channel = int'(address[10]);
+      return channel < int'(num_channels) && host_updates_queued(channel) >= HOST_EQD_DEPTH;
     endfunction
 
     // An update counts as waiting from the filter or host write until a build takes it, and
@@ -2255,8 +2286,11 @@ package elw_model_pkg;
         end
         last_dynamic[q] = dynamic;
 
-        // Settle the sealed words and refresh the credit mirror
+        // Settle the sealed words and refresh the credit mirror, keeping the state before
+        fh_mirror_swept[q] = fh_mirror[q];
+        fh_outstanding_swept[q] = fh_outstanding[q];
         fh_outstanding[q] = (fh_outstanding[q] > fh_sealed[q]) ? fh_outstanding[q] - fh_sealed[q] : 0;
+        fh_debited[q] = fh_outstanding_swept[q] - fh_outstanding[q];
         fh_sealed[q] = 0;
         fh_mirror[q] = credit[q] >> CAP_SHIFT;
 
@@ -2581,6 +2615,7 @@ package elw_model_pkg;
           update.onu = int'(built.eqd[i].onu);
           update.eqd = built.eqd[i].eqd;
           update.ready_frame = 0;
+          update.host = 0;
           updates_queued.push_front(update);
         end
 
@@ -2952,6 +2987,7 @@ package elw_model_pkg;
       update.onu = onu;
       update.eqd = eqd_t'(target);
       update.ready_frame = map_frame + 2;
+      update.host = 0;
       updates_waiting.push_back(update);
       filter_count[ch][onu] = 0;
     endfunction
@@ -3276,6 +3312,20 @@ package elw_model_pkg;
 
     function int unsigned outstanding_words(int unsigned queue);
       return fh_outstanding[queue];
+    endfunction
+
+    // Words the rate check leaves a queue now, and before the last final sweep
+    function longint rate_room(int unsigned queue);
+      return longint'(fh_mirror[queue]) - longint'(fh_outstanding[queue]);
+    endfunction
+
+    function longint rate_room_before_sweep(int unsigned queue);
+      return longint'(fh_mirror_swept[queue]) - longint'(fh_outstanding_swept[queue]);
+    endfunction
+
+    // Sealed words the last final sweep took off the outstanding count
+    function int unsigned swept_words(int unsigned queue);
+      return fh_debited[queue];
     endfunction
 
     function int unsigned booked_words(int unsigned ch, int unsigned frame, int unsigned entry);

@@ -632,6 +632,9 @@ module tb_top
   `include "test_eqd_fronthaul.svh"
   `include "test_restart_replay.svh"
   `include "test_eqd_assured.svh"
+  `include "test_coop_sweep.svh"
+  `include "test_readback.svh"
+  `include "test_eqd_queue.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -683,6 +686,10 @@ module tb_top
       "restart_lastbeat": test_restart_lastbeat();
       "refund_first_sweep": test_refund_first_sweep();
       "eqd_assured": test_eqd_assured();
+      "coop_sweep": test_coop_sweep();
+      "fronthaul_table": test_fronthaul_table();
+      "register_readback": test_register_readback();
+      "eqd_queue": test_eqd_queue();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
