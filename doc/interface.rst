@@ -38,6 +38,9 @@ Name                        Value     Meaning
 ``MAX_EQD_PER_FRAME``       8         EqD update records per map
 ``MAX_SPAN``                8,192     furthest a burst may run into the next frame
 ``BOOKING_HORIZON``         16        frames ahead open for booking
+``FH_QUEUES``               64        queues that can have fronthaul entries
+``FH_REGIONS_PER_QUEUE``    4         fronthaul entries of one queue per channel
+``EQD_QUEUE_DEPTH``         256       host EqD writes queued per channel
 ==========================  ========  =========================================
 
 Clocks and resets
@@ -49,6 +52,8 @@ Clock            Frequency    Logic
 ``clk_core_i``   575 MHz      AXI4-Lite, every AXI4-Stream port, tables, allocator
 ``clk_word_i``   388.8 MHz    time base, burst-receiver control, PHY pins, PPS
 ===============  ===========  ===================================================
+
+The block is specified at these two frequencies only.
 
 Each domain has its own active-low asynchronous reset, ``rst_core_ni`` and
 ``rst_word_ni``. Both are released synchronously inside the block, two cycles
@@ -62,18 +67,32 @@ Event             Word domain                                     Core domain
 ================  ==============================================  =========================================================
 core reset alone  The time base keeps running. The receiver       All state and tables return to their reset values. Building
                   control finishes the records already in its     restarts once the host has configured, committed and
-                  table and then stays idle. Records in the       enabled the block again.
-                  clock-crossing FIFOs are discarded.
-word reset alone  Time of day is invalid until loaded. The frame  The core sees the restart through a synchronized status bit
-                  and word counters restart at zero. The          (``STATUS.word_up``). When the word domain comes back it
-                  expected-arrival table is emptied.              starts a new timeline: every frame-stamped state is
-                                                                  cleared (report frames, in-flight words, pending EqD
-                                                                  updates, bookings, the seal pointer and maps in progress),
-                                                                  each admitted booking counts as a deadline miss, and
-                                                                  an ``EVT_TIMELINE_RESTART`` event is raised. Cooperative
-                                                                  requests are rejected with ``REASON_TIME_INVALID`` until
-                                                                  a valid time snapshot arrives.
+                  table and then stays idle.                      enabled the block again.
+word reset alone  Time of day is invalid until loaded. The frame  The core sees the reset through a synchronized status bit
+                  and word counters restart at zero. The          (``STATUS.word_up``). When the word domain comes back, the
+                  expected-arrival table is emptied.              core starts a new timeline. The build in progress is
+                                                                  dropped at once in every unit (allocator, placement, map
+                                                                  emitter, equalization), and nothing of it is written
+                                                                  afterwards, neither a bucket debit, words in flight, a
+                                                                  last grant frame, a placement record nor a map. Every
+                                                                  frame-stamped state is cleared (stored reports, report
+                                                                  frames, last grant frames, in-flight words, pending EqD
+                                                                  updates, bookings, the seal pointer and maps in
+                                                                  progress), and the allocator's run-time state returns to
+                                                                  fixed values (see Allocation). Each booked occurrence
+                                                                  raises one ``EVT_DEADLINE_MISS``. Cooperative requests
+                                                                  are rejected with ``REASON_TIME_INVALID`` until a valid
+                                                                  time snapshot arrives.
 ================  ==============================================  =========================================================
+
+The core restarts the timeline and raises ``EVT_TIMELINE_RESTART`` whenever
+``rst_word_ni`` rises at least three core cycles after the core reset was
+released, at power-up too. A core that leaves reset while the word domain is up
+goes on with the running timeline and raises no event.
+
+A record in flight in a clock-crossing FIFO or synchronizer when either domain
+is reset is dropped whole. The running domain sees the other domain's reset
+only at its own clock edges.
 
 While the word domain is in reset, including the two cycles of its internal
 release, ``word_count_o`` and ``word_frame_o`` show word 0 of frame 0. They
@@ -248,8 +267,10 @@ A time snapshot (``snapshot_t``) is latched in word 0 of every frame, and in
 the cycle after every applied load, step or slew request. It carries the
 frame, word, time of day, valid bit, step count, trim and the last PPS
 capture, and crosses to the core through a handshake that holds it stable
-until taken, so the core never sees a torn time. When a snapshot is latched
-while an older one is still crossing, the newer one follows it.
+until taken, so the core never sees a torn time. A PPS edge seen in word 0
+shows in the next snapshot, not in the one latched in that word. When a
+snapshot is latched while an older one is still crossing, the newer one
+follows it.
 
 Expected arrivals and strobes
 -----------------------------
@@ -373,19 +394,25 @@ Offset   Name                  Type   Reset       Fields
 Table accesses are answered by the unit that owns the table. If it does not
 answer within 4,096 core cycles, the access ends with ``SLVERR``. Reserved bits
 read as 0, address bits [1:0] are ignored, and reads of write-only registers
-return 0.
+return 0. Written bits above a register's fields are ignored, also by the range
+checks.
 
-A write of ``MAP_LEAD`` while ``CONTROL.enable`` is set is refused with
-``SLVERR``, sets ``STATUS.lead_refused`` and raises ``EVT_LEAD_REFUSED``. A
-new lead applies from the first build after a tick that found the block
-disabled, and a lower lead only as far as no frame is built twice (see Frame
-schedule). A
-value outside its range in ``MAP_LEAD``, ``MAP_DEADLINE``, ``DRIFT_MARGIN``,
-``ROUND_LIMIT``, ``FILTER_COUNT``, ``DISCOVERY_WINDOW``, ``DISCOVERY_LENGTH``
-or the offset of ``RANGING_WINDOW`` is refused with ``SLVERR``. A write of
-``RANGING`` is refused with ``SLVERR`` when the ranging queue of its channel
-holds 16 requests, or when it names channel 1 in the single build. The other registers take effect at
-the next frame tick.
+A write of ``MAP_LEAD`` while ``CONTROL.enable`` is set is refused, sets
+``STATUS.lead_refused`` and raises ``EVT_LEAD_REFUSED``. A new lead applies
+from the first build after a tick that found the block disabled, and a lower
+lead only as far as no frame is built twice (see Frame schedule). The other
+registers take effect at the next frame tick.
+
+These writes are refused as well:
+
+* a value outside its range in ``MAP_LEAD``, ``MAP_DEADLINE``,
+  ``DRIFT_MARGIN``, ``ROUND_LIMIT``, ``FILTER_COUNT``, ``DISCOVERY_WINDOW``,
+  ``DISCOVERY_LENGTH`` or the offset of ``RANGING_WINDOW``;
+* a write of ``RANGING`` when the ranging queue of its channel holds 16
+  requests, or when it names channel 1 in the single build;
+* a write of an EqD entry when its channel's queue of host EqD writes is full
+  (see Equalization);
+* the writes that a pending commit refuses (see Commit).
 
 Tables
 ------
@@ -440,13 +467,14 @@ EqD entry (bits [17:0])
 
 Queue statistics (four words, read only)
   Word 0 returns granted bytes [31:0] and latches the whole entry. Words 1 to
-  3 return the latched granted bytes [47:32], used bytes [31:0], and used bytes
-  [47:32] in [15:0] with deadline misses in [31:16].
+  3 of any queue return the entry latched by the last word 0 read of the
+  table, as granted bytes [47:32], used bytes [31:0], and used bytes [47:32]
+  in [15:0] with deadline misses in [31:16].
 
 Queue state (four words, read only)
   Word 0 is the backlog in words, word 1 the words in flight, word 2 the
   frame of the stored report in [15:0] and the last grant frame in [31:16],
-  word 3 the demand in words.
+  word 3 the demand in words that a build would form now.
 
 Fronthaul queues (four words, read only)
   Word 0 gives the slot's valid bit in [31] and its queue in [9:0], word 1
@@ -467,10 +495,11 @@ Commit
 
 Writing 1 to ``COMMIT`` starts the table checks on the shadow banks. The
 checks take ``E``, the effective frame, as ``NEXT_FRAME + 17`` when they
-start. ``COMMIT_STATUS`` reads ``COMMIT_PENDING`` while the checks run and
-then the outcome. When every check passes, the commit is accepted at the next
-frame tick if that tick builds ``E - 17``; a tick that passes while the checks
-run starts them again with the new ``E``. ``E`` is then the first frame that
+start. ``COMMIT_STATUS`` reads ``COMMIT_PENDING`` until the tick that accepts
+or swaps the commit, and the failing check as soon as the checks end. When
+every check passes, the commit is accepted at the next frame tick if that tick
+builds ``E - 17``; a tick that passes while the checks run starts them again
+with the new ``E``. ``E`` is then the first frame that
 is neither planned nor open for booking, and the accepted ``E`` reads in
 ``COMMIT_FRAME``.
 
@@ -485,21 +514,25 @@ the swap, and after the swap it books them against the new tables. When a
 tick finds building disabled, or is the first tick after a timeline restart
 or after a tick without a build, a commit whose checks have passed and that
 has not taken effect swaps at that tick. The first build after such a swap
-skips the frame after the last one built (see Frame schedule). A timeline restart ends the acceptance of a commit that has not swapped,
-so it waits for that tick as a checked commit. A swap or a restart clears the
-accepted ``E``. From the swap on, every frame that is still built or booked
-uses the new tables and their entry indices, even a frame before ``E``.
+skips the frame after the last one built (see Frame schedule). A timeline
+restart ends the acceptance of a commit that has not swapped, so it waits for
+that tick as a checked commit. A swap or a restart clears the accepted ``E``.
+From the swap on, every frame that is still built or booked uses the new
+tables and their entry indices, even a frame before ``E``. Bookings of a
+fronthaul entry whose fields did not change stay. Those of any other entry are
+dropped, each booked occurrence with one ``EVT_DEADLINE_MISS``, and their words
+leave the outstanding count.
 ``COMMIT_FRAME`` keeps the ``E`` the checks took. A check run takes less than
 one frame, and a ``COMMIT`` request in the two cycles after a tick starts its
 checks only when that tick's build has been counted.
 
 ``STATUS.commit_pending`` stays set from the request until the swap, and the
 hardware then copies the new active bank into the new shadow bank. Host
-writes to a shadowed table or register and ``COMMIT`` writes return
-``SLVERR`` from the request until the swap, and host accesses to a shadow
-bank wait during the copy. When a check fails, nothing changes,
-``COMMIT_STATUS`` gives the first failing check in the order below and
-``EVT_COMMIT_REFUSED`` is raised.
+writes to a shadowed table or register and writes of 1 to ``COMMIT`` are
+refused with ``SLVERR`` from the request until the swap, and host accesses to
+a shadow bank wait during the copy. When a check fails, nothing changes, the
+failing check is the first in the order below, and ``EVT_COMMIT_REFUSED`` is
+raised.
 
 The checks that take a drift margin, ``PERIODIC_OVERLAP``, ``CARRIED_TAIL``
 and ``WINDOW_CAPACITY``, use the value last written to ``DRIFT_MARGIN`` when
@@ -651,14 +684,25 @@ Type                      Identifier                    Cause
 ``EVT_RANGING_SILENT``    ONU                           quiet window without a
                                                         pulse, data [19] channel
 ``EVT_DEADLINE_MISS``     queue                         admitted booking not delivered
-``EVT_BOOKING_LOST``      queue                         booking dropped by a lost map
+``EVT_BOOKING_LOST``      queue                         booking dropped by a fallback
+                                                        or lost map
 ``EVT_TIMELINE_RESTART``  0                             word domain restarted
 ``EVT_TIME_STEP``         step count                    time of day stepped
 ========================  ============================  =========================
 
+The frame of an event is the low 16 bits of the lost, fallback or overrun
+frame for the map emitter's events, of the booked frame for
+``EVT_DEADLINE_MISS`` and ``EVT_BOOKING_LOST``, of the effective frame for
+``EVT_EQD_UPDATE``, of the map's frame for ``EVT_MISSING_BURST``, of the frame
+built for the placement events, and of the window's frame ``P`` (see Quiet
+windows) for the window, ranging and requeue events. It is 0 for
+``EVT_TIMELINE_RESTART`` and the receiver frame for the other events, which is
+0 after a core reset until the first tick.
+
 The FIFO takes every event in the cycle it is raised, from all units and
 channels at once, so a unit may raise an event in every cycle and never
-waits for the FIFO. Events leave the FIFO in the order they were raised.
+waits for the FIFO. The events that one tick causes on both channels are
+raised in one cycle. Events leave the FIFO in the order they were raised.
 Events raised in the same cycle leave in the order of their sources in the
 table below, channel 0 before channel 1 within a row.
 
@@ -816,6 +860,17 @@ where ``k`` is the service interval below. After every commit, each service
 entry that became valid or changed has its bucket set to zero general credit,
 zero allowance and a fixed credit of ``burst_size``. Deficits and last grant
 frames start at zero and "never".
+
+A build that a timeline restart cuts short may already have written part of
+this state, so every timeline restart, whether or not a build was running,
+returns it to fixed values. Every bucket is set as a commit sets that of a new
+or changed service entry, with nothing carried past the cap, every deficit is
+0, every last grant frame is "never", and both round start pointers and the
+assured start pointer return to queue 0. Refunds not yet netted are kept, and
+the first final sweep of the new timeline nets them together with the refunds
+of the maps replayed after the restart (see Map emission). The first build of
+the new timeline may wait for this clear and still meets the bound of the
+Frame schedule on steps 1 to 4.
 
 Service interval
   The refill and assured pass serves each queue once every ``k`` frames,
@@ -975,8 +1030,8 @@ the beat it holds, sends an abort record for ``T``, and ``T`` is lost. An
 abort always follows the held beat, even when that beat completed the map.
 An abort is owed only for a map whose header has been sent, and the emitter
 never starts a map while an abort is owed. A map whose build is not done by the
-deadline is lost with ``EVT_BUILD_OVERRUN``, and nothing of it is sent. A
-fallback map carries no quiet window.
+deadline is lost with ``EVT_BUILD_OVERRUN`` and ``EVT_MAP_LOST``, and nothing
+of it is sent. A fallback map carries no quiet window.
 
 A map commits when the framer accepts its ``tlast`` beat, at the latest in
 the cycle in which the core sees a timeline restart. Such a map is
@@ -991,22 +1046,29 @@ deactivated when its ONU is inactive, each quiet window gives an expected
 window, and each EqD record gives an EqD notice to the receiver control. Every
 grant record of a queue adds ``length * 8`` to the queue's granted bytes.
 Grant records dropped by a fallback and every grant record of a lost map are
-refunded, and their fronthaul bookings count as deadline misses.
+refunded. A fallback or lost map raises one ``EVT_DEADLINE_MISS`` and one
+``EVT_BOOKING_LOST`` per fronthaul record with bookings, and the deadline
+misses of the queue statistics count records.
 
 A timeline restart does not cut the replay of a map that was committed or lost
 before it. The map's granted bytes are still counted and its dropped grant
-records still refunded, so the queue statistics count every such map in full
-and its refunds are netted in a final sweep on the new timeline. Only its
-expected arrivals and EqD notices are dropped, because they belong to the old
-timeline. Its fronthaul bookings are not counted again, since the restart has
-already counted every admitted booking as a deadline miss.
+records still refunded (see Allocation for the netting), so the queue
+statistics count every such map in full. Only its expected arrivals and EqD
+notices are dropped, because they belong to the old timeline. Its fronthaul
+bookings raise no further deadline miss (see Clocks and resets). Fronthaul
+words sealed before a restart and not yet swept are debited in the new
+timeline's first final sweep, join the words in flight, and are cleared as
+lost two frames later with ``EVT_INFLIGHT_LOST``.
 
 Report ingest
 -------------
 
 Report ingest takes the records of every channel, one at a time, and applies
 each atomically. The order between records of different channels is free.
-Records of one channel are applied in order.
+Records of one channel are applied in order. The report port takes no record
+from a build's start until its final sweep has debited the buckets, which lies
+within the bound of the Frame schedule on steps 1 to 4, so the framer must hold
+its records meanwhile.
 
 Frame numbers in records are the low 16 bits of the frame. Two of them are
 compared by their signed 16-bit difference, and a difference of exactly
@@ -1038,7 +1100,10 @@ A zero residual resets the ONU's count, a residual equal to the previous one
 counts up, and any other residual restarts the count at 1. When the count
 reaches ``FILTER_COUNT``, an update to the current EqD less the residual is
 queued and the count is reset. A host write of an EqD entry queues an update
-to the written value.
+to the written value. Each channel queues at most ``EQD_QUEUE_DEPTH`` host EqD
+writes whose updates have not yet been taken into a build. A host write of an
+EqD entry that finds its channel's queue full is refused with ``SLVERR`` and
+changes nothing, neither the queue nor the table.
 
 An update completed by a burst of the map of frame ``F`` is queued for the
 build that starts at the tick of frame ``F + 2``, so its timing does not depend
@@ -1049,8 +1114,9 @@ that is due (see Holds of fronthaul ONUs below), then the updates of assured
 holds that are due (see Assured holds below), then the queued updates, oldest
 first. An update that moves an ONU's EqD by more than its profile's guard, a
 large move, blocks that ONU for the frame: it gets no burst in it, neither
-fixed, dynamic nor fronthaul. The table changes when the map commits, normal or
-fallback. Every update of a committed map is written to the table and raises
+fixed, dynamic nor fronthaul. Each update is judged as a large move against
+the EqD that the table holds at the build, before any update of the same map.
+The table changes when the map commits, normal or fallback. Every update of a committed map is written to the table and raises
 its ``EVT_EQD_UPDATE``, even when a timeline restart comes while the updates
 are written, because the ONUs were sent the new EqD in that map. When the map is
 lost, its updates are queued again ahead of every other update. While an update
@@ -1061,25 +1127,26 @@ take the EqD below 0 sets it to 0. A host write does not change the filter.
 Holds of fronthaul ONUs
   A booking can lie in any frame up to ``BOOKING_HORIZON`` frames after the
   receiver frame, so a large move must not take effect in a frame that holds a
-  booking of its ONU. The build decides a queued update against the EqD table
-  and the periodic table in force at the frame being built. A large move of an
-  ONU that has a fronthaul entry on the channel holds that ONU. From the build
-  that decides it, admission treats every occurrence of the ONU's fronthaul
-  entries on the channel as blocked, until the first build after the commit,
-  normal or fallback, of the map that carries the update. A lost map keeps the
-  hold for the retried update, and a retried large move of an ONU that has a
-  fronthaul entry by then holds it from the retry on.
+  booking of its ONU. The build decides a queued update against the periodic
+  table in force at the frame being built. A large move of an ONU that has a
+  fronthaul entry on the channel holds that ONU. From the build that decides
+  it, admission treats every occurrence of the ONU's fronthaul entries on the
+  channel as blocked, until the first build after the commit, normal or
+  fallback, of the map that carries the update. A lost map keeps the hold for
+  the retried update, and a retried large move of an ONU that has a fronthaul
+  entry by then holds it from the retry on.
 
   When no fronthaul queue has admitted words outstanding and no request is
   being booked, no booking exists, and the update takes effect at once.
-  Otherwise the update leaves the queue and is held. It takes effect at the first build
-  of a frame at least ``BOOKING_HORIZON + 1`` frames after the receiver frame
-  ``R`` of the build that held it, if that build has an update slot left after
-  the updates of a lost map. Every booking of the ONU was made before the hold
-  and lies in a frame up to ``R + BOOKING_HORIZON``, so the blocked frame holds
-  none, and every admitted request still arrives by its deadline. While every
-  tick builds, a held update takes effect ``BOOKING_HORIZON + 1 - L`` frames
-  later than it would have without the hold, at map lead ``L``.
+  Otherwise the update leaves the queue and is held. It takes effect at the
+  first build of a frame at least ``BOOKING_HORIZON + 1`` frames after the
+  receiver frame ``R`` of the build that held it, if that build has an update
+  slot left after the updates of a lost map. Every booking of the ONU was made
+  before the hold and lies in a frame up to ``R + BOOKING_HORIZON``, so the
+  blocked frame holds none, and every admitted request still arrives by its
+  deadline. While every tick builds, a held update takes effect
+  ``BOOKING_HORIZON + 1 - L`` frames later than it would have without the hold,
+  at map lead ``L``.
 
   Each channel holds at most one update. A build stops taking updates when
   the next one is of the held ONU, or is a large move of a fronthaul ONU
@@ -1245,11 +1312,12 @@ Directed ranging requests
   the queue. When it commits as a fallback map or is lost, the request loses
   its mark and ``EVT_RANGING_REQUEUED`` is raised, so it is again the oldest
   unplanned request. A timeline restart, and a build that restarts the frame
-  count, clear every mark, raising the event for
-  each marked request, forget every planned window and make the next planned
-  frame a discovery frame. The window events and ``EVT_RANGING_REQUEUED``
-  carry the low 16 bits of ``P`` as their frame. The window counters are
-  cleared only by a core reset.
+  count, clear every mark, raising the event for each marked request, forget
+  every planned window and make the next planned frame a discovery frame.
+  Admission keeps the slices of the windows that a build restarting the frame
+  count forgets, and blocks the occurrences under them until their frames
+  pass. A timeline restart clears them. The window counters are cleared only
+  by a core reset.
 
 A queue loses no assured service to a slice. The refill and assured pass
 does not serve a queue in a frame that holds a slice on its home channel.
@@ -1261,41 +1329,71 @@ Cooperative requests
 --------------------
 
 A request is checked in this order, and the first failing check gives the
-reason: ``MALFORMED`` (bad ``tlast``, reserved bits, nanoseconds out of range,
-zero bytes), ``UNKNOWN_QUEUE`` (no fronthaul entry of the queue on any
-channel), ``TIME_INVALID``, ``TIME_STEPPED`` (a step, load or slew is crossing,
-or a snapshot with a new step count landed while the request was converted),
-``DEADLINE_PAST``, ``BEYOND_HORIZON`` (more than ``2^31`` ns away),
-``RATE_EXCEEDED``, then the occurrence choice. A request in flight when the
-blocked bits change may be rejected with ``BLOCKING_CHANGED`` instead of the
-occurrence choice, as described below.
+reason of its verdict: ``MALFORMED``, ``UNKNOWN_QUEUE``, ``TIME_INVALID``,
+``TIME_STEPPED``, ``DEADLINE_PAST``, ``BEYOND_HORIZON``, ``RATE_EXCEEDED``,
+then the occurrence choice. A request in flight when the blocked bits change
+may be rejected with ``BLOCKING_CHANGED`` instead of the occurrence choice, as
+described below. The ``reason`` field of the verdict carries these codes
+(``verdict_reason_e``, each name with the prefix ``REASON_``).
+
+====  ====================  ======================================================
+Code  Reason                Cause
+====  ====================  ======================================================
+0     ``ADMITTED``          booked
+1     ``UNKNOWN_QUEUE``     no fronthaul entry of the queue on any channel
+2     ``MALFORMED``         bad ``tlast``, reserved bits, nanoseconds out of
+                            range, zero bytes
+3     ``TIME_INVALID``      no valid time snapshot, or a timeline restart while
+                            the request was converted
+4     ``TIME_STEPPED``      a step, load or slew is crossing, or a snapshot with a
+                            new step count landed while the request was converted
+5     ``DEADLINE_PAST``     the deadline lies before the snapshot's time of day,
+                            or the occurrence choice
+6     ``BEYOND_HORIZON``    the deadline is more than ``2^31`` ns away
+7     ``NO_ROOM``           the occurrence choice
+8     ``BLOCKED``           the occurrence choice
+9     ``RATE_EXCEEDED``     the credit mirror check
+10    ``BLOCKING_CHANGED``  a change of the blocked bits
+====  ====================  ======================================================
 
 The deadline becomes a receiver word with the latest snapshot. Let ``delta``
 be the deadline less the snapshot's time of day in ns, with the seconds taken
 as the signed 32-bit difference of their low 32 bits, ``k =
-WORDS_PER_NS_Q32`` and ``r = (trim * k) >>> 32``. The word count is ``(delta *
-(k - ((k * r) >>> 32))) >> 32``, and the deadline word is the snapshot's
-frame and word plus that count less ``FRONTHAUL_MARGIN``. The request needs
-``ceil(bytes / 8)`` words.
+WORDS_PER_NS_Q32`` = 0x63886595 (0.3888 * 2^32, rounded) and ``r = (trim * k)
+>>> 32``. The word count is ``(delta * (k - ((k * r) >>> 32))) >> 32``, and
+the deadline word is the snapshot's frame and word plus that count less
+``FRONTHAUL_MARGIN``. The request needs ``ceil(bytes / 8)`` words.
+
+A periodic table may give fronthaul entries to at most ``FH_QUEUES`` queues
+over both channels, and at most ``FH_REGIONS_PER_QUEUE`` fronthaul entries to
+one queue on a channel. A table past either limit is not allowed.
 
 The candidate occurrences are those of the queue's fronthaul entries on every
-channel, in frames after the channel's seal pointer and at most
-``BOOKING_HORIZON`` frames after the receiver frame. An occurrence with ``B``
-words booked fits a request of ``w`` words when ``B + w`` is at most its length
-and word ``offset + B + w`` of its frame is at or before the deadline word. The
-latest occurrence that fits, is not blocked and has room is booked, and its
-words become ``B + w``. An occurrence is blocked when its footprint, taken
-with the overhead of its ONU's profile as in the reserved list, meets a quiet
-slice planned on its channel, compared with the slices of the frames it
-touches as placement does. It is also blocked while its ONU is held on its
-channel by a large EqD move (see Equalization). Between two occurrences in the same
-frame and at the same offset, channel 0 wins. When none fits the reason is
-``BLOCKED`` if only blocked occurrences would fit, ``NO_ROOM`` if some end by
-the deadline, and ``DEADLINE_PAST`` otherwise. A request whose chosen frame
-is sealed in the same cycle is tried once more. The verdict of an admitted
-request gives the first word of its own words in the occurrence as
-``start_word``, which is ``offset + B``. The occurrence itself starts at
-``offset``.
+channel, in frames after the channel's seal pointer and at most 15 frames after
+it, and at most ``BOOKING_HORIZON`` frames after the receiver frame. The seal
+pointer is the frame of the channel's last sealed map, so it stays while ticks
+find the block disabled. A channel has no seal pointer, and no frame is open
+for booking on it, from a reset or a timeline restart until its first map is
+sealed. Bookings of a frame that a stop leaves unbuilt count as deadline
+misses, one per booked occurrence, when the first map after the stop is
+sealed. Until then admission can still book such a frame.
+
+An occurrence with ``B`` words booked fits a request of ``w`` words when ``B +
+w`` is at most its length and word ``offset + B + w`` of its frame is at or
+before the deadline word. The latest occurrence that fits and is not blocked
+is booked, and its words become ``B + w``. An occurrence is blocked when its
+footprint, taken with the overhead of its ONU's profile as in the reserved
+list, meets a quiet slice planned on its channel, compared with the slices of
+the frames it touches as placement does. It is also blocked while its ONU is
+held on its channel by a large EqD move (see Equalization). Between two
+occurrences in the same frame and at the same offset, channel 0 wins. When
+none fits the reason is ``BLOCKED`` if only blocked occurrences would fit,
+``NO_ROOM`` if in some occurrence the request's words would end by the
+deadline word (``offset + B + w`` at or before it), and ``DEADLINE_PAST``
+otherwise. A request whose chosen frame is sealed in the same cycle is tried
+once more. The verdict of an admitted request gives the first word of its own
+words in the occurrence as ``start_word``, which is ``offset + B``. The
+occurrence itself starts at ``offset``.
 
 Each fronthaul queue keeps a credit mirror, the general credit after its last
 final sweep, and an outstanding count of admitted words not yet debited. A

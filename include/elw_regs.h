@@ -212,6 +212,23 @@
 #define ELW_EVT_TIMELINE_RESTART        0x50U
 #define ELW_EVT_TIME_STEP               0x51U
 
+/* Verdict reason codes */
+#define ELW_REASON_ADMITTED             0U
+#define ELW_REASON_UNKNOWN_QUEUE        1U
+#define ELW_REASON_MALFORMED            2U
+#define ELW_REASON_TIME_INVALID         3U
+#define ELW_REASON_TIME_STEPPED         4U
+#define ELW_REASON_DEADLINE_PAST        5U
+#define ELW_REASON_BEYOND_HORIZON       6U
+#define ELW_REASON_NO_ROOM              7U
+#define ELW_REASON_BLOCKED              8U
+#define ELW_REASON_RATE_EXCEEDED        9U
+#define ELW_REASON_BLOCKING_CHANGED     10U
+
+/* Fronthaul limits of the periodic tables */
+#define ELW_FH_QUEUES                   64U
+#define ELW_FH_REGIONS_PER_QUEUE        4U
+
 /* Time registers. Reading a _LO word latches the rest of its group. */
 #define ELW_TOD_SECONDS_HI_MASK         0x0000FFFFU
 #define ELW_TOD_NANOSECONDS_VALID_SHIFT 31U
@@ -229,18 +246,22 @@
 #define ELW_COUNTERS_BASE               0x1100U
 #define ELW_COUNTERS_STRIDE             4U
 #define ELW_COUNTERS_ENTRIES            8U
+#define ELW_FRONTHAUL_BASE              0x1400U
+#define ELW_FRONTHAUL_STRIDE            16U
+#define ELW_FRONTHAUL_ENTRIES           ELW_FH_QUEUES
 #define ELW_ONU_BASE                    0x2000U
 #define ELW_ONU_STRIDE                  4U
 #define ELW_ONU_ENTRIES                 256U
 #define ELW_ONU_STATS_BASE              0x2400U
 #define ELW_ONU_STATS_STRIDE            4U
-#define ELW_ONU_STATS_ENTRIES           256U
+#define ELW_ONU_STATS_ENTRIES           258U
 #define ELW_PERIODIC_BASE(channel)      (0x3000U + 0x0400U * (channel))
 #define ELW_PERIODIC_STRIDE             8U
 #define ELW_PERIODIC_ENTRIES            128U
 #define ELW_EQD_BASE(channel)           (0x3800U + 0x0400U * (channel))
 #define ELW_EQD_STRIDE                  4U
 #define ELW_EQD_ENTRIES                 256U
+#define ELW_EQD_QUEUE_DEPTH             256U
 #define ELW_QUEUE_STATS_BASE            0x4000U
 #define ELW_QUEUE_STATS_STRIDE          16U
 #define ELW_QUEUE_STATS_ENTRIES         1024U
