@@ -261,7 +261,6 @@
 #define ELW_EQD_BASE(channel)           (0x3800U + 0x0400U * (channel))
 #define ELW_EQD_STRIDE                  4U
 #define ELW_EQD_ENTRIES                 256U
-#define ELW_EQD_QUEUE_DEPTH             256U
 #define ELW_QUEUE_STATS_BASE            0x4000U
 #define ELW_QUEUE_STATS_STRIDE          16U
 #define ELW_QUEUE_STATS_ENTRIES         1024U
@@ -317,8 +316,9 @@
 #define ELW_PERIODIC_FIXED              1U
 #define ELW_PERIODIC_FRONTHAUL          2U
 
-/* EqD entry */
+/* EqD entry, and the host EqD writes queued per channel */
 #define ELW_EQD_MASK                    0x0003FFFFU
+#define ELW_EQD_QUEUE_DEPTH             256U
 
 /* Service entry, word 0 and word 1 */
 #define ELW_SERVICE_MAX_RATE_SHIFT      0U
