@@ -472,9 +472,10 @@ Queue statistics (four words, read only)
   in [15:0] with deadline misses in [31:16].
 
 Queue state (four words, read only)
-  Word 0 is the backlog in words, word 1 the words in flight, word 2 the
+  Word 0 is the backlog in words of the last accepted report, which a
+  timeline restart does not clear, word 1 the words in flight, word 2 the
   frame of the stored report in [15:0] and the last grant frame in [31:16],
-  word 3 the demand in words that a build would form now.
+  and word 3 the demand in words that a build would form now.
 
 Fronthaul queues (four words, read only)
   Word 0 gives the slot's valid bit in [31] and its queue in [9:0], word 1
