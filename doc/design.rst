@@ -126,8 +126,11 @@ still completes its handshake. The fixed preload ends with the budget pulse.
 
 Host access to tables goes through one table bus from the register block.
 The owning unit acknowledges each request with a one-cycle pulse, and may
-delay it, for example while a copy-back runs. The register block answers
-``SLVERR`` if no acknowledgement arrives within 4,096 cycles.
+delay it, for example while a copy-back runs. An owner that refuses a write
+sets ``refused`` with the acknowledgement and changes nothing. The register
+block answers ``SLVERR`` to a refused write and to an access that gets no
+acknowledgement within 4,096 cycles. The owners of the shadowed tables clear
+the reserved bits of a host word before they store it.
 
 Commit checks
 -------------
@@ -526,9 +529,17 @@ counts the earlier request when the next write is decided.
 EqD updates and holds
 ---------------------
 
-The Equalization section of the interface specification gives the rule. Each
-build of ``elw_rng`` first reloads the retried list of a lost map, then a held
-update that is due, and then decides the oldest eligible update of
+The Equalization section of the interface specification gives the rule.
+``elw_rng_updates`` keeps the filter's updates and the host's writes in two
+queues. The filter queue needs ``NUM_ONUS`` entries, because the filter
+ignores an ONU while an update of it waits. The host queue holds
+``EQD_QUEUE_DEPTH`` updates. A host write that finds it full is acknowledged
+as refused and reaches neither the queue nor the filter. An update leaves its
+queue when a build takes it into its list, its wait register or its list of
+assured holds, so a retried or held update no longer takes a place.
+
+Each build of ``elw_rng`` first reloads the retried list of a lost map, then
+a held update that is due, and then decides the oldest eligible update of
 ``elw_rng_updates`` before it pops it. The update queues show their pick as a
 candidate, and the pick stays the same until it is popped, because a later
 push carries a younger stamp. The build reads the EqD table for the

@@ -264,8 +264,9 @@ module elw_cts_credit
     end
   end
 
-  assign table_rsp_o.ack   = ack_q;
+  assign table_rsp_o.ack = ack_q;
   assign table_rsp_o.rdata = rdata_q;
+  assign table_rsp_o.refused = 1'b0;
 
   `ELW_ASSERT_F(query_hits_one_hot, clk_i, rst_ni, $onehot0(query_hits) && $onehot0(mirror_hits))
   `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)

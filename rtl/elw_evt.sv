@@ -208,19 +208,20 @@ module elw_evt
           end else if (request) begin
             table_rsp_o <= table_rsp_t'{
                 ack: 1'b1,
+                refused: 1'b0,
                 rdata: (table_req_i.table_id == TBL_EVENT && !table_req_i.write) ? event_word : '0
             };
           end
         end
         HOST_QUEUE: begin
           if (queue_done) begin
-            table_rsp_o  <= table_rsp_t'{ack: 1'b1, rdata: queue_data};
+            table_rsp_o  <= table_rsp_t'{ack: 1'b1, refused: 1'b0, rdata: queue_data};
             host_state_q <= HOST_IDLE;
           end
         end
         HOST_ONU: begin
           if (onu_done) begin
-            table_rsp_o  <= table_rsp_t'{ack: 1'b1, rdata: onu_data};
+            table_rsp_o  <= table_rsp_t'{ack: 1'b1, refused: 1'b0, rdata: onu_data};
             host_state_q <= HOST_IDLE;
           end
         end
@@ -228,6 +229,7 @@ module elw_evt
           if (pop_done) begin
             table_rsp_o <= table_rsp_t'{
                 ack: 1'b1,
+                refused: 1'b0,
                 rdata: {pop_event.valid, 7'b0, pop_event.event_type, pop_event.id}
             };
             if (pop_event.valid) begin

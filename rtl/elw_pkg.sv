@@ -84,6 +84,7 @@ package elw_pkg;
   localparam int unsigned WINDOW_LEN_W = 19;
   localparam int unsigned EVENT_DATA_W = 20;
   localparam int unsigned RANGING_QUEUE_DEPTH = 16;
+  localparam int unsigned EQD_QUEUE_DEPTH = 256;
   localparam int unsigned MAX_WINDOW_WORDS = MAX_WINDOW_FRAMES * WORDS_PER_FRAME;
   localparam int unsigned RESERVE_W = 24;
 
@@ -406,8 +407,10 @@ package elw_pkg;
     logic [31:0] wdata;
   } table_req_t;
 
+  // A refused write changes nothing and ends with SLVERR
   typedef struct packed {
     logic ack;
+    logic refused;
     logic [31:0] rdata;
   } table_rsp_t;
 

@@ -137,6 +137,7 @@ module elw_plc_table
   logic host_range_q;
   logic host_word_q;
   logic [31:0] host_rdata;
+  periodic_entry_t host_entry;
 
   // Instantiate the banks. Every access reads or writes one entry, so a bank
   // word goes on a macro once it reaches the flop limit, which it does at full size.
@@ -326,6 +327,12 @@ module elw_plc_table
   assign host_in_range = (table_req_i.index < 10'(PERIODIC_ENTRIES)) &&
       (table_req_i.word < 2'(NUM_WORDS));
 
+  // Place the host word in both halves and store no reserved bits
+  always_comb begin
+    host_entry = periodic_entry_t'({NUM_WORDS{table_req_i.wdata}});
+    host_entry.reserved = '0;
+  end
+
   // Drive the shadow port
   always_comb begin
     shadow_op_req   = '0;
@@ -346,7 +353,7 @@ module elw_plc_table
       shadow_op_req[table_req_i.word[0]] = 1'b1;
       shadow_op_write = table_req_i.write;
       shadow_op_addr = entry_index_t'(table_req_i.index);
-      shadow_op_wdata = {2{table_req_i.wdata}};
+      shadow_op_wdata = host_entry;
     end else if (walk_active_q && walk_shadow_q) begin
       shadow_op_req  = '1;
       shadow_op_addr = walk_addr_q;
@@ -381,6 +388,7 @@ module elw_plc_table
   assign host_rdata = bank_rdata[shadow_read_bank_q][host_word_q];
   assign table_rsp_o.ack = host_ack_q;
   assign table_rsp_o.rdata = (host_read_q && host_range_q) ? host_rdata : '0;
+  assign table_rsp_o.refused = 1'b0;
 
   // Add guard, preamble and delimiter of each active and shadow profile
   always_ff @(posedge clk_i) begin

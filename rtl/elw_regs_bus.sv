@@ -59,7 +59,7 @@ module elw_regs_bus
   assign table_req_o = request_q;
   assign busy_o = request_q.valid;
   assign done_o = ack || timeout;
-  assign ok_o = ack;
+  assign ok_o = ack && !table_rsp_i[port_q].refused;
   assign rdata_o = table_rsp_i[port_q].rdata;
 
   // Bus checks

@@ -118,11 +118,12 @@ module elw_regs_decode
         end
       end
 
-      // ONU table and ONU statistics
+      // ONU table and ONU statistics, whose 258 entries end at 0x2807
       4'h2: begin
         if (access_addr[11:10] == 2'd0) begin
           target = TARGET_ONU;
-        end else if (access_addr[11:10] == 2'd1 || access_addr[11:10] == 2'd2) begin
+        end else if (access_addr[11:10] == 2'd1 ||
+                     (access_addr[11:10] == 2'd2 && access_addr[9:3] == 7'h00)) begin
           target = TARGET_TABLE;
           table_id = TBL_ONU_STATS;
           table_index = 10'({access_addr[11], access_addr[9:2]});

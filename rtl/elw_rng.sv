@@ -258,6 +258,7 @@ module elw_rng
   host_state_e host_state_q;
   logic host_request;
   logic host_in_range_q;
+  logic host_refused_q;
   onu_t host_onu_q;
   eqd_t host_wdata_q;
   logic host_control;
@@ -947,12 +948,14 @@ module elw_rng
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       host_state_q <= HOST_IDLE;
-      table_rsp_o  <= '0;
+      host_refused_q <= 1'b0;
+      table_rsp_o <= '0;
     end else begin
       table_rsp_o.ack <= 1'b0;
       unique case (host_state_q)
         HOST_IDLE: begin
           if (host_request) begin
+            host_refused_q <= 1'b0;
             host_state_q <= table_req_i.write ? HOST_WRITE :
                 (table_req_i.index < 10'(NUM_ONUS)) ? HOST_READ : HOST_ACK;
           end
@@ -963,19 +966,19 @@ module elw_rng
           end
         end
         HOST_READ_DATA: begin
-          table_rsp_o  <= table_rsp_t'{ack: 1'b1, rdata: 32'(table_data)};
+          table_rsp_o  <= table_rsp_t'{ack: 1'b1, refused: 1'b0, rdata: 32'(table_data)};
           host_state_q <= HOST_IDLE;
         end
 
-        // A full queue drops the write, which only a host writing faster than
-        // eight updates a frame for a long time can cause
+        // Refuse a write that finds the host update queue full
         HOST_WRITE: begin
           if (!host_in_range_q || host_full || (control_ready && !control_take)) begin
-            host_state_q <= HOST_ACK;
+            host_refused_q <= host_in_range_q && host_full;
+            host_state_q   <= HOST_ACK;
           end
         end
         HOST_ACK: begin
-          table_rsp_o  <= table_rsp_t'{ack: 1'b1, rdata: '0};
+          table_rsp_o  <= table_rsp_t'{ack: 1'b1, refused: host_refused_q, rdata: '0};
           host_state_q <= HOST_IDLE;
         end
         default: host_state_q <= HOST_IDLE;

@@ -10,7 +10,7 @@ module elw_rng_queue #(
     input logic rst_ni,
     input logic clear_i,
 
-    // Write side, never stalled
+    // Write side, pushed only while not full
     input  logic             push_i,
     input  logic [WIDTH-1:0] push_data_i,
     output logic             full_o,
@@ -32,12 +32,10 @@ module elw_rng_queue #(
   logic               head_valid_q;
   logic [  WIDTH-1:0] head_q;
   logic [  WIDTH-1:0] read_data;
-  logic               push;
   logic               refill;
 
   assign full_o = (total_q == LEVEL_W'(DEPTH));
   assign empty_o = (total_q == '0);
-  assign push = push_i && !full_o;
   assign refill = (!head_valid_q || pop_i) && !inflight_q && (stored_q != '0);
   assign head_valid_o = head_valid_q;
   assign head_o = head_q;
@@ -51,7 +49,7 @@ module elw_rng_queue #(
       .read_i (refill),
       .raddr_i(read_ptr_q),
       .rdata_o(read_data),
-      .write_i(push),
+      .write_i(push_i),
       .waddr_i(write_ptr_q),
       .wdata_i(push_data_i)
   );
@@ -74,14 +72,14 @@ module elw_rng_queue #(
       head_valid_q <= 1'b0;
     end else begin
       inflight_q <= refill;
-      if (push) begin
+      if (push_i) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (refill) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      stored_q <= stored_q + LEVEL_W'(push) - LEVEL_W'(refill);
-      total_q  <= total_q + LEVEL_W'(push) - LEVEL_W'(pop_i && head_valid_q);
+      stored_q <= stored_q + LEVEL_W'(push_i) - LEVEL_W'(refill);
+      total_q  <= total_q + LEVEL_W'(push_i) - LEVEL_W'(pop_i && head_valid_q);
       if (inflight_q) begin
         head_valid_q <= 1'b1;
       end else if (pop_i) begin
@@ -96,6 +94,7 @@ module elw_rng_queue #(
     end
   end
 
+  `ELW_ASSERT(push_with_room, clk_i, rst_ni, (push_i && !clear_i) |-> !full_o)
   `ELW_ASSERT(pop_with_head, clk_i, rst_ni, pop_i |-> head_valid_q)
   `ELW_ASSERT_F(levels_agree, clk_i, rst_ni,
                 total_q == stored_q + LEVEL_W'(inflight_q) + LEVEL_W'(head_valid_q))

@@ -35,7 +35,6 @@ module elw_rng_updates
   `include "elw_assert.svh"
 
   localparam int unsigned STAMP_W = 16;
-  localparam int unsigned QUEUE_DEPTH = NUM_ONUS;
 
   // Update from the filter, eligible from the build at the tick of frame + 2
   typedef struct packed {
@@ -90,9 +89,10 @@ module elw_rng_updates
     end
   end
 
+  // Queue one filter update per ONU at most, since the filter ignores an ONU while its update waits
   elw_rng_queue #(
       .WIDTH($bits(filter_update_t)),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(NUM_ONUS)
   ) u_filter_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -108,7 +108,7 @@ module elw_rng_updates
 
   elw_rng_queue #(
       .WIDTH($bits(host_update_t)),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(EQD_QUEUE_DEPTH)
   ) u_host_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

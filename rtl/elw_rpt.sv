@@ -712,6 +712,7 @@ module elw_rpt
   assign demand_words_o = demand_q;
   assign table_rsp_o.ack = ack_q;
   assign table_rsp_o.rdata = rdata_q;
+  assign table_rsp_o.refused = 1'b0;
   assign event_o = event_q;
 
   // ---------------------------------------------------------------------------

@@ -239,14 +239,19 @@ module elw_sla
   service_entry_t                 shadow_entry;
   logic           [SERVICE_W-1:0] host_merged;
 
-  // Merge one host word into the shadow entry
+  // Merge one host word into the shadow entry and store no reserved bits
   always_comb begin
-    host_merged = shadow_entry;
+    service_entry_t merged;
+    merged = shadow_entry;
     for (int k = 0; k < SERVICE_W / 32; k++) begin
       if (table_req_i.word == 2'(k)) begin
-        host_merged[32*k+:32] = table_req_i.wdata;
+        merged[32*k+:32] = table_req_i.wdata;
       end
     end
+    merged.reserved3 = '0;
+    merged.reserved1 = '0;
+    merged.reserved0 = '0;
+    host_merged = merged;
   end
 
   // Drive the active port
@@ -361,6 +366,7 @@ module elw_sla
 
   assign table_rsp_o.ack = ack_q;
   assign table_rsp_o.rdata = rdata_q;
+  assign table_rsp_o.refused = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Commit check

@@ -501,8 +501,8 @@ module tb_plc;
                               input bit swap, output commit_status_e status);
     commit_server_table = t;
     commit_server_frame = e;
-    commit_server_swap = swap;
-    commit_server_busy = 1'b1;
+    commit_server_swap  = swap;
+    commit_server_busy  = 1'b1;
     wait (!commit_server_busy);
     status = commit_server_status;
   endtask
@@ -768,7 +768,7 @@ module tb_plc;
   // with builds called from some 25 places the bench compiled for a quarter of an hour.
   task automatic run_build(input int unsigned t);
     build_server_frame = t;
-    build_server_busy = 1'b1;
+    build_server_busy  = 1'b1;
     wait (!build_server_busy);
   endtask
 
@@ -991,6 +991,21 @@ module tb_plc;
     score(zero, "periodic table empty after reset");
   endtask
 
+  // Write all ones to both words of an entry and read its reserved bits, [1:0] of word 1, as 0
+  task automatic reserved_readback();
+    logic [31:0] low;
+    logic [31:0] high;
+    $display("test: reserved bits of a periodic entry read as 0");
+    host_access(1, 9, 0, 32'hFFFF_FFFF, low);
+    host_access(1, 9, 1, 32'hFFFF_FFFF, high);
+    host_access(0, 9, 0, '0, low);
+    host_access(0, 9, 1, '0, high);
+    score(low == 32'hFFFF_FFFF, $sformatf("periodic word 0 reads %08h, expected ffffffff", low));
+    score(high == 32'hFFFF_FFFC, $sformatf("periodic word 1 reads %08h, expected fffffffc", high));
+    host_access(1, 9, 0, '0, low);
+    host_access(1, 9, 1, '0, high);
+  endtask
+
   task automatic host_readback();
     periodic_entry_t t[PERIODIC_ENTRIES];
     logic [31:0] low;
@@ -1177,7 +1192,8 @@ module tb_plc;
   // Give one periodic entry of ONU 1, whose profile has ovh 38 at a drift margin of 2
   function automatic periodic_entry_t reserve_entry(int period_log2, int phase, int offset,
                                                     int length);
-    return '{
+    return
+    '{
         kind: PERIODIC_FIXED,
         queue: 10'd4,
         period_log2: 3'(period_log2),
@@ -1186,7 +1202,8 @@ module tb_plc;
         reserved: '0,
         offset: 16'(offset),
         length: 16'(length)
-    };
+    }
+    ;
   endfunction
 
   task automatic reserve_expect(input periodic_entry_t t[PERIODIC_ENTRIES], input int expected,
@@ -1724,8 +1741,7 @@ module tb_plc;
     use_override = 1;
     run_build(9000);
     use_override = 0;
-    score(seen_budget.slots == MAX_GRANTS, $sformatf(
-          "one gap gives %0d slots", seen_budget.slots));
+    score(seen_budget.slots == MAX_GRANTS, $sformatf("one gap gives %0d slots", seen_budget.slots));
     score(seen_records.size() == MAX_GRANTS && model.refunds.size() == 0, $sformatf(
           "map of %0d records with %0d refunds", seen_records.size(), model.refunds.size()));
     window_rate = 30;
@@ -1841,6 +1857,7 @@ module tb_plc;
     wait_cycles(3);
 
     clear_after_reset();
+    reserved_readback();
     host_readback();
     commit_checks();
     reserve_cases();
@@ -1932,8 +1949,8 @@ module tb_plc;
     score(model.suspended_by_prev > 1 && model.suspended_by_next > 1,
           "random builds suspended entries across the boundary both ways");
     score(new_head_builds > 20, "random builds took the head of E from the new tables");
-    score(reserve_checks > 20, $sformatf("frame reserve compared on %0d passing checks",
-                                         reserve_checks));
+    score(reserve_checks > 20, $sformatf(
+          "frame reserve compared on %0d passing checks", reserve_checks));
     $display("tb_plc: done at cycle %0d", cycle);
     $finish;
   end

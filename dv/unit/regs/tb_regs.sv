@@ -73,6 +73,7 @@ module tb_regs;
   localparam int OWNER_RANDOM = 0;
   localparam int OWNER_SLOW = 1;
   localparam int OWNER_NEVER = 2;
+  localparam int OWNER_REFUSE = 3;
 
   typedef struct {
     logic [15:0] addr;
@@ -873,7 +874,7 @@ module tb_regs;
 
   window_t windows[$] = '{
       '{"report counters", BASE_COUNTERS, 8, 1, 0, TBL_COUNTERS, 1'b0},
-      '{"ONU statistics", BASE_ONU_STATS, 256, 1, 0, TBL_ONU_STATS, 1'b0},
+      '{"ONU statistics", BASE_ONU_STATS, 258, 1, 0, TBL_ONU_STATS, 1'b0},
       '{"periodic 0", BASE_PERIODIC0, 128, 2, 1, TBL_PERIODIC, 1'b0},
       '{"periodic 1", BASE_PERIODIC1, 128, 2, 1, TBL_PERIODIC, 1'b1},
       '{"EqD 0", BASE_EQD0, 256, 1, 1, TBL_EQD, 1'b0},
@@ -1201,6 +1202,12 @@ module tb_regs;
         16'h10FC,
         16'h1120,
         16'h1FFC,
+        16'h2808,
+        16'h280C,
+        16'h2810,
+        16'h2900,
+        16'h2A04,
+        16'h2BFC,
         16'h2C00,
         16'h2FFC
     };
@@ -1210,6 +1217,12 @@ module tb_regs;
       read_expect(unmapped[i], 32'd0, 32'd0, "unmapped read", DECERR);
     end
     check(table_log.size() == 0, "unmapped accesses are not forwarded");
+
+    // The last ONU statistics entry is mapped and its write is refused as read only
+    read_expect(BASE_ONU_STATS + 16'h0404, owner_default(TPORT_EVT, TBL_ONU_STATS, 0, 257, 0), '1,
+                "last ONU statistics entry");
+    expect_request(0, TBL_ONU_STATS, 0, 257, 0, '0, "last ONU statistics entry");
+    write_expect(BASE_ONU_STATS + 16'h0404, 32'h1, SLVERR, "last ONU statistics entry write");
 
     // Channel 1 tables exist only in the dual build
     single_write_expect(BASE_PERIODIC1 + 16'h0008, 32'h1, DECERR, "periodic 1 write");
@@ -2484,6 +2497,26 @@ module tb_regs;
     end_test();
   endtask
 
+  // A write that its owner refuses ends with SLVERR and leaves the entry as it was
+  task automatic test_refused_writes();
+    begin_test("refused table writes");
+    write_expect(BASE_EQD0 + 16'h0020, 32'h0000_1234, OKAY, "EqD 0 write taken");
+    owner_mode[TPORT_RNG] = OWNER_REFUSE;
+    table_log.delete();
+    write_expect(BASE_EQD0 + 16'h0020, 32'h0000_5678, SLVERR, "EqD 0 write refused");
+    expect_request(1, TBL_EQD, 0, 8, 0, 32'h0000_5678, "refused EqD 0 write forwarded");
+    read_expect(BASE_EQD0 + 16'h0020, 32'h0000_1234, '1, "EqD 0 entry after the refusal");
+    owner_mode[TPORT_RNG+1] = OWNER_REFUSE;
+    write_expect(BASE_EQD1 + 16'h0020, 32'h0000_0042, SLVERR, "EqD 1 write refused");
+    read_expect(ADDR_ID, 32'h454C_5744, '1, "register after a refusal");
+    owner_mode[TPORT_RNG]   = OWNER_RANDOM;
+    owner_mode[TPORT_RNG+1] = OWNER_RANDOM;
+    write_expect(BASE_EQD0 + 16'h0020, 32'h0000_5678, OKAY, "EqD 0 write once the owner takes it");
+    read_expect(BASE_EQD0 + 16'h0020, 32'h0000_5678, '1, "EqD 0 entry after the write");
+    table_log.delete();
+    end_test();
+  endtask
+
   task automatic test_reset_mid_traffic();
     logic [31:0] data;
     logic [1:0] write_resp;
@@ -2657,6 +2690,7 @@ module tb_regs;
     test_ranging();
     test_window_counters();
     test_table_timeout();
+    test_refused_writes();
     test_reset_mid_traffic();
     reset_blocks();
     test_random_traffic();

@@ -20,6 +20,7 @@ module tb_regs_owner
   localparam int OWNER_RANDOM = 0;
   localparam int OWNER_SLOW = 1;
   localparam int OWNER_NEVER = 2;
+  localparam int OWNER_REFUSE = 3;
 
   int          served = 0;
   int          abandoned = 0;
@@ -86,16 +87,19 @@ module tb_regs_owner
       if (req != held) protocol_errors++;
     end
 
-    if (held.write) begin
+    if (held.write && mode_i == OWNER_REFUSE) begin
+      // Refuse the write and keep the table as it was
+      rsp <= '{ack: 1'b1, refused: 1'b1, rdata: $urandom};
+    end else if (held.write) begin
       // IRQ_STATUS clears the bits written as one
       if (held.table_id == TBL_EVENT && held.index == 10'd1 && held.word == 2'd0) begin
         memory[key] = read_value(held) & ~held.wdata;
       end else begin
         memory[key] = held.wdata;
       end
-      rsp <= '{ack: 1'b1, rdata: $urandom};
+      rsp <= '{ack: 1'b1, refused: 1'b0, rdata: $urandom};
     end else begin
-      rsp <= '{ack: 1'b1, rdata: read_value(held)};
+      rsp <= '{ack: 1'b1, refused: 1'b0, rdata: read_value(held)};
     end
     served++;
     @(posedge clk);

@@ -18,6 +18,8 @@ module tb_rng;
   localparam int DIRECTED_FRAMES = 30;
   localparam int LATE_STREAM = 700;
   localparam int ASSURED_ONU = 220;
+  localparam int QUEUE_FRAMES = 40;
+  localparam int REFUSED_WRITES = 16;
 
   typedef struct {
     onu_t onu;
@@ -224,6 +226,7 @@ module tb_rng;
   int completions = 0;
   int blocked_total = 0;
   int retried = 0;
+  int host_refusals = 0;
 
   // Holds of fronthaul ONUs
   bit fh_onus[NUM_ONUS];
@@ -343,7 +346,7 @@ module tb_rng;
     int k;
     bit hit;
     if (interval_log2 == 2'd3) return 0;
-    k = 1 << interval_log2;
+    k   = 1 << interval_log2;
     hit = 0;
     for (int p = 0; p < 4; p++) begin
       if (assured_phases[onu][p] && (p % k) == int'(frame % k)) hit = 1;
@@ -383,15 +386,17 @@ module tb_rng;
     retried += retry.size();
     retry.delete();
     retry_holds.delete();
-    if (wait_valid && serial(rframe_t'(frame), wait_release) >= 0 &&
-        want_records.size() < MAX_EQD_PER_FRAME) begin
+    if (wait_valid && serial(
+            rframe_t'(frame), wait_release
+        ) >= 0 && want_records.size() < MAX_EQD_PER_FRAME) begin
       want_records.push_back(wait_update);
       want_hold_flags.push_back(1);
       wait_valid = 0;
       holds.released++;
     end
-    while (assured_list.size() > 0 && want_records.size() < MAX_EQD_PER_FRAME &&
-           serial(rframe_t'(frame), assured_due[0]) >= 0) begin
+    while (assured_list.size() > 0 && want_records.size() < MAX_EQD_PER_FRAME && serial(
+        rframe_t'(frame), assured_due[0]
+    ) >= 0) begin
       want_records.push_back(assured_list.pop_front());
       want_hold_flags.push_back(assured_fronthaul.pop_front());
       void'(assured_due.pop_front());
@@ -419,7 +424,9 @@ module tb_rng;
       needs_hold = large_move(pick) && fh_onus[pick.onu];
       if ((wait_valid && wait_update.onu == pick.onu) ||
           (needs_hold && (hold[pick.onu] || (!fh_idle && wait_valid))) ||
-          assured_kept(pick.onu)) begin
+          assured_kept(
+              pick.onu
+          )) begin
         holds.stopped++;
         break;
       end
@@ -432,8 +439,8 @@ module tb_rng;
       end
       if (needs_hold) hold[pick.onu] = 1;
       if (needs_hold && !fh_idle) begin
-        wait_valid = 1;
-        wait_update = pick;
+        wait_valid   = 1;
+        wait_update  = pick;
         wait_release = tick + rframe_t'(BOOKING_HORIZON + 1);
         holds.waited++;
         continue;
@@ -616,8 +623,11 @@ module tb_rng;
     rx_valid = 1'b0;
   endtask
 
+  // Access one EqD entry. A write is refused when the host update queue of the channel already
+  // holds EQD_QUEUE_DEPTH updates, and a refused write queues nothing.
   task automatic host_access(bit write, int index, eqd_t value);
     eqd_t expected;
+    bit   refuse;
     table_req = '0;
     table_req.valid = 1'b1;
     table_req.write = write;
@@ -625,8 +635,18 @@ module tb_rng;
     table_req.index = 10'(index);
     table_req.wdata = 32'(value);
     expected = eqd_table[onu_t'(index)];
-    if (write) model_host_write(onu_t'(index), value);
+    refuse = write && host_queue.size() == EQD_QUEUE_DEPTH;
+    if (write && !refuse) model_host_write(onu_t'(index), value);
     do @(negedge clk); while (!table_rsp.ack);
+    check(table_rsp.refused == refuse, $sformatf(
+          "EqD %s of ONU %0d refused %0b, expected %0b with %0d host updates queued",
+          write ? "write" : "read",
+          index,
+          table_rsp.refused,
+          refuse,
+          host_queue.size()
+          ));
+    if (refuse) host_refusals++;
     if (!write) begin
       check(table_rsp.rdata == 32'(expected), $sformatf(
             "EqD read of ONU %0d: %0d, expected %0d", index, table_rsp.rdata, expected));
@@ -1010,7 +1030,8 @@ module tb_rng;
     config_commit.ranging_length = 16'd600;
     config_commit.max_deferral = 3'd2;
     fronthaul_commit.delete();
-    fronthaul_commit.push_back('{offset: 30100, length: 200, head: 20, period_log2: 0, phase: 0});
+    fronthaul_commit.push_back('{offset: 30100, length: 200, head: 20, period_log2: 0, phase: 0
+                               });
     config_value.max_deferral = 3'd2;
     if (requests.size() <= RANGING_QUEUE_DEPTH - 4) request_ranging(4);
     deferred_before = want_deferred;
@@ -1050,7 +1071,7 @@ module tb_rng;
     table_entries = fronthaul;
     fronthaul_onu = HOLD_ONU;
     fh_onus[HOLD_ONU] = 1;
-    directed_tick  = cycle;
+    directed_tick = cycle;
     directed_build = rx_frame + frame_t'(LEAD + 1);
     directed_frame(no_offsets, no_onus, 1'b1, 1'b0);
     $display("cycle %0d: holds, ONU %0d has a fronthaul entry", cycle, HOLD_ONU);
@@ -1064,14 +1085,13 @@ module tb_rng;
     // With bookings the second move waits, the third of the same ONU stops the build,
     // and an update of another ONU written before it goes ahead
     fh_idle = 1'b0;
-    other = onu_t'(HOLD_ONU + 1);
+    other   = onu_t'(HOLD_ONU + 1);
     host_access(1'b1, HOLD_ONU, eqd_t'(int'(eqd_table[HOLD_ONU]) + 2 * guard_of(HOLD_ONU) + 11));
     host_access(1'b1, other, eqd_t'(int'(eqd_table[other]) + 1));
     host_access(1'b1, HOLD_ONU, eqd_t'(int'(eqd_table[HOLD_ONU]) + 1));
     host_access(1'b1, other, eqd_t'(int'(eqd_table[other]) + 2));
     frames = 0;
-    while (frames < HOLD_FRAMES && (wait_valid || holds.waited == 0 || host_queue.size() > 0))
-    begin
+    while (frames < HOLD_FRAMES && (wait_valid || holds.waited == 0 || host_queue.size() > 0)) begin
       directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
       frames++;
     end
@@ -1102,7 +1122,7 @@ module tb_rng;
 
     start_fresh_timeline();
     interval_log2 = 2'd2;
-    quiet_ahead = '0;
+    quiet_ahead   = '0;
     for (int o = 0; o < 12; o++) assured_phases[ASSURED_ONU+o] = 4'hf;
     table_entries.delete();
     directed_tick  = cycle;
@@ -1112,21 +1132,23 @@ module tb_rng;
     // Hold three moves and release them four frames later
     earlier = assured;
     for (int o = 0; o < 3; o++) begin
-      host_access(1'b1, ASSURED_ONU + o, eqd_t'(int'(eqd_table[ASSURED_ONU+o]) +
-                                                guard_of(onu_t'(ASSURED_ONU + o)) + 7));
+      host_access(1'b1, ASSURED_ONU + o, eqd_t'(int'(eqd_table[ASSURED_ONU+o]) + guard_of(
+                  onu_t'(ASSURED_ONU + o)) + 7));
     end
     for (int n = 0; n < 6; n++) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
-    check(assured.taken == earlier.taken + 3 && assured.released == earlier.released + 3,
-          $sformatf("assured holds: %0d taken, %0d released, expected 3 of each",
-                    assured.taken - earlier.taken, assured.released - earlier.released));
+    check(assured.taken == earlier.taken + 3 && assured.released == earlier.released + 3, $sformatf(
+          "assured holds: %0d taken, %0d released, expected 3 of each",
+          assured.taken - earlier.taken,
+          assured.released - earlier.released
+          ));
     $display("cycle %0d: assured holds, %0d taken and released", cycle,
              assured.released - earlier.released);
 
     // Make the move at once when T + 2k holds a slice
     earlier = assured;
     quiet_ahead[8] = 1'b1;
-    host_access(1'b1, ASSURED_ONU + 3, eqd_t'(int'(eqd_table[ASSURED_ONU+3]) +
-                                              guard_of(onu_t'(ASSURED_ONU + 3)) + 9));
+    host_access(1'b1, ASSURED_ONU + 3, eqd_t'(int'(eqd_table[ASSURED_ONU+3]) + guard_of(
+                onu_t'(ASSURED_ONU + 3)) + 9));
     directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
     quiet_ahead = '0;
     check(assured.quiet == earlier.quiet + 1 && assured.taken == earlier.taken,
@@ -1136,21 +1158,24 @@ module tb_rng;
     // Keep at most eight, so the ninth goes on in T
     earlier = assured;
     for (int o = 0; o < MAX_EQD_PER_FRAME + 2; o++) begin
-      host_access(1'b1, ASSURED_ONU + o, eqd_t'(int'(eqd_table[ASSURED_ONU+o]) +
-                                                guard_of(onu_t'(ASSURED_ONU + o)) + 11));
+      host_access(1'b1, ASSURED_ONU + o, eqd_t'(int'(eqd_table[ASSURED_ONU+o]) + guard_of(
+                  onu_t'(ASSURED_ONU + o)) + 11));
     end
     for (int n = 0; n < 7; n++) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
     check(assured.taken == earlier.taken + MAX_EQD_PER_FRAME && assured.limit > earlier.limit,
-          $sformatf("assured holds: %0d taken, %0d at the limit", assured.taken - earlier.taken,
-                    assured.limit - earlier.limit));
+          $sformatf(
+          "assured holds: %0d taken, %0d at the limit",
+          assured.taken - earlier.taken,
+          assured.limit - earlier.limit
+          ));
     $display("cycle %0d: assured holds, %0d taken, %0d went on at the limit", cycle,
              assured.taken - earlier.taken, assured.limit - earlier.limit);
 
     // Drop held moves at a timeline restart
     earlier = assured;
     for (int o = 0; o < 2; o++) begin
-      host_access(1'b1, ASSURED_ONU + o, eqd_t'(int'(eqd_table[ASSURED_ONU+o]) +
-                                                guard_of(onu_t'(ASSURED_ONU + o)) + 13));
+      host_access(1'b1, ASSURED_ONU + o, eqd_t'(int'(eqd_table[ASSURED_ONU+o]) + guard_of(
+                  onu_t'(ASSURED_ONU + o)) + 13));
     end
     directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
     start_fresh_timeline();
@@ -1158,10 +1183,73 @@ module tb_rng;
     directed_build = rx_frame + frame_t'(LEAD + 1);
     directed_frame(no_offsets, no_onus, 1'b1, 1'b0);
     for (int n = 0; n < 5; n++) directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
-    check(assured.taken == earlier.taken + 2 && assured.dropped == earlier.dropped + 2 &&
-          assured.released == earlier.released, "a timeline restart drops the assured holds");
+    check(
+        assured.taken == earlier.taken + 2 && assured.dropped == earlier.dropped + 2 &&
+          assured.released == earlier.released,
+        "a timeline restart drops the assured holds");
     $display("cycle %0d: assured holds, %0d dropped by a restart", cycle,
              assured.dropped - earlier.dropped);
+    interval_log2 = '0;
+  endtask
+
+  // Fill the host update queue with one write per ONU between two builds. Further writes are
+  // refused and change nothing, a build makes room for the updates it takes, and every queued
+  // update is sent, eight a build.
+  task automatic run_queue_full();
+    int no_offsets[$];
+    onu_t no_onus[$];
+    int refusals_before;
+    int frames;
+
+    start_fresh_timeline();
+    interval_log2 = 2'd3;
+    quiet_ahead   = '0;
+    foreach (fh_onus[o]) fh_onus[o] = 0;
+    table_entries.delete();
+    directed_tick  = cycle;
+    directed_build = rx_frame + frame_t'(LEAD + 1);
+    directed_frame(no_offsets, no_onus, 1'b1, 1'b0);
+    $display("cycle %0d: full queue, %0d host writes between two builds", cycle,
+             EQD_QUEUE_DEPTH + REFUSED_WRITES);
+
+    // Take one write per ONU, then refuse second values of the first ONUs
+    refusals_before = host_refusals;
+    for (int o = 0; o < EQD_QUEUE_DEPTH; o++) begin
+      host_access(1'b1, o % NUM_ONUS, eqd_t'(5000 + 3 * o));
+    end
+    check(host_queue.size() == EQD_QUEUE_DEPTH && host_refusals == refusals_before, $sformatf(
+          "full queue: %0d writes refused while filling", host_refusals - refusals_before));
+    for (int o = 0; o < REFUSED_WRITES; o++) host_access(1'b1, o, eqd_t'(9000 + o));
+    check(host_refusals == refusals_before + REFUSED_WRITES, $sformatf(
+          "full queue: %0d of %0d writes refused", host_refusals - refusals_before, REFUSED_WRITES
+          ));
+    host_access(1'b0, 0, '0);
+
+    // A build takes eight updates, so eight more writes fit and the ninth is refused
+    directed_tick = cycle;
+    directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+    refusals_before = host_refusals;
+    for (int o = 0; o <= MAX_EQD_PER_FRAME; o++) begin
+      host_access(1'b1, REFUSED_WRITES + o, eqd_t'(7000 + o));
+    end
+    check(host_refusals == refusals_before + 1, $sformatf(
+          "full queue: %0d writes refused after a build took %0d updates",
+          host_refusals - refusals_before,
+          MAX_EQD_PER_FRAME
+          ));
+
+    // Send every queued update
+    directed_tick = cycle;
+    frames = 0;
+    while (host_queue.size() > 0 && frames < QUEUE_FRAMES) begin
+      directed_frame(no_offsets, no_onus, 1'b0, 1'b0);
+      frames++;
+    end
+    check(host_queue.size() == 0, $sformatf(
+          "full queue: %0d host updates left after %0d builds", host_queue.size(), frames));
+    for (int o = 0; o < REFUSED_WRITES + MAX_EQD_PER_FRAME + 1; o++) host_access(1'b0, o, '0);
+    $display("cycle %0d: full queue sent in %0d builds, %0d writes refused", cycle, frames + 1,
+             REFUSED_WRITES + 1);
     interval_log2 = '0;
   endtask
 
@@ -1201,8 +1289,8 @@ module tb_rng;
       unplanned = 0;
       foreach (requests[i]) unplanned += !requests[i].planned;
       drained = unplanned == 0 && requests.size() <= 12 && planned_into(directed_build) &&
-          (!last_valid || $signed(directed_build + frame_t'(BOOKING_HORIZON) - last_frame) >=
-           WINDOW_SPACING);
+          (!last_valid ||
+           $signed(directed_build + frame_t'(BOOKING_HORIZON) - last_frame) >= WINDOW_SPACING);
     end
     check(drained, $sformatf(
           "directed case: %0d requests and %0d unplanned after %0d frames",
@@ -1323,7 +1411,7 @@ module tb_rng;
       // Vary the interval and the quiet frames ahead of the assured holds
       if (assured_draw(9) == 0) interval_log2 = 2'(assured_draw(3));
       quiet_ahead = (assured_draw(3) == 0) ? 9'(assured_draw(511)) : '0;
-      new_table = choose_fronthaul(k, entries);
+      new_table   = choose_fronthaul(k, entries);
       if (new_table) fronthaul = entries;
       @(negedge clk);
 
@@ -1459,6 +1547,7 @@ module tb_rng;
     run_committed_windows();
     run_holds();
     run_assured_holds();
+    run_queue_full();
     repeat (FRAME_CYCLES) @(negedge clk);
 
     // Final host reads of every ONU that ever drifted
@@ -1480,8 +1569,9 @@ module tb_rng;
     check(plan_latency < CORE_CYCLES_PER_FRAME, "plan done within a frame");
     $display("builds %0d, filter completions %0d, blocked %0d, retried %0d", builds_checked,
              completions, blocked_total, retried);
-    $display("assured holds: %0d taken, %0d released, %0d kept by a slice, %0d at the limit, %0d dropped",
-             assured.taken, assured.released, assured.quiet, assured.limit, assured.dropped);
+    $display(
+        "assured holds: %0d taken, %0d released, %0d kept by a slice, %0d at the limit, %0d dropped",
+        assured.taken, assured.released, assured.quiet, assured.limit, assured.dropped);
     $display("windows: %0d discovery, %0d ranging, %0d plans seen", discovery_windows,
              ranging_windows, plans_seen);
     $display("windows by frames covered: 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7:%0d",
@@ -1499,7 +1589,7 @@ module tb_rng;
   end
 
   initial begin
-    #(2 * (FIRST_TICK + (FRAMES + DRAIN_FRAMES + DIRECTED_FRAMES + HOLD_FRAMES + 10) *
+    #(2 * (FIRST_TICK + (FRAMES + DRAIN_FRAMES + DIRECTED_FRAMES + HOLD_FRAMES + QUEUE_FRAMES + 10) *
            FRAME_CYCLES));
     $display("FAIL: watchdog");
     $display("%0d passed, %0d failed", passed, failed + 1);

@@ -11,49 +11,49 @@ module tb_sla;
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic                            clk;
-  logic                            rst_n;
-  onu_entry_t                      onu_active          [NUM_ONUS];
-  onu_entry_t                      onu_shadow          [NUM_ONUS];
-  logic                            check_start;
-  logic                            check_done;
-  commit_status_e                  check_status;
-  logic                            commit_swap;
-  logic           [NUM_QUEUES-1:0] queue_active;
-  logic                            busy;
-  logic                            fixed_valid;
-  logic                            fixed_ready;
-  queue_t                          fixed_queue;
-  len_t                            fixed_length;
-  logic                            fixed_done;
-  logic                            request;
-  sla_req_t                        request_data;
-  logic           [           7:0] periodic_used       [       2];
-  logic           [           1:0] build_interval_log2 [       2];
-  config_t                         config_shadow;
-  profile_entry_t                  profile_shadow      [NUM_PROFILES];
-  logic           [ RESERVE_W-1:0] periodic_reserve    [       2];
-  logic           [           1:0] periodic_done;
-  logic                            response;
-  sla_rsp_t                        response_data;
-  table_req_t                      table_req;
-  table_rsp_t                      table_rsp;
-  event_t                          event_bus;
-  logic                            single_check_done;
-  commit_status_e                  single_check_status;
+  logic                                 clk;
+  logic                                 rst_n;
+  onu_entry_t                           onu_active            [    NUM_ONUS];
+  onu_entry_t                           onu_shadow            [    NUM_ONUS];
+  logic                                 check_start;
+  logic                                 check_done;
+  commit_status_e                       check_status;
+  logic                                 commit_swap;
+  logic           [NUM_QUEUES-1:0]      queue_active;
+  logic                                 busy;
+  logic                                 fixed_valid;
+  logic                                 fixed_ready;
+  queue_t                               fixed_queue;
+  len_t                                 fixed_length;
+  logic                                 fixed_done;
+  logic                                 request;
+  sla_req_t                             request_data;
+  logic           [           7:0]      periodic_used         [           2];
+  logic           [           1:0]      build_interval_log2   [           2];
+  config_t                              config_shadow;
+  profile_entry_t                       profile_shadow        [NUM_PROFILES];
+  logic           [ RESERVE_W-1:0]      periodic_reserve      [           2];
+  logic           [           1:0]      periodic_done;
+  logic                                 response;
+  sla_rsp_t                             response_data;
+  table_req_t                           table_req;
+  table_rsp_t                           table_rsp;
+  event_t                               event_bus;
+  logic                                 single_check_done;
+  commit_status_e                       single_check_status;
 
   // Outputs of the single build, index 0, and of the dual build, index 1
-  logic                            build_check_done    [       2];
-  commit_status_e                  build_check_status  [       2];
-  logic           [NUM_QUEUES-1:0] build_queue_active  [       2];
-  logic                            build_busy          [       2];
-  logic                            build_fixed_ready   [       2];
-  logic                            build_response      [       2];
-  sla_rsp_t                        build_response_data [       2];
-  table_rsp_t                      build_table_rsp     [       2];
-  event_t                          build_event         [       2];
-  logic [NUM_ONUS-1:0][3:0]        build_assured_phases[       2];
-  int                              assured_onus_seen = 0;
+  logic                                 build_check_done      [           2];
+  commit_status_e                       build_check_status    [           2];
+  logic           [NUM_QUEUES-1:0]      build_queue_active    [           2];
+  logic                                 build_busy            [           2];
+  logic                                 build_fixed_ready     [           2];
+  logic                                 build_response        [           2];
+  sla_rsp_t                             build_response_data   [           2];
+  table_rsp_t                           build_table_rsp       [           2];
+  event_t                               build_event           [           2];
+  logic           [  NUM_ONUS-1:0][3:0] build_assured_phases  [           2];
+  int                                   assured_onus_seen = 0;
 
   // Both builds see the same stimulus, and the single build counts every policy on channel 0
   for (genvar b = 0; b < 2; b++) begin : g_build
@@ -70,35 +70,35 @@ module tb_sla;
     elw_sla #(
         .NUM_CHANNELS(b + 1)
     ) u_dut (
-        .clk_i          (clk),
-        .rst_ni         (rst_n),
-        .config_shadow_i(config_shadow),
-        .profile_shadow_i(profile_shadow),
-        .onu_active_i   (onu_active),
-        .onu_shadow_i   (onu_shadow),
-        .check_start_i  (check_start),
-        .check_done_o   (build_check_done[b]),
-        .check_status_o (build_check_status[b]),
-        .commit_swap_i  (commit_swap),
-        .queue_active_o (build_queue_active[b]),
-        .busy_o         (build_busy[b]),
-        .fixed_valid_i  (fixed_valid),
-        .fixed_ready_o  (build_fixed_ready[b]),
-        .fixed_queue_i  (fixed_queue),
-        .fixed_length_i (fixed_length),
-        .fixed_done_i   (fixed_done),
-        .periodic_used_i(used_ports),
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .config_shadow_i   (config_shadow),
+        .profile_shadow_i  (profile_shadow),
+        .onu_active_i      (onu_active),
+        .onu_shadow_i      (onu_shadow),
+        .check_start_i     (check_start),
+        .check_done_o      (build_check_done[b]),
+        .check_status_o    (build_check_status[b]),
+        .commit_swap_i     (commit_swap),
+        .queue_active_o    (build_queue_active[b]),
+        .busy_o            (build_busy[b]),
+        .fixed_valid_i     (fixed_valid),
+        .fixed_ready_o     (build_fixed_ready[b]),
+        .fixed_queue_i     (fixed_queue),
+        .fixed_length_i    (fixed_length),
+        .fixed_done_i      (fixed_done),
+        .periodic_used_i   (used_ports),
         .periodic_reserve_i(reserve_ports),
-        .periodic_done_i(periodic_done[b:0]),
-        .request_i      (request),
-        .request_data_i (request_data),
-        .interval_log2_o(build_interval_log2[b]),
-        .assured_phases_o(build_assured_phases[b]),
-        .response_o     (build_response[b]),
-        .response_data_o(build_response_data[b]),
-        .table_req_i    (table_req),
-        .table_rsp_o    (build_table_rsp[b]),
-        .event_o        (build_event[b])
+        .periodic_done_i   (periodic_done[b:0]),
+        .request_i         (request),
+        .request_data_i    (request_data),
+        .interval_log2_o   (build_interval_log2[b]),
+        .assured_phases_o  (build_assured_phases[b]),
+        .response_o        (build_response[b]),
+        .response_data_o   (build_response_data[b]),
+        .table_req_i       (table_req),
+        .table_rsp_o       (build_table_rsp[b]),
+        .event_o           (build_event[b])
     );
   end
 
@@ -137,6 +137,11 @@ module tb_sla;
   // ---------------------------------------------------------------------------
   // Reference model, written from the Tables, Commit and Allocation sections
   // ---------------------------------------------------------------------------
+
+  // Reserved bits of the four service words, which read as 0
+  localparam logic [3:0][31:0] SERVICE_RESERVED = {
+    32'h0000_07FF, 32'h0000_0000, 32'hFF00_0000, 32'hFF00_0000
+  };
 
   service_entry_t                  m_shadow       [NUM_QUEUES];
   service_entry_t                  m_active       [NUM_QUEUES];
@@ -258,7 +263,7 @@ module tb_sla;
     longint assured[2][8];
     longint extra[2][8];
     discovery_on = config_shadow.discovery_enable && config_shadow.discovery_length != 0;
-    ranging_on = config_shadow.ranging_length != 0;
+    ranging_on   = config_shadow.ranging_length != 0;
     if (!discovery_on && !ranging_on) return 1'b0;
     log2k = model_interval(channels);
     k = 1 << log2k;
@@ -279,7 +284,7 @@ module tb_sla;
     end
     foreach (assured[c, p]) begin
       assured[c][p] = 0;
-      extra[c][p] = 0;
+      extra[c][p]   = 0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       service_entry_t entry;
@@ -365,7 +370,7 @@ module tb_sla;
     m_interval = model_interval(2);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       service_entry_t old_entry;
-      old_entry   = m_active[q];
+      old_entry = m_active[q];
       m_active[q] = m_shadow[q];
       m_active_phase[q] = m_shadow_phase[q];
       if (m_first_commit || m_active[q] != old_entry) begin
@@ -538,7 +543,7 @@ module tb_sla;
     logic [31:0] unused;
     int unsigned wait_cycles;
     table_access(1'b1, index, word, value, unused, wait_cycles);
-    m_shadow[index][32*word+:32] = value;
+    m_shadow[index][32*word+:32] = value & ~SERVICE_RESERVED[word];
   endtask
 
   task automatic host_write_entry(int index, service_entry_t entry);
@@ -618,7 +623,7 @@ module tb_sla;
     expected = model_check();
     single_interval = model_interval(1);
     check_start <= 1'b1;
-    fixed_done  <= 1'b0;
+    fixed_done <= 1'b0;
     periodic_done <= '0;
     @(posedge clk);
     check_start <= 1'b0;
@@ -659,10 +664,16 @@ module tb_sla;
       model_swap();
       @(posedge clk);
       check(busy, "busy after the swap");
-      check(int'(build_interval_log2[1]) == m_interval &&
-            int'(build_interval_log2[0]) == single_interval, $sformatf(
-            "service interval 2^%0d and 2^%0d, expected 2^%0d and 2^%0d",
-            build_interval_log2[1], build_interval_log2[0], m_interval, single_interval));
+      check(
+          int'(build_interval_log2[1]) == m_interval &&
+            int'(build_interval_log2[0]) == single_interval,
+          $sformatf(
+          "service interval 2^%0d and 2^%0d, expected 2^%0d and 2^%0d",
+          build_interval_log2[1],
+          build_interval_log2[0],
+          m_interval,
+          single_interval
+          ));
       wait_idle();
       check(queue_active == m_queue_active, "queue_active recomputed");
       check_assured_phases();
@@ -686,7 +697,9 @@ module tb_sla;
     for (int b = 0; b < 2; b++) begin
       check(build_assured_phases[b] == expected, $sformatf(
             "assured phases of build %0d differ from the tables, %0d ONUs with an assured queue",
-            b, onus));
+            b,
+            onus
+            ));
     end
   endtask
 
@@ -796,6 +809,26 @@ module tb_sla;
       m_shadow[q] = '0;
       host_write_entry(q, '0);
     end
+  endtask
+
+  // Write all ones to every word of an entry and read the reserved bits back as 0
+  task automatic test_reserved_bits();
+    logic [31:0] value;
+    int unsigned wait_cycles;
+    $display("test reserved_bits: reserved service bits read as 0");
+    for (int word = 0; word < 4; word++) begin
+      host_write(77, word, 32'hFFFF_FFFF);
+    end
+    for (int word = 0; word < 4; word++) begin
+      table_access(1'b0, 77, word, '0, value, wait_cycles);
+      check(value == ~SERVICE_RESERVED[word], $sformatf(
+            "service word %0d after writing all ones is %08h, expected %08h",
+            word,
+            value,
+            ~SERVICE_RESERVED[word]
+            ));
+    end
+    host_write_entry(77, '0);
   endtask
 
   // Fill the shadow with one passing table of contiguous ONU ranges
@@ -1137,7 +1170,8 @@ module tb_sla;
       if (m_shadow[q] != entry) host_write_entry(q, entry);
     end
     commit_entry(10'd610, TIER_NON_ASSURED, 10, 20, 40, 50);
-    check(m_interval == 2, $sformatf("900 queues beside 100 entries give k = %0d", 1 << m_interval));
+    check(m_interval == 2, $sformatf("900 queues beside 100 entries give k = %0d", 1 << m_interval
+          ));
     refill_and_read(10'd610, 12, value);
     check_bucket(value, 200, 200, 50, "refills capped at four times the burst size");
 
@@ -1204,12 +1238,23 @@ module tb_sla;
 
   window_case_t window_cases[$];
 
-  function automatic void window_case(int period, int offset, int length, int assured,
-                                      int maximum, int burst, int assured1, int reserve0,
-                                      commit_status_e dual, commit_status_e single, string what);
+  function automatic void window_case(int period, int offset, int length, int assured, int maximum,
+                                      int burst, int assured1, int reserve0, commit_status_e dual,
+                                      commit_status_e single, string what);
     window_case_t item;
-    item = '{period, offset, length, assured, maximum, burst, assured1, reserve0, dual, single,
-             what};
+    item = '{
+        period,
+        offset,
+        length,
+        assured,
+        maximum,
+        burst,
+        assured1,
+        reserve0,
+        dual,
+        single,
+        what
+    };
     window_cases.push_back(item);
   endfunction
 
@@ -1254,7 +1299,8 @@ module tb_sla;
     window_case(16, 0, 1000, 13469, 26938, 40407, 0, 1, ok, ok, "reserve to the last word");
     window_case(16, 0, 1000, 13469, 26938, 40407, 0, 2, full, full, "reserve one word over");
     window_case(16, 0, 1000, 13470, 26940, 40410, 0, 0, full, full, "assured one word over");
-    window_case(16, 0, 1000, 10000, 20000, 30000, 10000, 0, ok, full, "10000 words on each channel");
+    window_case(16, 0, 1000, 10000, 20000, 30000, 10000, 0, ok, full,
+                "10000 words on each channel");
     window_case(16, 0, 1000, 1000, 2000, 3000, 0, 37408, ok, ok, "reserve of 45600 words");
     window_case(16, 0, 1000, 1000, 2000, 3000, 0, 37409, full, full, "reserve of 45601 words");
 
@@ -1674,6 +1720,7 @@ module tb_sla;
 
     test_reset_clear();
     test_host_access();
+    test_reserved_bits();
     test_fixed_lengths();
     test_checks();
     test_swap();
