@@ -1102,9 +1102,10 @@ counts up, and any other residual restarts the count at 1. When the count
 reaches ``FILTER_COUNT``, an update to the current EqD less the residual is
 queued and the count is reset. A host write of an EqD entry queues an update
 to the written value. Each channel queues at most ``EQD_QUEUE_DEPTH`` host EqD
-writes whose updates have not yet been taken into a build. A host write of an
-EqD entry that finds its channel's queue full is refused with ``SLVERR`` and
-changes nothing, neither the queue nor the table.
+writes whose updates no build has taken yet. A build takes an update when it
+puts it into its map or holds it, so retried and held updates do not count. A
+host write of an EqD entry that finds its channel's queue full is refused with
+``SLVERR`` and changes nothing, neither the queue nor the table.
 
 An update completed by a burst of the map of frame ``F`` is queued for the
 build that starts at the tick of frame ``F + 2``, so its timing does not depend
