@@ -154,9 +154,6 @@ package elw_model_pkg;
   // Frames after which every periodic entry occurs again
   localparam int unsigned PERIODIC_CYCLE = 1 << ((1 << PERIOD_LOG2_W) - 1);
 
-  // Host EqD writes each channel queues until a build takes them
-  localparam int HOST_EQD_DEPTH = 256;
-
   // Frames from NEXT_FRAME at the check start to the effective frame of a commit
   localparam int COMMIT_AHEAD = BOOKING_HORIZON + 1;
 
@@ -1506,7 +1503,7 @@ package elw_model_pkg;
     // nothing
     function void queue_host_update(int channel, int onu, eqd_t value);
       elw_model_update_t update;
-      if (channel >= int'(num_channels) || host_updates_queued(channel) >= HOST_EQD_DEPTH) return;
+      if (channel >= int'(num_channels) || host_updates_queued(channel) >= EQD_QUEUE_DEPTH) return;
       update.channel = channel;
       update.onu = onu;
       update.eqd = value;
@@ -1530,7 +1527,7 @@ package elw_model_pkg;
       int channel;
       if (address < 16'h3800 || address >= 16'h4000) return 0;
       channel = int'(address[10]);
-      return channel < int'(num_channels) && host_updates_queued(channel) >= HOST_EQD_DEPTH;
+      return channel < int'(num_channels) && host_updates_queued(channel) >= EQD_QUEUE_DEPTH;
     endfunction
 
     // An update counts as waiting from the filter or host write until a build takes it, and
