@@ -698,9 +698,11 @@ region valid bits, kept bits           every slot's bits form the known slots in
                                        the retire step updates all of them at once
 entry-to-slot maps, current and saved  the match pass copies and clears them whole, and each
                                        channel's lookup and lost booking read them in one cycle
-credit mirror, outstanding, sealed     admission, release and debit update the outstanding count
-                                       of three slots in one cycle, and the install search reads
+credit mirror, outstanding, sealed,    admission, release and credit update the outstanding count
+debited                                of three slots in one cycle, and the install search reads
                                        every outstanding count as zero or not
+booked regions of sealed frames        a seal sets a whole entry of every slot, and a lost booking
+                                       clears one bit while a sweep writes another slot
 window slices, 32 per channel          a blocking pass reads the slices of three frames at once
 conversion stages                      pipeline registers of the 24-cycle conversion, not arrays
 verdict buffer                         16 entries of 64 bits, a quarter of the smallest macro
@@ -717,6 +719,12 @@ picks the latest frame with an open occurrence, the latest offset within it
 from the precomputed order, and adds the request's words to the chosen
 lane. A seal in the issue, compare or decide cycle of a request on the
 chosen channel suppresses the write and sends the request round once more.
+
+``elw_cts_credit`` moves the sealed words of a final sweep query into a
+debited count of the slot. They leave the outstanding count only when the
+bucket's credit after their debit arrives, in the same cycle as the new
+mirror, so the rate check and the table read-back always see a mirror and an
+outstanding count that belong together.
 
 A placeholder lookup is checked one cycle before it may issue. The check
 finds the lookup's region from its periodic entry index and tests that its
@@ -755,6 +763,16 @@ slot of the channel, adds the sealed frame's words for the credit unit and
 clears the lanes of the frames before the sealed one. A seal that skips a
 frame needs an exclusive sweep, because it drops the bookings of the skipped
 frame as misses.
+
+The lanes hold no frame before the last sealed one, so ``elw_cts_sealed``
+keeps which regions of each slot were booked in the last ``MAX_LEAD`` sealed
+frames, one entry per frame indexed by the low frame bits. A seal sets its
+entry whole, and its sweep keeps only the booked regions of each row. A lost
+booking clears its bit, and because the entry starts set, a loss counted
+before the sweep reaches its row stays cleared. The restart sweep counts the
+booked lanes after the last sealed frame and, from these entries, the booked
+regions of the sealed frames after the receiver frame of the restart, each as
+one miss. Their words stay sealed for the next final sweep.
 
 Map emitter
 -----------

@@ -87,6 +87,8 @@ module elw_cts
   localparam int unsigned WORDS_W = LEN_W + 1;
   localparam int unsigned LIMIT_W = 19;
   localparam int unsigned SUM_W = LEN_W + 2;
+  localparam int unsigned SEALED_INDEX_W = $clog2(MAX_LEAD);
+  localparam int unsigned SEALED_W = MAX_LEAD * FH_REGIONS_PER_QUEUE;
 
   // Admission control
   logic [LEVEL_W-1:0] in_flight_q;
@@ -180,6 +182,8 @@ module elw_cts
   entry_index_t lost_entry[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] lost_valid;
   logic [SLOT_W-1:0] lost_slot[NUM_CHANNELS];
+  logic [REGION_W-1:0] lost_region[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] lost_counted;
 
   // Credit
   logic [SLOT_W-1:0] rate_slot;
@@ -203,12 +207,23 @@ module elw_cts
   logic [BOOKING_HORIZON-1:0] sweep_clear;
   logic sweep_sum;
   logic [LANE_W-1:0] sweep_sum_lane;
+  logic [MAX_LEAD-1:0] sweep_sealed;
   rframe_t sweep_base;
   logic sweep_done;
   logic sweep_miss_valid;
   logic sweep_miss_ready;
   queue_t sweep_miss_queue;
   rframe_t sweep_miss_frame;
+
+  // Bookings of sealed frames
+  logic [MAX_LEAD-1:0] sealed_fill[NUM_CHANNELS];
+  logic [MAX_LEAD-1:0] sealed_drop[NUM_CHANNELS];
+  logic booked_write;
+  logic booked_channel;
+  logic [SLOT_W-1:0] booked_slot;
+  logic [SEALED_INDEX_W-1:0] booked_entry;
+  logic [FH_REGIONS_PER_QUEUE-1:0] booked_regions;
+  logic [SEALED_W-1:0] booked_row;
 
   // ---------------------------------------------------------------------------
   // Admission control
@@ -281,6 +296,7 @@ module elw_cts
   ) u_control (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .rx_frame_i          (rx_frame_i),
       .timeline_restart_i  (timeline_restart_i),
       .snapshot_update_i   (snapshot_update_i),
       .snapshot_valid_i    (snapshot_i.valid),
@@ -293,6 +309,8 @@ module elw_cts
       .base_frame_o        (base_frame),
       .base_last_o         (base_last),
       .base_moved_o        (base_moved),
+      .sealed_fill_o       (sealed_fill),
+      .sealed_drop_o       (sealed_drop),
       .drained_i           (drained),
       .hold_o              (hold),
       .exclusive_o         (exclusive),
@@ -321,6 +339,7 @@ module elw_cts
       .sweep_clear_o       (sweep_clear),
       .sweep_sum_o         (sweep_sum),
       .sweep_sum_lane_o    (sweep_sum_lane),
+      .sweep_sealed_o      (sweep_sealed),
       .sweep_base_o        (sweep_base),
       .sweep_done_i        (sweep_done)
   );
@@ -361,7 +380,8 @@ module elw_cts
       .lost_entry_i      (lost_entry),
       .lost_frame_i      (lost_frame),
       .lost_valid_o      (lost_valid),
-      .lost_slot_o       (lost_slot)
+      .lost_slot_o       (lost_slot),
+      .lost_region_o     (lost_region)
   );
 
   elw_cts_windows #(
@@ -482,8 +502,15 @@ module elw_cts
       .sweep_clear_i       (sweep_clear),
       .sweep_sum_i         (sweep_sum),
       .sweep_sum_lane_i    (sweep_sum_lane),
+      .sweep_sealed_i      (sweep_sealed),
       .sweep_base_i        (sweep_base),
       .sweep_done_o        (sweep_done),
+      .booked_write_o      (booked_write),
+      .booked_channel_o    (booked_channel),
+      .booked_slot_o       (booked_slot),
+      .booked_entry_o      (booked_entry),
+      .booked_regions_o    (booked_regions),
+      .booked_row_i        (booked_row),
       .miss_valid_o        (sweep_miss_valid),
       .miss_ready_i        (sweep_miss_ready),
       .miss_queue_o        (sweep_miss_queue),
@@ -534,10 +561,34 @@ module elw_cts
       .lost_valid_i        (lost_valid),
       .lost_slot_i         (lost_slot),
       .slot_queue_i        (slot_queue),
+      .lost_counted_o      (lost_counted),
       .miss_valid_o        (miss_valid_o),
       .miss_ready_i        (miss_ready_i),
       .miss_queue_o        (miss_queue_o),
       .event_o             (event_o)
+  );
+
+  elw_cts_sealed #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_sealed (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fill_i         (sealed_fill),
+      .drop_i         (sealed_drop),
+      .seal_known_i   (seal_known),
+      .seal_frame_i   (seal_frame),
+      .sweep_write_i  (booked_write),
+      .sweep_channel_i(booked_channel),
+      .sweep_slot_i   (booked_slot),
+      .sweep_entry_i  (booked_entry),
+      .sweep_booked_i (booked_regions),
+      .lost_valid_i   (lost_counted),
+      .lost_frame_i   (lost_frame),
+      .lost_slot_i    (lost_slot),
+      .lost_region_i  (lost_region),
+      .read_channel_i (booked_channel),
+      .read_slot_i    (booked_slot),
+      .read_row_o     (booked_row)
   );
 
   // ---------------------------------------------------------------------------

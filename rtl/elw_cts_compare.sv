@@ -84,6 +84,7 @@ module elw_cts_compare
     output logic [FH_REGIONS_PER_QUEUE-1:0] decide_region_mask_o,
     output logic [DEAD_W-1:0] decide_dead_o,
     output logic [SUM_W-1:0] decide_sum_o,
+    output logic [FH_REGIONS_PER_QUEUE-1:0] decide_booked_o,
     output len_t decide_lookup_words_o,
     output logic [ROW_W-1:0] decide_row_o[NUM_CHANNELS][FH_REGIONS_PER_QUEUE]
 );
@@ -337,6 +338,7 @@ module elw_cts_compare
     decide_sum_o = '0;
     for (int r = 0; r < REGIONS; r++) begin
       decide_sum_o = decide_sum_o + SUM_W'(decide_sum_part_q[r]);
+      decide_booked_o[r] = decide_sum_part_q[r] != '0;
     end
   end
 

@@ -3,17 +3,19 @@
 module elw_cts_control
   import elw_pkg::*;
 #(
-    parameter  int unsigned NUM_CHANNELS = 1,
-    localparam int unsigned LANE_W       = $clog2(BOOKING_HORIZON)
+    parameter  int unsigned NUM_CHANNELS   = 1,
+    localparam int unsigned LANE_W         = $clog2(BOOKING_HORIZON),
+    localparam int unsigned SEALED_INDEX_W = $clog2(MAX_LEAD)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Time
-    input  logic timeline_restart_i,
-    input  logic snapshot_update_i,
-    input  logic snapshot_valid_i,
-    output logic time_blocked_o,
+    input  frame_t rx_frame_i,
+    input  logic   timeline_restart_i,
+    input  logic   snapshot_update_i,
+    input  logic   snapshot_valid_i,
+    output logic   time_blocked_o,
 
     // Seal pointers and the frames held in the booking lanes
     input  logic   [NUM_CHANNELS-1:0] seal_valid_i,
@@ -24,6 +26,10 @@ module elw_cts_control
     output frame_t                    base_frame_o[NUM_CHANNELS],
     output frame_t                    base_last_o [NUM_CHANNELS],
     output logic                      base_moved_o,
+
+    // Entries of the sealed bookings, bit k for the frame whose low bits are k
+    output logic [MAX_LEAD-1:0] sealed_fill_o[NUM_CHANNELS],
+    output logic [MAX_LEAD-1:0] sealed_drop_o[NUM_CHANNELS],
 
     // Admission
     input  logic drained_i,
@@ -60,6 +66,7 @@ module elw_cts_control
     output logic    [BOOKING_HORIZON-1:0] sweep_clear_o,
     output logic                          sweep_sum_o,
     output logic    [         LANE_W-1:0] sweep_sum_lane_o,
+    output logic    [       MAX_LEAD-1:0] sweep_sealed_o,
     output rframe_t                       sweep_base_o,
     input  logic                          sweep_done_i
 );
@@ -67,6 +74,7 @@ module elw_cts_control
   `include "elw_assert.svh"
 
   localparam int unsigned LANES = BOOKING_HORIZON;
+  localparam int unsigned ENTRIES = MAX_LEAD;
 
   typedef enum logic [3:0] {
     CONTROL_CLEAR   = 4'd0,
@@ -112,6 +120,11 @@ module elw_cts_control
 
   logic [NUM_CHANNELS-1:0] base_held;
   logic restart_pending_q;
+  frame_t restart_frame_q;
+  logic [ENTRIES-1:0] sealed_fill[NUM_CHANNELS];
+  logic [ENTRIES-1:0] sealed_drop[NUM_CHANNELS];
+  logic [ENTRIES-1:0] sealed_fill_q[NUM_CHANNELS];
+  logic [ENTRIES-1:0] sealed_drop_q[NUM_CHANNELS];
   logic commit_hold_q;
   logic time_blocked_q;
   logic blocks_stale_q;
@@ -152,6 +165,62 @@ module elw_cts_control
     lanes[base[LANE_W-1:0]] = 1'b1;
     return lanes;
   endfunction
+
+  // Entries of the sealed frames from base back that lie after the receiver
+  // frame of the restart
+  function automatic logic [ENTRIES-1:0] entries_after(input frame_t base, input frame_t receiver);
+    frame_t ahead;
+    logic [SEALED_INDEX_W-1:0] back;
+    logic [ENTRIES-1:0] entries;
+
+    ahead = base - receiver;
+    for (int k = 0; k < ENTRIES; k++) begin
+      back = base[SEALED_INDEX_W-1:0] - SEALED_INDEX_W'(k);
+      entries[k] = !ahead[FRAME_W-1] && (ahead > frame_t'(back));
+    end
+    return entries;
+  endfunction
+
+  // Open the entry of a frame sealed with a sweep to follow, and drop the
+  // entries of the frames it skips. A frame beyond the lanes has no booking.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      frame_t span;
+      logic [SEALED_INDEX_W-1:0] back;
+
+      span = seal_frame_i[c] - base_frame_q[c];
+      sealed_fill[c] = '0;
+      sealed_drop[c] = restart_finish ? '1 : '0;
+      for (int k = 0; k < ENTRIES; k++) begin
+        back = seal_frame_i[c][SEALED_INDEX_W-1:0] - SEALED_INDEX_W'(k);
+        if (seal_valid_i[c] && base_held[c]) begin
+          if (back == '0) begin
+            sealed_fill[c][k] = span < frame_t'(LANES);
+            sealed_drop[c][k] = span >= frame_t'(LANES);
+          end else begin
+            sealed_drop[c][k] = frame_t'(back) < span;
+          end
+        end
+      end
+    end
+  end
+
+  // Register the entry changes before they fan out to every slot. The sweep
+  // of the seal writes its first row several cycles later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        sealed_fill_q[c] <= '0;
+        sealed_drop_q[c] <= '0;
+      end
+    end else begin
+      sealed_fill_q <= sealed_fill;
+      sealed_drop_q <= sealed_drop;
+    end
+  end
+
+  assign sealed_fill_o = sealed_fill_q;
+  assign sealed_drop_o = sealed_drop_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -313,6 +382,7 @@ module elw_cts_control
       sweep_clear_o <= '1;
       sweep_sum_o <= 1'b0;
       sweep_sum_lane_o <= '0;
+      sweep_sealed_o <= '0;
       sweep_base_o <= '0;
     end else begin
       sweep_start_o <= launch;
@@ -323,6 +393,7 @@ module elw_cts_control
         sweep_clear_o <= '1;
         sweep_sum_o <= 1'b0;
         sweep_sum_lane_o <= '0;
+        sweep_sealed_o <= '0;
         sweep_base_o <= '0;
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (channel_d == 1'(c)) begin
@@ -335,6 +406,11 @@ module elw_cts_control
             end else if (launch_kind == SWEEP_RETIRE) begin
               for (int l = 0; l < LANES; l++) begin
                 sweep_dead_o[l] <= base_known_q[c] && (LANE_W'(l) != base_frame_q[c][LANE_W-1:0]);
+              end
+
+              // Count the bookings of the sealed frames after the receiver frame
+              if (!retire_launch && base_known_q[c]) begin
+                sweep_sealed_o <= entries_after(base_frame_q[c], restart_frame_q);
               end
 
               // Keep the sealed frames before the commit's effective frame
@@ -368,6 +444,7 @@ module elw_cts_control
         target_q[c] <= '0;
       end
       restart_pending_q <= 1'b0;
+      restart_frame_q <= '0;
       commit_hold_q <= 1'b0;
       commit_limit_valid_q <= 1'b0;
       commit_limit_frame_q <= '0;
@@ -418,6 +495,12 @@ module elw_cts_control
             base_last_q[c]  <= seal_frame_i[c] + frame_t'(LANES - 1);
           end
         end
+      end
+
+      // Note the receiver frame of the old timeline. The first tick of the
+      // new one can come before the restart sweep.
+      if (timeline_restart_i && !restart_pending_q) begin
+        restart_frame_q <= rx_frame_i;
       end
 
       if (timeline_restart_i) begin
@@ -492,6 +575,13 @@ module elw_cts_control
       (state_q == CONTROL_INSTALL);
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_check
+    frame_t restart_ahead;
+
+    // Every sealed frame after the receiver frame of a restart has an entry
+    assign restart_ahead = base_frame_q[c] - restart_frame_q;
+    `ELW_ASSERT_F(sealed_frames_kept, clk_i, rst_ni,
+                  !((state_q == CONTROL_RESTART) && base_known_q[c] &&
+                    (restart_ahead > frame_t'(ENTRIES)) && !restart_ahead[FRAME_W-1]))
     `ELW_ASSERT_F(skip_follows_target, clk_i, rst_ni,
                   !pending_q[c] || (skip_q[c] == ((target_q[c] - base_frame_q[c]) != 32'd1)))
     `ELW_ASSERT_F(last_follows_base, clk_i, rst_ni,

@@ -57,6 +57,7 @@ module elw_cts_credit
   logic [BURST_W-1:0] mirror_q[SLOTS];
   logic [WORDS_W-1:0] outstanding_q[SLOTS];
   logic [WORDS_W-1:0] sealed_q[SLOTS];
+  logic [WORDS_W-1:0] debited_q[SLOTS];
 
   // Final sweep query, answered FH_LATENCY cycles later
   logic [SLOTS-1:0] query_hits;
@@ -67,18 +68,23 @@ module elw_cts_credit
   logic [WORDS_W-1:0] debit_words;
   logic [WORDS_W-1:0] debit_q;
 
-  // Mirror refresh
+  // Mirror refresh, applied one cycle after it arrives
   logic [SLOTS-1:0] mirror_hits;
   logic mirror_hit;
   logic [SLOT_W-1:0] mirror_slot;
+  logic refresh_valid_q;
+  logic [SLOT_W-1:0] refresh_slot_q;
+  logic [BURST_W-1:0] refresh_credit_q;
+  logic [WORDS_W-1:0] refresh_words;
 
   // Outstanding count, one new value per source
   logic [WORDS_W-1:0] after_admit;
   logic [WORDS_W-1:0] after_release;
-  logic [WORDS_W-1:0] after_debit;
+  logic [WORDS_W-1:0] after_refresh;
 
-  // Sealed count
+  // Sealed and debited counts
   logic [WORDS_W-1:0] sealed_added;
+  logic [WORDS_W-1:0] debited_added;
 
   // Host reads
   logic ack_q;
@@ -128,7 +134,8 @@ module elw_cts_credit
     mirror_hit = mirror_hits != '0;
   end
 
-  assign debit_words = sealed_q[debit_slot_q];
+  assign debit_words   = sealed_q[debit_slot_q];
+  assign refresh_words = debited_q[refresh_slot_q];
 
   always_comb begin
     after_admit = settle(
@@ -140,9 +147,9 @@ module elw_cts_credit
       release_valid_i,
       release_slot_i,
       WORDS_W'(release_words_i),
-      debit_valid_q,
-      debit_slot_q,
-      debit_words
+      refresh_valid_q,
+      refresh_slot_q,
+      refresh_words
     );
     after_release = settle(
       outstanding_q[release_slot_i],
@@ -153,22 +160,22 @@ module elw_cts_credit
       release_valid_i,
       release_slot_i,
       WORDS_W'(release_words_i),
-      debit_valid_q,
-      debit_slot_q,
-      debit_words
+      refresh_valid_q,
+      refresh_slot_q,
+      refresh_words
     );
-    after_debit = settle(
-      outstanding_q[debit_slot_q],
-      debit_slot_q,
+    after_refresh = settle(
+      outstanding_q[refresh_slot_q],
+      refresh_slot_q,
       admit_valid_i,
       admit_slot_i,
       admit_words_i,
       release_valid_i,
       release_slot_i,
       WORDS_W'(release_words_i),
-      debit_valid_q,
-      debit_slot_q,
-      debit_words
+      refresh_valid_q,
+      refresh_slot_q,
+      refresh_words
     );
   end
 
@@ -182,24 +189,45 @@ module elw_cts_credit
     sealed_added = (total > (SUM_W + 1)'(WORDS_MAX)) ? WORDS_MAX : total[WORDS_W-1:0];
   end
 
+  // Add the words of a query to those whose credit has not come back, saturating
+  always_comb begin
+    logic [WORDS_W:0] total;
+
+    total = (refresh_valid_q && (refresh_slot_q == debit_slot_q)) ? '0 :
+        (WORDS_W + 1)'(debited_q[debit_slot_q]);
+    total = total + (WORDS_W + 1)'(debit_words);
+    debited_added = total[WORDS_W] ? WORDS_MAX : total[WORDS_W-1:0];
+  end
+
+  // The sealed words of a query leave the outstanding count only with the
+  // credit that the bucket returns after their debit. The mirror and the
+  // outstanding count therefore change in the same cycle, and no rate check
+  // sees the debit on one side only.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < SLOTS; s++) begin
         mirror_q[s] <= '0;
         outstanding_q[s] <= '0;
         sealed_q[s] <= '0;
+        debited_q[s] <= '0;
       end
       debit_valid_q <= 1'b0;
       debit_slot_q <= '0;
       debit_q <= '0;
+      refresh_valid_q <= 1'b0;
+      refresh_slot_q <= '0;
+      refresh_credit_q <= '0;
     end else begin
       debit_valid_q <= fh_query_i && query_hit;
       debit_slot_q <= query_slot;
       debit_q <= debit_valid_q ? debit_words : '0;
+      refresh_valid_q <= fh_mirror_valid_i && mirror_hit;
+      refresh_slot_q <= mirror_slot;
+      refresh_credit_q <= fh_mirror_i.credit;
 
       // Outstanding words
-      if (debit_valid_q) begin
-        outstanding_q[debit_slot_q] <= after_debit;
+      if (refresh_valid_q) begin
+        outstanding_q[refresh_slot_q] <= after_refresh;
       end
       if (release_valid_i) begin
         outstanding_q[release_slot_i] <= after_release;
@@ -216,9 +244,17 @@ module elw_cts_credit
         sealed_q[sealed_slot_i] <= sealed_added;
       end
 
+      // Debited words until the credit comes back
+      if (refresh_valid_q) begin
+        debited_q[refresh_slot_q] <= '0;
+      end
+      if (debit_valid_q) begin
+        debited_q[debit_slot_q] <= debited_added;
+      end
+
       // Credit mirror
-      if (fh_mirror_valid_i && mirror_hit) begin
-        mirror_q[mirror_slot] <= fh_mirror_i.credit;
+      if (refresh_valid_q) begin
+        mirror_q[refresh_slot_q] <= refresh_credit_q;
       end
 
       // A slot given to a new queue starts from nothing
@@ -226,6 +262,7 @@ module elw_cts_credit
         mirror_q[slot_reset_index_i] <= '0;
         outstanding_q[slot_reset_index_i] <= '0;
         sealed_q[slot_reset_index_i] <= '0;
+        debited_q[slot_reset_index_i] <= '0;
       end
     end
   end
@@ -255,7 +292,10 @@ module elw_cts_credit
       rdata_q <= '0;
       if (!table_req_i.write && (table_req_i.index < 10'(SLOTS))) begin
         unique case (table_req_i.word)
-          2'd0: rdata_q <= 32'({slot_valid_i[table_slot], slot_queue_i[table_slot]});
+          2'd0: begin
+            rdata_q[31] <= slot_valid_i[table_slot];
+            rdata_q[QUEUE_W-1:0] <= slot_queue_i[table_slot];
+          end
           2'd1: rdata_q <= 32'(mirror_q[table_slot]);
           2'd2: rdata_q <= 32'(outstanding_q[table_slot]);
           default: rdata_q <= '0;

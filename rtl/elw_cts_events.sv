@@ -22,6 +22,7 @@ module elw_cts_events
     input  logic         [NUM_CHANNELS-1:0] lost_valid_i,
     input  logic         [      SLOT_W-1:0] lost_slot_i         [NUM_CHANNELS],
     input  queue_t                          slot_queue_i        [   FH_QUEUES],
+    output logic         [NUM_CHANNELS-1:0] lost_counted_o,
 
     // Deadline misses to the counters
     output logic   miss_valid_o,
@@ -75,6 +76,7 @@ module elw_cts_events
 
     assign lost_entry_o[c] = booking_lost_i[c].entry;
     assign lost_push[c] = booking_lost_valid_i[c] && lost_valid_i[c];
+    assign lost_counted_o[c] = lost_push[c] && lost_room[c];
     assign lost_in[c] = '{
             queue: slot_queue_i[lost_slot_i[c]],
             frame: booking_lost_i[c].frame[RFRAME_W-1:0]

@@ -53,7 +53,8 @@ module elw_cts_regions
     input  entry_index_t                    lost_entry_i   [NUM_CHANNELS],
     input  frame_t                          lost_frame_i   [NUM_CHANNELS],
     output logic         [NUM_CHANNELS-1:0] lost_valid_o,
-    output logic         [      SLOT_W-1:0] lost_slot_o    [NUM_CHANNELS]
+    output logic         [      SLOT_W-1:0] lost_slot_o    [NUM_CHANNELS],
+    output logic         [    REGION_W-1:0] lost_region_o  [NUM_CHANNELS]
 );
 
   `include "elw_assert.svh"
@@ -579,11 +580,13 @@ module elw_cts_regions
         lookup_region_o[c] = reverse_region_q[c][lookup_entry_i[c]];
       end
       if (lost_previous[c]) begin
-        lost_valid_o[c] = previous_valid_q[c][lost_entry_i[c]];
-        lost_slot_o[c]  = previous_slot_q[c][lost_entry_i[c]];
+        lost_valid_o[c]  = previous_valid_q[c][lost_entry_i[c]];
+        lost_slot_o[c]   = previous_slot_q[c][lost_entry_i[c]];
+        lost_region_o[c] = previous_region_q[c][lost_entry_i[c]];
       end else begin
-        lost_valid_o[c] = reverse_valid_q[c][lost_entry_i[c]];
-        lost_slot_o[c]  = reverse_slot_q[c][lost_entry_i[c]];
+        lost_valid_o[c]  = reverse_valid_q[c][lost_entry_i[c]];
+        lost_slot_o[c]   = reverse_slot_q[c][lost_entry_i[c]];
+        lost_region_o[c] = reverse_region_q[c][lost_entry_i[c]];
       end
     end
   end

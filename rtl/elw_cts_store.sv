@@ -4,13 +4,15 @@ module elw_cts_store
   import elw_pkg::*;
   import elw_cts_pkg::*;
 #(
-    parameter  int unsigned NUM_CHANNELS = 1,
-    localparam int unsigned SLOT_W       = $clog2(FH_QUEUES),
-    localparam int unsigned REGION_W     = $clog2(FH_REGIONS_PER_QUEUE),
-    localparam int unsigned LANE_W       = $clog2(BOOKING_HORIZON),
-    localparam int unsigned WORDS_W      = LEN_W + 1,
-    localparam int unsigned LIMIT_W      = 19,
-    localparam int unsigned SUM_W        = LEN_W + 2
+    parameter  int unsigned NUM_CHANNELS   = 1,
+    localparam int unsigned SLOT_W         = $clog2(FH_QUEUES),
+    localparam int unsigned REGION_W       = $clog2(FH_REGIONS_PER_QUEUE),
+    localparam int unsigned LANE_W         = $clog2(BOOKING_HORIZON),
+    localparam int unsigned WORDS_W        = LEN_W + 1,
+    localparam int unsigned LIMIT_W        = 19,
+    localparam int unsigned SUM_W          = LEN_W + 2,
+    localparam int unsigned SEALED_INDEX_W = $clog2(MAX_LEAD),
+    localparam int unsigned SEALED_W       = MAX_LEAD * FH_REGIONS_PER_QUEUE
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -95,8 +97,17 @@ module elw_cts_store
     input  logic    [BOOKING_HORIZON-1:0] sweep_clear_i,
     input  logic                          sweep_sum_i,
     input  logic    [         LANE_W-1:0] sweep_sum_lane_i,
+    input  logic    [       MAX_LEAD-1:0] sweep_sealed_i,
     input  rframe_t                       sweep_base_i,
     output logic                          sweep_done_o,
+
+    // Booked regions of sealed frames, written and read by the sweeps
+    output logic                            booked_write_o,
+    output logic                            booked_channel_o,
+    output logic [              SLOT_W-1:0] booked_slot_o,
+    output logic [      SEALED_INDEX_W-1:0] booked_entry_o,
+    output logic [FH_REGIONS_PER_QUEUE-1:0] booked_regions_o,
+    input  logic [            SEALED_W-1:0] booked_row_i,
 
     // Bookings dropped by a sweep
     output logic miss_valid_o,
@@ -210,6 +221,7 @@ module elw_cts_store
   logic [REGIONS-1:0] decide_region_mask_q;
   logic [DEAD_W-1:0] decide_dead_q;
   logic [SUM_W-1:0] decide_sum_q;
+  logic [REGIONS-1:0] decide_booked;
   len_t decide_lookup_words_q;
   logic [ROW_W-1:0] decide_rows[NUM_CHANNELS][REGIONS];
   logic chosen_channel;
@@ -255,11 +267,14 @@ module elw_cts_store
   logic [LANES-1:0] sweep_clear_q;
   logic sweep_sum_q;
   logic [LANE_W-1:0] sweep_sum_lane_q;
+  logic [MAX_LEAD-1:0] sweep_sealed_q;
   rframe_t sweep_base_q;
   logic sweep_in_flight;
+  logic sweep_decide;
 
   // Miss walk over the dead lanes of one row
   logic miss_busy;
+  logic [SEALED_W-1:0] sealed_dead;
 
   // ---------------------------------------------------------------------------
   // Booked-word RAMs, one per channel and region slot, 16 lanes per queue slot
@@ -341,8 +356,8 @@ module elw_cts_store
     end
   end
 
-  assign sweep_in_flight = (compare_valid_q && (compare_kind_q == OP_SWEEP)) ||
-      (decide_valid_q && (decide_kind_q == OP_SWEEP));
+  assign sweep_decide = decide_valid_q && (decide_kind_q == OP_SWEEP);
+  assign sweep_in_flight = (compare_valid_q && (compare_kind_q == OP_SWEEP)) || sweep_decide;
   assign sweep_ready = sweep_active_q && !sweep_next_q[SLOT_W] && !sweep_in_flight;
   assign run_full = request_run_q == REQUEST_RUN;
 
@@ -500,7 +515,7 @@ module elw_cts_store
       .sweep_sum_lane_i     (sweep_sum_lane_q),
       .sweep_dead_i         (sweep_dead_q),
       .compare_valid_i      (compare_valid_q),
-      .sweep_write_i        (decide_valid_q && (decide_kind_q == OP_SWEEP)),
+      .sweep_write_i        (sweep_decide),
       .sweep_clear_i        (sweep_clear_q),
       .admit_i              (admit),
       .admit_channel_i      (chosen_channel),
@@ -521,6 +536,7 @@ module elw_cts_store
       .decide_region_mask_o (decide_region_mask_q),
       .decide_dead_o        (decide_dead_q),
       .decide_sum_o         (decide_sum_q),
+      .decide_booked_o      (decide_booked),
       .decide_lookup_words_o(decide_lookup_words_q),
       .decide_row_o         (decide_rows)
   );
@@ -547,7 +563,7 @@ module elw_cts_store
       .need_i         (decide_need_q),
       .sealed_i       (decide_seal_seen_q | seal_valid_i | {NUM_CHANNELS{commit_raced}}),
       .stale_i        (blocked_stale_i),
-      .sweep_i        (decide_valid_q && (decide_kind_q == OP_SWEEP)),
+      .sweep_i        (sweep_decide),
       .sweep_channel_i(decide_channel_q),
       .sweep_regions_i(decide_region_mask_q),
       .sweep_clear_i  (sweep_clear_q),
@@ -628,6 +644,7 @@ module elw_cts_store
       sweep_clear_q <= '0;
       sweep_sum_q <= 1'b0;
       sweep_sum_lane_q <= '0;
+      sweep_sealed_q <= '0;
       sweep_base_q <= '0;
       sealed_valid_o <= 1'b0;
     end else begin
@@ -678,6 +695,7 @@ module elw_cts_store
         sweep_clear_q <= sweep_clear_i;
         sweep_sum_q <= sweep_sum_i;
         sweep_sum_lane_q <= sweep_sum_lane_i;
+        sweep_sealed_q <= sweep_sealed_i;
         sweep_base_q <= sweep_base_i;
       end else if (sweep_done_o) begin
         sweep_active_q <= 1'b0;
@@ -686,7 +704,7 @@ module elw_cts_store
       end
 
       // Sealed words found by the sweep
-      sealed_valid_o <= decide_valid_q && (decide_kind_q == OP_SWEEP) && sweep_sum_q;
+      sealed_valid_o <= sweep_decide && sweep_sum_q;
     end
   end
 
@@ -702,7 +720,7 @@ module elw_cts_store
         lookup_ref_q[c] <= booking_ref_i[c];
       end
     end
-    if (decide_valid_q && (decide_kind_q == OP_SWEEP)) begin
+    if (sweep_decide) begin
       sealed_slot_o  <= decide_slot_q;
       sealed_words_o <= decide_sum_q;
     end
@@ -720,6 +738,24 @@ module elw_cts_store
   end
 
   // ---------------------------------------------------------------------------
+  // Booked regions of the sealed frame, kept past the lanes
+  // ---------------------------------------------------------------------------
+
+  assign booked_write_o = sweep_decide && sweep_sum_q;
+  assign booked_channel_o = decide_channel_q;
+  assign booked_slot_o = decide_slot_q;
+  assign booked_entry_o = sweep_sum_lane_q[SEALED_INDEX_W-1:0];
+  assign booked_regions_o = decide_booked;
+
+  // Take the sealed frames that a restart counts
+  always_comb begin
+    for (int k = 0; k < MAX_LEAD; k++) begin
+      sealed_dead[k*REGIONS+:REGIONS] = booked_row_i[k*REGIONS+:REGIONS] &
+          {REGIONS{sweep_sealed_q[k]}};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Miss walk, reading the row that the sweep left on the RAM outputs. Only an
   // exclusive sweep drops bookings, and it reads no other row meanwhile.
   // ---------------------------------------------------------------------------
@@ -729,8 +765,9 @@ module elw_cts_store
   ) u_walk (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .load_i         (decide_valid_q && (decide_kind_q == OP_SWEEP) && (decide_dead_q != '0)),
+      .load_i         (sweep_decide && ((decide_dead_q != '0) || (sealed_dead != '0))),
       .dead_i         (decide_dead_q),
+      .sealed_i       (sealed_dead),
       .slot_i         (decide_slot_q),
       .channel_i      (decide_channel_q),
       .base_i         (sweep_base_q),
@@ -756,9 +793,8 @@ module elw_cts_store
   `ELW_ASSERT_F(reads_apart, clk_i, rst_ni, !(issued_q && compare_valid_q && decide_valid_q))
   `ELW_ASSERT(no_issue_during_walk, clk_i, rst_ni, miss_busy |-> !issue)
   `ELW_ASSERT(request_not_when_free, clk_i, rst_ni, desc_free_o |-> !desc_read_o)
-  `ELW_ASSERT(
-      dead_only_exclusive, clk_i, rst_ni,
-      (decide_valid_q && (decide_kind_q == OP_SWEEP) && (decide_dead_q != '0)) |-> exclusive_i)
+  `ELW_ASSERT(dead_only_exclusive, clk_i, rst_ni,
+              (sweep_decide && ((decide_dead_q != '0) || (sealed_dead != '0))) |-> exclusive_i)
   `ELW_ASSERT(one_retry, clk_i, rst_ni, retry |-> (!retry_valid_q || (issue && issue_from_retry)))
 
   // Check that no booking lands at or after E while the commit waits

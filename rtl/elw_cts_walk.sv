@@ -7,18 +7,22 @@ module elw_cts_walk
     localparam int unsigned SLOT_W       = $clog2(FH_QUEUES),
     localparam int unsigned LANE_W       = $clog2(BOOKING_HORIZON),
     localparam int unsigned ROW_W        = BOOKING_HORIZON * LEN_W,
-    localparam int unsigned DEAD_W       = FH_REGIONS_PER_QUEUE * BOOKING_HORIZON
+    localparam int unsigned DEAD_W       = FH_REGIONS_PER_QUEUE * BOOKING_HORIZON,
+    localparam int unsigned SEALED_W     = FH_REGIONS_PER_QUEUE * MAX_LEAD
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Booked lanes dropped by the sweep of one row, bit r * 16 + l
-    input  logic                 load_i,
-    input  logic    [DEAD_W-1:0] dead_i,
-    input  logic    [SLOT_W-1:0] slot_i,
-    input  logic                 channel_i,
-    input  rframe_t              base_i,
-    output logic                 busy_o,
+    input  logic                   load_i,
+    input  logic    [  DEAD_W-1:0] dead_i,
+    // Booked regions of sealed frames that a restart counts, bit
+    // k * FH_REGIONS_PER_QUEUE + r for the frame whose low bits are k
+    input  logic    [SEALED_W-1:0] sealed_i,
+    input  logic    [  SLOT_W-1:0] slot_i,
+    input  logic                   channel_i,
+    input  rframe_t                base_i,
+    output logic                   busy_o,
 
     // Row data still held on the RAM outputs, and the slot's queue
     input logic   [ROW_W-1:0] row_i       [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
@@ -39,11 +43,18 @@ module elw_cts_walk
   `include "elw_assert.svh"
 
   localparam int unsigned REGION_W = $clog2(FH_REGIONS_PER_QUEUE);
-  localparam int unsigned INDEX_W = $clog2(DEAD_W);
+  localparam int unsigned SEALED_INDEX_W = $clog2(MAX_LEAD);
+  localparam int unsigned BITS_W = DEAD_W + SEALED_W;
+  localparam int unsigned INDEX_W = $clog2(BITS_W);
 
-  logic [DEAD_W-1:0] dead_q;
-  logic [DEAD_W-1:0] dead_d;
+  // Lanes first, then the sealed frames
+  logic [BITS_W-1:0] dead_q;
+  logic [BITS_W-1:0] dead_d;
   logic dead_any;
+  logic sealed;
+  logic [REGION_W+SEALED_INDEX_W-1:0] sealed_index;
+  logic [SEALED_INDEX_W-1:0] entry;
+  logic [SEALED_INDEX_W-1:0] back;
   logic busy_q;
   logic [SLOT_W-1:0] slot_q;
   logic channel_q;
@@ -58,7 +69,7 @@ module elw_cts_walk
 
   // Take the lowest dead lane first
   elw_cts_first #(
-      .WIDTH  (DEAD_W),
+      .WIDTH  (BITS_W),
       .HIGHEST(1'b0)
   ) u_first (
       .bits_i (dead_q),
@@ -67,7 +78,10 @@ module elw_cts_walk
   );
 
   always_comb begin
-    region = index[INDEX_W-1:LANE_W];
+    sealed = index >= INDEX_W'(DEAD_W);
+    sealed_index = (REGION_W + SEALED_INDEX_W)'(index - INDEX_W'(DEAD_W));
+    entry = sealed_index[REGION_W+:SEALED_INDEX_W];
+    region = sealed ? sealed_index[REGION_W-1:0] : index[LANE_W+:REGION_W];
     lane = index[LANE_W-1:0];
     row = row_i[0][region];
     for (int c = 1; c < NUM_CHANNELS; c++) begin
@@ -80,7 +94,7 @@ module elw_cts_walk
   always_comb begin
     dead_d = dead_q;
     if (load_i) begin
-      dead_d = dead_i;
+      dead_d = {sealed_i, dead_i};
     end else if (take) begin
       dead_d[index] = 1'b0;
     end
@@ -97,7 +111,7 @@ module elw_cts_walk
     end else begin
       dead_q <= dead_d;
       busy_q <= dead_d != '0;
-      release_valid_o <= take;
+      release_valid_o <= take && !sealed;
     end
   end
 
@@ -117,7 +131,11 @@ module elw_cts_walk
 
   assign miss_valid_o = busy_o;
   assign miss_queue_o = slot_queue_i[slot_q];
-  assign miss_frame_o = base_q + rframe_t'(LANE_W'(lane - base_q[LANE_W-1:0]));
+
+  // Count a sealed frame back from the base. Its words stay sealed for the debit.
+  assign back = base_q[SEALED_INDEX_W-1:0] - entry;
+  assign miss_frame_o = sealed ? base_q - rframe_t'(back) :
+      base_q + rframe_t'(LANE_W'(lane - base_q[LANE_W-1:0]));
 
   `ELW_ASSERT_F(busy_when_dead, clk_i, rst_ni, busy_q == dead_any)
   `ELW_ASSERT(load_when_idle, clk_i, rst_ni, load_i |-> !busy_o)

@@ -558,8 +558,9 @@ module cts_bench
     model.accept(effective);
   endtask
 
-  // Allocator final sweep: one query per cycle, each answered two cycles later
-  task automatic final_sweep();
+  // Allocator final sweep: one query per cycle, each answered two cycles
+  // later, and the credits after hold more cycles
+  task automatic final_sweep(int hold = 0);
     int expected[$];
     int queues  [$];
 
@@ -578,6 +579,7 @@ module cts_bench
     end
     @(negedge clk);
     fh_query = 1'b0;
+    cycles(hold);
     foreach (queues[i]) begin
       int credit = mirror_credit.exists(queues[i]) ? mirror_credit[queues[i]] : 30000;
       @(negedge clk);
@@ -832,7 +834,8 @@ module cts_bench
     logic [31:0] data;
     for (int s = 0; s < FH_QUEUES; s++) begin
       table_read(s, 0, data);
-      if (data[QUEUE_W]) begin
+      check(data[30:QUEUE_W] == '0, $sformatf("slot %0d word 0 reads %08h", s, data));
+      if (data[31]) begin
         int q = int'(data[QUEUE_W-1:0]);
         logic [31:0] credit;
         logic [31:0] words;

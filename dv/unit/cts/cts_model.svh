@@ -59,16 +59,20 @@ class cts_model;
   // Planned quiet slices per channel, keyed by frame
   frame_slices_t slices[2][longint];
 
-  // Credit per queue
+  // Credit per queue. Debited words leave the outstanding count with the
+  // credit that the final sweep returns after their debit.
   bit allocated[int];
   int mirror[int];
   int outstanding[int];
   int sealed[int];
+  int debited[int];
 
-  // Expected misses and lost bookings per queue, and misses per queue and frame
+  // Expected misses and lost bookings per queue, misses per queue and frame,
+  // and the booked occurrences already counted as lost
   int misses[int];
   int lost[int];
   int miss_frames[string];
+  bit lost_bookings[string];
 
   function new(int channels);
     this.channels = channels;
@@ -265,6 +269,7 @@ class cts_model;
           mirror[q] = 0;
           outstanding[q] = 0;
           sealed[q] = 0;
+          debited[q] = 0;
         end
       end
     end
@@ -309,14 +314,17 @@ class cts_model;
     if (!(allocated.exists(queue) && allocated[queue])) return 0;
     debit = value(sealed, queue);
     sealed[queue] = 0;
-    outstanding[queue] = value(outstanding, queue) - debit;
-    if (outstanding[queue] < 0) outstanding[queue] = 0;
-    release_idle();
+    debited[queue] = value(debited, queue) + debit;
     return debit;
   endfunction
 
   function automatic void refresh(int queue, int credit);
-    if (allocated.exists(queue) && allocated[queue]) mirror[queue] = credit;
+    if (!(allocated.exists(queue) && allocated[queue])) return;
+    mirror[queue] = credit;
+    outstanding[queue] = value(outstanding, queue) - value(debited, queue);
+    if (outstanding[queue] < 0) outstanding[queue] = 0;
+    debited[queue] = 0;
+    release_idle();
   endfunction
 
   function automatic void booking_lost(int c, int index, longint frame);
@@ -327,13 +335,25 @@ class cts_model;
         int q = list[i].entry.queue;
         lost[q] = value(lost, q) + 1;
         note_miss(q, frame);
+        lost_bookings[booking_key(list[i], frame)] = 1;
       end
     end
   endfunction
 
-  // Every booking not yet sealed is a miss, and the timeline starts again
+  // Every booking in a frame after the receiver frame is a miss, sealed or
+  // not, unless it was counted as lost. The timeline starts again.
   function automatic void restart();
     for (int c = 0; c < channels; c++) begin
+      if (base_known[c]) begin
+        for (longint f = rx_frame + 1; f <= base[c]; f++) begin
+          region_t list[$];
+          table_of(c, f, list);
+          foreach (list[i]) begin
+            if ((words_of(list[i], f) > 0) && !lost_bookings.exists(booking_key(list[i], f)))
+              note_miss(list[i].entry.queue, f);
+          end
+        end
+      end
       foreach (regions[c][i]) drop_from(regions[c][i], base[c] + 1);
       seal_known[c] = 0;
       base_known[c] = 0;
@@ -341,6 +361,7 @@ class cts_model;
     end
     boundary_known = 0;
     booked.delete();
+    lost_bookings.delete();
     restart_block = 1;
     release_idle();
   endfunction

@@ -112,6 +112,36 @@ task automatic test_setup();
   table_write_and_range();
 endtask
 
+// Slot of a queue, found through word 0 of the fronthaul table
+task automatic find_slot(int queue, output int slot);
+  logic [31:0] data;
+  slot = -1;
+  for (int s = 0; s < FH_QUEUES; s++) begin
+    table_read(s, 0, data);
+    if (data == (32'h8000_0000 | 32'(queue))) slot = s;
+  end
+endtask
+
+// Word 0 of a fronthaul queue entry gives the valid bit in [31] and the queue in [9:0]
+task automatic test_table_word();
+  int slots[int];
+  logic [31:0] data;
+  $display("[%0d ch] test table word: valid bit and queue of every slot", NUM_CHANNELS);
+  for (int s = 0; s < FH_QUEUES; s++) begin
+    table_read(s, 0, data);
+    check((data[30:QUEUE_W] == '0) && (!data[31] || !slots.exists(int'(data[QUEUE_W-1:0]))),
+          $sformatf("slot %0d word 0 reads %08h", s, data));
+    if (data[31]) slots[int'(data[QUEUE_W-1:0])] = s;
+  end
+  foreach (model.allocated[q]) begin
+    if (model.allocated[q]) begin
+      check(slots.exists(q), $sformatf("no slot reads %08h for queue %0d", 32'h8000_0000 | 32'(q), q
+            ));
+    end
+  end
+  $display("[%0d ch]   %0d slots read back valid", NUM_CHANNELS, slots.size());
+endtask
+
 task automatic test_reasons();
   cts_model::request_t r;
 
@@ -269,6 +299,65 @@ task automatic test_rate();
   send(far(21, 8000));
   settle();
   check(last_verdict.admit, "admitted again once the sealed words are debited");
+  mirror_credit[21] = 30000;
+  final_sweep();
+endtask
+
+// A request decided while the final sweep debits sealed words is judged
+// against a mirror and an outstanding count that belong together
+task automatic test_rate_sweep();
+  cts_model::region_t region;
+  longint target;
+  int slot;
+  int refused;
+  logic [31:0] credit;
+  logic [31:0] words;
+
+  $display("[%0d ch] test rate sweep: requests decided while the final sweep debits", NUM_CHANNELS);
+  region = region_of(0, 21);
+  find_slot(21, slot);
+  check(slot >= 0, "queue 21 has a slot");
+
+  // Leave room for 200 words and book them into the next frame to seal
+  final_sweep();
+  mirror_credit[21] = model.value(model.outstanding, 21) + 200;
+  final_sweep();
+  target = model.seal[0] + 1;
+  expect_verdict(by_word(21, 1600, target, 45300 + longint'(model.words_of(region, target))), 1,
+                 REASON_ADMITTED, target, "200 words in the next frame to seal");
+  expect_verdict(far(21, 8), 0, REASON_RATE_EXCEEDED, 0, "no word left");
+
+  // Seal them and return the credit after their debit, so no word is free at any time
+  next_frame();
+  check(model.value(model.sealed, 21) == 200, "200 sealed words wait for their debit");
+  mirror_credit[21] = model.value(model.mirror, 21) - 200;
+  refused = count_of(reasons, int'(REASON_RATE_EXCEEDED));
+  fork
+    final_sweep(60);
+    for (int i = 0; i < 24; i++) send(far(21, 8), 0, 1, 0, i > 0);
+    begin
+      cycles(16);
+      table_read(slot, 1, credit);
+      table_read(slot, 2, words);
+      check((int'(credit) == model.value(model.mirror, 21)) && (int'(words) == model.value(
+            model.outstanding, 21)), $sformatf(
+            "mirror %0d and outstanding %0d between the debit and the credit, want %0d and %0d",
+            credit,
+            words,
+            model.value(
+                model.mirror, 21
+            ),
+            model.value(
+                model.outstanding, 21
+            )
+            ));
+    end
+  join
+  settle();
+  refused = count_of(reasons, int'(REASON_RATE_EXCEEDED)) - refused;
+  $display("[%0d ch]   %0d of 24 requests refused across the sweep", NUM_CHANNELS, refused);
+  check(refused == 24, "every request across the sweep refused for its rate");
+  check_table();
   mirror_credit[21] = 30000;
   final_sweep();
 endtask
@@ -715,14 +804,32 @@ task automatic test_eqd_hold();
            closed_cycles + 4);
   expect_verdict(by_word(24, 8, frame_now + 10, 1000), 0, REASON_BLOCKED, 0, "held ONU");
   for (int j = 0; j < 8; j++) begin
-    send(by_word(13, longint'($urandom_range(8, 400)), frame_now + longint'($urandom_range(4, 17)),
-                 longint'($urandom_range(0, 48599))));
+    send(by_word(
+         13,
+         longint'($urandom_range(
+             8, 400
+         )),
+         frame_now + longint'($urandom_range(
+             4, 17
+         )),
+         longint'($urandom_range(
+             0, 48599))
+         ));
   end
   settle();
   set_queue_hold(24, 0);
   for (int j = 0; j < 8; j++) begin
-    send(by_word(24, longint'($urandom_range(8, 400)), frame_now + longint'($urandom_range(4, 17)),
-                 longint'($urandom_range(0, 48599))));
+    send(by_word(
+         24,
+         longint'($urandom_range(
+             8, 400
+         )),
+         frame_now + longint'($urandom_range(
+             4, 17
+         )),
+         longint'($urandom_range(
+             0, 48599))
+         ));
   end
   settle();
   check(!fh_idle, "bookings reported once words are outstanding");
@@ -816,6 +923,106 @@ task automatic test_restart();
   check_table();
 endtask
 
+// A restart counts every booked occurrence after the receiver frame once,
+// those of sealed frames included
+task automatic test_restart_sealed();
+  cts_model::region_t region;
+  longint first;
+  longint last;
+  longint sealed_frame;
+  int index = -1;
+  int slot;
+  int events_before;
+  int beats_before;
+  int expected;
+
+  $display("[%0d ch] test restart sealed: bookings sealed into built maps at a restart",
+           NUM_CHANNELS);
+  next_frame();
+  region = region_of(0, 13);
+  foreach (tables[0][i]) begin
+    if ((tables[0][i].kind == PERIODIC_FRONTHAUL) && (int'(tables[0][i].queue) == 13)) index = i;
+  end
+  find_slot(13, slot);
+  $display("[%0d ch]   queue 13 holds entry %0d and slot %0d", NUM_CHANNELS, index, slot);
+
+  // Book one request into every frame from the seal pointer to the horizon
+  first = model.seal[0] + 1;
+  last  = frame_now + 16;
+  for (longint f = first; f <= last; f++) begin
+    expect_verdict(by_word(13, 80, f, 30100 + longint'(model.words_of(region, f))), 1,
+                   REASON_ADMITTED, f, "booking before the restart");
+  end
+
+  // Seal five of them, the first of which the receiver frame reaches
+  for (int i = 0; i < 4; i++) next_frame();
+  set_rx_frame(frame_now + 1);
+  publish_snapshot(frame_now, 0, 1'b1, step_count);
+  final_sweep();
+  for (int c = 1; c < NUM_CHANNELS; c++) seal(c, frame_now + LEAD);
+
+  // Lose the booking of the last seal before its sweep reaches the row, and one sealed earlier
+  while (u_dut.u_control.pending_q[0]) @(negedge clk);
+  sealed_frame  = frame_now + LEAD;
+  events_before = count_of(event_misses, 13);
+  beats_before  = count_of(port_misses, 13);
+  @(negedge clk);
+  seal_valid[0] = 1'b1;
+  seal_frame[0] = frame_t'(sealed_frame);
+  @(negedge clk);
+  seal_valid[0] = 1'b0;
+  model.seal_frame(0, sealed_frame);
+  booking_lost_valid[0] = 1'b1;
+  booking_lost[0] = '{entry: entry_index_t'(index), frame: frame_t'(sealed_frame)};
+  model.booking_lost(0, index, sealed_frame);
+  @(negedge clk);
+  booking_lost[0] = '{entry: entry_index_t'(index), frame: frame_t'(sealed_frame - 2)};
+  model.booking_lost(0, index, sealed_frame - 2);
+  @(negedge clk);
+  booking_lost_valid[0] = 1'b0;
+  lookups(0, sealed_frame);
+  wait_open();
+  cycles(100);
+
+  // Restart in the receiver frame, which leaves every frame after it unreached
+  expected = int'(last - frame_now);
+  $display("[%0d ch]   restart in frame %0d with frames %0d to %0d sealed", NUM_CHANNELS,
+           frame_now, first, sealed_frame);
+  @(negedge clk);
+  timeline_restart = 1'b1;
+  @(negedge clk);
+  timeline_restart = 1'b0;
+  model.restart();
+  for (int c = 0; c < 2; c++) begin
+    planned[c].delete();
+    windows_end[c] = 0;
+  end
+  wait_open();
+  check_misses("restart with sealed bookings");
+  $display("[%0d ch]   queue 13 counted %0d misses, %0d occurrences after the receiver frame",
+           NUM_CHANNELS, count_of(event_misses, 13) - events_before, expected);
+  check(count_of(event_misses, 13) - events_before == expected, $sformatf(
+        "miss events of queue 13: got %0d want %0d",
+        count_of(
+            event_misses, 13
+        ) - events_before,
+        expected
+        ));
+  check(
+      count_of(port_misses, 13) - beats_before == expected, $sformatf(
+      "miss beats of queue 13: got %0d want %0d", count_of(port_misses, 13) - beats_before, expected
+      ));
+
+  // Start the new timeline
+  set_rx_frame(0);
+  publish_snapshot(0, 0, 1'b1, step_count);
+  next_frame();
+  next_frame();
+  send(far(13, 400));
+  settle();
+  check(last_verdict.admit, "admitted on the new timeline");
+endtask
+
 task automatic test_reset_traffic();
   $display("[%0d ch] test reset under traffic", NUM_CHANNELS);
   for (int i = 0; i < 6; i++) send(far(10, 400), 0, 1, 0, i > 0);
@@ -871,10 +1078,12 @@ initial begin
   build_plans();
   test_reset();
   test_setup();
+  test_table_word();
   test_reasons();
   test_earliest();
   test_back_to_back();
   test_rate();
+  test_rate_sweep();
   test_step();
   test_seal_race();
   test_commit();
@@ -889,6 +1098,7 @@ initial begin
   test_backpressure();
   test_random();
   test_restart();
+  test_restart_sealed();
   test_reset_traffic();
   $display("[%0d ch] %0d verdicts checked, maximum verdict latency %0d cycles", NUM_CHANNELS,
            verdicts_seen, latency_max);
