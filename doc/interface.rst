@@ -1401,7 +1401,8 @@ Each fronthaul queue keeps a credit mirror, the general credit after its last
 final sweep, and an outstanding count of admitted words not yet debited. A
 request is rejected with ``RATE_EXCEEDED`` when the mirror less the
 outstanding count is below ``w``. Sealed words are debited in the next final
-sweep and leave the outstanding count then.
+sweep. They leave the outstanding count in the cycle in which the mirror takes
+the credit after that debit, so the check never counts them as free.
 
 Three core clock cycles of a request matter to a test at the ports.
 
