@@ -40,20 +40,47 @@ task automatic sweep_fill(int unsigned queue, int unsigned offset, int unsigned 
   u_du.wait_all_verdicts();
 endtask
 
+// Find the core cycle after the tick in which the credit mirror of a queue takes the swept credit,
+// to the few cycles of a table read, or 0 when the mirror did not change between the model's
+// tick and 6,000 cycles after the tick
+task automatic sweep_mirror_cycle(int unsigned queue, output int unsigned cycles);
+  bit [31:0] data;
+  bit [31:0] first;
+  bit [15:0] address;
+  cycles  = 0;
+  address = '0;
+  for (int s = 0; s < FH_QUEUES; s++) begin
+    reg_read(16'(TABLE_FRONTHAUL + s * 16), data);
+    if (data[31] && data[9:0] == queue) address = 16'(TABLE_FRONTHAUL + s * 16 + 4);
+  end
+  check(address != '0, $sformatf("coop_sweep: queue %0d holds a fronthaul slot", queue));
+  if (address == '0) return;
+  wait_ticks(1);
+  reg_read(address, first);
+  while (cycles == 0 && core_cycle < frame_start_cycle + 6000) begin
+    reg_read(address, data);
+    if (data != first) cycles = int'(core_cycle - frame_start_cycle);
+  end
+endtask
+
 // One fronthaul queue with service interval 1 books its full rate every frame, so each final
 // sweep debits sealed words while the mirror equals the outstanding count. After each tick a
 // train of requests arrives while the sweep may run. Each request asks one word more than the
 // rate check leaves before and after the sweep, so the model refuses it as RATE_EXCEEDED on
 // either side. Where the sealed words exceed the words the sweep gives back, a rate check that
 // took the sealed words off the outstanding count before the mirror changes would admit it.
-// The train starts a step later in each frame where that can happen, and asks for a deadline two
-// frames after the frame being built, so that words it should not get are sealed and checked
-// against the credit within a few frames.
+// The train starts a step later in each frame where that can happen, from 200 cycles before the
+// cycle in which the mirror is seen to take the swept credit, or from cycle 1,330 when that cycle
+// is not seen. It asks for a deadline two frames after the frame being built, so that words it
+// should not get are sealed and checked against the credit within a few frames.
 task automatic test_coop_sweep();
-  localparam int unsigned PROBES = 16;
+  localparam int unsigned PROBES = 24;
   localparam int unsigned FIRST_CYCLE = 1_330;
-  localparam int unsigned STEP_CYCLES = 32;
-  localparam int unsigned STEPS = 9;
+  localparam int unsigned LEAD_CYCLES = 200;
+  localparam int unsigned STEP_CYCLES = 48;
+  localparam int unsigned STEPS = 6;
+  int unsigned first_cycle;
+  int unsigned mirror_cycle;
   int unsigned rate;
   int unsigned burst;
   int unsigned frames;
@@ -83,6 +110,19 @@ task automatic test_coop_sweep();
   coop_load_time();
   wait_ticks(env.tables.map_lead + 2);
 
+  // Place the trains around the cycle in which the mirror takes the swept credit
+  sweep_fill(SWEEP_QUEUE, SWEEP_OFFSET, SWEEP_LENGTH);
+  sweep_mirror_cycle(SWEEP_QUEUE, mirror_cycle);
+  first_cycle = FIRST_CYCLE;
+  if (mirror_cycle > TICK_SETTLE + LEAD_CYCLES + 100) first_cycle = mirror_cycle - LEAD_CYCLES;
+  info($sformatf(
+       "coop_sweep: mirror of queue %0d seen to change %0d core cycles after the tick, trains from cycle %0d to %0d",
+       SWEEP_QUEUE,
+       mirror_cycle,
+       first_cycle,
+       first_cycle + STEPS * STEP_CYCLES
+       ));
+
   decisive = 0;
   debiting = 0;
   probes   = 0;
@@ -101,7 +141,7 @@ task automatic test_coop_sweep();
     words = ((room_before > room_after) ? room_before : room_after) + 1;
     if (words < 1) words = 1;
     if (sealed > 0) debiting++;
-    start = FIRST_CYCLE + (decisive % STEPS) * STEP_CYCLES;
+    start = first_cycle + (decisive % STEPS) * STEP_CYCLES;
     deadline_ns = coop_ns_until(model.last_built_frame() + 2, SWEEP_OFFSET + SWEEP_LENGTH + 600);
     while (core_cycle < frame_start_cycle + start) @(negedge clk_core);
     for (int i = 0; i < PROBES; i++) begin
@@ -143,8 +183,8 @@ task automatic test_coop_sweep();
         "coop_sweep: %0d final sweeps debited sealed words", debiting));
   info($sformatf("coop_sweep: %0d requests sent across the final sweep", probes));
 
-  // Let the frames the last trains could book be sealed and checked against the credit
-  wait_ticks(env.tables.map_lead + 2);
+  // Let the frames the last train could book be sealed and checked against the credit
+  wait_ticks(4);
   check(env.coop.credit_checks > 0, "fronthaul words checked against credit");
   coop_expect_targets(decisive);
 endtask
@@ -203,6 +243,7 @@ task automatic test_fronthaul_table();
   start_building();
   coop_load_time();
   wait_ticks(env.tables.map_lead + 2);
+  u_du.wait_safe();
   check_fronthaul_table("before any request", queues);
   for (int f = 0; f < 4; f++) begin
     info($sformatf("fronthaul_table: requests of frame %0d of 4", f + 1));
