@@ -48,12 +48,12 @@ module elw_dba
     output inflight_add_t                inflight_add_o,
 
     // Token buckets
-    input  logic                   sla_busy_i,
-    output logic                   sla_request_o,
-    output sla_req_t               sla_request_data_o,
-    input  logic     [        1:0] sla_interval_log2_i,
-    input  logic                   sla_response_i,
-    input  sla_rsp_t               sla_response_data_i,
+    input  logic           sla_busy_i,
+    output logic           sla_request_o,
+    output sla_req_t       sla_request_data_o,
+    input  logic     [1:0] sla_interval_log2_i,
+    input  logic           sla_response_i,
+    input  sla_rsp_t       sla_response_data_i,
 
     // Cooperative path
     output logic                 fh_query_o,
@@ -88,9 +88,11 @@ module elw_dba
   logic [OVERHEAD_W-1:0] overhead[NUM_PROFILES];
   logic build_clear;
 
-  // Memory clear
+  // Build abort and memory clear
+  logic abort;
+  logic cut;
   logic clear;
-  logic clear_last;
+  logic clear_all;
   logic [INDEX_W-1:0] clear_queue;
 
   // Fixed preload
@@ -157,6 +159,8 @@ module elw_dba
   logic [LEN_W:0] refund_words;
   logic sweep_sla_request;
   sla_req_t sweep_sla_request_data;
+  logic refund_clear;
+  logic [INDEX_W-1:0] refund_clear_queue;
 
   // Quiet frames ahead
   logic [NUM_CHANNELS-1:0][2:0] advance;
@@ -185,8 +189,10 @@ module elw_dba
       .overhead_o        (overhead),
       .build_clear_o     (build_clear),
       .rpt_lock_o        (rpt_lock_o),
+      .abort_o           (abort),
+      .cut_o             (cut),
       .clear_o           (clear),
-      .clear_last_o      (clear_last),
+      .clear_all_o       (clear_all),
       .clear_queue_o     (clear_queue),
       .preload_enable_o  (preload_enable),
       .preload_idle_i    (preload_idle),
@@ -239,12 +245,17 @@ module elw_dba
       .words_o      (fixed_words),
       .clear_i      (clear),
       .clear_queue_i(clear_queue),
+      .flush_i      (abort),
       .idle_o       (preload_idle)
   );
 
   // ---------------------------------------------------------------------------
   // Refund accumulator
   // ---------------------------------------------------------------------------
+
+  // Clear each entry when its debit leaves, so a cut sweep keeps the refunds it has not netted
+  assign refund_clear = clear_all || sweep_sla_request;
+  assign refund_clear_queue = clear_all ? clear_queue : INDEX_W'(sweep_sla_request_data.queue);
 
   elw_dba_accum #(
       .PORTS       (REFUND_PORTS),
@@ -257,11 +268,12 @@ module elw_dba
       .ready_o      (refund_ready_o),
       .entry_i      (refund_i),
       .read_i       (sweep_read),
-      .read_clear_i (1'b1),
+      .read_clear_i (1'b0),
       .read_queue_i (sweep_queue),
       .words_o      (refund_words),
-      .clear_i      (clear),
-      .clear_queue_i(clear_queue),
+      .clear_i      (refund_clear),
+      .clear_queue_i(refund_clear_queue),
+      .flush_i      (1'b0),
       .idle_o       (refund_idle)
   );
 
@@ -328,6 +340,7 @@ module elw_dba
       .sweep_assured_o    (sweep_assured),
       .sweep_onu_o        (sweep_onu),
       .sweep_fronthaul_o  (sweep_fronthaul),
+      .abort_i            (abort),
       .clear_i            (clear),
       .clear_queue_i      (clear_queue),
       .busy_o             (pass_busy)
@@ -338,6 +351,7 @@ module elw_dba
   ) u_scan (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .abort_i       (abort),
       .clear_i       (build_clear),
       .update_valid_i(update_valid),
       .update_set_i  (update_set),
@@ -356,6 +370,7 @@ module elw_dba
   ) u_grant (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .abort_i           (abort),
       .clear_i           (build_clear),
       .sum_load_i        (assured_start),
       .budget_valid_i    (budget_valid_i),
@@ -383,6 +398,7 @@ module elw_dba
       .rst_ni              (rst_ni),
       .frame_i             (frame),
       .start_i             (sweep_start),
+      .abort_i             (abort),
       .read_o              (sweep_read),
       .read_queue_o        (sweep_queue),
       .dynamic_i           (sweep_dynamic),
@@ -409,7 +425,7 @@ module elw_dba
       .last_read_queue_i   (pass_last_queue),
       .last_frame_o        (last_frame),
       .last_never_o        (last_never),
-      .clear_i             (clear_last),
+      .clear_i             (clear),
       .clear_queue_i       (clear_queue),
       .drained_o           (sweep_drained),
       .done_o              (sweep_done)
@@ -453,5 +469,16 @@ module elw_dba
   `ELW_ASSERT(preload_before_budget, clk_i, rst_ni,
               (|(preload_valid_i & preload_ready_o)) |-> !assured_start)
   `ELW_ASSERT_KNOWN(lock_known, clk_i, rst_ni, rpt_lock_o)
+
+  // Write nothing of a cut build from the restart cycle until the next build start
+
+  `ELW_ASSERT(cut_no_sweep_record, clk_i, rst_ni, (abort || cut) |-> !(|sweep_valid_o))
+  `ELW_ASSERT(cut_no_debit, clk_i, rst_ni, (abort || cut) |-> !sweep_sla_request)
+  `ELW_ASSERT(cut_no_refill, clk_i, rst_ni, (abort || cut) |-> !pass_sla_request)
+  `ELW_ASSERT(cut_no_inflight_add, clk_i, rst_ni, (abort || cut) |-> !inflight_add_valid_o)
+  `ELW_ASSERT(cut_no_mirror, clk_i, rst_ni, (abort || cut) |-> !fh_mirror_valid_o)
+  `ELW_ASSERT(cut_no_query, clk_i, rst_ni, (abort || cut) |-> !fh_query_o)
+  `ELW_ASSERT(cut_no_grant, clk_i, rst_ni, cut |-> !(grant_valid || result_valid || round_issue))
+  `ELW_ASSERT(cut_no_lock, clk_i, rst_ni, cut |-> !rpt_lock_o)
 
 endmodule

@@ -24,9 +24,10 @@ module elw_dba_accum
     input  logic [INDEX_W-1:0] read_queue_i,
     output logic [TOTAL_W-1:0] words_o,
 
-    // Reset clear
+    // Clear of one entry, and flush of the updates under way
     input logic               clear_i,
     input logic [INDEX_W-1:0] clear_queue_i,
+    input logic               flush_i,
 
     output logic idle_o
 );
@@ -117,10 +118,10 @@ module elw_dba_accum
       written_valid_q <= 1'b0;
       older_valid_q   <= 1'b0;
     end else begin
-      update_valid_q  <= accept;
-      sum_valid_q     <= update_valid_q;
-      written_valid_q <= sum_valid_q;
-      older_valid_q   <= written_valid_q;
+      update_valid_q  <= accept && !flush_i;
+      sum_valid_q     <= update_valid_q && !flush_i;
+      written_valid_q <= sum_valid_q && !flush_i;
+      older_valid_q   <= written_valid_q && !flush_i;
     end
   end
 
@@ -184,7 +185,7 @@ module elw_dba_accum
 
   // Port sharing
   `ELW_ASSERT(read_not_updating, clk_i, rst_ni, read_i |-> idle_o)
-  `ELW_ASSERT(clear_not_updating, clk_i, rst_ni, clear_i |-> (idle_o && !read_i))
+  `ELW_ASSERT(clear_not_updating, clk_i, rst_ni, clear_i |-> (idle_o && !(read_i && read_clear_i)))
   `ELW_ASSERT(ready_one_hot, clk_i, rst_ni, $onehot0(ready_o))
   `ELW_ASSERT_KNOWN(ready_known, clk_i, rst_ni, ready_o)
 

@@ -32,9 +32,11 @@ module elw_dba_ctrl
     output logic                    build_clear_o,
     output logic                    rpt_lock_o,
 
-    // Memory clear
+    // Build abort and memory clear
+    output logic               abort_o,
+    output logic               cut_o,
     output logic               clear_o,
-    output logic               clear_last_o,
+    output logic               clear_all_o,
     output logic [INDEX_W-1:0] clear_queue_o,
 
     // Fixed preload
@@ -86,7 +88,8 @@ module elw_dba_ctrl
   logic [INDEX_W-1:0] clear_queue_q;
   logic build_pending_q;
   frame_t pending_frame_q;
-  logic restart_pending_q;
+  logic restart_q;
+  logic cut_q;
 
   frame_t frame_q;
   logic [QUANTUM_W-1:0] quantum_q;
@@ -127,7 +130,7 @@ module elw_dba_ctrl
   assign round_limit = (config_i.round_limit == '0) ? 4'd1 :
       (config_i.round_limit > 4'(MAX_ROUNDS)) ? 4'(MAX_ROUNDS) : config_i.round_limit;
 
-  assign start_build = (state_q == CTRL_IDLE) && !restart_pending_q && build_pending_q;
+  assign start_build = (state_q == CTRL_IDLE) && build_pending_q;
   assign load_done = (&budget_seen_q) && preload_idle_i && !sla_busy_i &&
       (lock_count_q == LOCK_COUNT_W'(LOCK_WAIT));
   assign round_again = round_granted_q && (round_q != round_limit_q);
@@ -180,10 +183,7 @@ module elw_dba_ctrl
         end
 
         CTRL_IDLE: begin
-          if (restart_pending_q) begin
-            state_q <= CTRL_CLEAR;
-            clear_queue_q <= '0;
-          end else if (build_pending_q) begin
+          if (build_pending_q) begin
             state_q <= CTRL_LOAD;
             lock_q <= 1'b1;
             build_clear_q <= 1'b1;
@@ -262,26 +262,47 @@ module elw_dba_ctrl
 
         default: state_q <= CTRL_IDLE;
       endcase
+
+      // Drop the build at a restart, in whatever phase, and clear the state it may have written.
+      // Each phase sets its own counters and flags as it starts.
+      if (timeline_restart_i) begin
+        state_q <= CTRL_CLEAR;
+        clear_queue_q <= '0;
+        lock_q <= 1'b0;
+        assured_first_q <= '0;
+        round_first_q[0] <= '0;
+        round_first_q[1] <= '0;
+      end
     end
   end
 
-  // Hold a build start or restart that arrives while busy
+  // Hold a build start that arrives while busy. A restart drops a start of the old timeline
+  // still waiting, but keeps one that comes in the restart cycle, as placement does.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      build_pending_q   <= 1'b0;
-      pending_frame_q   <= '0;
-      restart_pending_q <= 1'b0;
+      build_pending_q <= 1'b0;
+      pending_frame_q <= '0;
     end else begin
       if (build_start_i) begin
         build_pending_q <= 1'b1;
         pending_frame_q <= build_frame_i;
-      end else if (start_build) begin
+      end else if (start_build || timeline_restart_i) begin
         build_pending_q <= 1'b0;
       end
-      if (timeline_restart_i && state_q != CTRL_CLEAR) begin
-        restart_pending_q <= 1'b1;
-      end else if (state_q == CTRL_CLEAR) begin
-        restart_pending_q <= 1'b0;
+    end
+  end
+
+  // Note the restart cycle, and a cut build until the next build start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+      cut_q <= 1'b0;
+    end else begin
+      restart_q <= timeline_restart_i;
+      if (build_start_i) begin
+        cut_q <= 1'b0;
+      end else if (timeline_restart_i) begin
+        cut_q <= 1'b1;
       end
     end
   end
@@ -316,9 +337,12 @@ module elw_dba_ctrl
     end
   end
 
-  // Collect the budget pulses of the next build
+  // Collect the budget pulses of the next build. A pulse in the restart cycle belongs to the
+  // cut build.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      budget_seen_q <= '0;
+    end else if (timeline_restart_i) begin
       budget_seen_q <= '0;
     end else if (state_q == CTRL_SWEEP && !sweep_start_q && sweep_done_i) begin
       budget_seen_q <= '0;
@@ -343,26 +367,33 @@ module elw_dba_ctrl
   assign poll_interval_o = poll_interval_q;
   assign poll_words_o = poll_words_q;
   assign overhead_o = overhead_q;
-  assign build_clear_o = build_clear_q;
+  // Drop a phase start raised in the restart cycle
+  assign build_clear_o = build_clear_q && !restart_q;
   assign rpt_lock_o = lock_q;
 
-  assign clear_o = (state_q == CTRL_CLEAR) && clear_all_q;
-  assign clear_last_o = state_q == CTRL_CLEAR;
+  assign abort_o = timeline_restart_i;
+  assign cut_o = cut_q;
+  assign clear_o = state_q == CTRL_CLEAR;
+  assign clear_all_o = (state_q == CTRL_CLEAR) && clear_all_q;
   assign clear_queue_o = clear_queue_q;
 
   assign preload_enable_o = (state_q == CTRL_LOAD) && !(&budget_seen_q);
-  assign assured_start_o = assured_start_q;
+  assign assured_start_o = assured_start_q && !restart_q;
   assign assured_first_o = assured_first_q;
-  assign round_start_o = round_start_q;
+  assign round_start_o = round_start_q && !restart_q;
   assign round_tier_o = tier_q;
   assign round_first_o = round_first_q[tier_q];
   assign last_round_o = round_q == round_limit_q;
   assign refund_hold_o = (state_q == CTRL_CLEAR && clear_all_q) || state_q == CTRL_HOLD ||
       state_q == CTRL_SWEEP;
-  assign sweep_start_o = sweep_start_q;
+  assign sweep_start_o = sweep_start_q && !restart_q;
 
   // Sequencer checks
   `ELW_ASSERT(start_not_overlapping, clk_i, rst_ni, build_start_i |-> !build_pending_q)
+  `ELW_ASSERT(cut_build_idle, clk_i, rst_ni,
+              cut_q |-> !(assured_start_o || round_start_o || sweep_start_o))
+  `ELW_ASSERT(cut_build_unlocked, clk_i, rst_ni, cut_q |-> !lock_q)
+  `ELW_ASSERT(clear_before_build, clk_i, rst_ni, cut_q |-> (state_q inside {CTRL_CLEAR, CTRL_IDLE}))
   `ELW_ASSERT(budget_between_builds, clk_i, rst_ni,
               (|budget_valid_i) |-> (state_q inside {CTRL_CLEAR, CTRL_IDLE, CTRL_LOAD}))
   `ELW_ASSERT(one_budget_per_build, clk_i, rst_ni, !(|(budget_valid_i & budget_seen_q)))

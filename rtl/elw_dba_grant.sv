@@ -10,6 +10,7 @@ module elw_dba_grant
     input logic rst_ni,
 
     // Build control
+    input logic                               abort_i,
     input logic                               clear_i,
     input logic                               sum_load_i,
     input logic            [NUM_CHANNELS-1:0] budget_valid_i,
@@ -159,7 +160,7 @@ module elw_dba_grant
     if (!rst_ni) begin
       g_valid_q <= 1'b0;
     end else begin
-      g_valid_q <= request_valid_i;
+      g_valid_q <= request_valid_i && !abort_i;
     end
   end
 
@@ -308,7 +309,7 @@ module elw_dba_grant
       d_valid_q   <= 1'b0;
       d_granted_q <= '0;
     end else begin
-      d_valid_q <= g_valid_q;
+      d_valid_q <= g_valid_q && !abort_i;
       d_granted_q[home] <= home_ok;
       d_granted_q[other] <= other_ok;
     end
@@ -362,7 +363,7 @@ module elw_dba_grant
       opened_q[1] <= '0;
       result_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= d_valid_q;
+      result_valid_q <= d_valid_q && !abort_i;
       if (clear_i) begin
         opened_q[0] <= '0;
         opened_q[1] <= '0;

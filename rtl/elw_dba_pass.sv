@@ -23,29 +23,29 @@ module elw_dba_pass
     input logic       [NUM_CHANNELS-1:0] quiet_frame_i,
 
     // Refill and assured pass
-    input  logic                                assured_start_i,
-    input  logic     [             INDEX_W-1:0] assured_first_i,
-    input  logic     [                     1:0] interval_log2_i,
-    input  logic     [NUM_CHANNELS-1:0][   2:0] advance_i,
-    output logic                    fixed_read_o,
-    output logic     [ INDEX_W-1:0] fixed_queue_o,
-    input  logic     [     LEN_W:0] fixed_words_i,
-    output logic                    last_read_o,
-    output logic     [ INDEX_W-1:0] last_queue_o,
-    input  frame_t                  last_frame_i,
-    input  logic                    last_never_i,
-    output logic                    demand_request_o,
-    output queue_t                  demand_queue_o,
-    input  logic     [DEMAND_W-1:0] demand_words_i,
-    output logic                    sla_request_o,
-    output sla_req_t                sla_request_data_o,
-    input  logic                    sla_response_i,
+    input  logic                             assured_start_i,
+    input  logic     [     INDEX_W-1:0]      assured_first_i,
+    input  logic     [             1:0]      interval_log2_i,
+    input  logic     [NUM_CHANNELS-1:0][2:0] advance_i,
+    output logic                             fixed_read_o,
+    output logic     [     INDEX_W-1:0]      fixed_queue_o,
+    input  logic     [         LEN_W:0]      fixed_words_i,
+    output logic                             last_read_o,
+    output logic     [     INDEX_W-1:0]      last_queue_o,
+    input  frame_t                           last_frame_i,
+    input  logic                             last_never_i,
+    output logic                             demand_request_o,
+    output queue_t                           demand_queue_o,
+    input  logic     [    DEMAND_W-1:0]      demand_words_i,
+    output logic                             sla_request_o,
+    output sla_req_t                         sla_request_data_o,
+    input  logic                             sla_response_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The refill pass has no use for the fixed credit or the entry rates
-    input  sla_rsp_t                sla_response_data_i,
+    input  sla_rsp_t                         sla_response_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                    shortfall_o,
-    output logic     [ INDEX_W-1:0] shortfall_queue_o,
+    output logic                             shortfall_o,
+    output logic     [     INDEX_W-1:0]      shortfall_queue_o,
 
     // Rounds
     input  logic               round_issue_i,
@@ -79,7 +79,8 @@ module elw_dba_pass
     output onu_t                               sweep_onu_o,
     output logic                               sweep_fronthaul_o,
 
-    // Reset clear of the deficits
+    // Build abort and clear of the deficits
+    input logic               abort_i,
     input logic               clear_i,
     input logic [INDEX_W-1:0] clear_queue_i,
 
@@ -210,6 +211,8 @@ module elw_dba_pass
       issue_q <= 1'b0;
       issue_queue_q <= '0;
       issue_left_q <= '0;
+    end else if (abort_i) begin
+      issue_q <= 1'b0;
     end else if (assured_start_i) begin
       issue_q <= 1'b1;
       issue_queue_q <= assured_first_i;
@@ -228,7 +231,7 @@ module elw_dba_pass
     if (!rst_ni) begin
       stage_valid_q <= '0;
     end else begin
-      stage_valid_q <= stage_valid[FRONT_STAGES-1:0];
+      stage_valid_q <= abort_i ? '0 : stage_valid[FRONT_STAGES-1:0];
     end
   end
 
@@ -247,8 +250,8 @@ module elw_dba_pass
     end
   end
 
-  // Request the bucket and the other reads in their own stages
-  assign sla_request_o = stage_valid[REQUEST_STAGE];
+  // Request the bucket and the other reads in their own stages, and no refill in the restart cycle
+  assign sla_request_o = stage_valid[REQUEST_STAGE] && !abort_i;
   assign last_read_o = stage_valid[LAST_READ_STAGE];
   assign last_queue_o = stage_queue[LAST_READ_STAGE];
   assign fixed_read_o = stage_valid[FIXED_READ_STAGE];
@@ -369,8 +372,7 @@ module elw_dba_pass
   end
 
   // Add the whole words of the advance to the whole words of the allowance, saturating
-  assign advanced_allowance = (ALLOWANCE_W)'(c_state_q.assured) +
-      (ALLOWANCE_W)'(c_advance_q);
+  assign advanced_allowance = (ALLOWANCE_W)'(c_state_q.assured) + (ALLOWANCE_W)'(c_advance_q);
 
   always_ff @(posedge clk_i) begin
     d_served_q <= c_served_q;
@@ -434,9 +436,9 @@ module elw_dba_pass
       r2_valid_q <= 1'b0;
       r3_valid_q <= 1'b0;
     end else begin
-      r1_valid_q <= round_issue_i;
-      r2_valid_q <= r1_valid_q;
-      r3_valid_q <= r2_valid_q;
+      r1_valid_q <= round_issue_i && !abort_i;
+      r2_valid_q <= r1_valid_q && !abort_i;
+      r3_valid_q <= r2_valid_q && !abort_i;
     end
   end
 
@@ -496,9 +498,9 @@ module elw_dba_pass
       req_round_q   <= 1'b0;
       delay_valid_q <= '0;
     end else begin
-      req_valid_q   <= a5_valid || r3_valid_q;
-      req_round_q   <= r3_valid_q;
-      delay_valid_q <= {delay_valid_q[DELAY-2:0], req_valid_q};
+      req_valid_q   <= (a5_valid || r3_valid_q) && !abort_i;
+      req_round_q   <= r3_valid_q && !abort_i;
+      delay_valid_q <= abort_i ? '0 : {delay_valid_q[DELAY-2:0], req_valid_q};
     end
   end
 
@@ -615,8 +617,8 @@ module elw_dba_pass
       b1_valid_q <= 1'b0;
       b2_valid_q <= 1'b0;
     end else begin
-      b1_valid_q <= delay_valid_q[DELAY-1];
-      b2_valid_q <= b1_valid_q;
+      b1_valid_q <= delay_valid_q[DELAY-1] && !abort_i;
+      b2_valid_q <= b1_valid_q && !abort_i;
     end
   end
 

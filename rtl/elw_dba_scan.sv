@@ -9,6 +9,9 @@ module elw_dba_scan
     input logic clk_i,
     input logic rst_ni,
 
+    // Build abort
+    input logic abort_i,
+
     // Active bitmaps, one per round tier
     input logic               clear_i,
     input logic               update_valid_i,
@@ -95,7 +98,7 @@ module elw_dba_scan
       issue_q <= 1'b0;
       issue_queue_q <= '0;
     end else begin
-      issue_q <= busy_q && (word_q != '0);
+      issue_q <= busy_q && (word_q != '0) && !abort_i;
       issue_queue_q <= lowest_queue;
     end
   end
@@ -112,6 +115,9 @@ module elw_dba_scan
       word_q <= '0;
       loads_q <= '0;
       low_mask_q <= '0;
+    end else if (abort_i) begin
+      busy_q <= 1'b0;
+      word_q <= '0;
     end else if (start_i) begin
       busy_q <= 1'b1;
       tier_q <= start_tier_i;

@@ -12,6 +12,7 @@ module elw_dba_sweep
 
     input frame_t frame_i,
     input logic   start_i,
+    input logic   abort_i,
 
     // Per-queue reads, data one cycle later
     output logic                               read_o,
@@ -176,6 +177,9 @@ module elw_dba_sweep
       walk_q <= 1'b0;
       walk_queue_q <= '0;
       walk_end_q <= 1'b0;
+    end else if (abort_i) begin
+      walk_q <= 1'b0;
+      walk_end_q <= 1'b0;
     end else if (start_i) begin
       walk_q <= 1'b1;
       walk_queue_q <= '0;
@@ -204,12 +208,12 @@ module elw_dba_sweep
       s1_valid_q <= 1'b0;
       s1_last_q <= 1'b0;
     end else begin
-      request_valid_q <= fire;
-      request_last_q <= fire && walk_end_q;
-      read_valid_q <= request_valid_q;
-      read_last_q <= request_last_q;
-      s1_valid_q <= read_valid_q;
-      s1_last_q <= read_last_q;
+      request_valid_q <= fire && !abort_i;
+      request_last_q <= fire && walk_end_q && !abort_i;
+      read_valid_q <= request_valid_q && !abort_i;
+      read_last_q <= request_last_q && !abort_i;
+      s1_valid_q <= read_valid_q && !abort_i;
+      s1_last_q <= read_last_q && !abort_i;
     end
   end
 
@@ -234,22 +238,25 @@ module elw_dba_sweep
       beat[c].onu = s1_last_q ? '0 : s1_onu_q;
       beat[c].words = s1_last_q ? '0 : s1_dynamic_q[c];
       beat[c].last = s1_last_q;
-      fifo_push[c] = s1_valid_q && (s1_last_q || s1_dynamic_q[c] != '0);
+      fifo_push[c] = s1_valid_q && (s1_last_q || s1_dynamic_q[c] != '0) && !abort_i;
     end
   end
 
+  // Flush the records of a cut build, which placement no longer takes
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    logic fifo_valid;
+
     elw_fifo_sync #(
         .WIDTH($bits(sweep_grant_t)),
         .DEPTH(FIFO_DEPTH)
     ) u_fifo (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .flush_i   (1'b0),
+        .flush_i   (abort_i),
         .wr_valid_i(fifo_push[c]),
         .wr_ready_o(fifo_ready[c]),
         .wr_data_i (beat[c]),
-        .rd_valid_o(sweep_valid_o[c]),
+        .rd_valid_o(fifo_valid),
         .rd_ready_i(sweep_ready_i[c]),
         .rd_data_o (sweep_o[c]),
         .level_o   (fifo_level[c])
@@ -258,6 +265,7 @@ module elw_dba_sweep
     sweep_grant_t held_q;
     logic waiting_q;
 
+    assign sweep_valid_o[c] = fifo_valid && !abort_i;
     assign fifo_empty[c] = fifo_level[c] == '0;
 
     // Compare against a registered copy, because Verilator mis-samples $stable inside a
@@ -266,7 +274,7 @@ module elw_dba_sweep
       if (!rst_ni) begin
         waiting_q <= 1'b0;
       end else begin
-        waiting_q <= sweep_valid_o[c] && !sweep_ready_i[c];
+        waiting_q <= sweep_valid_o[c] && !sweep_ready_i[c] && !abort_i;
       end
     end
 
@@ -275,10 +283,11 @@ module elw_dba_sweep
     end
 
     `ELW_ASSERT(push_has_room, clk_i, rst_ni, fifo_push[c] |-> fifo_ready[c])
-    `ELW_ASSERT(sweep_held, clk_i, rst_ni, waiting_q |-> (sweep_valid_o[c] && sweep_o[c] == held_q))
+    `ELW_ASSERT(sweep_held, clk_i, rst_ni,
+                (waiting_q && !abort_i) |-> (sweep_valid_o[c] && sweep_o[c] == held_q))
   end
 
-  assign fh_query_o = s1_valid_q && !s1_last_q && s1_fronthaul_q;
+  assign fh_query_o = s1_valid_q && !s1_last_q && s1_fronthaul_q && !abort_i;
   assign fh_query_queue_o = queue_t'(s1_queue_q);
 
   always_comb begin
@@ -299,10 +308,10 @@ module elw_dba_sweep
       s4_valid_q <= 1'b0;
       s5_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q && !s1_last_q;
-      s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q;
-      s5_valid_q <= s4_valid_q;
+      s2_valid_q <= s1_valid_q && !s1_last_q && !abort_i;
+      s3_valid_q <= s2_valid_q && !abort_i;
+      s4_valid_q <= s3_valid_q && !abort_i;
+      s5_valid_q <= s4_valid_q && !abort_i;
     end
   end
 
@@ -339,8 +348,8 @@ module elw_dba_sweep
     s4_fronthaul_q <= s3_fronthaul_q;
   end
 
-  // Debit the bucket once
-  assign sla_request_o = s4_valid_q;
+  // Debit the bucket once, unless the build is cut in this cycle
+  assign sla_request_o = s4_valid_q && !abort_i;
 
   always_comb begin
     sla_request_data_o = '0;
@@ -367,7 +376,7 @@ module elw_dba_sweep
   // In-flight add and last grant frame
   // ---------------------------------------------------------------------------
 
-  assign inflight_add_valid_o = s5_valid_q && s5_changed_q;
+  assign inflight_add_valid_o = s5_valid_q && s5_changed_q && !abort_i;
 
   always_comb begin
     inflight_add_o.queue   = queue_t'(s5_queue_q);
@@ -381,7 +390,7 @@ module elw_dba_sweep
   logic [INDEX_W-1:0] last_write_queue;
   last_grant_t last_read_data;
 
-  assign last_write = clear_i || (s5_valid_q && s5_granted_q);
+  assign last_write = clear_i || (s5_valid_q && s5_granted_q && !abort_i);
   assign last_write_queue = clear_i ? clear_queue_i : s5_queue_q;
   assign last_write_data = clear_i ? '{never: 1'b1, frame: '0} : '{never: 1'b0, frame: frame_i};
 
@@ -412,11 +421,11 @@ module elw_dba_sweep
       debit_valid_q  <= '0;
       mirror_valid_q <= 1'b0;
     end else begin
-      debit_valid_q[1] <= s4_valid_q;
+      debit_valid_q[1] <= s4_valid_q && !abort_i;
       for (int k = 2; k <= SLA_LATENCY; k++) begin
-        debit_valid_q[k] <= debit_valid_q[k-1];
+        debit_valid_q[k] <= debit_valid_q[k-1] && !abort_i;
       end
-      mirror_valid_q <= debit_valid_q[SLA_LATENCY] && debit_fronthaul_q[SLA_LATENCY];
+      mirror_valid_q <= debit_valid_q[SLA_LATENCY] && debit_fronthaul_q[SLA_LATENCY] && !abort_i;
     end
   end
 
@@ -431,7 +440,7 @@ module elw_dba_sweep
     mirror_q.credit <= sla_response_data_i.credit;
   end
 
-  assign fh_mirror_valid_o = mirror_valid_q;
+  assign fh_mirror_valid_o = mirror_valid_q && !abort_i;
   assign fh_mirror_o = mirror_q;
 
   assign drained_o = !walk_q && !request_valid_q && !read_valid_q && !s1_valid_q &&

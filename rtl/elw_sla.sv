@@ -16,6 +16,9 @@ module elw_sla
     input onu_entry_t onu_active_i[NUM_ONUS],
     input onu_entry_t onu_shadow_i[NUM_ONUS],
 
+    // Timeline restart
+    input logic timeline_restart_i,
+
     // Commit
     input  logic                            check_start_i,
     output logic                            check_done_o,
@@ -66,7 +69,8 @@ module elw_sla
     MODE_IDLE,
     MODE_HOST,
     MODE_CHECK,
-    MODE_COPY
+    MODE_COPY,
+    MODE_RESTART
   } sla_mode_e;
 
   // Scale integer words to the 8-bit fraction of a bucket
@@ -102,6 +106,7 @@ module elw_sla
   logic            active_bank_q;
   logic            first_commit_q;
   logic            swap_pending_q;
+  logic            restart_pending_q;
   logic            check_pending_q;
   logic            check_reads_done_q;
   logic            check_drained;
@@ -120,9 +125,10 @@ module elw_sla
   assign sweep_last = (sweep_addr_q == queue_t'(NUM_QUEUES - 1));
   assign check_drained = check_reads_done_q && check_idle && fixed_done_i;
 
-  // Serve a host access only when no commit work waits
-  assign host_start = (mode_q == MODE_IDLE) && !swap_pending_q && !check_pending_q &&
-      table_req_i.valid && (table_req_i.table_id == TBL_SERVICE) && !table_busy_q;
+  // Serve a host access only when no commit or restart work waits
+  assign host_start = (mode_q == MODE_IDLE) && !swap_pending_q && !restart_pending_q &&
+      !check_pending_q && table_req_i.valid && (table_req_i.table_id == TBL_SERVICE) &&
+      !table_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,7 +141,8 @@ module elw_sla
       host_write_q <= 1'b0;
     end else begin
       unique case (mode_q)
-        MODE_CLEAR: begin
+        // Sweep once, clearing every entry after reset or resetting every bucket after a restart
+        MODE_CLEAR, MODE_RESTART: begin
           sweep_addr_q <= sweep_addr_q + 1'b1;
           if (sweep_last) begin
             mode_q <= MODE_IDLE;
@@ -150,6 +157,10 @@ module elw_sla
             if (bucket_idle) begin
               mode_q <= MODE_COPY;
               active_bank_q <= !active_bank_q;
+            end
+          end else if (restart_pending_q) begin
+            if (bucket_idle) begin
+              mode_q <= MODE_RESTART;
             end
           end else if (check_pending_q) begin
             mode_q <= MODE_CHECK;
@@ -200,12 +211,20 @@ module elw_sla
 
   assign interval_log2_o = interval_log2_q;
 
-  // Hold commit requests until the current access finishes
+  // Hold commit and restart requests until the current access finishes. A restart that comes
+  // while its bucket reset runs starts the reset again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      swap_pending_q  <= 1'b0;
-      check_pending_q <= 1'b0;
+      swap_pending_q    <= 1'b0;
+      restart_pending_q <= 1'b0;
+      check_pending_q   <= 1'b0;
     end else begin
+      if (timeline_restart_i) begin
+        restart_pending_q <= 1'b1;
+      end else if ((mode_q == MODE_IDLE) && !swap_pending_q && bucket_idle) begin
+        restart_pending_q <= 1'b0;
+      end
+
       if (commit_swap_i) begin
         swap_pending_q <= 1'b1;
       end else if ((mode_q == MODE_IDLE) && bucket_idle) begin
@@ -220,9 +239,9 @@ module elw_sla
     end
   end
 
-  // The last bucket initialization lands one cycle after the copy sweep
-  assign busy_o = commit_swap_i || swap_pending_q || (mode_q == MODE_CLEAR) ||
-      (mode_q == MODE_COPY) || apply_valid_q;
+  // The last bucket initialization lands one cycle after the copy or restart sweep
+  assign busy_o = commit_swap_i || swap_pending_q || restart_pending_q || (mode_q == MODE_CLEAR) ||
+      (mode_q == MODE_COPY) || (mode_q == MODE_RESTART) || apply_valid_q;
 
   // ---------------------------------------------------------------------------
   // Service banks
@@ -255,6 +274,9 @@ module elw_sla
     active_addr = request_data_i.queue;
     if (mode_q == MODE_COPY) begin
       active_req  = !copy_write_q;
+      active_addr = sweep_addr_q;
+    end else if (mode_q == MODE_RESTART) begin
+      active_req  = 1'b1;
       active_addr = sweep_addr_q;
     end
   end
@@ -515,21 +537,26 @@ module elw_sla
   onu_t                    apply_onu_q;
   logic   [   BURST_W-1:0] apply_burst_q;
   logic                    apply_init_q;
+  logic                    restart_read_q;
+  queue_t                  restart_addr_q;
   logic   [NUM_QUEUES-1:0] queue_active_q;
 
-  // Compare old and new entries
+  // Compare old and new entries, and reset every bucket after a restart
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      apply_valid_q <= 1'b0;
-      apply_init_q  <= 1'b0;
+      restart_read_q <= 1'b0;
+      apply_valid_q  <= 1'b0;
+      apply_init_q   <= 1'b0;
     end else begin
-      apply_valid_q <= (mode_q == MODE_COPY) && copy_write_q;
-      apply_init_q  <= first_commit_q || (active_entry != shadow_entry);
+      restart_read_q <= mode_q == MODE_RESTART;
+      apply_valid_q  <= ((mode_q == MODE_COPY) && copy_write_q) || restart_read_q;
+      apply_init_q   <= restart_read_q || first_commit_q || (active_entry != shadow_entry);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    apply_addr_q <= sweep_addr_q;
+    restart_addr_q <= sweep_addr_q;
+    apply_addr_q <= restart_read_q ? restart_addr_q : sweep_addr_q;
     apply_entry_valid_q <= active_entry.valid;
     apply_onu_q <= active_entry.onu;
     apply_burst_q <= active_entry.burst_size;
@@ -801,6 +828,9 @@ module elw_sla
               (request_i && q1_valid_q) |-> (request_data_i.queue != q1_request_q.queue))
   `ELW_ASSERT_F(copy_after_requests, clk_i, rst_ni,
                 !((mode_q == MODE_COPY) && (q1_valid_q || q2_valid_q || q3_valid_q || q4_valid_q)))
+  `ELW_ASSERT_F(
+      restart_after_requests, clk_i, rst_ni,
+      !((mode_q == MODE_RESTART) && (q1_valid_q || q2_valid_q || q3_valid_q || q4_valid_q)))
   `ELW_ASSERT(phase_write_follows_read, clk_i, rst_ni, check_read |=> phase_write)
   `ELW_ASSERT(phase_write_needs_read, clk_i, rst_ni, !check_read |=> !phase_write)
   `ELW_ASSERT(request_not_busy, clk_i, rst_ni, request_i |-> !busy_o)

@@ -330,6 +330,7 @@ module elw_top
       .onu_shadow_i      (onu_shadow),
       .config_shadow_i   (config_shadow),
       .profile_shadow_i  (profile_shadow),
+      .timeline_restart_i(timeline_restart),
       .check_start_i     (check_start),
       .check_done_o      (check_done[CHECK_SLA]),
       .check_status_o    (check_status[CHECK_SLA]),

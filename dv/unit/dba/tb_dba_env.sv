@@ -56,6 +56,7 @@ module tb_dba_env
   logic inflight_add_valid;
   inflight_add_t inflight_add;
   logic sla_busy;
+  logic restart_busy;
   logic sla_request;
   sla_req_t sla_request_data;
   logic [1:0] sla_interval_log2;
@@ -106,7 +107,7 @@ module tb_dba_env
       .demand_words_i      (demand_words),
       .inflight_add_valid_o(inflight_add_valid),
       .inflight_add_o      (inflight_add),
-      .sla_busy_i          (sla_busy),
+      .sla_busy_i          (sla_busy || restart_busy),
       .sla_request_o       (sla_request),
       .sla_request_data_o  (sla_request_data),
       .sla_interval_log2_i (sla_interval_log2),
@@ -151,10 +152,11 @@ module tb_dba_env
   int preload_percent;
   int refund_percent;
   int busy_cycles;
-  bit restart_after_build;
+  int budget_delay;
 
   // Checking state of the current build
   bit build_open;
+  bit check_budget;
   bit sweep_seen;
   bit sweep_closed;
   int build_errors;
@@ -169,6 +171,18 @@ module tb_dba_env
   int worst_cycles;
   logic sla_last_request;
   queue_t sla_last_queue;
+
+  // Restart state: the refunds the sweep has read, the cut window from the restart to the next
+  // build start, and the phase in which an armed restart fires
+  int refund_swept[NUM_QUEUES_P];
+  logic cut_window;
+  logic cut_after;
+  int restart_busy_left;
+  logic restart_pulse;
+  logic restart_fire;
+  bit restart_armed;
+  int restart_phase;
+  int restart_skip;
 
   // Report one mismatch of the current build
   function automatic void mismatch(string what);
@@ -192,18 +206,98 @@ module tb_dba_env
   end
 
   // ---------------------------------------------------------------------------
+  // Timeline restart: a pulse from the test or an armed restart that fires in a phase of the
+  // build, the cut window, and the bucket unit busy with its reset
+  // ---------------------------------------------------------------------------
+
+  localparam int PHASE_BUDGET = 0;
+  localparam int PHASE_PRELOAD = 1;
+  localparam int PHASE_ASSURED = 2;
+  localparam int PHASE_ROUNDS = 3;
+  localparam int PHASE_HOLD = 4;
+  localparam int PHASE_SWEEP = 5;
+  localparam int PHASES = 6;
+
+  localparam int STATE_LOAD = 2;
+  localparam int STATE_ASSURED = 3;
+  localparam int STATE_SCAN = 4;
+  localparam int STATE_DRAIN = 5;
+  localparam int STATE_HOLD = 6;
+  localparam int STATE_SWEEP = 7;
+
+  int plc_state[2];
+
+  // Tell the phase of the build from the sequencer state and the placement neighbour
+  function automatic bit in_phase(int phase);
+    int state;
+    state = int'(u_dut.u_ctrl.state_q);
+    case (phase)
+      PHASE_BUDGET: return state == STATE_LOAD && plc_state[0] == 2;
+      PHASE_PRELOAD: return state == STATE_LOAD && plc_state[0] == 1;
+      PHASE_ASSURED: return state == STATE_ASSURED;
+      PHASE_ROUNDS: return state == STATE_SCAN || state == STATE_DRAIN;
+      PHASE_HOLD: return state == STATE_HOLD;
+      default: return state == STATE_SWEEP;
+    endcase
+  endfunction
+
+  function automatic string phase_name(int phase);
+    case (phase)
+      PHASE_BUDGET: return "budget wait";
+      PHASE_PRELOAD: return "preload";
+      PHASE_ASSURED: return "assured pass";
+      PHASE_ROUNDS: return "rounds";
+      PHASE_HOLD: return "hold";
+      default: return "final sweep";
+    endcase
+  endfunction
+
+  always_comb begin
+    restart_fire = restart_armed && (restart_skip == 0) && in_phase(restart_phase);
+  end
+
+  assign timeline_restart = restart_pulse || restart_fire;
+  assign cut_window = rst_n && (cut_after || timeline_restart);
+  assign restart_busy = restart_busy_left > 0;
+
+  always @(posedge clk) begin
+    if (restart_armed && in_phase(restart_phase)) begin
+      if (restart_skip == 0) begin
+        restart_armed <= 1'b0;
+      end else begin
+        restart_skip <= restart_skip - 1;
+      end
+    end
+    if (!rst_n) begin
+      cut_after <= 1'b0;
+      restart_busy_left <= 0;
+    end else begin
+      if (build_start) begin
+        cut_after <= 1'b0;
+      end else if (timeline_restart) begin
+        cut_after <= 1'b1;
+      end
+      if (timeline_restart) begin
+        restart_busy_left <= NUM_QUEUES_P + 4;
+      end else if (restart_busy_left > 0) begin
+        restart_busy_left <= restart_busy_left - 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Placement neighbour: fixed preload, budget and sweep sink
   // ---------------------------------------------------------------------------
 
   int plc_request;
   int plc_served;
   int plc_index[2];
-  int plc_state[2];
   int plc_delay[2];
   sweep_grant_t got_beats[2][$];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    // Drop the build at a reset, and the cut build at a restart, as placement does
+    if (!rst_n || timeline_restart) begin
       preload_valid <= '0;
       budget_valid <= '0;
       sweep_ready <= '0;
@@ -246,7 +340,7 @@ module tb_dba_env
             end
             if (next >= preloads[c].size()) begin
               plc_state[c] <= 2;
-              plc_delay[c] <= $urandom_range(4);
+              plc_delay[c] <= (budget_delay > 0) ? budget_delay : $urandom_range(4);
             end
           end
           default: begin
@@ -263,6 +357,9 @@ module tb_dba_env
 
         // Accept sweep beats with random ready
         sweep_ready[c] <= $urandom_range(99) < ready_percent;
+        if (sweep_valid[c] && cut_window) begin
+          mismatch("sweep record offered after a restart");
+        end
         if (sweep_valid[c] && sweep_ready[c]) begin
           if (!build_open) begin
             mismatch("sweep beat outside a build");
@@ -302,6 +399,9 @@ module tb_dba_env
       demand_index++;
     end
     if (rst_n && inflight_add_valid) begin
+      if (cut_window) begin
+        mismatch("in-flight add after a restart");
+      end
       if (!rpt_lock) begin
         mismatch("in-flight add without the lock");
       end
@@ -344,8 +444,11 @@ module tb_dba_env
       int q;
       bit in_order;
       q = int'(sla_request_data.queue);
-      if (sla_busy) begin
+      if (sla_busy || restart_busy) begin
         mismatch("bucket request while the bucket unit is busy");
+      end
+      if (cut_window) begin
+        mismatch($sformatf("bucket request for queue %0d after a restart", q));
       end
       if (sla_last_request && sla_last_queue == sla_request_data.queue) begin
         mismatch($sformatf("two bucket requests for queue %0d in a row", q));
@@ -372,6 +475,7 @@ module tb_dba_env
           sweep_seen = 1'b1;
           model.run_sweep(refund_pending, sealed);
           foreach (refund_pending[k]) begin
+            refund_swept[k]   = refund_pending[k];
             refund_pending[k] = 0;
           end
         end
@@ -403,8 +507,8 @@ module tb_dba_env
         debit_index++;
         d.general = int'(sla_request_data.general_words);
         d.assured = int'(sla_request_data.assured_words);
-        d.fixed = int'(sla_request_data.fixed_words);
-        d.refund = int'(sla_request_data.refund_words);
+        d.fixed   = int'(sla_request_data.fixed_words);
+        d.refund  = int'(sla_request_data.refund_words);
         bucket_debit(bucket[q], entry[q], d, int'(sla_interval_log2));
         rsp.entry = entry[q];
         rsp.phase = 3'(q);
@@ -415,6 +519,20 @@ module tb_dba_env
         mismatch("unexpected bucket operation");
       end
     end
+    // Reset every bucket at a restart as the bucket unit does, busy meanwhile, and keep the
+    // refunds of the queues that the cut sweep has not debited
+    if (rst_n && timeline_restart) begin
+      foreach (bucket[k]) begin
+        bucket_reset(bucket[k], entry[k]);
+      end
+      if (sweep_seen && !sweep_closed) begin
+        for (int k = debit_index; k < NUM_QUEUES_P; k++) begin
+          refund_pending[k] = min2(refund_pending[k] + refund_swept[k], WORDS_MAX);
+        end
+      end
+      sweep_closed = 1'b1;
+    end
+
     sla_last_request <= rst_n && sla_request;
     sla_last_queue <= sla_request_data.queue;
     sla_valid_pipe[0] <= rst_n && sla_request;
@@ -442,6 +560,9 @@ module tb_dba_env
       fh_pipe[k] <= fh_pipe[k-1];
     end
     if (rst_n && fh_query) begin
+      if (cut_window) begin
+        mismatch("fronthaul query after a restart");
+      end
       if (!build_open) begin
         mismatch("fronthaul query outside a build");
       end
@@ -451,6 +572,9 @@ module tb_dba_env
       mismatch("the allocator raised an event");
     end
     if (rst_n && fh_mirror_valid) begin
+      if (cut_window) begin
+        mismatch("credit mirror after a restart");
+      end
       got_mirrors.push_back(fh_mirror);
     end
   end
@@ -653,7 +777,7 @@ module tb_dba_env
       endcase
       blocked_value[c] = '0;
       held_value[c] = '0;
-      quiet_value[c]   = (kind != KIND_WORST) && (c < NUM_CHANNELS) && ($urandom_range(2) == 0);
+      quiet_value[c] = (kind != KIND_WORST) && (c < NUM_CHANNELS) && ($urandom_range(2) == 0);
       if (kind != KIND_WORST) begin
         for (int k = 0; k < 6; k++) begin
           blocked_value[c][$urandom_range(NUM_ONUS-1)] = 1'b1;
@@ -804,11 +928,10 @@ module tb_dba_env
     if (cycles > worst_cycles) begin
       worst_cycles = cycles;
     end
-    build_open = 1'b0;
-    if (restart_after_build) begin
-      model.restart();
-      restart_after_build = 1'b0;
+    if (check_budget && NUM_QUEUES_P == NUM_QUEUES && cycles > BUDGET_CYCLES) begin
+      mismatch($sformatf("build took %0d cycles against %0d", cycles, BUDGET_CYCLES));
     end
+    build_open = 1'b0;
     if (build_errors == 0) begin
       passed++;
       $display("%s: %s frame %0d passed, %0d cycles, %0d and %0d rounds, %0d beats, %0d adds",
@@ -902,9 +1025,9 @@ module tb_dba_env
 
   task automatic pulse_restart();
     @(posedge clk);
-    timeline_restart <= 1'b1;
+    restart_pulse <= 1'b1;
     @(posedge clk);
-    timeline_restart <= 1'b0;
+    restart_pulse <= 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1046,7 +1169,7 @@ module tb_dba_env
 
   localparam int EVENT_NONE = 0;
   localparam int EVENT_RESTART_BEFORE = 1;
-  localparam int EVENT_RESTART_DURING = 2;
+  localparam int EVENT_RESTART_CUT = 2;
   localparam int EVENT_RESET_BEFORE = 3;
   localparam int EVENT_RESET_DURING = 4;
 
@@ -1061,6 +1184,7 @@ module tb_dba_env
     int event_kind;
     int tables;
     int frame;
+    int phase;
     string label;
   } step_t;
 
@@ -1074,9 +1198,82 @@ module tb_dba_env
     step.event_kind = event_kind;
     step.tables = tables;
     step.frame = frame;
+    step.phase = 0;
     step.label = label;
     plan.push_back(step);
   endfunction
+
+  // Cut a build of the given kind by a restart in one phase, then build from the cleared state
+  function automatic void add_cut(int kind, int phase);
+    add_step(kind, 1'b0, EVENT_RESTART_CUT, TABLES_KEEP, 0, "");
+    plan[$].phase = phase;
+  endfunction
+
+  // Cycles to stay in a phase before the restart fires
+  function automatic int phase_skip(int phase);
+    case (phase)
+      PHASE_BUDGET: return $urandom_range(100);
+      PHASE_PRELOAD: return $urandom_range(40);
+      PHASE_ASSURED, PHASE_SWEEP: return $urandom_range(NUM_QUEUES_P);
+      PHASE_ROUNDS: return $urandom_range((NUM_QUEUES_P < 64) ? 4 : 100);
+      default: return 0;
+    endcase
+  endfunction
+
+  // Start a build, let the armed restart cut it, and check that the first build of the new
+  // timeline grants from the cleared state within the cycle budget
+  task automatic run_cut(step_t step, int index);
+    int waited;
+    int next_kind;
+    int cut_errors;
+    string phase;
+    phase = phase_name(step.phase);
+    random_build(step.kind);
+    if (step.phase == PHASE_PRELOAD) begin
+      preload_percent = 10;
+      while (preloads[0].size() < 12) begin
+        preloads[0].push_back('{queue: $urandom_range(NUM_QUEUES_P - 1), words: 100});
+      end
+    end
+    if (step.phase == PHASE_BUDGET) begin
+      budget_delay = 400;
+    end
+    restart_phase = step.phase;
+    restart_skip  = phase_skip(step.phase);
+    restart_armed = 1'b1;
+    start_build(1'b0);
+
+    // Wait for the restart, and drop the cut build
+    waited = 0;
+    while (restart_armed && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (restart_armed) begin
+      restart_armed = 1'b0;
+      mismatch($sformatf("the build never reached its %s", phase));
+      pulse_restart();
+    end
+    $display("%s: restart in the %s of frame %0d, %0d cycles after its start", NAME, phase,
+             frame_next, int'(cycle - build_start_cycle));
+    model.restart();
+    build_open = 1'b0;
+    preload_percent = 70;
+    budget_delay = 0;
+
+    // Start the first build of the new timeline while the allocator clears its state
+    repeat ($urandom_range(3, 12)) @(posedge clk);
+    next_kind = (step.kind == KIND_WORST) ? KIND_WORST : (index % 2 == 0) ? KIND_POLL : KIND_ROUNDS;
+    frame_next = frame_t'($urandom_range(2, 6));
+    random_build(next_kind);
+    check_budget = 1'b1;
+    cut_errors   = build_errors;
+    start_build(1'b0);
+    build_errors += cut_errors;
+    finish_build($sformatf("after a restart in the %s", phase));
+    check_budget = 1'b0;
+    repeat ($urandom_range(1, 40)) @(posedge clk);
+  endtask
 
   // Run one step of the plan, which is one build unless a reset cuts it short
   task automatic run_step(step_t step, int index);
@@ -1099,14 +1296,13 @@ module tb_dba_env
     end
     ready_percent  = (step.kind == KIND_WORST || index % 3 == 0) ? 100 : $urandom_range(30, 100);
     refund_percent = (step.kind == KIND_WORST) ? 0 : 20;
+    if (step.event_kind == EVENT_RESTART_CUT) begin
+      run_cut(step, index);
+      return;
+    end
 
     random_build(step.kind);
     start_build(step.commit);
-    if (step.event_kind == EVENT_RESTART_DURING) begin
-      repeat ($urandom_range(20, 400)) @(posedge clk);
-      pulse_restart();
-      restart_after_build = 1'b1;
-    end
     if (step.event_kind == EVENT_RESET_DURING) begin
       repeat ($urandom_range(50, 1500)) @(posedge clk);
       apply_reset();
@@ -1139,13 +1335,17 @@ module tb_dba_env
     for (int c = 0; c < NUM_CHANNELS; c++) held_onus[c] = '0;
     for (int c = 0; c < 2; c++) held_value[c] = '0;
     model.held_served = 0;
-    timeline_restart = 1'b0;
+    restart_pulse = 1'b0;
+    restart_armed = 1'b0;
+    restart_phase = 0;
+    restart_skip = 0;
+    check_budget = 1'b0;
+    budget_delay = 0;
     sla_busy = 1'b0;
     ready_percent = 80;
     preload_percent = 70;
     refund_percent = 20;
     busy_cycles = NUM_QUEUES_P;
-    restart_after_build = 1'b0;
     build_open = 1'b0;
     frame_next = 32'd1000;
     plc_request = 0;
@@ -1176,9 +1376,12 @@ module tb_dba_env
                (b == 0) ? TABLES_SCATTERED : TABLES_KEEP, 0, "scattered");
     end
 
-    // Timeline restart between builds and during one
+    // Timeline restart between builds, then in every phase of a build
     add_step(KIND_POLL, 1'b0, EVENT_RESTART_BEFORE, TABLES_CONTIGUOUS, 3, "after restart");
-    add_step(KIND_POLL, 1'b0, EVENT_RESTART_DURING, TABLES_KEEP, 0, "restart in build");
+    for (int phase = 0; phase < PHASES; phase++) begin
+      add_cut((phase == PHASE_ROUNDS) ? KIND_ROUNDS : KIND_RANDOM, phase);
+      add_cut(KIND_POLL, phase);
+    end
     add_step(KIND_POLL, 1'b0, EVENT_NONE, TABLES_KEEP, 1, "after restart");
 
     // Reset in the middle of a build, then carry on
@@ -1189,6 +1392,8 @@ module tb_dba_env
     // Worst case for the cycle budget from cleared deficits, also behind a commit
     add_step(KIND_WORST, 1'b0, EVENT_RESET_BEFORE, TABLES_WORST, 0, "worst case");
     add_step(KIND_WORST, 1'b1, EVENT_NONE, TABLES_KEEP, 0, "worst case after commit");
+    add_cut(KIND_WORST, PHASE_SWEEP);
+    add_cut(KIND_WORST, PHASE_BUDGET);
 
     wait (start);
     $display("%s: %0d channels, %0d queues, %0d steps", NAME, NUM_CHANNELS, NUM_QUEUES_P,

@@ -150,17 +150,9 @@ package tb_dba_pkg;
       reset();
     endfunction
 
-    // Start from reset values
+    // Start from reset values, which a timeline restart also gives
     function void reset();
-      foreach (deficit[q]) begin
-        deficit[q] = 0;
-        last_frame[q] = 0;
-        never[q] = 1'b1;
-      end
-      assured_start  = 0;
-      round_start[0] = 0;
-      round_start[1] = 0;
-      forget_plans();
+      restart();
     endfunction
 
     function void forget_plans();
@@ -169,11 +161,17 @@ package tb_dba_pkg;
       have_build = 1'b0;
     endfunction
 
-    // Forget every last grant frame and planned window on a new timeline
+    // Start a new timeline with the deficits, last grant frames, start pointers and planned
+    // windows of the restart rule. The bucket neighbour resets the buckets.
     function void restart();
       foreach (never[q]) begin
+        deficit[q] = 0;
+        last_frame[q] = 0;
         never[q] = 1'b1;
       end
+      assured_start  = 0;
+      round_start[0] = 0;
+      round_start[1] = 0;
       forget_plans();
     endfunction
 
@@ -353,8 +351,8 @@ package tb_dba_pkg;
           step = 1 << interval_log2;
           if (served) held_served++;
         end
-        request = min2(dynamic_demand, min2(allowance + ((step * int'(e.assured_rate)) >> 8),
-                                            CAP_WORDS_MAX));
+        request = min2(dynamic_demand,
+                       min2(allowance + ((step * int'(e.assured_rate)) >> 8), CAP_WORDS_MAX));
         if (served && cfg.report_interval != 0 &&
             (never[q] || (frame - frame_t'(last_frame[q])) >= frame_t'(cfg.report_interval))) begin
           request = max2(request, int'(cfg.report_grant_words));
@@ -367,8 +365,7 @@ package tb_dba_pkg;
         assured_words[q] = min2(granted, allowance);
         remaining_demand[q] = max2(dynamic_demand - granted, 0);
         remaining_credit[q] = credit - granted;
-        if (request > 0 && eligible_any(q) && granted < request &&
-            shortfall_queue < 0) begin
+        if (request > 0 && eligible_any(q) && granted < request && shortfall_queue < 0) begin
           shortfall_queue = q;
         end
       end
@@ -444,9 +441,9 @@ package tb_dba_pkg;
         end
         d.general = min2(total + fronthaul_words, WORDS_MAX);
         d.assured = assured_words[q];
-        d.fixed = fixed_words[q];
-        d.refund = refunds[q];
-        debit[q] = d;
+        d.fixed   = fixed_words[q];
+        d.refund  = refunds[q];
+        debit[q]  = d;
         bucket_debit(bucket[q], entry[q], d, interval_log2);
         if (fronthaul[q]) begin
           mirror.push_back('{queue: q, credit: bucket[q].credit >> 8});

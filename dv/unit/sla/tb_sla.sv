@@ -11,49 +11,50 @@ module tb_sla;
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic                            clk;
-  logic                            rst_n;
-  onu_entry_t                      onu_active          [NUM_ONUS];
-  onu_entry_t                      onu_shadow          [NUM_ONUS];
-  logic                            check_start;
-  logic                            check_done;
-  commit_status_e                  check_status;
-  logic                            commit_swap;
-  logic           [NUM_QUEUES-1:0] queue_active;
-  logic                            busy;
-  logic                            fixed_valid;
-  logic                            fixed_ready;
-  queue_t                          fixed_queue;
-  len_t                            fixed_length;
-  logic                            fixed_done;
-  logic                            request;
-  sla_req_t                        request_data;
-  logic           [           7:0] periodic_used       [       2];
-  logic           [           1:0] build_interval_log2 [       2];
-  config_t                         config_shadow;
-  profile_entry_t                  profile_shadow      [NUM_PROFILES];
-  logic           [ RESERVE_W-1:0] periodic_reserve    [       2];
-  logic           [           1:0] periodic_done;
-  logic                            response;
-  sla_rsp_t                        response_data;
-  table_req_t                      table_req;
-  table_rsp_t                      table_rsp;
-  event_t                          event_bus;
-  logic                            single_check_done;
-  commit_status_e                  single_check_status;
+  logic                                 clk;
+  logic                                 rst_n;
+  onu_entry_t                           onu_active            [    NUM_ONUS];
+  onu_entry_t                           onu_shadow            [    NUM_ONUS];
+  logic                                 check_start;
+  logic                                 check_done;
+  commit_status_e                       check_status;
+  logic                                 commit_swap;
+  logic                                 timeline_restart;
+  logic           [NUM_QUEUES-1:0]      queue_active;
+  logic                                 busy;
+  logic                                 fixed_valid;
+  logic                                 fixed_ready;
+  queue_t                               fixed_queue;
+  len_t                                 fixed_length;
+  logic                                 fixed_done;
+  logic                                 request;
+  sla_req_t                             request_data;
+  logic           [           7:0]      periodic_used         [           2];
+  logic           [           1:0]      build_interval_log2   [           2];
+  config_t                              config_shadow;
+  profile_entry_t                       profile_shadow        [NUM_PROFILES];
+  logic           [ RESERVE_W-1:0]      periodic_reserve      [           2];
+  logic           [           1:0]      periodic_done;
+  logic                                 response;
+  sla_rsp_t                             response_data;
+  table_req_t                           table_req;
+  table_rsp_t                           table_rsp;
+  event_t                               event_bus;
+  logic                                 single_check_done;
+  commit_status_e                       single_check_status;
 
   // Outputs of the single build, index 0, and of the dual build, index 1
-  logic                            build_check_done    [       2];
-  commit_status_e                  build_check_status  [       2];
-  logic           [NUM_QUEUES-1:0] build_queue_active  [       2];
-  logic                            build_busy          [       2];
-  logic                            build_fixed_ready   [       2];
-  logic                            build_response      [       2];
-  sla_rsp_t                        build_response_data [       2];
-  table_rsp_t                      build_table_rsp     [       2];
-  event_t                          build_event         [       2];
-  logic [NUM_ONUS-1:0][3:0]        build_assured_phases[       2];
-  int                              assured_onus_seen = 0;
+  logic                                 build_check_done      [           2];
+  commit_status_e                       build_check_status    [           2];
+  logic           [NUM_QUEUES-1:0]      build_queue_active    [           2];
+  logic                                 build_busy            [           2];
+  logic                                 build_fixed_ready     [           2];
+  logic                                 build_response        [           2];
+  sla_rsp_t                             build_response_data   [           2];
+  table_rsp_t                           build_table_rsp       [           2];
+  event_t                               build_event           [           2];
+  logic           [  NUM_ONUS-1:0][3:0] build_assured_phases  [           2];
+  int                                   assured_onus_seen = 0;
 
   // Both builds see the same stimulus, and the single build counts every policy on channel 0
   for (genvar b = 0; b < 2; b++) begin : g_build
@@ -70,35 +71,36 @@ module tb_sla;
     elw_sla #(
         .NUM_CHANNELS(b + 1)
     ) u_dut (
-        .clk_i          (clk),
-        .rst_ni         (rst_n),
-        .config_shadow_i(config_shadow),
-        .profile_shadow_i(profile_shadow),
-        .onu_active_i   (onu_active),
-        .onu_shadow_i   (onu_shadow),
-        .check_start_i  (check_start),
-        .check_done_o   (build_check_done[b]),
-        .check_status_o (build_check_status[b]),
-        .commit_swap_i  (commit_swap),
-        .queue_active_o (build_queue_active[b]),
-        .busy_o         (build_busy[b]),
-        .fixed_valid_i  (fixed_valid),
-        .fixed_ready_o  (build_fixed_ready[b]),
-        .fixed_queue_i  (fixed_queue),
-        .fixed_length_i (fixed_length),
-        .fixed_done_i   (fixed_done),
-        .periodic_used_i(used_ports),
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .config_shadow_i   (config_shadow),
+        .profile_shadow_i  (profile_shadow),
+        .onu_active_i      (onu_active),
+        .onu_shadow_i      (onu_shadow),
+        .timeline_restart_i(timeline_restart),
+        .check_start_i     (check_start),
+        .check_done_o      (build_check_done[b]),
+        .check_status_o    (build_check_status[b]),
+        .commit_swap_i     (commit_swap),
+        .queue_active_o    (build_queue_active[b]),
+        .busy_o            (build_busy[b]),
+        .fixed_valid_i     (fixed_valid),
+        .fixed_ready_o     (build_fixed_ready[b]),
+        .fixed_queue_i     (fixed_queue),
+        .fixed_length_i    (fixed_length),
+        .fixed_done_i      (fixed_done),
+        .periodic_used_i   (used_ports),
         .periodic_reserve_i(reserve_ports),
-        .periodic_done_i(periodic_done[b:0]),
-        .request_i      (request),
-        .request_data_i (request_data),
-        .interval_log2_o(build_interval_log2[b]),
-        .assured_phases_o(build_assured_phases[b]),
-        .response_o     (build_response[b]),
-        .response_data_o(build_response_data[b]),
-        .table_req_i    (table_req),
-        .table_rsp_o    (build_table_rsp[b]),
-        .event_o        (build_event[b])
+        .periodic_done_i   (periodic_done[b:0]),
+        .request_i         (request),
+        .request_data_i    (request_data),
+        .interval_log2_o   (build_interval_log2[b]),
+        .assured_phases_o  (build_assured_phases[b]),
+        .response_o        (build_response[b]),
+        .response_data_o   (build_response_data[b]),
+        .table_req_i       (table_req),
+        .table_rsp_o       (build_table_rsp[b]),
+        .event_o           (build_event[b])
     );
   end
 
@@ -258,7 +260,7 @@ module tb_sla;
     longint assured[2][8];
     longint extra[2][8];
     discovery_on = config_shadow.discovery_enable && config_shadow.discovery_length != 0;
-    ranging_on = config_shadow.ranging_length != 0;
+    ranging_on   = config_shadow.ranging_length != 0;
     if (!discovery_on && !ranging_on) return 1'b0;
     log2k = model_interval(channels);
     k = 1 << log2k;
@@ -279,7 +281,7 @@ module tb_sla;
     end
     foreach (assured[c, p]) begin
       assured[c][p] = 0;
-      extra[c][p] = 0;
+      extra[c][p]   = 0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       service_entry_t entry;
@@ -361,17 +363,29 @@ module tb_sla;
     return COMMIT_OK;
   endfunction
 
+  // Give a bucket the values of a new or changed service entry
+  function automatic void model_reset_bucket(int q);
+    m_bucket[q].credit = '0;
+    m_bucket[q].allowance = '0;
+    m_bucket[q].fixed_credit = words_to_credit(int'(m_active[q].burst_size));
+  endfunction
+
+  // Reset every bucket at a timeline restart
+  function automatic void model_restart();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      model_reset_bucket(q);
+    end
+  endfunction
+
   function automatic void model_swap();
     m_interval = model_interval(2);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       service_entry_t old_entry;
-      old_entry   = m_active[q];
+      old_entry = m_active[q];
       m_active[q] = m_shadow[q];
       m_active_phase[q] = m_shadow_phase[q];
       if (m_first_commit || m_active[q] != old_entry) begin
-        m_bucket[q].credit = '0;
-        m_bucket[q].allowance = '0;
-        m_bucket[q].fixed_credit = words_to_credit(int'(m_active[q].burst_size));
+        model_reset_bucket(q);
       end
       m_queue_active[q] = m_active[q].valid && onu_active[m_active[q].onu].active;
     end
@@ -618,7 +632,7 @@ module tb_sla;
     expected = model_check();
     single_interval = model_interval(1);
     check_start <= 1'b1;
-    fixed_done  <= 1'b0;
+    fixed_done <= 1'b0;
     periodic_done <= '0;
     @(posedge clk);
     check_start <= 1'b0;
@@ -659,10 +673,16 @@ module tb_sla;
       model_swap();
       @(posedge clk);
       check(busy, "busy after the swap");
-      check(int'(build_interval_log2[1]) == m_interval &&
-            int'(build_interval_log2[0]) == single_interval, $sformatf(
-            "service interval 2^%0d and 2^%0d, expected 2^%0d and 2^%0d",
-            build_interval_log2[1], build_interval_log2[0], m_interval, single_interval));
+      check(
+          int'(build_interval_log2[1]) == m_interval &&
+            int'(build_interval_log2[0]) == single_interval,
+          $sformatf(
+          "service interval 2^%0d and 2^%0d, expected 2^%0d and 2^%0d",
+          build_interval_log2[1],
+          build_interval_log2[0],
+          m_interval,
+          single_interval
+          ));
       wait_idle();
       check(queue_active == m_queue_active, "queue_active recomputed");
       check_assured_phases();
@@ -686,7 +706,9 @@ module tb_sla;
     for (int b = 0; b < 2; b++) begin
       check(build_assured_phases[b] == expected, $sformatf(
             "assured phases of build %0d differ from the tables, %0d ONUs with an assured queue",
-            b, onus));
+            b,
+            onus
+            ));
     end
   endtask
 
@@ -1137,7 +1159,8 @@ module tb_sla;
       if (m_shadow[q] != entry) host_write_entry(q, entry);
     end
     commit_entry(10'd610, TIER_NON_ASSURED, 10, 20, 40, 50);
-    check(m_interval == 2, $sformatf("900 queues beside 100 entries give k = %0d", 1 << m_interval));
+    check(m_interval == 2, $sformatf("900 queues beside 100 entries give k = %0d", 1 << m_interval
+          ));
     refill_and_read(10'd610, 12, value);
     check_bucket(value, 200, 200, 50, "refills capped at four times the burst size");
 
@@ -1204,12 +1227,23 @@ module tb_sla;
 
   window_case_t window_cases[$];
 
-  function automatic void window_case(int period, int offset, int length, int assured,
-                                      int maximum, int burst, int assured1, int reserve0,
-                                      commit_status_e dual, commit_status_e single, string what);
+  function automatic void window_case(int period, int offset, int length, int assured, int maximum,
+                                      int burst, int assured1, int reserve0, commit_status_e dual,
+                                      commit_status_e single, string what);
     window_case_t item;
-    item = '{period, offset, length, assured, maximum, burst, assured1, reserve0, dual, single,
-             what};
+    item = '{
+        period,
+        offset,
+        length,
+        assured,
+        maximum,
+        burst,
+        assured1,
+        reserve0,
+        dual,
+        single,
+        what
+    };
     window_cases.push_back(item);
   endfunction
 
@@ -1254,7 +1288,8 @@ module tb_sla;
     window_case(16, 0, 1000, 13469, 26938, 40407, 0, 1, ok, ok, "reserve to the last word");
     window_case(16, 0, 1000, 13469, 26938, 40407, 0, 2, full, full, "reserve one word over");
     window_case(16, 0, 1000, 13470, 26940, 40410, 0, 0, full, full, "assured one word over");
-    window_case(16, 0, 1000, 10000, 20000, 30000, 10000, 0, ok, full, "10000 words on each channel");
+    window_case(16, 0, 1000, 10000, 20000, 30000, 10000, 0, ok, full,
+                "10000 words on each channel");
     window_case(16, 0, 1000, 1000, 2000, 3000, 0, 37408, ok, ok, "reserve of 45600 words");
     window_case(16, 0, 1000, 1000, 2000, 3000, 0, 37409, full, full, "reserve of 45601 words");
 
@@ -1552,6 +1587,96 @@ module tb_sla;
     m_fixed.delete();
   endtask
 
+  // Pulse a restart for one cycle. The bucket unit is busy from the next cycle on.
+  task automatic pulse_restart();
+    timeline_restart <= 1'b1;
+    @(posedge clk);
+    timeline_restart <= 1'b0;
+  endtask
+
+  // Fill every bucket, then restart with requests in flight, again during the bucket reset, and
+  // next to a commit. Every later read must find the reset values of the model.
+  task automatic test_restart_buckets();
+    commit_status_e status;
+    sla_rsp_t value;
+    int unsigned waited;
+    service_entry_t changed;
+    $display("test restart_buckets: a restart resets every bucket as a commit resets a new entry");
+    repeat (2) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        send_request(make_request(SLA_REFILL, 10'(q)));
+      end
+    end
+    send_request(random_debit(10'd5));
+    send_request(make_request(SLA_REFILL, 10'd6));
+    request <= 1'b0;
+    pulse_restart();
+    model_restart();
+    check(!busy, "the bucket unit is free in the restart cycle");
+    @(posedge clk);
+    check(busy, "the bucket unit is busy from the cycle after the restart");
+    count_busy(waited);
+    check(waited <= NUM_QUEUES + SLA_LATENCY + 4, $sformatf(
+          "the bucket reset took %0d cycles against %0d", waited, NUM_QUEUES + SLA_LATENCY + 4));
+    read_all_buckets();
+
+    // A second restart during the reset starts it again
+    for (int q = 0; q < 64; q++) begin
+      send_request(make_request(SLA_REFILL, 10'(q)));
+    end
+    request <= 1'b0;
+    pulse_restart();
+    model_restart();
+    cycles(300);
+    pulse_restart();
+    count_busy(waited);
+    check(waited >= NUM_QUEUES, $sformatf(
+          "the bucket unit was busy %0d cycles after a second restart", waited));
+    read_all_buckets();
+
+    // Take the burst size of a changed entry from the tables in force
+    changed = m_shadow[7];
+    changed.valid = 1'b1;
+    changed.burst_size = changed.burst_size + 16'd17;
+    host_write_entry(7, changed);
+    commit(status, 1'b1);
+    check(status == COMMIT_OK, "changed burst size passes");
+    wait_idle();
+    for (int q = 0; q < 16; q++) begin
+      send_request(make_request(SLA_REFILL, 10'(q)));
+    end
+    request <= 1'b0;
+    pulse_restart();
+    model_restart();
+    @(posedge clk);
+    wait_idle();
+    read_all_buckets();
+    read_bucket(10'd7, value);
+    check(value.fixed_credit == changed.burst_size, $sformatf(
+          "queue 7 restarted with fixed credit %0d, expected %0d",
+          value.fixed_credit,
+          changed.burst_size
+          ));
+  endtask
+
+  // Count the cycles until the bucket unit is free
+  task automatic count_busy(output int unsigned waited);
+    waited = 0;
+    while (busy && waited < 4 * NUM_QUEUES) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Read every bucket, which the response check compares with the model
+  task automatic read_all_buckets();
+    for (int q = 0; q < NUM_QUEUES; q += 2) begin
+      send_request(make_request(SLA_READ, 10'(q)));
+      send_request(make_request(SLA_READ, 10'(q + 1)));
+    end
+    flush_requests();
+  endtask
+
   task automatic test_reset_traffic();
     logic [31:0] value;
     int unsigned wait_cycles;
@@ -1660,6 +1785,7 @@ module tb_sla;
     fixed_done = 1'b1;
     m_fixed_delay = 0;
     commit_swap = 1'b0;
+    timeline_restart = 1'b0;
     request = 1'b0;
     request_data = '0;
     config_shadow = '0;
@@ -1688,6 +1814,8 @@ module tb_sla;
     load_table();
     commit_ok();
     test_random_buckets(5000);
+    test_restart_buckets();
+    test_random_buckets(1000);
     test_reset_traffic();
     test_forward_fraction();
     $display("assured phases checked at every swap, %0d ONUs with an assured queue in all",
