@@ -1108,3 +1108,25 @@ frame start with the synchronized word reset itself. This keeps
 in the cycle after it. RAM contents are not,
 so each unit that keeps per-queue state clears its RAMs with a sweep after
 reset and holds its input ports not ready until the sweep is done.
+
+A timeline restart is not a reset, but it drops the build in progress in every
+unit at once. In the allocator the restart pulse itself is the abort. It clears
+the valid bits of every stage of the passes, the grant unit, the round scanner
+and the final sweep and flushes the sweep FIFOs, and it gates the sweep
+records, debits, in-flight adds and last grant frame writes of the restart
+cycle, so nothing of the cut build leaves the allocator from that cycle on. The
+sequencer forgets a budget pulse of the restart cycle, drops a build start of
+the old timeline that still waits, and enters its clear state. The clear sweeps
+the deficit, last grant frame and fixed-word RAMs in ``NUM_QUEUES`` cycles and
+sets both round start pointers and the assured start pointer to queue 0.
+
+The refund accumulator stays out of that clear. The final sweep reads each
+refund without clearing it and clears the entry when the queue's debit leaves,
+so a sweep cut part way keeps every refund that it has not netted. At the same
+restart ``elw_sla`` lets its bucket pipeline drain and then resets every
+bucket in one pass over the active service bank, to zero general credit, zero
+allowance and a fixed credit of ``burst_size``. It reports busy until the pass
+ends, and a restart during the pass starts it again. The first build of the new
+timeline starts while both clears run and waits for them in its load phase.
+This adds about 1,030 cycles to that build, or about 3,100 when its tick also
+swaps the service table, whose copy sweep follows the bucket reset.
