@@ -538,6 +538,7 @@ module elw_sla
   logic   [   BURST_W-1:0] apply_burst_q;
   logic                    apply_init_q;
   logic                    restart_read_q;
+  logic                    restart_apply_q;
   queue_t                  restart_addr_q;
   logic   [NUM_QUEUES-1:0] queue_active_q;
 
@@ -545,12 +546,14 @@ module elw_sla
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_read_q <= 1'b0;
-      apply_valid_q  <= 1'b0;
-      apply_init_q   <= 1'b0;
+      restart_apply_q <= 1'b0;
+      apply_valid_q <= 1'b0;
+      apply_init_q <= 1'b0;
     end else begin
       restart_read_q <= mode_q == MODE_RESTART;
-      apply_valid_q  <= ((mode_q == MODE_COPY) && copy_write_q) || restart_read_q;
-      apply_init_q   <= restart_read_q || first_commit_q || (active_entry != shadow_entry);
+      restart_apply_q <= restart_read_q;
+      apply_valid_q <= ((mode_q == MODE_COPY) && copy_write_q) || restart_read_q;
+      apply_init_q <= restart_read_q || first_commit_q || (active_entry != shadow_entry);
     end
   end
 
@@ -562,11 +565,11 @@ module elw_sla
     apply_burst_q <= active_entry.burst_size;
   end
 
-  // Recompute the active queues
+  // Recompute the active queues at a commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_active_q <= '0;
-    end else if (apply_valid_q) begin
+    end else if (apply_valid_q && !restart_apply_q) begin
       queue_active_q[apply_addr_q] <= apply_entry_valid_q && onu_active_i[apply_onu_q].active;
     end
   end
