@@ -19,6 +19,7 @@ module tb_sla;
   logic                                 check_done;
   commit_status_e                       check_status;
   logic                                 commit_swap;
+  logic                                 timeline_restart;
   logic           [NUM_QUEUES-1:0]      queue_active;
   logic                                 busy;
   logic                                 fixed_valid;
@@ -76,6 +77,7 @@ module tb_sla;
         .profile_shadow_i  (profile_shadow),
         .onu_active_i      (onu_active),
         .onu_shadow_i      (onu_shadow),
+        .timeline_restart_i(timeline_restart),
         .check_start_i     (check_start),
         .check_done_o      (build_check_done[b]),
         .check_status_o    (build_check_status[b]),
@@ -366,6 +368,20 @@ module tb_sla;
     return COMMIT_OK;
   endfunction
 
+  // Give a bucket the values of a new or changed service entry
+  function automatic void model_reset_bucket(int q);
+    m_bucket[q].credit = '0;
+    m_bucket[q].allowance = '0;
+    m_bucket[q].fixed_credit = words_to_credit(int'(m_active[q].burst_size));
+  endfunction
+
+  // Reset every bucket at a timeline restart
+  function automatic void model_restart();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      model_reset_bucket(q);
+    end
+  endfunction
+
   function automatic void model_swap();
     m_interval = model_interval(2);
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -374,9 +390,7 @@ module tb_sla;
       m_active[q] = m_shadow[q];
       m_active_phase[q] = m_shadow_phase[q];
       if (m_first_commit || m_active[q] != old_entry) begin
-        m_bucket[q].credit = '0;
-        m_bucket[q].allowance = '0;
-        m_bucket[q].fixed_credit = words_to_credit(int'(m_active[q].burst_size));
+        model_reset_bucket(q);
       end
       m_queue_active[q] = m_active[q].valid && onu_active[m_active[q].onu].active;
     end
@@ -1598,6 +1612,96 @@ module tb_sla;
     m_fixed.delete();
   endtask
 
+  // Pulse a restart for one cycle. The bucket unit is busy from the next cycle on.
+  task automatic pulse_restart();
+    timeline_restart <= 1'b1;
+    @(posedge clk);
+    timeline_restart <= 1'b0;
+  endtask
+
+  // Fill every bucket, then restart with requests in flight, again during the bucket reset, and
+  // next to a commit. Every later read must find the reset values of the model.
+  task automatic test_restart_buckets();
+    commit_status_e status;
+    sla_rsp_t value;
+    int unsigned waited;
+    service_entry_t changed;
+    $display("test restart_buckets: a restart resets every bucket as a commit resets a new entry");
+    repeat (2) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        send_request(make_request(SLA_REFILL, 10'(q)));
+      end
+    end
+    send_request(random_debit(10'd5));
+    send_request(make_request(SLA_REFILL, 10'd6));
+    request <= 1'b0;
+    pulse_restart();
+    model_restart();
+    check(!busy, "the bucket unit is free in the restart cycle");
+    @(posedge clk);
+    check(busy, "the bucket unit is busy from the cycle after the restart");
+    count_busy(waited);
+    check(waited <= NUM_QUEUES + SLA_LATENCY + 4, $sformatf(
+          "the bucket reset took %0d cycles against %0d", waited, NUM_QUEUES + SLA_LATENCY + 4));
+    read_all_buckets();
+
+    // A second restart during the reset starts it again
+    for (int q = 0; q < 64; q++) begin
+      send_request(make_request(SLA_REFILL, 10'(q)));
+    end
+    request <= 1'b0;
+    pulse_restart();
+    model_restart();
+    cycles(300);
+    pulse_restart();
+    count_busy(waited);
+    check(waited >= NUM_QUEUES, $sformatf(
+          "the bucket unit was busy %0d cycles after a second restart", waited));
+    read_all_buckets();
+
+    // Take the burst size of a changed entry from the tables in force
+    changed = m_shadow[7];
+    changed.valid = 1'b1;
+    changed.burst_size = changed.burst_size + 16'd17;
+    host_write_entry(7, changed);
+    commit(status, 1'b1);
+    check(status == COMMIT_OK, "changed burst size passes");
+    wait_idle();
+    for (int q = 0; q < 16; q++) begin
+      send_request(make_request(SLA_REFILL, 10'(q)));
+    end
+    request <= 1'b0;
+    pulse_restart();
+    model_restart();
+    @(posedge clk);
+    wait_idle();
+    read_all_buckets();
+    read_bucket(10'd7, value);
+    check(value.fixed_credit == changed.burst_size, $sformatf(
+          "queue 7 restarted with fixed credit %0d, expected %0d",
+          value.fixed_credit,
+          changed.burst_size
+          ));
+  endtask
+
+  // Count the cycles until the bucket unit is free
+  task automatic count_busy(output int unsigned waited);
+    waited = 0;
+    while (busy && waited < 4 * NUM_QUEUES) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Read every bucket, which the response check compares with the model
+  task automatic read_all_buckets();
+    for (int q = 0; q < NUM_QUEUES; q += 2) begin
+      send_request(make_request(SLA_READ, 10'(q)));
+      send_request(make_request(SLA_READ, 10'(q + 1)));
+    end
+    flush_requests();
+  endtask
+
   task automatic test_reset_traffic();
     logic [31:0] value;
     int unsigned wait_cycles;
@@ -1706,6 +1810,7 @@ module tb_sla;
     fixed_done = 1'b1;
     m_fixed_delay = 0;
     commit_swap = 1'b0;
+    timeline_restart = 1'b0;
     request = 1'b0;
     request_data = '0;
     config_shadow = '0;
@@ -1735,6 +1840,8 @@ module tb_sla;
     load_table();
     commit_ok();
     test_random_buckets(5000);
+    test_restart_buckets();
+    test_random_buckets(1000);
     test_reset_traffic();
     test_forward_fraction();
     $display("assured phases checked at every swap, %0d ONUs with an assured queue in all",
