@@ -21,36 +21,36 @@ module elw_fifo_async #(
   localparam int unsigned DEPTH = 1 << DEPTH_LOG2;
   localparam int unsigned PTR_W = DEPTH_LOG2 + 1;
 
-  // Flush both sides on either reset. A side that restarted alone would
-  // compare its empty pointer with the stale pointer of its partner, so it
-  // would replay old entries or overwrite unread ones. Each side therefore
-  // runs from a reset that asserts at once with either pin and releases two
-  // of its own cycles after both are high, which puts both pointers back to
-  // empty before either side moves again.
-  logic both_rst_n;
+  // Empty both sides after a reset of either one. A side clears its pointer
+  // at each own edge at which it sees its partner busy, and neither side
+  // moves again until the handshake has finished on both.
   logic wr_rst_n;
+  logic wr_flush;
+  logic wr_run;
   logic rd_rst_n;
+  logic rd_flush;
+  logic rd_run;
 
-  assign both_rst_n = wr_rst_ni && rd_rst_ni;
-
-  elw_reset_sync u_wr_reset_sync (
-      .clk_i (wr_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(wr_rst_n)
-  );
-
-  elw_reset_sync u_rd_reset_sync (
-      .clk_i (rd_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(rd_rst_n)
+  elw_crossing_reset u_crossing_reset (
+      .src_clk_i  (wr_clk_i),
+      .src_rst_ni (wr_rst_ni),
+      .src_rst_no (wr_rst_n),
+      .src_flush_o(wr_flush),
+      .src_run_o  (wr_run),
+      .dst_clk_i  (rd_clk_i),
+      .dst_rst_ni (rd_rst_ni),
+      .dst_rst_no (rd_rst_n),
+      .dst_flush_o(rd_flush),
+      .dst_run_o  (rd_run)
   );
 
   logic [WIDTH-1:0] storage_q[DEPTH];
   logic [PTR_W-1:0] wr_gray_q;
   logic [PTR_W-1:0] rd_gray_q;
 
-  // Write side
-  logic wr_active_q;
+  // Write side. A reset of the read side moves its pointer to zero at once,
+  // many bits in one step, so the pointer crosses one cycle behind the
+  // handshake and the flush stops the writer before the step arrives.
   logic [PTR_W-1:0] wr_binary_q;
   logic [PTR_W-1:0] wr_binary_next;
   logic [PTR_W-1:0] rd_gray_sync;
@@ -58,7 +58,7 @@ module elw_fifo_async #(
   logic wr_full;
   logic push;
 
-  elw_sync_2ff #(
+  elw_sync_3ff #(
       .WIDTH(PTR_W)
   ) u_rd_pointer_sync (
       .clk_i (wr_clk_i),
@@ -69,17 +69,15 @@ module elw_fifo_async #(
 
   assign rd_binary_sync = gray_to_binary(rd_gray_sync);
   assign wr_full = (wr_binary_q - rd_binary_sync) == PTR_W'(DEPTH);
-  assign wr_ready_o = wr_active_q && !wr_full;
+  assign wr_ready_o = wr_run && !wr_full;
   assign push = wr_valid_i && wr_ready_o;
-  assign wr_binary_next = wr_binary_q + PTR_W'(push);
+  assign wr_binary_next = wr_flush ? '0 : wr_binary_q + PTR_W'(push);
 
   always_ff @(posedge wr_clk_i or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
-      wr_active_q <= 1'b0;
       wr_binary_q <= '0;
       wr_gray_q   <= '0;
     end else begin
-      wr_active_q <= 1'b1;
       wr_binary_q <= wr_binary_next;
       wr_gray_q   <= wr_binary_next ^ (wr_binary_next >> 1);
     end
@@ -92,7 +90,6 @@ module elw_fifo_async #(
   end
 
   // Read side
-  logic rd_active_q;
   logic [PTR_W-1:0] rd_binary_q;
   logic [PTR_W-1:0] rd_binary_next;
   logic [PTR_W-1:0] wr_gray_sync;
@@ -100,7 +97,7 @@ module elw_fifo_async #(
   logic rd_empty;
   logic pop;
 
-  elw_sync_2ff #(
+  elw_sync_3ff #(
       .WIDTH(PTR_W)
   ) u_wr_pointer_sync (
       .clk_i (rd_clk_i),
@@ -111,18 +108,16 @@ module elw_fifo_async #(
 
   assign wr_binary_sync = gray_to_binary(wr_gray_sync);
   assign rd_empty = (rd_gray_q == wr_gray_sync);
-  assign rd_valid_o = rd_active_q && !rd_empty;
+  assign rd_valid_o = rd_run && !rd_empty;
   assign rd_data_o = storage_q[rd_binary_q[DEPTH_LOG2-1:0]];
   assign pop = rd_valid_o && rd_ready_i;
-  assign rd_binary_next = rd_binary_q + PTR_W'(pop);
+  assign rd_binary_next = rd_flush ? '0 : rd_binary_q + PTR_W'(pop);
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_active_q <= 1'b0;
       rd_binary_q <= '0;
       rd_gray_q   <= '0;
     end else begin
-      rd_active_q <= 1'b1;
       rd_binary_q <= rd_binary_next;
       rd_gray_q   <= rd_binary_next ^ (rd_binary_next >> 1);
     end
@@ -137,12 +132,14 @@ module elw_fifo_async #(
     return binary;
   endfunction
 
-  // Check only while both pins are high, since the synchronized resets start
-  // from an unknown value before the first clock edge
-  `ELW_ASSERT_F(write_level_in_range, wr_clk_i, wr_rst_n && both_rst_n,
+  // Check each level while its side runs, and let a flush drop a held beat.
+  // The pins gate the checks too, since the synchronized resets start from an
+  // unknown value before the first clock edge.
+  `ELW_ASSERT_F(write_level_in_range, wr_clk_i, wr_rst_ni && wr_rst_n && wr_run,
                 (wr_binary_q - rd_binary_sync) <= PTR_W'(DEPTH))
-  `ELW_ASSERT_F(read_level_in_range, rd_clk_i, rd_rst_n && both_rst_n,
+  `ELW_ASSERT_F(read_level_in_range, rd_clk_i, rd_rst_ni && rd_rst_n && rd_run,
                 (wr_binary_sync - rd_binary_q) <= PTR_W'(DEPTH))
-  `ELW_ASSERT_STREAM(read_held, rd_clk_i, rd_rst_n && both_rst_n, rd_valid_o, rd_ready_i, rd_data_o)
+  `ELW_ASSERT(read_held, rd_clk_i, rd_rst_ni && rd_rst_n,
+              (rd_valid_o && !rd_ready_i) |=> (rd_flush || (rd_valid_o && $stable(rd_data_o))))
 
 endmodule

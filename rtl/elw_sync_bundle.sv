@@ -16,39 +16,37 @@ module elw_sync_bundle #(
 
   `include "elw_assert.svh"
 
-  // Reset both sides together. A side that restarted alone could take a
-  // stale acknowledge for its next request, after which the handshake runs
-  // half a phase out of step and loses or repeats records. Each side runs
-  // from a reset that asserts with either pin and releases two of its own
-  // cycles after both are high, so a record in flight is dropped and the
-  // handshake restarts from idle.
-  logic both_rst_n;
+  // Drop the record in flight after a reset of either side, and restart the
+  // request and acknowledge from idle before either side moves again
   logic src_rst_n;
+  logic src_flush;
+  logic src_run;
   logic dst_rst_n;
+  logic dst_run;
 
-  assign both_rst_n = src_rst_ni && dst_rst_ni;
-
-  elw_reset_sync u_src_reset_sync (
-      .clk_i (src_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(src_rst_n)
+  /* verilator lint_off PINCONNECTEMPTY */
+  elw_crossing_reset u_crossing_reset (
+      .src_clk_i  (src_clk_i),
+      .src_rst_ni (src_rst_ni),
+      .src_rst_no (src_rst_n),
+      .src_flush_o(src_flush),
+      .src_run_o  (src_run),
+      .dst_clk_i  (dst_clk_i),
+      .dst_rst_ni (dst_rst_ni),
+      .dst_rst_no (dst_rst_n),
+      .dst_flush_o(),
+      .dst_run_o  (dst_run)
   );
-
-  elw_reset_sync u_dst_reset_sync (
-      .clk_i (dst_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(dst_rst_n)
-  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Hold the data from the request until the acknowledge has returned low
-  logic src_active_q;
   logic request_q;
   logic [WIDTH-1:0] src_data_q;
   logic acknowledge_q;
   logic acknowledge_sync;
   logic src_accept;
 
-  assign src_ready_o = src_active_q && !request_q && !acknowledge_sync;
+  assign src_ready_o = src_run && !request_q && !acknowledge_sync;
   assign src_accept  = src_valid_i && src_ready_o;
 
   elw_sync_2ff #(
@@ -62,15 +60,13 @@ module elw_sync_bundle #(
 
   always_ff @(posedge src_clk_i or negedge src_rst_n) begin
     if (!src_rst_n) begin
-      src_active_q <= 1'b0;
       request_q <= 1'b0;
-    end else begin
-      src_active_q <= 1'b1;
-      if (src_accept) begin
-        request_q <= 1'b1;
-      end else if (request_q && acknowledge_sync) begin
-        request_q <= 1'b0;
-      end
+    end else if (src_flush) begin
+      request_q <= 1'b0;
+    end else if (src_accept) begin
+      request_q <= 1'b1;
+    end else if (request_q && acknowledge_sync) begin
+      request_q <= 1'b0;
     end
   end
 
@@ -80,7 +76,9 @@ module elw_sync_bundle #(
     end
   end
 
-  // Capture on the rising request and answer with its level
+  // Capture on the rising request and answer with its level. Hold the
+  // answer low while the destination does not run, so a request that the
+  // source makes before the destination has finished its handshake waits.
   logic request_sync;
   logic capture;
   logic dst_valid_q;
@@ -95,7 +93,7 @@ module elw_sync_bundle #(
       .q_o   (request_sync)
   );
 
-  assign capture = request_sync && !acknowledge_q;
+  assign capture = dst_run && request_sync && !acknowledge_q;
 
   always_ff @(posedge dst_clk_i or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
@@ -103,7 +101,7 @@ module elw_sync_bundle #(
       dst_valid_q <= 1'b0;
       dst_data_q <= '0;
     end else begin
-      acknowledge_q <= request_sync;
+      acknowledge_q <= dst_run && request_sync;
       dst_valid_q   <= capture;
       if (capture) begin
         dst_data_q <= src_data_q;
@@ -114,8 +112,8 @@ module elw_sync_bundle #(
   assign dst_valid_o = dst_valid_q;
   assign dst_data_o  = dst_data_q;
 
-  `ELW_ASSERT(source_data_held, src_clk_i, src_rst_n && both_rst_n, request_q |=> $stable
+  `ELW_ASSERT(source_data_held, src_clk_i, src_rst_ni && src_rst_n, request_q |=> $stable
                                                                     (src_data_q))
-  `ELW_ASSERT(destination_pulse, dst_clk_i, dst_rst_n && both_rst_n, dst_valid_q |=> !dst_valid_q)
+  `ELW_ASSERT(destination_pulse, dst_clk_i, dst_rst_ni && dst_rst_n, dst_valid_q |=> !dst_valid_q)
 
 endmodule

@@ -11,25 +11,27 @@ module elw_sync_toggle (
 
   `include "elw_assert.svh"
 
-  // Reset both sides together, so a toggle left high by one side never
-  // meets a cleared copy on the other and fires a pulse nobody sent
-  logic both_rst_n;
+  // Clear the toggle on both sides after a reset of either one
   logic src_rst_n;
+  logic src_flush;
+  logic src_run;
   logic dst_rst_n;
+  logic dst_run;
 
-  assign both_rst_n = src_rst_ni && dst_rst_ni;
-
-  elw_reset_sync u_src_reset_sync (
-      .clk_i (src_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(src_rst_n)
+  /* verilator lint_off PINCONNECTEMPTY */
+  elw_crossing_reset u_crossing_reset (
+      .src_clk_i  (src_clk_i),
+      .src_rst_ni (src_rst_ni),
+      .src_rst_no (src_rst_n),
+      .src_flush_o(src_flush),
+      .src_run_o  (src_run),
+      .dst_clk_i  (dst_clk_i),
+      .dst_rst_ni (dst_rst_ni),
+      .dst_rst_no (dst_rst_n),
+      .dst_flush_o(),
+      .dst_run_o  (dst_run)
   );
-
-  elw_reset_sync u_dst_reset_sync (
-      .clk_i (dst_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(dst_rst_n)
-  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Flip the toggle once per source pulse
   logic toggle_q;
@@ -37,17 +39,21 @@ module elw_sync_toggle (
   always_ff @(posedge src_clk_i or negedge src_rst_n) begin
     if (!src_rst_n) begin
       toggle_q <= 1'b0;
-    end else if (src_pulse_i) begin
+    end else if (src_flush) begin
+      toggle_q <= 1'b0;
+    end else if (src_pulse_i && src_run) begin
       toggle_q <= !toggle_q;
     end
   end
 
-  // Pulse on each change seen in the destination
+  // Pulse on each change seen in the destination. A source reset clears the
+  // toggle at once, so the toggle crosses one cycle behind the handshake and
+  // the destination stops before it sees that change.
   logic toggle_sync;
   logic toggle_seen_q;
   logic pulse_q;
 
-  elw_sync_2ff #(
+  elw_sync_3ff #(
       .WIDTH(1)
   ) u_toggle_sync (
       .clk_i (dst_clk_i),
@@ -62,12 +68,12 @@ module elw_sync_toggle (
       pulse_q <= 1'b0;
     end else begin
       toggle_seen_q <= toggle_sync;
-      pulse_q <= (toggle_sync != toggle_seen_q);
+      pulse_q <= dst_run && (toggle_sync != toggle_seen_q);
     end
   end
 
   assign dst_pulse_o = pulse_q;
 
-  `ELW_ASSERT(pulse_single, dst_clk_i, dst_rst_n && both_rst_n, pulse_q |=> !pulse_q)
+  `ELW_ASSERT(pulse_single, dst_clk_i, dst_rst_ni && dst_rst_n, pulse_q |=> !pulse_q)
 
 endmodule

@@ -14,7 +14,8 @@ module formal_fifo (
   localparam int unsigned WIDTH = 4;
   localparam int unsigned DEPTH_LOG2 = 2;
 
-  // Start in reset on both sides and stay out of reset afterwards
+  // Start in reset on both sides, then let each reset pin rise and fall on
+  // its own at any time
   logic started_q;
 
   initial started_q = 1'b0;
@@ -24,7 +25,7 @@ module formal_fifo (
   end
 
   always_comb begin
-    assume (started_q ? (wr_rst_ni && rd_rst_ni) : (!wr_rst_ni && !rd_rst_ni));
+    assume (started_q || (!wr_rst_ni && !rd_rst_ni));
   end
 
   logic wr_ready;
@@ -56,11 +57,15 @@ module formal_fifo (
       .wr_valid_i   (wr_valid_i),
       .wr_ready_o   (wr_ready),
       .wr_data_i    (wr_data_i),
+      .wr_flush_i   (u_fifo.wr_flush),
+      .wr_run_i     (u_fifo.wr_run),
       .rd_clk_i     (rd_clk_i),
       .rd_rst_ni    (rd_rst_ni),
       .rd_valid_o   (rd_valid),
       .rd_ready_i   (rd_ready_i),
       .rd_data_o    (rd_data),
+      .rd_flush_i   (u_fifo.rd_flush),
+      .rd_run_i     (u_fifo.rd_run),
       .watch_index_i(watch_index_i)
   );
 

@@ -127,6 +127,14 @@ module tb_cdc;
       end
       $fflush();
     end
+    if (elw_crossing_monitor_pkg::failures == 0) begin
+      passed++;
+      $display("test output monitor: passed");
+    end else begin
+      failed++;
+      $display("test output monitor: FAILED, %0d outputs changed between edges of their own clock",
+               elw_crossing_monitor_pkg::failures);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -61,27 +61,42 @@ module tb_cdc_bundle #(
     end
   endfunction
 
-  // Values count up and each accepted one waits here, so order, loss and
-  // duplication show against the sequence
+  // Values count up and each accepted one waits in the list until it arrives
+  // A side sees its partner's reset within three of its own edges, and the
+  // registered destination output shows it one edge later
+  localparam time SRC_GRACE = 3 * 2 * SRC_HALF + 2;
+  localparam time DST_GRACE = 4 * 2 * DST_HALF + 2;
+  localparam int SETTLED = 25000;
+
   logic [WIDTH-1:0] next_value = 1;
-  logic [WIDTH-1:0] in_flight[$];
+  tb_cdc_pkg::record_list #(WIDTH) in_flight = new;
   logic dst_reset_seen = 1'b0;
   int valid_percent = 50;
   int delivered = 0;
   int accepted = 0;
-  int lost = 0;
   int resets = 0;
+  int src_partner_edges = 0;
+  int dst_partner_edges = 0;
+  int partner_checks = 0;
+
+  always @(negedge dst_rst_n or negedge src_rst_n) in_flight.reset($time);
+
+  always @(negedge dst_rst_n) src_partner_edges = 0;
+  always @(negedge src_rst_n) dst_partner_edges = 0;
 
   always @(posedge src_clk) begin
-    if ((!src_rst_n || !dst_rst_n) && $time > 25000) begin
-      check(!src_ready, "source ready while a side is in reset");
+    if (src_partner_edges < 4) src_partner_edges++;
+    if (!src_rst_n && $time > SETTLED) check(!src_ready, "source ready in its own reset");
+    if (!dst_rst_n && src_partner_edges >= 3 && $time > SETTLED) begin
+      partner_checks++;
+      check(!src_ready, "source ready three cycles into a destination reset");
     end
     if (!src_rst_n) begin
       src_valid <= 1'b0;
     end else if ((src_valid && src_ready) || !src_valid) begin
       if (src_valid) begin
         accepted++;
-        in_flight.push_back(src_data);
+        in_flight.add(src_data, $time, SRC_GRACE);
       end
       src_valid <= 1'b0;
       if (($urandom % 100) < valid_percent) begin
@@ -98,19 +113,18 @@ module tb_cdc_bundle #(
   always @(negedge dst_rst_n or negedge src_rst_n) dst_reset_seen = 1'b1;
 
   always @(posedge dst_clk) begin
-    if ((!src_rst_n || !dst_rst_n) && $time > 25000) begin
-      check(!dst_valid, "destination valid while a side is in reset");
+    if (dst_partner_edges < 4) dst_partner_edges++;
+    if (!dst_rst_n && $time > SETTLED) check(!dst_valid, "destination valid in its own reset");
+    if (!src_rst_n && dst_partner_edges >= 4 && $time > SETTLED) begin
+      partner_checks++;
+      check(!dst_valid, "destination valid four cycles into a source reset");
     end
     if (dst_rst_n) begin
       check(!(dst_valid && previous_valid), "valid longer than one cycle");
       if (dst_valid) begin
         delivered++;
-        while (in_flight.size() > 0 && in_flight[0] != dst_data) begin
-          void'(in_flight.pop_front());
-          lost++;
-        end
-        check(in_flight.size() > 0, $sformatf("delivered %0d out of order or twice", dst_data));
-        if (in_flight.size() > 0) void'(in_flight.pop_front());
+        in_flight.arrive(dst_data, $time, DST_GRACE, failures);
+        report(failures);
       end else if (!dst_reset_seen) begin
         check(dst_data == previous_data, "data changed between transfers");
       end
@@ -120,16 +134,35 @@ module tb_cdc_bundle #(
     previous_data  <= dst_data;
   end
 
+  // Fail once for each failure the record list returns
+  string failures[$];
+
+  function automatic void report(ref string found[$]);
+    foreach (found[i]) check(0, found[i]);
+    if (found.size() == 0) check(1, "");
+    found.delete();
+  endfunction
+
+  // Drop the doomed records left and fail on any other
+  task automatic settle();
+    valid_percent = 0;
+    run_cycles(100);
+    in_flight.settle(failures);
+    report(failures);
+  endtask
+
   task automatic run_cycles(int count);
     repeat (count) @(posedge dst_clk);
   endtask
 
+  // Reset one side for a length in picoseconds, which may be shorter than a
+  // cycle of either clock
   task automatic pulse_reset(bit source_side, int length);
-    #(2 * ($urandom % 400) + 13);
+    #(2 * ($urandom % 2400) + 13);
     resets++;
     if (source_side) src_rst_n = 1'b0;
     else dst_rst_n = 1'b0;
-    #(length * 1000 + 18);
+    #(2 * (length / 2) + 2);
     if (source_side) src_rst_n = 1'b1;
     else dst_rst_n = 1'b1;
   endtask
@@ -143,16 +176,25 @@ module tb_cdc_bundle #(
     run_cycles(5000);
     valid_percent = 100;
     run_cycles(3000);
-    valid_percent = 0;
-    run_cycles(100);
-    check(lost == 0 && delivered == accepted, $sformatf(
-          "%0d accepted, %0d delivered, %0d lost", accepted, delivered, lost));
+    settle();
+    check(in_flight.dropped == 0 && delivered == accepted, $sformatf(
+          "%0d accepted, %0d delivered, %0d lost", accepted, delivered, in_flight.dropped));
     if (RESETS) begin
-      for (int round = 0; round < 16; round++) begin
+      // Each side alone at random phases, a third of the resets shorter than
+      // a cycle, then both overlapping
+      for (int round = 0; round < 48; round++) begin
         int earlier_count;
         valid_percent = 30 + ($urandom % 71);
-        run_cycles(200 + ($urandom % 300));
-        pulse_reset(round % 2 == 1, 1 + ($urandom % 20));
+        run_cycles(100 + ($urandom % 300));
+        if (round >= 40) begin
+          fork
+            pulse_reset(1'b1, 20 + ($urandom % 8000));
+            pulse_reset(1'b0, 20 + ($urandom % 8000));
+          join
+        end else begin
+          pulse_reset(round % 2 == 1,
+                      (round % 3 == 0) ? 20 + ($urandom % 1700) : 1000 + ($urandom % 20000));
+        end
         earlier_count = delivered;
         run_cycles(300);
         check(delivered > earlier_count, "no transfer after the reset");
@@ -189,14 +231,11 @@ module tb_cdc_bundle #(
         check(delivered > earlier_count, "no transfer after the reset");
       end
 
-      // At most the record in flight is lost at each reset
-      check(lost <= resets, $sformatf("%0d lost over %0d resets", lost, resets));
+      check(partner_checks > 0, "no partner reset cycle checked");
     end
-    valid_percent = 0;
-    run_cycles(100);
-    check(in_flight.size() == 0, "accepted value never delivered");
+    settle();
     $display("[%0t] %s: %0d delivered, %0d lost at resets, %0d checks", $time, NAME, delivered,
-             lost, checks);
+             in_flight.dropped, checks);
     errors_o = errors;
     checks_o = checks;
     done_o   = 1'b1;

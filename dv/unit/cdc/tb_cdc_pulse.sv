@@ -12,6 +12,10 @@ module tb_cdc_pulse (
   localparam int SRC_HALF = 870;
   localparam int DST_HALF = 1286;
 
+  // Wait this many destination cycles after a release for the reset
+  // handshake, which drops the pulses sent before it finishes
+  localparam int HANDSHAKE_CYCLES = 40;
+
   logic src_clk = 1'b0;
   logic dst_clk = 1'b0;
   logic src_rst_n = 1'b0;
@@ -71,7 +75,7 @@ module tb_cdc_pulse (
   int received = 0;
 
   always @(posedge dst_clk) begin
-    if (dst_pulse) received++;
+    if (dst_pulse && dst_rst_n) received++;
     if (!dst_rst_n && $time > 25000) check(!dst_pulse, "pulse while the destination is in reset");
   end
 
@@ -112,7 +116,7 @@ module tb_cdc_pulse (
     #(25001);
     src_rst_n = 1'b1;
     dst_rst_n = 1'b1;
-    repeat (10) @(posedge dst_clk);
+    repeat (HANDSHAKE_CYCLES) @(posedge dst_clk);
 
     // Every pulse arrives once
     send(301);
@@ -127,11 +131,38 @@ module tb_cdc_pulse (
     send(1);
     sent--;
     dst_rst_n = 1'b1;
-    repeat (20) @(posedge dst_clk);
+    repeat (HANDSHAKE_CYCLES) @(posedge dst_clk);
     check(received == sent, "pulse after a destination reset");
     send(40);
     repeat (20) @(posedge dst_clk);
     check(received == sent, "pulses after the destination reset");
+
+    // Reset each side alone while pulses flow, at random phases and for
+    // lengths down to a fraction of a cycle. Pulses near a reset may be
+    // dropped, none may be made up, and every later one arrives.
+    for (int round = 0; round < 24; round++) begin
+      int sent_before;
+      int received_before;
+      fork
+        send(8);
+        begin
+          #(2 * ($urandom % 20000) + 13);
+          if (round % 2 == 0) src_rst_n = 1'b0;
+          else dst_rst_n = 1'b0;
+          #(2 * ($urandom % ((round % 3 == 0) ? 800 : 10000)) + 20);
+          src_rst_n = 1'b1;
+          dst_rst_n = 1'b1;
+        end
+      join
+      repeat (HANDSHAKE_CYCLES) @(posedge dst_clk);
+      check(received <= sent, $sformatf("%0d pulses received for %0d sent", received, sent));
+      sent_before = sent;
+      received_before = received;
+      send(10);
+      repeat (20) @(posedge dst_clk);
+      check(received - received_before == sent - sent_before, "pulse lost with no reset");
+      received = sent;
+    end
 
     // Enable changes in both clock phases, with and without test enable
     for (int i = 0; i < 400; i++) begin
