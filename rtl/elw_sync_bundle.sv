@@ -22,9 +22,9 @@ module elw_sync_bundle #(
   logic src_flush;
   logic src_run;
   logic dst_rst_n;
+  logic dst_flush;
   logic dst_run;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   elw_crossing_reset u_crossing_reset (
       .src_clk_i  (src_clk_i),
       .src_rst_ni (src_rst_ni),
@@ -34,10 +34,9 @@ module elw_sync_bundle #(
       .dst_clk_i  (dst_clk_i),
       .dst_rst_ni (dst_rst_ni),
       .dst_rst_no (dst_rst_n),
-      .dst_flush_o(),
+      .dst_flush_o(dst_flush),
       .dst_run_o  (dst_run)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Hold the data from the request until the acknowledge has returned low
   logic request_q;
@@ -76,9 +75,10 @@ module elw_sync_bundle #(
     end
   end
 
-  // Capture on the rising request and answer with its level. Hold the
-  // answer low while the destination does not run, so a request that the
-  // source makes before the destination has finished its handshake waits.
+  // Capture on the rising request and answer with its level. Update the
+  // answer only while the destination runs, so a request made before the
+  // handshake has finished waits for it, and a pause of the handshake
+  // captures nothing twice.
   logic request_sync;
   logic capture;
   logic dst_valid_q;
@@ -101,8 +101,12 @@ module elw_sync_bundle #(
       dst_valid_q <= 1'b0;
       dst_data_q <= '0;
     end else begin
-      acknowledge_q <= dst_run && request_sync;
-      dst_valid_q   <= capture;
+      if (dst_flush) begin
+        acknowledge_q <= 1'b0;
+      end else if (dst_run) begin
+        acknowledge_q <= request_sync;
+      end
+      dst_valid_q <= capture;
       if (capture) begin
         dst_data_q <= src_data_q;
       end

@@ -107,7 +107,7 @@ bind elw_sync_bundle elw_sync_bundle_props #(
     .dst_rst_ni (dst_rst_ni),
     .dst_valid_o(dst_valid_o),
     .dst_data_o (dst_data_o),
-    .dst_flush_i(u_crossing_reset.dst_flush_o),
+    .dst_flush_i(dst_flush),
     .dst_run_i  (dst_run)
 );
 `endif
