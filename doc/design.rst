@@ -1058,12 +1058,38 @@ receiver results             word, core   asynchronous FIFO per channel
 core up                      core, word   two-flop synchronizer of the core reset
 ===========================  ===========  ============================================
 
-The asynchronous FIFO uses Gray-coded pointers. Each side sees the other
-side's reset through a synchronizer and empties itself while either side is
-in reset, so a reset of one domain alone never leaves a stale or duplicated
-record behind. The bundle and toggle synchronizers flush the same way, and a
-transfer in flight at a reset is dropped. The time base holds a frame tick
-that falls in a core reset and delivers it afterwards.
+The asynchronous FIFO uses Gray-coded pointers. Each reset pin resets only
+the flops of its own domain, so every output that a running domain samples
+changes only at an edge of that domain's clock. ``elw_crossing_reset`` passes
+each reset to the other side as a flush, through a handshake of three levels
+per side that each cross through a two-flop synchronizer. A side is busy
+from its own reset until it sees its partner acknowledge. While a side sees
+its partner busy, it clears its pointer at its own edge and acknowledges. A
+side is done once it sees neither side busy or acknowledging, and it offers
+or takes a record only while it and its partner are both done. Both sides
+therefore restart from empty after a reset of either one, whatever the
+length of the reset pulse and whichever side leaves reset first.
+
+A side sees its partner's reset within three of its own clock edges. A record
+that the reader has not taken by then is dropped whole, and so is one that
+the writer takes in those edges. The handshake finishes within 40 cycles of
+the slower clock after the later release. The pointers cross through three
+flops (``elw_sync_3ff``), one more than the handshake, because a reset moves a
+pointer to zero in one step of many bits. The extra flop lets the partner see
+the busy level and stop before that step reaches its compare.
+
+A side that has finished can still see a late acknowledge of an earlier
+reset of its partner. It then stops for a few cycles without a flush. This
+happens only when the partner has not moved since its last flush, so the
+partner's flush changes nothing and the FIFO loses nothing.
+
+The bundle and pulse synchronizers use the same handshake. The bundle source
+drops its request on a flush, and the destination clears its acknowledge on
+a flush and updates it only while it runs, so a pause captures nothing twice.
+The pulse synchronizer clears its toggle on a flush and crosses it through
+three flops, and it drops a pulse sent while either side is not done. The
+time base holds a frame tick that falls in a core reset and delivers it
+afterwards.
 
 The FIFO cannot drop a record that its writer still holds. The replay
 therefore offers expected arrivals only while ``elw_tod`` reports the
@@ -1101,7 +1127,9 @@ Resets
 ------
 
 Both resets are asserted asynchronously and released through
-``elw_reset_sync``. Every control register is reset. In the first cycle after
+``elw_reset_sync``. Every control register is reset. A reset reaches the other
+domain only through the clock-crossing handshake, as a synchronous flush, so
+no reset pin clears a flop of the other domain. In the first cycle after
 a release every flop still holds its reset value, so ``elw_tod`` gates its
 frame start with the synchronized word reset itself. This keeps
 ``frame_start_o`` low through the release and still marks word 0 of frame 0

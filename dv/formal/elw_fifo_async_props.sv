@@ -123,7 +123,7 @@ module elw_fifo_async_props #(
                 !((wr_ready_o && !wr_run_i) || (rd_valid_o && !rd_run_i)))
 
   // Each output moves only at its own clock edge
-  elw_crossing_steady_props #(
+  elw_steady_props #(
       .WIDTH(WIDTH)
   ) u_read_steady (
       .clk_i      (rd_clk_i),
@@ -133,7 +133,7 @@ module elw_fifo_async_props #(
       .data_i     (rd_data_o)
   );
 
-  elw_crossing_steady_props #(
+  elw_steady_props #(
       .WIDTH(1)
   ) u_write_steady (
       .clk_i      (wr_clk_i),

@@ -69,7 +69,7 @@ module elw_sync_bundle_props #(
   `ELW_PROPERTY(bundle_quiet_in_handshake, src_clk_i, src_rst_ni, !(src_ready_o && !src_run_i))
 
   // Each output moves only at its own clock edge
-  elw_crossing_steady_props #(
+  elw_steady_props #(
       .WIDTH           (WIDTH),
       .DATA_WHILE_VALID(1'b0)
   ) u_destination_steady (
@@ -80,7 +80,7 @@ module elw_sync_bundle_props #(
       .data_i     (dst_data_o)
   );
 
-  elw_crossing_steady_props #(
+  elw_steady_props #(
       .WIDTH(1)
   ) u_source_steady (
       .clk_i      (src_clk_i),

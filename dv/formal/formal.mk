@@ -4,7 +4,7 @@ FORMAL_JOBS ?= 2
 # Give each proof 30 minutes of wall time, because the merge proof needs 206 s of processor
 # time and took 969 s of wall time on a machine shared with other builds.
 FORMAL_LIMIT ?= 1800
-FORMAL_FAULTS ?= plc cursor gaps merge appends reserve map fifo brx
+FORMAL_FAULTS ?= plc cursor gaps merge appends reserve map fifo bundle brx
 
 .PHONY: formal formal-faults
 

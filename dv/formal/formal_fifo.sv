@@ -14,19 +14,11 @@ module formal_fifo (
   localparam int unsigned WIDTH = 4;
   localparam int unsigned DEPTH_LOG2 = 2;
 
-  // Start in reset on both sides, then let each reset pin rise and fall on
-  // its own at any time
-  logic started_q;
-
-  initial started_q = 1'b0;
-
-  always_ff @(posedge wr_clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (started_q || (!wr_rst_ni && !rd_rst_ni));
-  end
+  formal_reset_start u_start (
+      .clk_i     (wr_clk_i),
+      .src_rst_ni(wr_rst_ni),
+      .dst_rst_ni(rd_rst_ni)
+  );
 
   logic wr_ready;
   logic rd_valid;

@@ -7,8 +7,8 @@ mode=${1:-proofs}
 out=build/formal
 jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_LIMIT:-600}
-proofs=${FORMAL_PROOFS:-plc plc:cover cursor cursor:cover gaps gaps:cover merge merge:cover appends appends:cover reserve reserve:entries reserve:cover map fifo brx}
-faults=${FORMAL_FAULTS:-plc cursor gaps merge appends reserve map fifo brx}
+proofs=${FORMAL_PROOFS:-plc plc:cover cursor cursor:cover gaps gaps:cover merge merge:cover appends appends:cover reserve reserve:entries reserve:cover map fifo bundle brx}
+faults=${FORMAL_FAULTS:-plc cursor gaps merge appends reserve map fifo bundle brx}
 reduce=$PWD/syn/reduce_pkg.py
 
 # Write the packages at the reduced sizes, failing on a size that the package no longer sets. The

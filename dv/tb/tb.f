@@ -7,7 +7,7 @@ dv/formal/elw_plc_merge_props.sv
 dv/formal/elw_plc_appends_props.sv
 dv/formal/elw_plc_reserve_props.sv
 dv/formal/elw_map_props.sv
-dv/formal/elw_crossing_steady_props.sv
+dv/formal/elw_steady_props.sv
 dv/formal/elw_fifo_async_props.sv
 dv/formal/elw_sync_bundle_props.sv
 dv/formal/elw_brx_slots_props.sv

@@ -10,7 +10,7 @@ rtl/elw_sync_bundle.sv
 rtl/elw_fifo_async.sv
 rtl/elw_clock_gate.sv
 +incdir+dv/formal
-dv/formal/elw_crossing_steady_props.sv
+dv/formal/elw_steady_props.sv
 dv/formal/elw_fifo_async_props.sv
 dv/formal/elw_sync_bundle_props.sv
 dv/common/elw_crossing_monitor.sv

@@ -1,6 +1,6 @@
 // Crossing output steadiness
 
-module elw_crossing_steady_props #(
+module elw_steady_props #(
     parameter int unsigned WIDTH = 1,
     parameter bit DATA_WHILE_VALID = 1'b1
 ) (
