@@ -702,7 +702,7 @@ hierarchy they reach into.
 | Off at gate level | Why |
 |---|---|
 | Cover points of `elw_tb_cover` | They sample the register block, the window planner, the expected-arrival writes and the event sources by hierarchical name. The gate-level build collects no coverage. |
-| Property checkers of `dv/formal/` bound into `elw_plc`, `elw_map`, `elw_fifo_async` and `elw_brx_slots` | Synthesis renames or flattens these modules and drops the internal signals that the checkers read. |
+| Property checkers of `dv/formal/` bound into `elw_plc`, `elw_map`, `elw_fifo_async`, `elw_sync_bundle` and `elw_brx_slots`, and the clock-crossing output monitor of `dv/common/` | Synthesis renames or flattens these modules and drops the internal signals that the checkers read. The monitor binds by module type, and the netlist keeps no crossing module to bind to. |
 | Assertions inside the RTL | Synthesis drops them. |
 
 Verilator does not build the netlist in useful time while each cell is a
