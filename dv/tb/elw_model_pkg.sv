@@ -3316,6 +3316,10 @@ package elw_model_pkg;
       return longint'(fh_mirror[queue]) - longint'(fh_outstanding[queue]);
     endfunction
 
+    function int unsigned credit_mirror_before_sweep(int unsigned queue);
+      return fh_mirror_swept[queue];
+    endfunction
+
     function longint rate_room_before_sweep(int unsigned queue);
       return longint'(fh_mirror_swept[queue]) - longint'(fh_outstanding_swept[queue]);
     endfunction

@@ -40,22 +40,23 @@ task automatic sweep_fill(int unsigned queue, int unsigned offset, int unsigned 
   u_du.wait_all_verdicts();
 endtask
 
-// Find the core cycle after the tick in which the credit mirror of a queue takes the swept credit,
-// to the few cycles of a table read, or 0 when the mirror did not change between the model's
-// tick and 6,000 cycles after the tick
-task automatic sweep_mirror_cycle(int unsigned queue, output int unsigned cycles);
+// Give the address of the credit mirror of a queue in the fronthaul queue table, or 0
+task automatic sweep_mirror_address(int unsigned queue, output bit [15:0] address);
   bit [31:0] data;
-  bit [31:0] first;
-  bit [15:0] address;
-  cycles  = 0;
   address = '0;
   for (int s = 0; s < FH_QUEUES; s++) begin
     reg_read(16'(TABLE_FRONTHAUL + s * 16), data);
     if (data[31] && data[9:0] == queue) address = 16'(TABLE_FRONTHAUL + s * 16 + 4);
   end
   check(address != '0, $sformatf("coop_sweep: queue %0d holds a fronthaul slot", queue));
-  if (address == '0) return;
-  wait_ticks(1);
+endtask
+
+// Poll a credit mirror from now on and give the core cycle after the tick in which it is seen to
+// change, to the few cycles of a table read, or 0 when it does not change by cycle 6,000
+task automatic sweep_mirror_cycle(bit [15:0] address, output int unsigned cycles);
+  bit [31:0] data;
+  bit [31:0] first;
+  cycles = 0;
   reg_read(address, first);
   while (cycles == 0 && core_cycle < frame_start_cycle + 6000) begin
     reg_read(address, data);
@@ -70,8 +71,8 @@ endtask
 // either side. Where the sealed words exceed the words the sweep gives back, a rate check that
 // took the sealed words off the outstanding count before the mirror changes would admit it.
 // The train starts a step later in each frame where that can happen, from 200 cycles before the
-// cycle in which the mirror is seen to take the swept credit, or from cycle 1,330 when that cycle
-// is not seen. It asks for a deadline two frames after the frame being built, so that words it
+// cycle in which the mirror is seen to take the swept credit in an earlier frame, or from cycle
+// 1,330 when three frames whose mirror changes do not show that cycle. It asks for a deadline two frames after the frame being built, so that words it
 // should not get are sealed and checked against the credit within a few frames.
 task automatic test_coop_sweep();
   localparam int unsigned PROBES = 24;
@@ -81,6 +82,9 @@ task automatic test_coop_sweep();
   localparam int unsigned STEPS = 6;
   int unsigned first_cycle;
   int unsigned mirror_cycle;
+  int unsigned polls;
+  bit mirror_moves;
+  bit [15:0] mirror_address;
   int unsigned rate;
   int unsigned burst;
   int unsigned frames;
@@ -110,22 +114,14 @@ task automatic test_coop_sweep();
   coop_load_time();
   wait_ticks(env.tables.map_lead + 2);
 
-  // Place the trains around the cycle in which the mirror takes the swept credit
-  sweep_fill(SWEEP_QUEUE, SWEEP_OFFSET, SWEEP_LENGTH);
-  sweep_mirror_cycle(SWEEP_QUEUE, mirror_cycle);
+  u_du.wait_safe();
+  sweep_mirror_address(SWEEP_QUEUE, mirror_address);
   first_cycle = FIRST_CYCLE;
-  if (mirror_cycle > TICK_SETTLE + LEAD_CYCLES + 100) first_cycle = mirror_cycle - LEAD_CYCLES;
-  info($sformatf(
-       "coop_sweep: mirror of queue %0d seen to change %0d core cycles after the tick, trains from cycle %0d to %0d",
-       SWEEP_QUEUE,
-       mirror_cycle,
-       first_cycle,
-       first_cycle + STEPS * STEP_CYCLES
-       ));
+  polls = (mirror_address == '0) ? 3 : 0;
 
   decisive = 0;
   debiting = 0;
-  probes   = 0;
+  probes = 0;
   for (int f = 0; f < frames && decisive < STEPS; f++) begin
     sweep_fill(SWEEP_QUEUE, SWEEP_OFFSET, SWEEP_LENGTH);
     room_after = model.rate_room(SWEEP_QUEUE);
@@ -133,8 +129,28 @@ task automatic test_coop_sweep();
           "coop_sweep: queue %0d booked up to its mirror, %0d words left", SWEEP_QUEUE, room_after
           ));
 
-    // Size the train from the model once it has run the sweep of this tick
+    // Place the trains around the cycle in which the mirror takes the swept credit, seen in a
+    // frame whose sweep changes the mirror
     wait_ticks(1);
+    mirror_moves = model.credit_mirror(SWEEP_QUEUE) !=
+        model.credit_mirror_before_sweep(SWEEP_QUEUE);
+    if (polls < 3 && mirror_moves) begin
+      sweep_mirror_cycle(mirror_address, mirror_cycle);
+      polls = (mirror_cycle > TICK_SETTLE + LEAD_CYCLES + 100) ? 3 : polls + 1;
+      if (polls == 3 && mirror_cycle > TICK_SETTLE + LEAD_CYCLES + 100) begin
+        first_cycle = mirror_cycle - LEAD_CYCLES;
+      end
+      info($sformatf(
+           "coop_sweep: mirror of queue %0d seen to change %0d core cycles after the tick of frame %0d, trains from cycle %0d",
+           SWEEP_QUEUE,
+           mirror_cycle,
+           current_frame,
+           first_cycle
+           ));
+      continue;
+    end
+
+    // Size the train from the model once it has run the sweep of this tick
     room_before = model.rate_room_before_sweep(SWEEP_QUEUE);
     room_after = model.rate_room(SWEEP_QUEUE);
     sealed = longint'(model.swept_words(SWEEP_QUEUE));
