@@ -91,8 +91,14 @@ released, at power-up too. A core that leaves reset while the word domain is up
 goes on with the running timeline and raises no event.
 
 A record in flight in a clock-crossing FIFO or synchronizer when either domain
-is reset is dropped whole. The running domain sees the other domain's reset
-only at its own clock edges.
+is reset is dropped whole, unless it arrives shortly after the reset pin falls.
+A frame tick, time snapshot or receiver result that the word domain sent
+before a word reset can still reach the core in the first four core cycles
+after ``rst_word_ni`` falls. An expected arrival sent before a core reset can
+still reach the receiver control in the first three word cycles after
+``rst_core_ni`` falls. The running domain sees the other domain's reset only at
+its own clock edges. After a reset of either domain, the crossings pass records
+again within 40 cycles of the slower clock after the later release.
 
 While the word domain is in reset, including the two cycles of its internal
 release, ``word_count_o`` and ``word_frame_o`` show word 0 of frame 0. They
