@@ -14,7 +14,9 @@ was a known issue, and its tests failed on the unfixed design. C1
 and C2 were found by reading the commit checks against the window plans and
 the service interval. C3 was found by tracing a failing top-level test
 through the reference model, and E1 is its fix. C4 was found by counting what placement and the
-allocator spend in a service frame against the words condition.
+allocator spend in a service frame against the words condition. F1 to F7 were
+found by directed runs of the unfixed design and by reading its RTL against
+the interface specification and the sign-off rules.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -429,3 +431,83 @@ yet says so.
        for the limit, holds dropped by a timeline restart); unit-dba (the
        advance of a held ONU); unit-sla (the assured phases of each ONU);
        top ``load`` with ``+assured_spans`` on both builds
+   * - F1
+     - A word reset alone comes about 1,000 core cycles after the tick that
+       started a build. Placement drops the cut build at the restart, but the
+       allocator runs it on into the final sweep and waits there for ever on
+       records that nobody reads, so every later frame overruns and is lost.
+       A reset within about 300 cycles of the tick lets the cut build take
+       the budget of the new timeline's first build.
+     - high
+     - A restart aborts the allocator's build at once in every phase,
+       flushes its pipelines and sweep FIFOs and ignores a budget pulse of
+       the restart cycle. A clear then resets deficits, last grant frames,
+       start pointers and buckets, and keeps the refunds not yet netted.
+     - top ``restart_build`` on both builds (word resets from 5 to 2,500
+       core cycles after the tick, maps of each new timeline against the
+       model, no overrun); unit-dba (a restart in each phase of a build);
+       unit-sla (the bucket reset)
+   * - F2
+     - The host writes the EqD of all 256 ONUs of a channel and then a
+       second value to some of them before the first ones have taken effect.
+       Every write is answered OKAY, but only the first 256 updates are
+       queued and sent.
+     - high
+     - A write that finds the host update queue full is refused with
+       ``SLVERR`` and changes nothing. The queue holds ``EQD_QUEUE_DEPTH``
+       updates that no build has taken.
+     - top ``eqd_queue`` on both builds; unit-rng (a full queue, refusals,
+       every queued update sent)
+   * - F3
+     - A reset of one domain alone. The crossings reset both sides from the
+       AND of the two pins, so the running side's pointers, valid, ready and
+       pulse flops change between its clock edges, and the receiver table or
+       the replay can take half a record.
+     - high
+     - Each pin resets only its own side. A reset handshake passes each
+       reset to the other side through two-flop synchronizers as a flush at
+       that side's edges, neither side runs until both are done, and the
+       pointers cross through three flops so that a partner stops before a
+       reset pointer reaches its compare.
+     - unit-cdc (each reset alone in mid-traffic at random phases and
+       lengths, short pulses included) with a monitor of the crossing
+       outputs bound into every top-level run; top ``reset_replay`` on both
+       builds; proofs ``fifo`` and ``bundle`` with each reset free
+   * - F4
+     - A timeline restart while bookings lie in frames whose maps are built
+       but have not arrived. The restart counts deadline misses only for
+       unsealed frames, so 11 of 13 booked occurrences are counted.
+     - medium
+     - Admission keeps the booked regions of the last ``MAX_LEAD`` sealed
+       frames per channel, and the restart counts those after the receiver
+       frame as well, except bookings already counted as lost.
+     - top ``restart_deadline`` on both builds; unit-cts (a restart with
+       sealed bookings and a loss racing the seal)
+   * - F5
+     - A fronthaul request decided while the final sweep runs. The sealed
+       words leave the outstanding count some cycles before the mirror takes
+       the swept credit, so the rate check sees them as free and admits
+       words beyond the credit.
+     - high
+     - The sealed words leave the outstanding count in the cycle in which
+       the mirror takes the credit after their debit.
+     - top ``coop_sweep`` on both builds; unit-cts (requests decided between
+       the debit and the credit)
+   * - F6
+     - Reads and writes of 0x2808 to 0x2BFC answer as ONU statistics,
+       reserved bits of periodic and service entries read back as written,
+       and the fronthaul queue table shows a slot's valid bit in bit 10.
+     - low
+     - The ONU statistics window ends at its 258th entry, the tables store no
+       reserved bits, and the valid bit reads in bit 31.
+     - top ``register_readback`` and ``fronthaul_table`` on both builds;
+       unit-regs, unit-sla, unit-plc and unit-cts
+   * - F7
+     - A layout whose hold slack at the slow corner or setup slack at the
+       fast corner is negative passes ``make pnr``, and no layout run times
+       the recovery and removal of the synchronized resets.
+     - medium
+     - ``make pnr`` judges setup and hold at both corners on every clock and
+       fails a run whose report lacks one. The layout runs time recovery and
+       removal from the reset synchronizers and the reset ports.
+     - ``make pnr`` of ``elw_expect_fifo``, ``elw_rx_fifo`` and ``elw_tod``
