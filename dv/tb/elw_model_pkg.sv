@@ -551,8 +551,8 @@ package elw_model_pkg;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         service_shadow[q] = '0;
         service_active[q] = '0;
-        shadow_phase[q] = 0;
-        active_phase[q] = 0;
+        shadow_phase[q]   = 0;
+        active_phase[q]   = 0;
       end
       for (int o = 0; o < NUM_ONUS; o++) begin
         onu_shadow[o] = '0;
@@ -591,7 +591,7 @@ package elw_model_pkg;
         deadline_misses[q] = 0;
       end
       for (int i = 0; i < 6; i++) report_counters[i] = 0;
-      assured_start  = 0;
+      assured_start = 0;
       service_interval = 1;
       round_start[0] = 0;
       round_start[1] = 0;
@@ -1091,7 +1091,7 @@ package elw_model_pkg;
           fixed_credit[q] = int'(service_shadow[q].burst_size) << CAP_SHIFT;
         end
         service_active[q] = service_shadow[q];
-        active_phase[q] = shadow_phase[q];
+        active_phase[q]   = shadow_phase[q];
       end
       for (int o = 0; o < NUM_ONUS; o++) onu_active[o] = onu_shadow[o];
       for (int p = 0; p < NUM_PROFILES; p++) profile_active[p] = profile_shadow[p];
@@ -1209,9 +1209,10 @@ package elw_model_pkg;
     function void word_restart();
       longint unsigned keys[$];
 
-      // Count every open booking as a deadline miss
+      // Count every booked occurrence after the receiver frame as a deadline miss, open or sealed
       foreach (bookings[key]) keys.push_back(key);
       foreach (keys[i]) drop_booking(keys[i], EVT_DEADLINE_MISS);
+      foreach (maps[key]) miss_sealed(maps[key]);
 
       // End the acceptance of a commit, which then swaps at the first tick as a checked one
       if (commit_state == COMMIT_ACCEPTED) commit_state = COMMIT_CHECKED;
@@ -1219,11 +1220,25 @@ package elw_model_pkg;
       requeue_planned();
       clear_timeline();
       clear_receiver();
+      clear_allocator();
       restart_pending = 1;
       built_since_restart = 0;
       snapshot_valid = 0;
       tick_frame_q = 0;
       note_event(EVT_TIMELINE_RESTART, 0);
+    endfunction
+
+    // Return the buckets, deficits and pointers of the allocator to fixed values, as a commit sets
+    // a new entry. Refunds not yet netted stay for the first sweep of the new timeline.
+    function void clear_allocator();
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit[q] = 0;
+        allowance[q] = 0;
+        fixed_credit[q] = int'(service_active[q].burst_size) << CAP_SHIFT;
+        deficit[q] = 0;
+      end
+      assured_start = 0;
+      round_start   = '{0, 0};
     endfunction
 
     // The word domain keeps running, so tracked residuals and loaded arrivals stay. The core holds
@@ -1587,7 +1602,7 @@ package elw_model_pkg;
         holds = 1;
       current[onu] = value;
       if (holds) begin
-        eqd_hold[channel][onu] = 1;
+        eqd_hold[channel][onu]   = 1;
         hold_frame[channel][onu] = longint'(frame);
       end
 
@@ -1633,7 +1648,7 @@ package elw_model_pkg;
       holds = retry_holds[channel];
       retry_holds[channel].delete();
       taken = 0;
-      stop = 0;
+      stop  = 0;
 
       // Retried updates lead the queue
       while (holds.size() > 0) begin
@@ -1652,17 +1667,18 @@ package elw_model_pkg;
         taken++;
       end
 
-      if (wait_valid[channel] && frame_diff32(frame, wait_release[channel]) >= 0 &&
-          taken < int'(MAX_EQD_PER_FRAME)) begin
+      if (wait_valid[channel] && frame_diff32(
+              frame, wait_release[channel]
+          ) >= 0 && taken < int'(MAX_EQD_PER_FRAME)) begin
         take_update(channel, frame, built, current, wait_onu[channel], wait_eqd[channel], 1);
         wait_valid[channel] = 0;
         taken++;
       end
 
       // Take the due updates of assured holds in the order held, as retried ones
-      while (assured_holds[channel].size() > 0 &&
-             frame_diff32(frame, assured_holds[channel][0].due_frame) >= 0 &&
-             taken < int'(MAX_EQD_PER_FRAME)) begin
+      while (assured_holds[channel].size() > 0 && frame_diff32(
+          frame, assured_holds[channel][0].due_frame
+      ) >= 0 && taken < int'(MAX_EQD_PER_FRAME)) begin
         held = assured_holds[channel].pop_front();
         take_update(channel, frame, built, current, held.onu, held.eqd, held.holds);
         taken++;
@@ -1673,16 +1689,17 @@ package elw_model_pkg;
           rest.push_back(updates_queued[i]);
           continue;
         end
-        onu = updates_queued[i].onu;
+        onu  = updates_queued[i].onu;
         move = int'(updates_queued[i].eqd) - int'(eqd_table[channel][onu]);
         if (move < 0) move = -move;
         move_large = move > int'(profile_active[onu_profile(onu)].guard);
         needs_hold = move_large && has_fronthaul_entry(channel, onu);
 
         // Keep the queue order behind an update that must wait
-        if ((wait_valid[channel] && wait_onu[channel] == onu) || assured_hold_of(channel, onu) ||
-            (needs_hold && (eqd_hold[channel][onu] || (!fronthaul_idle() && wait_valid[channel]))))
-        begin
+        if ((wait_valid[channel] && wait_onu[channel] == onu) || assured_hold_of(
+                channel, onu
+            ) || (needs_hold &&
+                  (eqd_hold[channel][onu] || (!fronthaul_idle() && wait_valid[channel])))) begin
           stop = 1;
           rest.push_back(updates_queued[i]);
           continue;
@@ -2044,8 +2061,8 @@ package elw_model_pkg;
 
     // Cap of the general credit and the allowance
     function int bucket_cap(int queue);
-      return min2(int'(service_interval) * int'(service_active[queue].burst_size), 16'hFFFF)
-          << CAP_SHIFT;
+      return min2(int'(service_interval) * int'(service_active[queue].burst_size), 16'hFFFF) <<
+          CAP_SHIFT;
     endfunction
 
     // Number the phases of the shadow table modulo 8: assured queues upwards from 0 and the other
@@ -2055,7 +2072,7 @@ package elw_model_pkg;
       int unsigned assured_rank;
       int unsigned other_rank;
       assured_rank = 0;
-      other_rank = 0;
+      other_rank   = 0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         entry = service_shadow[q];
         shadow_phase[q] = 0;
@@ -2087,7 +2104,9 @@ package elw_model_pkg;
           for (int p = 0; p < k; p++) phase_queues[p] = 0;
           for (int q = 0; q < NUM_QUEUES; q++) begin
             entry = service_shadow[q];
-            if (!entry.valid || entry.tier == TIER_FRONTHAUL || !policy_allows(entry.policy, c)) begin
+            if (!entry.valid || entry.tier == TIER_FRONTHAUL || !policy_allows(
+                    entry.policy, c
+                )) begin
               continue;
             end
             phase_queues[shadow_phase[q]%k]++;
@@ -2103,8 +2122,9 @@ package elw_model_pkg;
     function bit served(int queue, int unsigned frame);
       int unsigned mask;
       mask = service_interval - 1;
-      return (frame & mask) == (active_phase[queue] & mask) &&
-          !has_slice(home_channel(service_active[queue].policy), frame);
+      return (frame & mask) == (active_phase[queue] & mask) && !has_slice(
+          home_channel(service_active[queue].policy), frame
+      );
     endfunction
 
     // Count the coming services of a queue that fall under slices, up to the first that does not
@@ -2113,8 +2133,9 @@ package elw_model_pkg;
       int count;
       home  = home_channel(service_active[queue].policy);
       count = 0;
-      while (count < 8 / int'(service_interval) - 1 &&
-             has_slice(home, frame + (count + 1) * service_interval)) begin
+      while (count < 8 / int'(service_interval) - 1 && has_slice(
+          home, frame + (count + 1) * service_interval
+      )) begin
         count++;
       end
       return count;
@@ -2158,7 +2179,7 @@ package elw_model_pkg;
         whole_allowance = allowance[queue] >> CAP_SHIFT;
         ahead = services_under_slices(queue, frame);
         if (ahead == 0 && (assured_held[0][entry.onu] || assured_held[1][entry.onu])) ahead = 1;
-        ahead = (ahead * int'(service_interval) * int'(entry.assured_rate)) >> CAP_SHIFT;
+        ahead   = (ahead * int'(service_interval) * int'(entry.assured_rate)) >> CAP_SHIFT;
         request = min2(dynamic_demand(queue), min2(whole_allowance + ahead, 16'hFFFF));
 
         // Raise to the poll words, with the poll age as a plain 32-bit frame distance
@@ -2573,7 +2594,8 @@ package elw_model_pkg;
         // Queue the updates again ahead of every other, keeping their map order and holds
         retry_holds[ch].delete();
         foreach (built.eqd[i]) begin
-          retry_holds[ch].push_back(eqd_hold[ch][built.eqd[i].onu] &&
+          retry_holds[ch].push_back(
+              eqd_hold[ch][built.eqd[i].onu] &&
                                     hold_frame[ch][built.eqd[i].onu] == longint'(frame));
         end
         for (int i = built.eqd.size() - 1; i >= 0; i--) begin
@@ -2660,14 +2682,14 @@ package elw_model_pkg;
       if (!has_map(ch, frame)) return;
       built = maps[map_key(ch, frame)];
       if (built.outcome >= 0 || built.tracking_applied) return;
-      event_cycle = cycle;
+      event_cycle   = cycle;
       event_channel = int'(ch);
       if (fallback && !built.fallback_noted) begin
         note_event(EVT_MAP_FALLBACK, ch);
         built.fallback_noted = 1;
       end
       write_table(built);
-      event_cycle = -1;
+      event_cycle   = -1;
       event_channel = 0;
       apply_tracking(built, word);
     endfunction
@@ -3020,6 +3042,20 @@ package elw_model_pkg;
       bookings.delete(key);
     endfunction
 
+    // Count the booked fronthaul records of a built map whose frame has not begun. A fallback or a
+    // lost map has already counted its bookings when its outcome was settled.
+    function void miss_sealed(elw_model_map built);
+      if (frame_diff32(
+              built.frame, tick_frame_q
+          ) <= 0 || built.outcome == 1 || built.outcome == 2) begin
+        return;
+      end
+      foreach (built.records[i]) begin
+        if (built.records[i].kind != ITEM_FRONTHAUL || built.records[i].grant.length == 0) continue;
+        miss_booking(int'(built.records[i].grant.queue), EVT_DEADLINE_MISS);
+      end
+    endfunction
+
     // A swap that changes a booked entry leaves nothing to deliver its bookings.
     function void drop_changed_bookings();
       longint unsigned keys[$];
@@ -3340,8 +3376,8 @@ package elw_model_pkg;
     function void window_reach(output int discovery, output int directed);
       discovery = 0;
       if (host_config.discovery_enable) begin
-        discovery = window_frames(int'(host_config.discovery_offset),
-                                  int'(host_config.discovery_length));
+        discovery =
+            window_frames(int'(host_config.discovery_offset), int'(host_config.discovery_length));
       end
       directed = window_frames(int'(host_config.ranging_offset), int'(host_config.ranging_length));
     endfunction
@@ -3381,8 +3417,9 @@ package elw_model_pkg;
         for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
           entry = periodic_shadow[channel][e];
           if (entry.kind == PERIODIC_UNUSED || !occurs(entry, g)) continue;
-          sum += longint'(entry.length) + shadow_overhead(int'(onu_shadow[entry.onu].profile)) +
-              largest;
+          sum += longint'(entry.length) + shadow_overhead(
+              int'(onu_shadow[entry.onu].profile)
+          ) + largest;
         end
         result = (sum > result) ? sum : result;
       end
@@ -3400,7 +3437,7 @@ package elw_model_pkg;
       for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
         entry = periodic_shadow[channel][e];
         if (entry.kind == PERIODIC_UNUSED) continue;
-        pre  = shadow_overhead(int'(onu_shadow[entry.onu].profile)) - written_margin();
+        pre = shadow_overhead(int'(onu_shadow[entry.onu].profile)) - written_margin();
         tail = max2(tail, int'(entry.offset) + int'(entry.length) + written_margin() - FRAME_WORDS);
         head = max2(head, pre - int'(entry.offset));
       end
@@ -3420,13 +3457,14 @@ package elw_model_pkg;
       interval = int'(shadow_interval());
       window_reach(discovery, directed);
       covered = (max2(discovery, directed) + interval - 1) / interval;
-      polled = host_config.report_interval != 0;
-      words = '{default: 0};
+      polled  = host_config.report_interval != 0;
+      words   = '{default: 0};
       for (int q = 0; q < NUM_QUEUES; q++) begin
         entry = service_shadow[q];
         if (!entry.valid || entry.tier == TIER_FRONTHAUL) continue;
-        if (home_channel(entry.policy) != channel ||
-            (by_index ? q : int'(shadow_phase[q])) % interval != phase) begin
+        if (home_channel(
+                entry.policy
+            ) != channel || (by_index ? q : int'(shadow_phase[q])) % interval != phase) begin
           continue;
         end
         if (entry.assured_rate != 0) begin
@@ -3464,8 +3502,8 @@ package elw_model_pkg;
 
       // Frames a window touches and the services of one queue it covers
       interval = int'(shadow_interval());
-      period = max2(int'(host_config.discovery_period), 1);
-      covered = (max2(discovery, directed) + interval - 1) / interval;
+      period   = max2(int'(host_config.discovery_period), 1);
+      covered  = (max2(discovery, directed) + interval - 1) / interval;
       if (discovery > MAX_WINDOW_FRAMES) return WINDOW_LIMIT_REACH;
       if (discovery > 0 && period < discovery + interval) return WINDOW_LIMIT_PERIOD;
       if ((covered + 1) * interval > 8) return WINDOW_LIMIT_SPAN;

@@ -294,11 +294,13 @@ class elw_tb_coop;
     credit[queue] = 0;
   endfunction
 
-  // A word reset drops every booking, each counting as a deadline miss of the design
+  // A word reset drops every booking, each counting as a deadline miss of the design, and the
+  // restart empties every bucket
   function void word_restart();
     foreach (booked[slot]) restart_dropped += booked[slot].size();
     booked.delete();
     sealed.delete();
+    foreach (credit[q]) credit[q] = 0;
     credit_started = 0;
   endfunction
 

@@ -15,6 +15,12 @@ class elw_tb_receiver;
   longint unsigned pulses;
   longint unsigned delivered;
 
+  // Maps whose replay a core reset cut, whose bursts each keep all their strobes or none
+  bit partial_maps[longint unsigned];
+  undecided_strobes_t optional[$];
+  int unsigned optional_kept;
+  int unsigned optional_dropped;
+
   function new(int unsigned index);
     channel = index;
   endfunction
@@ -38,6 +44,8 @@ class elw_tb_receiver;
     pending_start = {};
     strobes.delete();
     undecided = {};
+    partial_maps.delete();
+    optional = {};
     delimiters = {};
     reporting = {};
     upstream = {};
@@ -90,7 +98,15 @@ class elw_tb_receiver;
       // A match moves the tracked residual three words after its pulse, so the residual in
       // the word before the earliest strobe is the model's view three words earlier
       if ((arrival < other ? arrival : other) - longint'(lead) - 3 <= longint'(now)) begin
-        if (other != arrival) begin
+        if (partial_maps.exists(entry.map_frame)) begin
+          choice.onu = entry.onu;
+          choice.arrival = '{arrival, arrival};
+          choice.lead = lead;
+          choice.rx_reset_offset = entry.rx_reset_offset;
+          choice.agc_reset_offset = entry.agc_reset_offset;
+          choice.cdr_lock_offset = entry.cdr_lock_offset;
+          optional.push_back(choice);
+        end else if (other != arrival) begin
           choice.onu = entry.onu;
           choice.arrival = '{arrival, other};
           choice.lead = lead;
@@ -103,7 +119,7 @@ class elw_tb_receiver;
           add_strobe(arrival - longint'(entry.agc_reset_offset), 3'b010);
           add_strobe(arrival - longint'(entry.cdr_lock_offset), 3'b001);
         end
-        measure.strobes_expected += 3;
+        if (!partial_maps.exists(entry.map_frame)) measure.strobes_expected += 3;
         pending.delete(index);
         pending_start.delete(index);
       end else begin
@@ -112,6 +128,7 @@ class elw_tb_receiver;
     end
 
     settle_undecided(now, seen);
+    settle_optional(now, seen, measure);
 
     // Compare the pins
     expected = strobes.exists(now) ? strobes[now] : 3'b000;
@@ -182,6 +199,45 @@ class elw_tb_receiver;
            EQD_NOTICE_WORDS
            ));
       undecided.delete(index);
+    end
+  endfunction
+
+  // A burst of a cut replay keeps its strobes when its earliest strobe shows, and expects none
+  // otherwise
+  function void settle_optional(longint unsigned now, bit [2:0] seen, elw_tb_measure measure);
+    int index;
+    index = 0;
+    while (index < optional.size()) begin
+      undecided_strobes_t choice;
+      bit [2:0] first;
+      bit [2:0] others;
+      choice = optional[index];
+      if (choice.arrival[0] - longint'(choice.lead) > longint'(now)) begin
+        index++;
+        continue;
+      end
+      first = {
+        choice.arrival[0] - longint'(choice.rx_reset_offset) == longint'(now),
+        choice.arrival[0] - longint'(choice.agc_reset_offset) == longint'(now),
+        choice.arrival[0] - longint'(choice.cdr_lock_offset) == longint'(now)
+      };
+      others = strobes.exists(now) ? strobes[now] : 3'b000;
+      first &= ~others;
+      check(first != 0, $sformatf(
+            "channel %0d onu %0d: no strobe tells whether the cut replay delivered its burst",
+            channel,
+            choice.onu
+            ));
+      if (first != 0 && (seen & first) == first) begin
+        add_strobe(choice.arrival[0] - longint'(choice.rx_reset_offset), 3'b100);
+        add_strobe(choice.arrival[0] - longint'(choice.agc_reset_offset), 3'b010);
+        add_strobe(choice.arrival[0] - longint'(choice.cdr_lock_offset), 3'b001);
+        measure.strobes_expected += 3;
+        optional_kept++;
+      end else begin
+        optional_dropped++;
+      end
+      optional.delete(index);
     end
   endfunction
 

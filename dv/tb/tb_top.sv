@@ -381,6 +381,19 @@ module tb_top
   );
 `endif
 
+  // Expected-arrival writes and replay state of channel 0, for the tests that time a reset by the
+  // replay. The netlist keeps neither, so at gate level they stay low and such a test fails.
+  logic replay_write;
+  logic replay_busy;
+`ifndef ELW_GATE
+  assign replay_write = u_dut.g_channel[0].expect_write_valid &&
+      u_dut.g_channel[0].expect_write_ready;
+  assign replay_busy = u_dut.g_channel[0].u_map.u_replay.buffer_busy_o != '0;
+`else
+  assign replay_write = 1'b0;
+  assign replay_busy  = 1'b0;
+`endif
+
   // ---------------------------------------------------------------------------
   // Ports stay quiet while their domain is in reset
   // ---------------------------------------------------------------------------
@@ -600,92 +613,98 @@ module tb_top
   // otherwise hold every test and grow too large to compile at normal optimization.
   class elw_tests;
 
-  `include "elw_tb_sequences.svh"
-  `include "test_smoke.svh"
-  `include "test_registers.svh"
-  `include "test_load.svh"
-  `include "test_drift.svh"
-  `include "test_stall.svh"
-  `include "test_resets.svh"
-  `include "test_corners.svh"
-  `include "test_assured.svh"
-  `include "test_coop.svh"
-  `include "test_coop_load.svh"
-  `include "test_coop_time.svh"
-  `include "elw_tb_grants.svh"
-  `include "test_bonded.svh"
-  `include "test_poll.svh"
-  `include "test_assured_all.svh"
-  `include "test_fixed_credit.svh"
-  `include "test_cycles.svh"
-  `include "test_service_burst.svh"
-  `include "test_map_full.svh"
-  `include "test_windows.svh"
-  `include "test_ranging.svh"
-  `include "test_window_assured.svh"
-  `include "test_window_capacity.svh"
-  `include "test_commit_frame.svh"
-  `include "test_commit_wrap.svh"
-  `include "test_commit_restart.svh"
-  `include "test_map_lead.svh"
-  `include "test_eqd_events.svh"
-  `include "test_eqd_fronthaul.svh"
-  `include "test_restart_replay.svh"
-  `include "test_eqd_assured.svh"
+    `include "elw_tb_sequences.svh"
+    `include "test_smoke.svh"
+    `include "test_registers.svh"
+    `include "test_load.svh"
+    `include "test_drift.svh"
+    `include "test_stall.svh"
+    `include "test_resets.svh"
+    `include "test_corners.svh"
+    `include "test_assured.svh"
+    `include "test_coop.svh"
+    `include "test_coop_load.svh"
+    `include "test_coop_time.svh"
+    `include "elw_tb_grants.svh"
+    `include "test_bonded.svh"
+    `include "test_poll.svh"
+    `include "test_assured_all.svh"
+    `include "test_fixed_credit.svh"
+    `include "test_cycles.svh"
+    `include "test_service_burst.svh"
+    `include "test_map_full.svh"
+    `include "test_windows.svh"
+    `include "test_ranging.svh"
+    `include "test_window_assured.svh"
+    `include "test_window_capacity.svh"
+    `include "test_commit_frame.svh"
+    `include "test_commit_wrap.svh"
+    `include "test_commit_restart.svh"
+    `include "test_map_lead.svh"
+    `include "test_eqd_events.svh"
+    `include "test_eqd_fronthaul.svh"
+    `include "test_restart_replay.svh"
+    `include "test_eqd_assured.svh"
+    `include "test_restart_build.svh"
+    `include "test_restart_deadline.svh"
+    `include "test_reset_replay.svh"
 
-  // Run one test by name
-  task automatic run(string name);
-    case (name)
-      "smoke": test_smoke();
-      "registers": test_registers();
-      "load": test_load();
-      "drift": test_drift();
-      "stall": test_stall();
-      "resets": test_resets();
-      "replay_restart": test_replay_restart();
-      "corners": test_corners();
-      "assured": test_assured();
-      "bonded": test_bonded();
-      "poll": test_poll();
-      "assured_all": test_assured_all();
-      "fixed_credit": test_fixed_credit();
-      "cycles": test_cycles();
-      "service_burst": test_service_burst();
-      "map_full": test_map_full();
-      "coop": test_coop();
-      "coop_latency": test_coop_latency();
-      "coop_rate": test_coop_rate();
-      "coop_window": test_coop_window();
-      "coop_load": test_coop_load();
-      "coop_step": test_coop_step();
-      "coop_reset": test_coop_reset();
-      "window_forced": test_window_forced();
-      "discovery_spread": test_discovery_spread();
-      "window_boundary": test_window_boundary();
-      "ranging_requeue": test_ranging_requeue();
-      "ranging_queue": test_ranging_queue();
-      "window_assured": test_window_assured();
-      "window_capacity": test_window_capacity();
-      "window_sequence": test_window_sequence();
-      "commit_region": test_commit_region();
-      "commit_crossing": test_commit_crossing();
-      "commit_profile": test_commit_profile();
-      "commit_wrap": test_commit_wrap();
-      "coop_margin": test_coop_margin();
-      "ranging_reenable": test_ranging_reenable();
-      "window_slots": test_window_slots();
-      "commit_early_swap": test_commit_early_swap();
-      "commit_eqd_restart": test_commit_eqd_restart();
-      "map_lead": test_map_lead();
-      "eqd_notice": test_eqd_notice();
-      "event_order": test_event_order();
-      "eqd_fronthaul": test_eqd_fronthaul();
-      "restart_lastbeat": test_restart_lastbeat();
-      "refund_first_sweep": test_refund_first_sweep();
-      "eqd_assured": test_eqd_assured();
-      default: check(0, $sformatf("unknown test %s", name));
-    endcase
-  endtask
+    // Run one test by name
+    task automatic run(string name);
+      case (name)
+        "smoke": test_smoke();
+        "registers": test_registers();
+        "load": test_load();
+        "drift": test_drift();
+        "stall": test_stall();
+        "resets": test_resets();
+        "replay_restart": test_replay_restart();
+        "corners": test_corners();
+        "assured": test_assured();
+        "bonded": test_bonded();
+        "poll": test_poll();
+        "assured_all": test_assured_all();
+        "fixed_credit": test_fixed_credit();
+        "cycles": test_cycles();
+        "service_burst": test_service_burst();
+        "map_full": test_map_full();
+        "coop": test_coop();
+        "coop_latency": test_coop_latency();
+        "coop_rate": test_coop_rate();
+        "coop_window": test_coop_window();
+        "coop_load": test_coop_load();
+        "coop_step": test_coop_step();
+        "coop_reset": test_coop_reset();
+        "window_forced": test_window_forced();
+        "discovery_spread": test_discovery_spread();
+        "window_boundary": test_window_boundary();
+        "ranging_requeue": test_ranging_requeue();
+        "ranging_queue": test_ranging_queue();
+        "window_assured": test_window_assured();
+        "window_capacity": test_window_capacity();
+        "window_sequence": test_window_sequence();
+        "commit_region": test_commit_region();
+        "commit_crossing": test_commit_crossing();
+        "commit_profile": test_commit_profile();
+        "commit_wrap": test_commit_wrap();
+        "coop_margin": test_coop_margin();
+        "ranging_reenable": test_ranging_reenable();
+        "window_slots": test_window_slots();
+        "commit_early_swap": test_commit_early_swap();
+        "commit_eqd_restart": test_commit_eqd_restart();
+        "map_lead": test_map_lead();
+        "eqd_notice": test_eqd_notice();
+        "event_order": test_event_order();
+        "eqd_fronthaul": test_eqd_fronthaul();
+        "restart_lastbeat": test_restart_lastbeat();
+        "refund_first_sweep": test_refund_first_sweep();
+        "eqd_assured": test_eqd_assured();
+        "restart_build": test_restart_build();
+        "restart_deadline": test_restart_deadline();
+        "reset_replay": test_reset_replay();
+        default: check(0, $sformatf("unknown test %s", name));
+      endcase
+    endtask
 
   endclass
 

@@ -718,14 +718,16 @@ module tb_model;
     check("lost event", model.has_event(EVT_INFLIGHT_LOST, 100), 1);
   endtask
 
-  // A restart at receiver frame 0 builds frame 2 with every stored report forgotten
+  // A restart at receiver frame 0 builds frame 2 with every stored report forgotten, from buckets,
+  // deficits and pointers at their fixed values
   task automatic case_restart();
     elw_model model;
+    bucket_t  bucket;
 
     $display("case restart: a new timeline after a word reset");
     model = setup(1);
     write_onu(model, 22, 1, 0);
-    write_service(model, 110, 22, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 1000, 100 << 8, 100 << 8);
+    write_service(model, 110, 22, TIER_NON_ASSURED, POLICY_CH0, 1, 0, 1000, 100 << 8, 300 << 8);
     model.commit_accepted();
     model.frame_tick(99);
     model.upstream_record(0, report(110, 99, 8000));
@@ -733,9 +735,18 @@ module tb_model;
     model.frame_tick(100);
     model.frame_tick(101);
     check("built before restart", model.last_built_frame(), 103);
+    check("round start moved before restart", model.round_start[0], 111);
     model.word_restart();
     check("restart event", model.has_event(EVT_TIMELINE_RESTART, 0), 1);
+    model.bucket(110, bucket);
+    check("credit emptied", bucket.credit, 0);
+    check("allowance emptied", bucket.allowance, 0);
+    check("fixed credit at the burst size", bucket.fixed_credit, 1000 << 8);
+    check("deficit cleared", model.queue_deficit(110), 0);
+    check("assured start at queue 0", model.assured_start, 0);
+    check("round starts at queue 0", model.round_start[0] + model.round_start[1], 0);
     model.frame_tick(0);
+    check("credit refilled from zero", model.credit_words(110), 300);
     check("built after restart", model.last_built_frame(), 2);
     check("demand forgotten", model.queue_demand(110), 0);
     check("in flight cleared", model.words_in_flight(110), 0);
@@ -1019,7 +1030,8 @@ module tb_model;
 
   // Position of the first event of a kind and identifier, or -1
   function automatic int event_position(elw_model model, event_type_e kind, int unsigned id);
-    foreach (model.events[i]) if (model.events[i].kind == kind && model.events[i].id == id) return i;
+    foreach (model.events[i])
+    if (model.events[i].kind == kind && model.events[i].id == id) return i;
     return -1;
   endfunction
 
@@ -1054,9 +1066,8 @@ module tb_model;
     model.map_outcome(0, 104, 1);
     check("one fallback event", model.event_count(EVT_MAP_FALLBACK, 0), 1);
     check("one update event", model.event_count(EVT_EQD_UPDATE, 26), 1);
-    check("fallback event before the update event",
-          event_position(model, EVT_MAP_FALLBACK, 0) < event_position(model, EVT_EQD_UPDATE, 26),
-          1);
+    check("fallback event before the update event", event_position(model, EVT_MAP_FALLBACK, 0
+          ) < event_position(model, EVT_EQD_UPDATE, 26), 1);
 
     // A lost map raises no update event, and the map that takes the update again raises one
     model = commit_setup();
@@ -1072,13 +1083,13 @@ module tb_model;
     model = two_channel_updates();
     model.map_committed(1, 102, 1000, 0, 900);
     model.map_committed(0, 102, 1000, 0, 900);
-    check("channel 0 first in one cycle",
-          event_position(model, EVT_EQD_UPDATE, 30) < event_position(model, EVT_EQD_UPDATE, 31), 1);
+    check("channel 0 first in one cycle", event_position(model, EVT_EQD_UPDATE, 30
+          ) < event_position(model, EVT_EQD_UPDATE, 31), 1);
     model = two_channel_updates();
     model.map_committed(1, 102, 1000, 0, 900);
     model.map_committed(0, 102, 1001, 0, 1800);
-    check("time order across cycles",
-          event_position(model, EVT_EQD_UPDATE, 31) < event_position(model, EVT_EQD_UPDATE, 30), 1);
+    check("time order across cycles", event_position(model, EVT_EQD_UPDATE, 31) < event_position(
+          model, EVT_EQD_UPDATE, 30), 1);
   endtask
 
   // The fallback of 118 keeps the fixed burst and replays no window
@@ -1367,6 +1378,18 @@ module tb_model;
     check("booked in 108", model.booked_words(0, 108, 2), 20);
   endtask
 
+  // Book 8 words of queue 200 into frame 104, which the tick of 102 seals
+  function automatic elw_model coop_sealed_104();
+    elw_model model;
+    bit [63:0] got;
+    model = coop_setup();
+    model.time_snapshot(1, 0, 101, 0, 1000, 0, 0);
+    got = request(model, 1, 200, 64, 426441);
+    check_verdict("8 words in 104", got, verdict(1, 200, REASON_ADMITTED, 0, 104, 10000));
+    model.frame_tick(102);
+    return model;
+  endfunction
+
   // Bookings lost with a map, dropped by a fallback and cleared by a restart each count one miss
   task automatic case_coop_lost();
     elw_model model;
@@ -1375,11 +1398,7 @@ module tb_model;
     bit [63:0] got;
 
     $display("case cooperative loss: deadline misses and refunds");
-    model = coop_setup();
-    model.time_snapshot(1, 0, 101, 0, 1000, 0, 0);
-    got = request(model, 1, 200, 64, 426441);
-    check_verdict("8 words in 104", got, verdict(1, 200, REASON_ADMITTED, 0, 104, 10000));
-    model.frame_tick(102);
+    model = coop_sealed_104();
     model.map_outcome(0, 104, 2);
     check("refund of the lost booking", model.pending_refund(200), 8);
     check("miss of the lost map", model.queue_deadline_misses(200), 1);
@@ -1411,6 +1430,23 @@ module tb_model;
     check("outstanding after the restart", model.outstanding_words(200), 8);
     got = request(model, 4, 200, 64, 426441);
     check_verdict("time invalid after the restart", got, verdict(4, 200, REASON_TIME_INVALID));
+  endtask
+
+  // A restart at receiver frame 102 counts the booking sealed into the built map of 104 and the
+  // open one of 109
+  task automatic case_restart_sealed();
+    elw_model model;
+    bit [63:0] got;
+
+    $display("case restart sealed: every booking after the receiver frame is a miss");
+    model = coop_sealed_104();
+    check("104 sealed", model.booked_words(0, 104, 0), 0);
+    model.time_snapshot(1, 0, 102, 0, 1000, 0, 0);
+    got = request(model, 2, 200, 64, 926441);
+    check_verdict("8 words in 109", got, verdict(2, 200, REASON_ADMITTED, 0, 109, 10000));
+    model.word_restart();
+    check("misses of the restart", model.queue_deadline_misses(200), 2);
+    check("miss events", model.event_count(EVT_DEADLINE_MISS, 200), 2);
   endtask
 
   // A discovery window of 80,000 words at 40,000 of 118 quiets all of 119 and [0, 22800) of 120
@@ -1725,8 +1761,7 @@ module tb_model;
     write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 21, 998);
     check("footprint from word 0", model.window_capacity_limit(), WINDOW_FITS);
     write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 20, 998);
-    check("footprint from the frame before", model.window_capacity_limit(),
-          WINDOW_LIMIT_CAPACITY);
+    check("footprint from the frame before", model.window_capacity_limit(), WINDOW_LIMIT_CAPACITY);
     write_periodic(model, 0, 0, PERIODIC_FIXED, 10, 0, 0, 1, 30000, 998);
     write_profile(model, 1, 8, 10, 3, 0, 0, 0);
     check("a largest overhead one word above profile 0", model.window_capacity_limit(),
@@ -1893,6 +1928,7 @@ module tb_model;
     case_coop_booking();
     case_coop_trim();
     case_coop_lost();
+    case_restart_sealed();
     case_slices();
     case_boundary();
     case_deferral();
