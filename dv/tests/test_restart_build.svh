@@ -3,7 +3,7 @@
 localparam int unsigned RESTART_BUILD_DEADLINE = 18_000;
 localparam int unsigned RESTART_BUILD_WORDS_MIN = 3;
 localparam int unsigned RESTART_BUILD_WORDS_MAX = 8;
-localparam int unsigned RESTART_BUILD_TICKS = 4;
+localparam int unsigned RESTART_BUILD_TICKS = 3;
 localparam int unsigned RESTART_BUILD_FIRST_MAPS = 2;
 
 // Check that the first maps of a new timeline show their header within the build budget of the
@@ -70,14 +70,20 @@ endtask
 // map lead with report traffic. Every restart drops the build it cuts and returns the allocator
 // to fixed values, so every map of each new timeline is compared with the model, no build may
 // overrun MAP_DEADLINE, and the first maps of each timeline must be built within 18,000 cycles.
+// +offset_group=0 or 1 runs every other offset of the list, from the first or the second, and
+// without it every offset runs.
 task automatic test_restart_build();
+  int unsigned all_offsets[$] = {5, 12, 40, 150, 300, 700, 1073, 1600, 2500};
   int unsigned offsets[$];
+  int unsigned group;
   int unsigned host_from;
   int unsigned overruns;
   int unsigned lost;
   int unsigned restarts;
 
-  offsets = {5, 12, 40, 150, 300, 700, 1073, 1600, 2500};
+  offsets = {};
+  if (!$value$plusargs("offset_group=%d", group)) group = 2;
+  foreach (all_offsets[i]) if (group > 1 || i % 2 == group) offsets.push_back(all_offsets[i]);
   setup_basic();
   reg_write(REG_MAP_LEAD, 32'(MIN_LEAD));
   reg_write(REG_MAP_DEADLINE, 32'(RESTART_BUILD_DEADLINE));

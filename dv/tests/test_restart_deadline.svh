@@ -64,12 +64,11 @@ task automatic deadline_round(int unsigned lead, int unsigned delay, int unsigne
   );
   info(label);
 
-  // Put the lead in force at a tick that finds building disabled
-  set_enable(0);
-  wait_ticks(1);
+  // Building is off on entry, so a tick puts the lead in force for the first build
   reg_write(REG_MAP_LEAD, 32'(lead));
+  wait_ticks(1);
   set_enable(1);
-  wait_ticks(lead + 1);
+  wait_ticks(1);
 
   // Book the frames that R seals already, then the rest at R
   u_du.wait_safe();
@@ -105,14 +104,15 @@ task automatic deadline_round(int unsigned lead, int unsigned delay, int unsigne
   end
   booked_after = receiver + BOOKING_HORIZON - current_frame;
   restart_at(drop_cycle, 0, reset_words);
+  set_enable(0);
   if (hold) begin
     check(!env.sinks[0].hold_armed && env.sinks[0].hold_taken_cycle < restart_cycle, $sformatf(
           "%s: channel 0 took the last beat of frame %0d before the restart", label, frame));
     env.sinks[0].hold_armed = 0;
   end
 
-  // Let the replays and the first builds of the new timeline pass, then read the count
-  wait_ticks(2);
+  // Let the replays and the first tick of the new timeline pass, then read the count
+  wait_ticks(1);
   u_host.tick_guard = 1;
   wait_core(REPLAY_DRAIN_CYCLES);
   coop_read_misses(DEADLINE_QUEUE, misses_after);
@@ -149,9 +149,11 @@ endtask
 // frame from R + 2 to R + 16, then a word reset alone one to three frames after R. Each booked
 // occurrence after the receiver frame counts one deadline miss at the restart, those sealed into
 // built maps included, and none counts again at a replay. Lead, reset length and timing vary over
-// the rounds.
+// the rounds. +deadline_rounds gives the number of rounds, 4 unless given, and +deadline_lead the
+// lead of the first, 3 unless given, each later round one frame more.
 task automatic test_restart_deadline();
   int unsigned rounds;
+  int unsigned lead;
   setup_profiles();
   reg_write(REG_FRONTHAUL_MARGIN, 32'(env.tables.drift_margin_written + 1));
   add_random_onu(DEADLINE_ONU, 0, 2'b01);
@@ -163,12 +165,21 @@ task automatic test_restart_deadline();
   start_host_drain();
   coop_load_time();
 
-  rounds = 4;
-  for (int r = 0; r < rounds; r++) begin
-    deadline_round(3 + r, 1 + $urandom_range(2, 0), $urandom_range(30_000, 6_000), $urandom_range(
-                   30, 3), r % 2);
+  // Let the first EqD update of the ONU end its admission hold, then stop building
+  for (int t = 0; t < 8 && !(model.eqd_settled() && !model.eqd_hold[0][DEADLINE_ONU]); t++) begin
+    wait_ticks(1);
   end
-  wait_ticks(env.tables.map_lead + 2);
+  check(model.eqd_settled() && !model.eqd_hold[0][DEADLINE_ONU],
+        "restart_deadline: the EqD of the fronthaul ONU settled");
+  set_enable(0);
+  wait_ticks(1);
+
+  if (!$value$plusargs("deadline_rounds=%d", rounds)) rounds = 4;
+  if (!$value$plusargs("deadline_lead=%d", lead)) lead = 3;
+  for (int r = 0; r < rounds; r++) begin
+    deadline_round(lead + r, 1 + $urandom_range(2, 0), $urandom_range(30_000, 6_000),
+                   $urandom_range(30, 3), r % 2);
+  end
   check(env.coop.admitted == rounds * (BOOKING_HORIZON - 1), $sformatf(
         "restart_deadline: %0d requests admitted, %0d booked",
         env.coop.admitted,
