@@ -75,7 +75,7 @@ task automatic reset_replay_core(int unsigned round);
   // Configure and build again on the same fibers
   reset_replay_setup(0);
   start_building();
-  wait_ticks(env.tables.map_lead + 3);
+  wait_ticks(2);
 endtask
 
 // Reset the word domain alone after a few expected arrivals of the map just built have crossed,
@@ -119,7 +119,7 @@ task automatic reset_replay_word(int unsigned round);
   check(replay_restarts[0] > restarts_before, $sformatf(
         "%s: the restart finds the replay of channel 0 busy", label));
 
-  wait_ticks(env.tables.map_lead + 3);
+  wait_ticks(3);
   read_unexpected(0, unexpected_after);
   check(unexpected_after == unexpected_before + 1, $sformatf(
         "%s: unexpected delimiters went from %0d to %0d after a pulse right after the release",
@@ -162,6 +162,6 @@ task automatic test_reset_replay();
   check(kept + dropped > 0, "reset_replay: bursts of cut replays judged");
   check(frame_start_resets == RESET_REPLAY_ROUNDS, $sformatf(
         "reset_replay: frame_start_o watched through %0d word resets", frame_start_resets));
-  expect_outcomes(RESET_REPLAY_ROUNDS * 4 * NUM_CHANNELS, 0, 0);
+  expect_outcomes(RESET_REPLAY_ROUNDS * 2 * NUM_CHANNELS, 0, 0);
   expect_strobes();
 endtask

@@ -104,6 +104,7 @@ task automatic deadline_round(int unsigned lead, int unsigned delay, int unsigne
   end
   booked_after = receiver + BOOKING_HORIZON - current_frame;
   restart_at(drop_cycle, 0, reset_words);
+  u_host.tick_guard = 1;
   set_enable(0);
   if (hold) begin
     check(!env.sinks[0].hold_armed && env.sinks[0].hold_taken_cycle < restart_cycle, $sformatf(
@@ -113,7 +114,6 @@ task automatic deadline_round(int unsigned lead, int unsigned delay, int unsigne
 
   // Let the replays and the first tick of the new timeline pass, then read the count
   wait_ticks(1);
-  u_host.tick_guard = 1;
   wait_core(REPLAY_DRAIN_CYCLES);
   coop_read_misses(DEADLINE_QUEUE, misses_after);
   host_drain_once();
@@ -157,6 +157,12 @@ task automatic test_restart_deadline();
   setup_profiles();
   reg_write(REG_FRONTHAUL_MARGIN, 32'(env.tables.drift_margin_written + 1));
   add_random_onu(DEADLINE_ONU, 0, 2'b01);
+
+  // Polled best-effort traffic of one more ONU, so that strobes come while no booking is due
+  reg_write(REG_REPORT_POLL, {16'd16, 8'd0, 8'd2});
+  add_random_onu(DEADLINE_ONU + 1, 1, channels_of(DEADLINE_ONU + 1));
+  add_queue(DEADLINE_QUEUE + 2, DEADLINE_ONU + 1, TIER_BEST_EFFORT, policy_of(
+            channels_of(DEADLINE_ONU + 1), DEADLINE_QUEUE + 2), 16, 0, 1200, 0, 600, 3000);
   coop_add_queue(DEADLINE_QUEUE, DEADLINE_ONU, 4000, 32_000);
   add_periodic(0, 0, PERIODIC_FRONTHAUL, DEADLINE_QUEUE, DEADLINE_ONU, DEADLINE_OFFSET,
                DEADLINE_LENGTH);
