@@ -3,7 +3,7 @@
 localparam int unsigned RESTART_BUILD_DEADLINE = 18_000;
 localparam int unsigned RESTART_BUILD_WORDS_MIN = 3;
 localparam int unsigned RESTART_BUILD_WORDS_MAX = 8;
-localparam int unsigned RESTART_BUILD_TICKS = 3;
+localparam int unsigned RESTART_BUILD_TICKS = 2;
 localparam int unsigned RESTART_BUILD_FIRST_MAPS = 2;
 
 // Check that the first maps of a new timeline show their header within the build budget of the
