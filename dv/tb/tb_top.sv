@@ -381,6 +381,19 @@ module tb_top
   );
 `endif
 
+  // Expected-arrival writes and replay state of channel 0, for the tests that time a reset by the
+  // replay. The netlist keeps neither, so at gate level they stay low and such a test fails.
+  logic replay_write;
+  logic replay_busy;
+`ifndef ELW_GATE
+  assign replay_write = u_dut.g_channel[0].expect_write_valid &&
+      u_dut.g_channel[0].expect_write_ready;
+  assign replay_busy = u_dut.g_channel[0].u_map.u_replay.buffer_busy_o != '0;
+`else
+  assign replay_write = 1'b0;
+  assign replay_busy  = 1'b0;
+`endif
+
   // ---------------------------------------------------------------------------
   // Ports stay quiet while their domain is in reset
   // ---------------------------------------------------------------------------
@@ -635,6 +648,9 @@ module tb_top
   `include "test_coop_sweep.svh"
   `include "test_readback.svh"
   `include "test_eqd_queue.svh"
+  `include "test_restart_build.svh"
+  `include "test_restart_deadline.svh"
+  `include "test_reset_replay.svh"
 
   // Run one test by name
   task automatic run(string name);
@@ -690,6 +706,9 @@ module tb_top
       "fronthaul_table": test_fronthaul_table();
       "register_readback": test_register_readback();
       "eqd_queue": test_eqd_queue();
+      "restart_build": test_restart_build();
+      "restart_deadline": test_restart_deadline();
+      "reset_replay": test_reset_replay();
       default: check(0, $sformatf("unknown test %s", name));
     endcase
   endtask
