@@ -42,16 +42,29 @@ elw_io_delays
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
-# Do not time paths from the reset pins and reset synchronizers. Before
-# placement each reset is one unbuffered net with thousands of loads, which
-# shows several ns here. The layout flow buffers these nets and times them.
-set reset_ports [get_ports -quiet {rst_ni rst_core_ni rst_word_ni}]
-set reset_outputs [get_pins -hierarchical -quiet *reset_sync/rst_no]
-if {[llength $reset_ports]} {
-  set_false_path -from $reset_ports
+# Release the reset synchronizers asynchronously. The first flop of each may
+# go metastable when its reset pin rises, and the second flop samples a settled
+# level a cycle later, so recovery and removal are not checked at their pins.
+set synchronizer_resets [get_pins -hierarchical -quiet \
+  {*reset_sync*stages_q*/RESETN *reset_sync*stages_q*/SETN}]
+if {[llength $synchronizer_resets]} {
+  set_false_path -to $synchronizer_resets
 }
-if {[llength $reset_outputs]} {
-  set_false_path -through $reset_outputs
+
+# Leave the reset ports and synchronized resets untimed in the timing of make
+# synth, which runs before placement. Each reset is one unbuffered net with
+# thousands of loads there, which shows several ns. The layout flow buffers
+# these nets and times recovery and removal from the ports, with their input
+# delays, and from the synchronizer outputs.
+if {[info exists ::env(ELW_RESETS_UNBUFFERED)] && $::env(ELW_RESETS_UNBUFFERED)} {
+  set reset_ports [get_ports -quiet {rst_ni rst_core_ni rst_word_ni}]
+  set reset_outputs [get_pins -hierarchical -quiet *reset_sync/rst_no]
+  if {[llength $reset_ports]} {
+    set_false_path -from $reset_ports
+  }
+  if {[llength $reset_outputs]} {
+    set_false_path -through $reset_outputs
+  }
 }
 
 # Constrain each clock crossing through its synchronizer or FIFO. Any other

@@ -8,11 +8,19 @@ set ::elw_io_min_fraction 0.05
 # Name the ports of the word clock where the design has both clocks
 set ::elw_word_patterns {rst_word_ni phy_* pps_i tod_* frame_start_o word_*}
 
+# Keep word_up_o of elw_tod on the core clock. It is the word reset as the
+# core domain sees it, driven by a core-clock synchronizer for the register
+# block, although its name matches the word ports.
+set ::elw_core_ports {word_up_o}
+
 # Sort the ports by clock. A design with one clock puts every port on it.
 proc elw_port_clock {port} {
   set clocks [all_clocks]
   if {[llength $clocks] == 1} {
     return [get_full_name [lindex $clocks 0]]
+  }
+  if {[get_full_name $port] in $::elw_core_ports} {
+    return clk_core_i
   }
   foreach pattern $::elw_word_patterns {
     if {[string match $pattern [get_full_name $port]]} {

@@ -19,7 +19,8 @@ read_verilog $out/$name.v
 link_design $top
 read_sdc syn/elw.sdc
 
-# Time data pins only, because the resets are not buffered before placement
+# Check no recovery or removal before placement, where every reset is one
+# unbuffered net. The layout flow checks both.
 set sta_recovery_removal_checks_enabled 0
 
 # Check for unclocked flops, unconstrained endpoints and loops

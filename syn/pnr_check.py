@@ -6,13 +6,12 @@ Usage: pnr_check.py [--sizes SIZES] WORK_HOME RUN...
 For each run the script reads the flow's logs and metrics under WORK_HOME
 and the figures that syn/pnr_report.tcl wrote, and prints the sizes, cell
 count, macros, area, utilization, routed and unrouted nets, router DRC count,
-the worst setup and hold slack of each clock at both corners, the run time
-and the peak memory. A run is met when every net is routed, the router
-reports no DRC violation and neither the setup slack at the slow corner nor
-the hold slack at the fast corner is negative. The script exits 0 when
-every run is met, 1 when a run misses a figure, and 2 when a run stopped in
-the flow, a metric, a section or a clock is missing, or a line is repeated
-or not understood.
+the worst setup, hold, recovery and removal slack of each clock at both
+corners, the run time and the peak memory. A run is met when every net is
+routed, the router reports no DRC violation and none of these slacks is
+negative. The script exits 0 when every run is met, 1 when a run misses a
+figure, and 2 when a run stopped in the flow, a metric, a section, a clock or
+a check is missing, or a line is repeated or not understood.
 """
 
 import argparse
@@ -27,10 +26,8 @@ METRICS = (
     ("utilization", "finish__design__instance__utilization", "{:.3f}"),
     ("drc_errors", "detailedroute__route__drc_errors", "{:d}"),
 )
-CHECKS = [(check, corner) for corner in ("WC", "BC") for check in ("setup", "hold")]
-
-# The release criteria: setup at the slow corner and hold at the fast corner
-JUDGED = (("setup", "WC"), ("hold", "BC"))
+CHECKS = [(check, corner) for corner in ("WC", "BC")
+          for check in ("setup", "hold", "recovery", "removal")]
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. "
                      r"CPU time: .* Peak memory: (\d+)KB\.$")
 
@@ -95,8 +92,10 @@ def read_figures(path):
                                        r"area_um2 ([\d.]+)$", line)
             match_nets = re.match(r"^nets routed (\d+) unrouted (\d+)$", line)
             match_clocks = re.match(r"^clocks( \w+)+$", line)
-            match_slack = re.match(r"^clock (\w+) check (setup|hold) corner (WC|BC) "
-                                   r"worst_slack (-?[\d.]+)$", line)
+            match_slack = re.match(r"^clock (\w+) check (setup|hold|recovery|removal) "
+                                   r"corner (WC|BC) worst_slack (-?[\d.]+)$", line)
+            match_empty = re.match(r"^clock (\w+) check (setup|hold|recovery|removal) "
+                                   r"corner (WC|BC) no_paths$", line)
             if match_instances and instances is None:
                 instances = (int(match_instances.group(1)), int(match_instances.group(2)),
                              float(match_instances.group(3)))
@@ -106,6 +105,9 @@ def read_figures(path):
                 clocks = line.split()[1:]
             elif match_slack and match_slack.group(1, 2, 3) not in slacks:
                 slacks[match_slack.group(1, 2, 3)] = float(match_slack.group(4))
+            elif match_empty:
+                clock, check, corner = match_empty.groups()
+                raise CheckError(f"{path}:{number}: no {check} path of {clock} at {corner}")
             else:
                 raise CheckError(f"{path}:{number}: unrecognized or repeated line: {line}")
 
@@ -167,9 +169,8 @@ def check_run(work_home, run, sizes):
     print(f"pnr {run}: nets routed {nets[0]} unrouted {nets[1]}")
     for clock in clocks:
         for check, corner in CHECKS:
-            note = "" if (check, corner) in JUDGED else ", not judged"
             print(f"pnr {run}: {clock} {check} at {corner} worst slack "
-                  f"{slacks[(clock, check, corner)]:.1f} ps{note}")
+                  f"{slacks[(clock, check, corner)]:.1f} ps")
 
     # Judge them
     misses = []
@@ -178,7 +179,7 @@ def check_run(work_home, run, sizes):
     if values["drc_errors"]:
         misses.append(f"{values['drc_errors']} router DRC violations")
     for clock in clocks:
-        for check, corner in JUDGED:
+        for check, corner in CHECKS:
             slack = slacks[(clock, check, corner)]
             if slack < 0:
                 misses.append(f"{check} slack {slack:.1f} ps on {clock} at {corner}")

@@ -68,8 +68,9 @@ if {$stage eq "6_final"} {
   puts $out "nets [expr {$routed + $unrouted}], not detail routed at this step"
 }
 
-# List the clocks of the constraints, then give the worst setup and hold
-# slack of each at each corner
+# List the clocks of the constraints, then give the worst slack of each check
+# at each corner. A path to an asynchronous reset or set pin counts as
+# recovery or removal, every other path as setup or hold.
 set clock_names {}
 foreach clock_object [all_clocks] {
   lappend clock_names [get_name $clock_object]
@@ -78,15 +79,26 @@ puts $out "clocks [join $clock_names]"
 foreach clock_object [all_clocks] {
   set clock [get_name $clock_object]
   foreach corner {WC BC} {
-    foreach {check delay} {setup max hold min} {
-      set paths [find_timing_paths -path_delay $delay -scenes $corner -to $clock_object \
-        -sort_by_slack -group_path_count 1 -endpoint_path_count 1]
-      if {[llength $paths] == 0} {
-        puts $out "clock $clock check $check corner $corner no_paths"
-      } else {
-        set slack [get_property [lindex $paths 0] slack]
-        puts $out [format "clock %s check %s corner %s worst_slack %.1f" $clock $check \
-          $corner $slack]
+    foreach {delay data_check reset_check} {max setup recovery min hold removal} {
+      set worst [dict create]
+      foreach path [find_timing_paths -path_delay $delay -scenes $corner -to $clock_object \
+          -sort_by_slack -group_path_count 100 -endpoint_path_count 1] {
+        set check $data_check
+        if {[$path check_role] eq $reset_check} {
+          set check $reset_check
+        }
+        set slack [get_property $path slack]
+        if {![dict exists $worst $check] || $slack < [dict get $worst $check]} {
+          dict set worst $check $slack
+        }
+      }
+      foreach check [list $data_check $reset_check] {
+        if {[dict exists $worst $check]} {
+          puts $out [format "clock %s check %s corner %s worst_slack %.1f" $clock $check \
+            $corner [dict get $worst $check]]
+        } else {
+          puts $out "clock $clock check $check corner $corner no_paths"
+        }
       }
     }
   }

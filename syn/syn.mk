@@ -34,10 +34,16 @@ SYN_ENV = TMPDIR=/tmp \
 	ELW_DFF_LIB=$(SYN_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	ELW_ABC_PERIOD=$(SYN_ABC_PERIOD_PS) \
 	ELW_KEEP_LEVELS=2 \
-	ELW_PATH_COUNT=$(SYN_PATHS)
+	ELW_PATH_COUNT=$(SYN_PATHS) \
+	ELW_RESETS_UNBUFFERED=1
 
 PNR_RUNS ?= elw_tod_single elw_evt_single
 PNR_CORES ?= 2
+
+# Cap the address space of every step of the layout flow, in GB, for example
+# PNR_MEMORY_GB=9. Empty leaves it uncapped.
+PNR_MEMORY_GB ?=
+PNR_LIMIT = $(if $(PNR_MEMORY_GB),ulimit -v $$(( $(PNR_MEMORY_GB) * 1048576 )) &&)
 
 CHECK_DIR = $(SYN_DIR)/check
 
@@ -175,9 +181,9 @@ pnr: $(REDUCED_DIR)/rtl_single.f | syn-flow-home
 	@mkdir -p $(PNR_WORK)
 	@for run in $(PNR_RUNS); do \
 	  $(pnr_run_setup); \
-	  echo "pnr $$run: OpenROAD flow on $$design, log in $(SYN_DIR)/pnr_$$run.log"; \
+	  echo "pnr $$run: OpenROAD flow on $$design on $(PNR_CORES) threads$(if $(PNR_MEMORY_GB), under a $(PNR_MEMORY_GB) GB address-space cap), log in $(SYN_DIR)/pnr_$$run.log"; \
 	  rm -f $(PNR_WORK)/figures_$$run.txt; \
-	  if $$flow VERILOG_TOP_PARAMS="$$params" > $(SYN_DIR)/pnr_$$run.log 2>&1; then \
+	  if ( $(PNR_LIMIT) $$flow VERILOG_TOP_PARAMS="$$params" ) > $(SYN_DIR)/pnr_$$run.log 2>&1; then \
 	    echo "pnr $$run: reading the routed design"; \
 	    $$flow VERILOG_TOP_PARAMS="$$params" run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
 	      RUN_LOG_NAME_STEM=elw_figures ELW_PNR_FIGURES=$(PNR_WORK)/figures_$$run.txt \

@@ -146,8 +146,12 @@ arcs of those cells.
 
 | Clock | Period | Ports |
 |---|---|---|
-| `clk_core_i` | 1,739 ps | every port not listed for the word clock, and `clk_i` of every unit except `elw_brx` |
-| `clk_word_i` | 2,572 ps | `rst_word_ni`, `phy_*`, `pps_i`, `tod_*`, `frame_start_o`, `word_*` (`word_frame_o` and `word_count_o` on the top), and `clk_i` of `elw_brx` |
+| `clk_core_i` | 1,739 ps | every port not listed for the word clock, `word_up_o` of `elw_tod`, and `clk_i` of every unit except `elw_brx` |
+| `clk_word_i` | 2,572 ps | `rst_word_ni`, `phy_*`, `pps_i`, `tod_*`, `frame_start_o`, `word_*` but `word_up_o` (`word_frame_o` and `word_count_o` on the top), and `clk_i` of `elw_brx` |
+
+`word_up_o` of `elw_tod` tells the register block that the word domain is
+out of reset. A core-clock synchronizer drives it, so its output delay
+counts from the core clock although its name begins with `word_`.
 
 | Delay | Value |
 |---|---|
@@ -179,14 +183,23 @@ no time, so it fails.
 
 | Exception | Paths | Reason |
 |---|---|---|
-| recovery and removal not checked | every asynchronous reset pin | resets are unbuffered before placement |
-| false path | from the reset ports and the outputs of every reset synchronizer | the same, and a reset used as data is timed in layout |
+| false path | to the asynchronous reset pins of both flops of every reset synchronizer | a reset synchronizer takes an asynchronous release by design. Its first flop may go metastable, and its second flop samples the settled level a cycle later |
+| recovery and removal not checked, in `make synth` only | every asynchronous reset pin | each reset is one unbuffered net with thousands of loads before placement |
+| false path, in `make synth` only | from the reset ports and through the outputs of every reset synchronizer | the same |
 | maximum delay 1,739 ps, no hold check | into the first flop of every two-flop synchronizer | keeps the skew of a gray-coded FIFO pointer below one source cycle, and bounds the other synchronized levels and toggles |
 | maximum delay 1,739 ps, no hold check | from the async FIFO storage and the bundle synchronizer data register into the other clock | the data is stable for two destination cycles before the synchronized pointer or request lets the destination read it |
 
-An endpoint that is left unconstrained only because its sole source is a reset
-(the word-reset status synchronizer of `elw_tod` when that unit is run alone)
-is listed in the report.
+The layout flow keeps neither of the two exceptions of `make synth`, which
+`syn/syn.mk` selects through `ELW_RESETS_UNBUFFERED`. It times recovery and
+removal at both corners from the reset ports of the laid-out unit, with the
+input delays of their clock, and from the outputs of the reset synchronizers
+inside it. Where a reset port feeds only reset synchronizers, as in the two
+crossing FIFOs, the first exception leaves the port untimed and the
+synchronizer outputs carry the check.
+
+An endpoint that is left unconstrained in `make synth` only because its sole
+source is a reset (the word-reset status synchronizer of `elw_tod` when that
+unit is run alone) is listed in the report.
 
 ## Results
 
@@ -504,6 +517,7 @@ The configuration departs from the platform defaults in these places.
 | `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | `syn/pnr/repair.tcl` | Before each timing repair after clock tree synthesis it counts the port delays from the register clock pin of median clock arrival of each clock, as the Constraints section describes. |
 | `PDN_TCL` for `elw_map` | `syn/pnr/pdn.tcl` | The platform's grid, with M5 straps at 2.7 um over every macro. The core grid's M5 straps lie 5.4 um apart and missed some of the 4.18 um wide `fakeram_512x8` macros, whose power pins then stayed unconnected (PDN-0233). |
 | `NUM_CORES` | `PNR_CORES` of `syn/syn.mk`, 2 | The flow's threads. The machine is shared with other builds. |
+| Address-space cap | `PNR_MEMORY_GB` of `syn/syn.mk`, none by default | `make pnr PNR_MEMORY_GB=8` runs every step of the flow under `ulimit -v` of 8 GB, so that a router that outgrows its share stops instead of starving the other builds. |
 | `PRE_DETAIL_ROUTE_TCL` | `syn/pnr/route.tcl` | It sets the detailed router's threads to `ELW_ROUTE_THREADS`, which is `NUM_CORES` for every run, and prints the die area and the router's tile counts, from which its peak memory follows (see Detailed routing memory). `elw_dba_dual` used to route on one thread, which did not lower its memory. |
 
 The tiling choice of the RAM wrappers still counts a 2 um halo.
@@ -511,21 +525,22 @@ The tiling choice of the RAM wrappers still counts a 2 um halo.
 After the flow, `syn/pnr_report.tcl` loads the routed design as the flow's
 final report does, reads its extracted parasitics, and writes the cells and
 macros without the fill, tap and decap cells, their area, the routed and
-unrouted signal nets, the clocks of the SDC and the worst setup and hold
-slack of each clock at both corners. `syn/pnr_check.py` then prints for every
-run the sizes, the run time and peak memory of the flow's steps, the cell
-count, area, utilization, routed and unrouted nets, router DRC count and the
-four slacks of each clock. It passes a run with every net routed, no router
-DRC violation, no negative setup slack at `WC` and no negative hold slack at
-`BC`. The other two slacks are printed but not judged. A run
-that stopped in the flow is reported with the step and its first error and
-fails, as does a run with a missing metric, a missing section, an unparsed
-line or a clock without all four slacks. `make pnr-report` prints the same
-from the files an earlier `make pnr` left.
+unrouted signal nets, the clocks of the SDC and the worst setup, hold,
+recovery and removal slack of each clock at both corners. A path into an
+asynchronous reset pin counts as recovery or removal, and every other path as
+setup or hold. `syn/pnr_check.py` then prints for every run the sizes, the run
+time and peak memory of the flow's steps, the cell count, area, utilization,
+routed and unrouted nets, router DRC count and the eight slacks of each clock.
+It passes a run with every net routed, no router DRC violation and none of
+the eight slacks of any clock negative. A run that stopped in the flow is
+reported with the step and its first error and fails, as does a run with a
+missing metric, a missing section, an unparsed line, or a clock that lacks
+one of the eight slacks or has no path for one of them. `make pnr-report`
+prints the same from the files an earlier `make pnr` left.
 
 `make pnr-grt-figures` reads a run that stopped in detailed routing at the
 end of global routing, with parasitics estimated from the global routes, and
-prints the same cells, area and four slacks per clock. These figures are
+prints the same cells, area and eight slacks per clock. These figures are
 not sign-off figures and are not judged.
 
 ### Detailed routing memory
@@ -666,8 +681,8 @@ PNR_RUNS=elw_dba_dual`, are below.
 | Utilization | 0.32 |
 | Setup slack at `WC` | +70.8 ps |
 | Hold slack at `BC` | +5.5 ps |
-| Hold slack at `WC`, not judged | +29.3 ps |
-| Setup slack at `BC`, not judged | +577.7 ps |
+| Hold slack at `WC` | +29.3 ps |
+| Setup slack at `BC` | +577.7 ps |
 
 With the port delays counted from the ideal edge, the same unit had shown
 -24.2 ps setup and -250.3 ps hold after clock tree synthesis. The clock
