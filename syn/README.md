@@ -582,7 +582,8 @@ You can estimate the peak of a run as the memory at the start of the pass,
 about 1 GB in the flow, plus the memory of each tile of its largest class.
 A tile took about 16 MB at the 25 % utilization of `elw_rpt_single` and
 about 40 MB at the 40 % of `elw_tod_single`, whose first pass also left
-1,696 violations, so a denser die needs more per tile. At the density of
+1,718 violations that the later passes cleared, so a denser die needs more
+per tile. At the density of
 `elw_rpt_single` the 9 GB address-space limit allows about 490 tiles, a die
 of about 30,000 um2. The macro units have large dies because the macro
 placer needs 20 % to 25 % utilization at a 5 um halo. A higher utilization
@@ -590,7 +591,9 @@ or a smaller halo per unit would shrink them, and neither was tried here.
 
 | Run | Die | Tiles | Largest class | Estimated peak at 16 MB a tile | Measured peak in the flow |
 |---|---|---|---|---|---|
-| `elw_tod_single` | 3,331 um2 | 225 | 64 | 2.0 GB | 3.2 GB in the first pass, 3.7 GB in the second |
+| `elw_rx_fifo_single` | 1,821 um2 | 121 | 36 | 1.6 GB | 2.2 GB |
+| `elw_expect_fifo_single` | 2,967 um2 | 196 | 49 | 1.8 GB | 3.1 GB |
+| `elw_tod_single` | 3,409 um2 | 225 | 64 | 2.0 GB | 3.4 GB |
 | `elw_rpt_single` | 24,439 um2 | 1,600 | 400 | 7.4 GB | 7.7 GB |
 | `elw_map_single` | 42,583 um2 | 2,704 | 676 | 11.8 GB | not run |
 
@@ -622,17 +625,39 @@ out at the reduced sizes of `syn/syn.mk`, because they have 86,000 to
 
 ### Layout results
 
-Each finished run below was laid out with `make pnr PNR_RUNS=<run>` on the
-RTL of commit 89f93f4, and its figures are those that `make pnr` printed
-from `syn/pnr_check.py`. Setup slack is at `WC` and hold slack at `BC`.
+Each run below was laid out with `make pnr PNR_RUNS=<run> PNR_MEMORY_GB=8`
+on two threads, one run at a time, on the RTL of commit 0d228d5. Its figures
+are those that `make pnr` printed from `syn/pnr_check.py`, which judged the
+eight slacks of every clock.
 
-| Run | Cells after synthesis | Cells after layout | Utilization | Nets routed, unrouted | DRC | Setup core | Setup word | Hold core | Hold word | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `elw_expect_fifo_single` | 8,017 | 7,119 | 0.397 | 7,142, 0 | 0 | +629.9 ps | +729.8 ps | +30.8 ps | +26.4 ps | met |
-| `elw_rx_fifo_single` | | 4,264 | | 4,278, 0 | 0 | +536.4 ps | +1,186.8 ps | +30.8 ps | +26.8 ps | met |
+| Run | Cells after synthesis | Cells after layout | Area | Utilization | Nets routed, unrouted | DRC | Run time, peak memory | Result |
+|---|---|---|---|---|---|---|---|---|
+| `elw_expect_fifo_single` | 7,944 | 7,659 | 1,112.7 um2 | 0.411 | 7,680, 0 | 0 | 20 min, 3.1 GB | met |
+| `elw_rx_fifo_single` | 4,607 | 4,478 | 665.5 um2 | 0.411 | 4,486, 0 | 0 | 14 min, 2.2 GB | met |
+| `elw_tod_single` | 8,263 | 9,460 | 1,383.2 um2 | 0.443 | 9,545, 0 | 0 | 18 min, 3.4 GB | met |
 
-The runs of the Units and sizes table that are missing here have not
-finished a layout. The earlier attempts are below.
+| Run | Clock | Setup `WC` | Hold `WC` | Setup `BC` | Hold `BC` | Recovery `WC` | Removal `WC` | Recovery `BC` | Removal `BC` |
+|---|---|---|---|---|---|---|---|---|---|
+| `elw_expect_fifo_single` | `clk_core_i` | +582.3 ps | +62.4 ps | +994.5 ps | +30.8 ps | +1,512.3 ps | +78.3 ps | +1,646.1 ps | +31.9 ps |
+| `elw_expect_fifo_single` | `clk_word_i` | +739.6 ps | +65.2 ps | +934.6 ps | +29.7 ps | +2,342.5 ps | +93.1 ps | +2,475.4 ps | +37.3 ps |
+| `elw_rx_fifo_single` | `clk_core_i` | +553.1 ps | +65.4 ps | +928.2 ps | +29.8 ps | +1,514.8 ps | +90.0 ps | +1,644.5 ps | +38.3 ps |
+| `elw_rx_fifo_single` | `clk_word_i` | +1,276.8 ps | +58.1 ps | +1,633.7 ps | +25.5 ps | +2,336.3 ps | +79.4 ps | +2,471.9 ps | +33.2 ps |
+| `elw_tod_single` | `clk_core_i` | +783.1 ps | +58.4 ps | +910.9 ps | +23.9 ps | +1,097.3 ps | +100.2 ps | +1,207.8 ps | +49.6 ps |
+| `elw_tod_single` | `clk_word_i` | +903.1 ps | +63.3 ps | +992.1 ps | +28.1 ps | +1,400.6 ps | +104.6 ps | +1,658.5 ps | +40.2 ps |
+
+The reset ports of the two FIFO wrappers reach only reset synchronizers,
+so their recovery and removal figures start at the synchronizer outputs. In
+`elw_tod` the worst recovery of the core clock starts at the port
+`rst_core_ni`. No other unit was laid out on this revision. `elw_rpt`,
+`elw_map`, `elw_regs`, `elw_sla`, `elw_evt`, `elw_dba`, `elw_rng`, the reduced
+runs of `elw_brx`, `elw_plc` and `elw_cts` and the reduced tops have no
+layout that passed these checks, and none of their attempts below was rerun.
+
+The earlier attempts below ran with false paths from the reset ports, and
+only setup at `WC` and hold at `BC` were judged. Where a unit's flops take
+their reset from a synchronizer inside it, the hold figure of such a run also
+covers their removal, because the false path through the synchronizer outputs
+named no pin of the flow's flat netlist.
 
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
@@ -642,7 +667,6 @@ finished a layout. The earlier attempts are below.
 | `elw_map_single` | full | 15,213 | At 40 % utilization the macro placer found no place for the 36 macros (MPL-0065). At 20 % the power grid left some `fakeram_512x8` macros unconnected (PDN-0233) until `syn/pnr/pdn.tcl` strapped them. The timing repair of clock tree synthesis then added 29 hold buffers, and that of global routing found no setup or hold miss. Detailed routing grew from 1.3 GB to 5.6 GB in the first tenth of its first pass and stopped at 5.8 GB, at the 6 GB address-space limit it was started under. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_map_single`, second attempt | full | 15,081 | On the RTL of commit 8744045, clock tree synthesis added 45 hold buffers and global routing 2 more. After global routing it had 16,706 cells and 36 macros, +71.4 ps setup at `WC` and +4.3 ps hold at `BC` (`make pnr-grt-figures`). Its die of 42,583 um2 puts 676 router tiles in the largest class, about 11.8 GB, so detailed routing was not started under the 9 GB limit. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_regs_single` | full | | Not laid out on this revision, for lack of machine time after `elw_rpt_single`. | `make pnr PNR_RUNS=elw_regs_single` |
-| `elw_tod_single` | full | 8,085 | On the RTL of commit 8744045, clock tree synthesis and global routing found no hold miss. After global routing it had 9,250 cells, +983.4 ps setup and +27.3 ps hold on the core clock and +31.6 ps hold on the word clock, but -773.3 ps setup on the word clock at `WC` (`make pnr-grt-figures`). The one failing endpoint is the output `word_up_o`, which the port rules put on the word clock by its name while `u_word_up_sync` drives it on the core clock, so the path is timed as a synchronous crossing. Detailed routing left 1,696 violations after its first pass, peaked at 3.7 GB and was stopped by hand after 30 minutes, in its second pass with 1,304 violations. `make pnr-report` reports it as failed in `5_2_route`. | `make pnr PNR_RUNS=elw_tod_single` |
 | `elw_dba_dual`, fourth attempt | full | 46,505 | Detailed routing on one thread, under a 12 GB address-space limit. It reached 10 % of its first pass with no violation and then stopped at the limit (12.4 GB peak, signal 6) after 22 minutes. One thread instead of four did not lower the router's memory at 10 %, so its growth does not come from the threads. | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_cts_single_reduced` | reduced | 62,993 | Clock tree synthesis found no hold miss. After global routing the core clock missed setup by 83.6 ps at `WC` (33 endpoints the timing repair could not fix) and kept +3.7 ps of hold at `BC`, from `make pnr-grt-figures`. Detailed routing stopped at the 3 GB address-space limit it was started under. At the reduced sizes `elw_cts` has 2 macros, so this run does not show the hold of the full-size macro write pins. | `make pnr PNR_RUNS=elw_cts_single_reduced` |
 | `elw_top_single_reduced` | reduced | 245,249 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
