@@ -146,8 +146,12 @@ arcs of those cells.
 
 | Clock | Period | Ports |
 |---|---|---|
-| `clk_core_i` | 1,739 ps | every port not listed for the word clock, and `clk_i` of every unit except `elw_brx` |
-| `clk_word_i` | 2,572 ps | `rst_word_ni`, `phy_*`, `pps_i`, `tod_*`, `frame_start_o`, `word_*` (`word_frame_o` and `word_count_o` on the top), and `clk_i` of `elw_brx` |
+| `clk_core_i` | 1,739 ps | every port not listed for the word clock, `word_up_o` of `elw_tod`, and `clk_i` of every unit except `elw_brx` |
+| `clk_word_i` | 2,572 ps | `rst_word_ni`, `phy_*`, `pps_i`, `tod_*`, `frame_start_o`, `word_*` but `word_up_o` (`word_frame_o` and `word_count_o` on the top), and `clk_i` of `elw_brx` |
+
+`word_up_o` of `elw_tod` tells the register block that the word domain is
+out of reset. A core-clock synchronizer drives it, so its output delay
+counts from the core clock although its name begins with `word_`.
 
 | Delay | Value |
 |---|---|
@@ -179,14 +183,23 @@ no time, so it fails.
 
 | Exception | Paths | Reason |
 |---|---|---|
-| recovery and removal not checked | every asynchronous reset pin | resets are unbuffered before placement |
-| false path | from the reset ports and the outputs of every reset synchronizer | the same, and a reset used as data is timed in layout |
+| false path | to the asynchronous reset pins of both flops of every reset synchronizer | a reset synchronizer takes an asynchronous release by design. Its first flop may go metastable, and its second flop samples the settled level a cycle later |
+| recovery and removal not checked, in `make synth` only | every asynchronous reset pin | each reset is one unbuffered net with thousands of loads before placement |
+| false path, in `make synth` only | from the reset ports and through the outputs of every reset synchronizer | the same |
 | maximum delay 1,739 ps, no hold check | into the first flop of every two-flop synchronizer | keeps the skew of a gray-coded FIFO pointer below one source cycle, and bounds the other synchronized levels and toggles |
 | maximum delay 1,739 ps, no hold check | from the async FIFO storage and the bundle synchronizer data register into the other clock | the data is stable for two destination cycles before the synchronized pointer or request lets the destination read it |
 
-An endpoint that is left unconstrained only because its sole source is a reset
-(the word-reset status synchronizer of `elw_tod` when that unit is run alone)
-is listed in the report.
+The layout flow keeps neither of the two exceptions of `make synth`, which
+`syn/syn.mk` selects through `ELW_RESETS_UNBUFFERED`. It times recovery and
+removal at both corners from the reset ports of the laid-out unit, with the
+input delays of their clock, and from the outputs of the reset synchronizers
+inside it. Where a reset port feeds only reset synchronizers, as in the two
+crossing FIFOs, the first exception leaves the port untimed and the
+synchronizer outputs carry the check.
+
+An endpoint that is left unconstrained in `make synth` only because its sole
+source is a reset (the word-reset status synchronizer of `elw_tod` when that
+unit is run alone) is listed in the report.
 
 ## Results
 
@@ -504,6 +517,7 @@ The configuration departs from the platform defaults in these places.
 | `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | `syn/pnr/repair.tcl` | Before each timing repair after clock tree synthesis it counts the port delays from the register clock pin of median clock arrival of each clock, as the Constraints section describes. |
 | `PDN_TCL` for `elw_map` | `syn/pnr/pdn.tcl` | The platform's grid, with M5 straps at 2.7 um over every macro. The core grid's M5 straps lie 5.4 um apart and missed some of the 4.18 um wide `fakeram_512x8` macros, whose power pins then stayed unconnected (PDN-0233). |
 | `NUM_CORES` | `PNR_CORES` of `syn/syn.mk`, 2 | The flow's threads. The machine is shared with other builds. |
+| Address-space cap | `PNR_MEMORY_GB` of `syn/syn.mk`, none by default | `make pnr PNR_MEMORY_GB=8` runs every step of the flow under `ulimit -v` of 8 GB, so that a router that outgrows its share stops instead of starving the other builds. |
 | `PRE_DETAIL_ROUTE_TCL` | `syn/pnr/route.tcl` | It sets the detailed router's threads to `ELW_ROUTE_THREADS`, which is `NUM_CORES` for every run, and prints the die area and the router's tile counts, from which its peak memory follows (see Detailed routing memory). `elw_dba_dual` used to route on one thread, which did not lower its memory. |
 
 The tiling choice of the RAM wrappers still counts a 2 um halo.
@@ -511,21 +525,22 @@ The tiling choice of the RAM wrappers still counts a 2 um halo.
 After the flow, `syn/pnr_report.tcl` loads the routed design as the flow's
 final report does, reads its extracted parasitics, and writes the cells and
 macros without the fill, tap and decap cells, their area, the routed and
-unrouted signal nets, the clocks of the SDC and the worst setup and hold
-slack of each clock at both corners. `syn/pnr_check.py` then prints for every
-run the sizes, the run time and peak memory of the flow's steps, the cell
-count, area, utilization, routed and unrouted nets, router DRC count and the
-four slacks of each clock. It passes a run with every net routed, no router
-DRC violation, no negative setup slack at `WC` and no negative hold slack at
-`BC`. The other two slacks are printed but not judged. A run
-that stopped in the flow is reported with the step and its first error and
-fails, as does a run with a missing metric, a missing section, an unparsed
-line or a clock without all four slacks. `make pnr-report` prints the same
-from the files an earlier `make pnr` left.
+unrouted signal nets, the clocks of the SDC and the worst setup, hold,
+recovery and removal slack of each clock at both corners. A path into an
+asynchronous reset pin counts as recovery or removal, and every other path as
+setup or hold. `syn/pnr_check.py` then prints for every run the sizes, the run
+time and peak memory of the flow's steps, the cell count, area, utilization,
+routed and unrouted nets, router DRC count and the eight slacks of each clock.
+It passes a run with every net routed, no router DRC violation and none of
+the eight slacks of any clock negative. A run that stopped in the flow is
+reported with the step and its first error and fails, as does a run with a
+missing metric, a missing section, an unparsed line, or a clock that lacks
+one of the eight slacks or has no path for one of them. `make pnr-report`
+prints the same from the files an earlier `make pnr` left.
 
 `make pnr-grt-figures` reads a run that stopped in detailed routing at the
 end of global routing, with parasitics estimated from the global routes, and
-prints the same cells, area and four slacks per clock. These figures are
+prints the same cells, area and eight slacks per clock. These figures are
 not sign-off figures and are not judged.
 
 ### Detailed routing memory
@@ -567,7 +582,8 @@ You can estimate the peak of a run as the memory at the start of the pass,
 about 1 GB in the flow, plus the memory of each tile of its largest class.
 A tile took about 16 MB at the 25 % utilization of `elw_rpt_single` and
 about 40 MB at the 40 % of `elw_tod_single`, whose first pass also left
-1,696 violations, so a denser die needs more per tile. At the density of
+1,718 violations that the later passes cleared, so a denser die needs more
+per tile. At the density of
 `elw_rpt_single` the 9 GB address-space limit allows about 490 tiles, a die
 of about 30,000 um2. The macro units have large dies because the macro
 placer needs 20 % to 25 % utilization at a 5 um halo. A higher utilization
@@ -575,7 +591,9 @@ or a smaller halo per unit would shrink them, and neither was tried here.
 
 | Run | Die | Tiles | Largest class | Estimated peak at 16 MB a tile | Measured peak in the flow |
 |---|---|---|---|---|---|
-| `elw_tod_single` | 3,331 um2 | 225 | 64 | 2.0 GB | 3.2 GB in the first pass, 3.7 GB in the second |
+| `elw_rx_fifo_single` | 1,821 um2 | 121 | 36 | 1.6 GB | 2.2 GB |
+| `elw_expect_fifo_single` | 2,967 um2 | 196 | 49 | 1.8 GB | 3.1 GB |
+| `elw_tod_single` | 3,409 um2 | 225 | 64 | 2.0 GB | 3.4 GB |
 | `elw_rpt_single` | 24,439 um2 | 1,600 | 400 | 7.4 GB | 7.7 GB |
 | `elw_map_single` | 42,583 um2 | 2,704 | 676 | 11.8 GB | not run |
 
@@ -607,17 +625,39 @@ out at the reduced sizes of `syn/syn.mk`, because they have 86,000 to
 
 ### Layout results
 
-Each finished run below was laid out with `make pnr PNR_RUNS=<run>` on the
-RTL of commit 89f93f4, and its figures are those that `make pnr` printed
-from `syn/pnr_check.py`. Setup slack is at `WC` and hold slack at `BC`.
+Each run below was laid out with `make pnr PNR_RUNS=<run> PNR_MEMORY_GB=8`
+on two threads, one run at a time, on the RTL of commit 0d228d5. Its figures
+are those that `make pnr` printed from `syn/pnr_check.py`, which judged the
+eight slacks of every clock.
 
-| Run | Cells after synthesis | Cells after layout | Utilization | Nets routed, unrouted | DRC | Setup core | Setup word | Hold core | Hold word | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `elw_expect_fifo_single` | 8,017 | 7,119 | 0.397 | 7,142, 0 | 0 | +629.9 ps | +729.8 ps | +30.8 ps | +26.4 ps | met |
-| `elw_rx_fifo_single` | | 4,264 | | 4,278, 0 | 0 | +536.4 ps | +1,186.8 ps | +30.8 ps | +26.8 ps | met |
+| Run | Cells after synthesis | Cells after layout | Area | Utilization | Nets routed, unrouted | DRC | Run time, peak memory | Result |
+|---|---|---|---|---|---|---|---|---|
+| `elw_expect_fifo_single` | 7,944 | 7,659 | 1,112.7 um2 | 0.411 | 7,680, 0 | 0 | 20 min, 3.1 GB | met |
+| `elw_rx_fifo_single` | 4,607 | 4,478 | 665.5 um2 | 0.411 | 4,486, 0 | 0 | 14 min, 2.2 GB | met |
+| `elw_tod_single` | 8,263 | 9,460 | 1,383.2 um2 | 0.443 | 9,545, 0 | 0 | 18 min, 3.4 GB | met |
 
-The runs of the Units and sizes table that are missing here have not
-finished a layout. The earlier attempts are below.
+| Run | Clock | Setup `WC` | Hold `WC` | Setup `BC` | Hold `BC` | Recovery `WC` | Removal `WC` | Recovery `BC` | Removal `BC` |
+|---|---|---|---|---|---|---|---|---|---|
+| `elw_expect_fifo_single` | `clk_core_i` | +582.3 ps | +62.4 ps | +994.5 ps | +30.8 ps | +1,512.3 ps | +78.3 ps | +1,646.1 ps | +31.9 ps |
+| `elw_expect_fifo_single` | `clk_word_i` | +739.6 ps | +65.2 ps | +934.6 ps | +29.7 ps | +2,342.5 ps | +93.1 ps | +2,475.4 ps | +37.3 ps |
+| `elw_rx_fifo_single` | `clk_core_i` | +553.1 ps | +65.4 ps | +928.2 ps | +29.8 ps | +1,514.8 ps | +90.0 ps | +1,644.5 ps | +38.3 ps |
+| `elw_rx_fifo_single` | `clk_word_i` | +1,276.8 ps | +58.1 ps | +1,633.7 ps | +25.5 ps | +2,336.3 ps | +79.4 ps | +2,471.9 ps | +33.2 ps |
+| `elw_tod_single` | `clk_core_i` | +783.1 ps | +58.4 ps | +910.9 ps | +23.9 ps | +1,097.3 ps | +100.2 ps | +1,207.8 ps | +49.6 ps |
+| `elw_tod_single` | `clk_word_i` | +903.1 ps | +63.3 ps | +992.1 ps | +28.1 ps | +1,400.6 ps | +104.6 ps | +1,658.5 ps | +40.2 ps |
+
+The reset ports of the two FIFO wrappers reach only reset synchronizers,
+so their recovery and removal figures start at the synchronizer outputs. In
+`elw_tod` the worst recovery of the core clock starts at the port
+`rst_core_ni`. No other unit was laid out on this revision. `elw_rpt`,
+`elw_map`, `elw_regs`, `elw_sla`, `elw_evt`, `elw_dba`, `elw_rng`, the reduced
+runs of `elw_brx`, `elw_plc` and `elw_cts` and the reduced tops have no
+layout that passed these checks, and none of their attempts below was rerun.
+
+The earlier attempts below ran with false paths from the reset ports, and
+only setup at `WC` and hold at `BC` were judged. Where a unit's flops take
+their reset from a synchronizer inside it, the hold figure of such a run also
+covers their removal, because the false path through the synchronizer outputs
+named no pin of the flow's flat netlist.
 
 | Run | Sizes | Cells after synthesis | Result | Make target |
 |---|---|---|---|---|
@@ -627,7 +667,6 @@ finished a layout. The earlier attempts are below.
 | `elw_map_single` | full | 15,213 | At 40 % utilization the macro placer found no place for the 36 macros (MPL-0065). At 20 % the power grid left some `fakeram_512x8` macros unconnected (PDN-0233) until `syn/pnr/pdn.tcl` strapped them. The timing repair of clock tree synthesis then added 29 hold buffers, and that of global routing found no setup or hold miss. Detailed routing grew from 1.3 GB to 5.6 GB in the first tenth of its first pass and stopped at 5.8 GB, at the 6 GB address-space limit it was started under. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_map_single`, second attempt | full | 15,081 | On the RTL of commit 8744045, clock tree synthesis added 45 hold buffers and global routing 2 more. After global routing it had 16,706 cells and 36 macros, +71.4 ps setup at `WC` and +4.3 ps hold at `BC` (`make pnr-grt-figures`). Its die of 42,583 um2 puts 676 router tiles in the largest class, about 11.8 GB, so detailed routing was not started under the 9 GB limit. | `make pnr PNR_RUNS=elw_map_single` |
 | `elw_regs_single` | full | | Not laid out on this revision, for lack of machine time after `elw_rpt_single`. | `make pnr PNR_RUNS=elw_regs_single` |
-| `elw_tod_single` | full | 8,085 | On the RTL of commit 8744045, clock tree synthesis and global routing found no hold miss. After global routing it had 9,250 cells, +983.4 ps setup and +27.3 ps hold on the core clock and +31.6 ps hold on the word clock, but -773.3 ps setup on the word clock at `WC` (`make pnr-grt-figures`). The one failing endpoint is the output `word_up_o`, which the port rules put on the word clock by its name while `u_word_up_sync` drives it on the core clock, so the path is timed as a synchronous crossing. Detailed routing left 1,696 violations after its first pass, peaked at 3.7 GB and was stopped by hand after 30 minutes, in its second pass with 1,304 violations. `make pnr-report` reports it as failed in `5_2_route`. | `make pnr PNR_RUNS=elw_tod_single` |
 | `elw_dba_dual`, fourth attempt | full | 46,505 | Detailed routing on one thread, under a 12 GB address-space limit. It reached 10 % of its first pass with no violation and then stopped at the limit (12.4 GB peak, signal 6) after 22 minutes. One thread instead of four did not lower the router's memory at 10 %, so its growth does not come from the threads. | `make pnr PNR_RUNS=elw_dba_dual` |
 | `elw_cts_single_reduced` | reduced | 62,993 | Clock tree synthesis found no hold miss. After global routing the core clock missed setup by 83.6 ps at `WC` (33 endpoints the timing repair could not fix) and kept +3.7 ps of hold at `BC`, from `make pnr-grt-figures`. Detailed routing stopped at the 3 GB address-space limit it was started under. At the reduced sizes `elw_cts` has 2 macros, so this run does not show the hold of the full-size macro write pins. | `make pnr PNR_RUNS=elw_cts_single_reduced` |
 | `elw_top_single_reduced` | reduced | 245,249 | not laid out, too large | `make pnr PNR_RUNS=elw_top_single_reduced` |
@@ -666,8 +705,8 @@ PNR_RUNS=elw_dba_dual`, are below.
 | Utilization | 0.32 |
 | Setup slack at `WC` | +70.8 ps |
 | Hold slack at `BC` | +5.5 ps |
-| Hold slack at `WC`, not judged | +29.3 ps |
-| Setup slack at `BC`, not judged | +577.7 ps |
+| Hold slack at `WC` | +29.3 ps |
+| Setup slack at `BC` | +577.7 ps |
 
 With the port delays counted from the ideal edge, the same unit had shown
 -24.2 ps setup and -250.3 ps hold after clock tree synthesis. The clock
