@@ -1170,8 +1170,11 @@ A timeline restart is not a reset, but it drops the build in progress in every
 unit at once. In the allocator the restart pulse itself is the abort. It clears
 the valid bits of every stage of the passes, the grant unit, the round scanner
 and the final sweep and flushes the sweep FIFOs, and it gates the sweep
-records, debits, in-flight adds and last grant frame writes of the restart
-cycle, so nothing of the cut build leaves the allocator from that cycle on. The
+records, in-flight adds and last grant frame writes of the restart cycle, so
+nothing of the cut build leaves the allocator from that cycle on but a bucket
+request of the restart cycle. That request is left ungated because the restart
+would otherwise drive the address of every bucket macro, and the bucket reset
+that follows overwrites what it writes. The refund it nets is kept. The
 sequencer forgets a budget pulse of the restart cycle, drops a build start of
 the old timeline that still waits, and enters its clear state. The clear sweeps
 the deficit, last grant frame and fixed-word RAMs in ``NUM_QUEUES`` cycles and

@@ -254,7 +254,7 @@ module elw_dba
   // ---------------------------------------------------------------------------
 
   // Clear each entry when its debit leaves, so a cut sweep keeps the refunds it has not netted
-  assign refund_clear = clear_all || sweep_sla_request;
+  assign refund_clear = clear_all || (sweep_sla_request && !abort);
   assign refund_clear_queue = clear_all ? clear_queue : INDEX_W'(sweep_sla_request_data.queue);
 
   elw_dba_accum #(
@@ -470,11 +470,12 @@ module elw_dba
               (|(preload_valid_i & preload_ready_o)) |-> !assured_start)
   `ELW_ASSERT_KNOWN(lock_known, clk_i, rst_ni, rpt_lock_o)
 
-  // Write nothing of a cut build from the restart cycle until the next build start
+  // Write nothing of a cut build from the restart cycle until the next build start, but for a
+  // bucket request in the restart cycle, which the bucket reset overwrites
 
   `ELW_ASSERT(cut_no_sweep_record, clk_i, rst_ni, (abort || cut) |-> !(|sweep_valid_o))
-  `ELW_ASSERT(cut_no_debit, clk_i, rst_ni, (abort || cut) |-> !sweep_sla_request)
-  `ELW_ASSERT(cut_no_refill, clk_i, rst_ni, (abort || cut) |-> !pass_sla_request)
+  `ELW_ASSERT(cut_no_debit, clk_i, rst_ni, cut |-> !sweep_sla_request)
+  `ELW_ASSERT(cut_no_refill, clk_i, rst_ni, cut |-> !pass_sla_request)
   `ELW_ASSERT(cut_no_inflight_add, clk_i, rst_ni, (abort || cut) |-> !inflight_add_valid_o)
   `ELW_ASSERT(cut_no_mirror, clk_i, rst_ni, (abort || cut) |-> !fh_mirror_valid_o)
   `ELW_ASSERT(cut_no_query, clk_i, rst_ni, (abort || cut) |-> !fh_query_o)

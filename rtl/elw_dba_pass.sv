@@ -250,8 +250,9 @@ module elw_dba_pass
     end
   end
 
-  // Request the bucket and the other reads in their own stages, and no refill in the restart cycle
-  assign sla_request_o = stage_valid[REQUEST_STAGE] && !abort_i;
+  // Request the bucket and the other reads in their own stages. A refill in the restart cycle is
+  // overwritten by the bucket reset that follows.
+  assign sla_request_o = stage_valid[REQUEST_STAGE];
   assign last_read_o = stage_valid[LAST_READ_STAGE];
   assign last_queue_o = stage_queue[LAST_READ_STAGE];
   assign fixed_read_o = stage_valid[FIXED_READ_STAGE];

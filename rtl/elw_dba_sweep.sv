@@ -348,8 +348,10 @@ module elw_dba_sweep
     s4_fronthaul_q <= s3_fronthaul_q;
   end
 
-  // Debit the bucket once, unless the build is cut in this cycle
-  assign sla_request_o = s4_valid_q && !abort_i;
+  // Debit the bucket once. A debit that leaves in the restart cycle is not gated by the restart,
+  // which would put the restart on the bucket address path. The bucket reset that follows the
+  // restart overwrites it.
+  assign sla_request_o = s4_valid_q;
 
   always_comb begin
     sla_request_data_o = '0;

@@ -301,18 +301,6 @@ package elw_pkg;
     return PROFILE_OVERHEAD_W'({margin, 1'b0}) + PROFILE_OVERHEAD_W'(profile.guard) +
         PROFILE_OVERHEAD_W'(profile.preamble) + PROFILE_OVERHEAD_W'(profile.delimiter);
   endfunction
-
-  function automatic logic [PROFILE_OVERHEAD_W-1:0] largest_overhead(
-      input profile_entry_t profiles[NUM_PROFILES], input logic [MARGIN_W-1:0] margin);
-    logic [PROFILE_OVERHEAD_W-1:0] largest;
-    largest = '0;
-    for (int p = 0; p < NUM_PROFILES; p++) begin
-      if (burst_overhead(profiles[p], margin) > largest) begin
-        largest = burst_overhead(profiles[p], margin);
-      end
-    end
-    return largest;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   typedef enum logic [1:0] {

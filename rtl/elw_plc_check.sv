@@ -79,6 +79,7 @@ module elw_plc_check
   logic [POS_W-1:0] pre_q[NUM_PROFILES];
   logic [POS_W-1:0] overhead_q[NUM_PROFILES];
   logic [POS_W-1:0] overhead_max_q;
+  logic [POS_W-1:0] overhead_largest;
   logic [POS_W-1:0] charge_q[NUM_PROFILES];
   logic [POS_W-1:0] rest_q[NUM_PROFILES];
   logic [POS_W-1:0] pre_active_q[NUM_PROFILES];
@@ -190,6 +191,17 @@ module elw_plc_check
     return (((first_phase + PHASE_W'(shift)) ^ second_phase) & mask) == '0;
   endfunction
 
+  // Pick the largest ovh from the registered ones, because the sums and the compare of all four
+  // profiles do not fit one core cycle
+  always_comb begin
+    overhead_largest = '0;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      if (overhead_q[p] > overhead_largest) begin
+        overhead_largest = overhead_q[p];
+      end
+    end
+  end
+
   // Register the costs of both tables and the phases of E and E - 1
   always_ff @(posedge clk_i) begin
     margin_q <= POS_W'(config_shadow_i.drift_margin);
@@ -202,7 +214,7 @@ module elw_plc_check
       overhead_q[p] <= pre_q[p] + margin_q;
       charge_q[p] <= overhead_q[p] + overhead_max_q;
     end
-    overhead_max_q <= POS_W'(largest_overhead(profile_shadow_i, config_shadow_i.drift_margin));
+    overhead_max_q <= overhead_largest;
     new_phase_q <= check_frame_i[PHASE_W-1:0];
     old_phase_q <= check_frame_i[PHASE_W-1:0] - 1'b1;
   end

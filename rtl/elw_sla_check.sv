@@ -122,6 +122,7 @@ module elw_sla_check
   logic           [        MULTIPLE_W-1:0] multiple           [        2:15];
   logic                                    window_failed_q;
   logic           [PROFILE_OVERHEAD_W-1:0] overhead_q         [NUM_PROFILES];
+  logic           [PROFILE_OVERHEAD_W-1:0] overhead_largest;
   logic           [PROFILE_OVERHEAD_W-1:0] overhead_max_q;
   logic                                    poll_on_q;
   len_t                                    poll_words_q;
@@ -268,12 +269,23 @@ module elw_sla_check
   // Overheads and poll words of each granted queue
   // ---------------------------------------------------------------------------
 
+  // Pick the largest ovh from the registered ones, a cycle after them, because the sums and the
+  // compare of all four profiles do not fit one core cycle
+  always_comb begin
+    overhead_largest = '0;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      if (overhead_q[p] > overhead_largest) begin
+        overhead_largest = overhead_q[p];
+      end
+    end
+  end
+
   // Work out ovh of each profile and the largest of them
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_PROFILES; p++) begin
       overhead_q[p] <= burst_overhead(profile_shadow_i[p], config_shadow_i.drift_margin);
     end
-    overhead_max_q <= largest_overhead(profile_shadow_i, config_shadow_i.drift_margin);
+    overhead_max_q <= overhead_largest;
     poll_on_q <= (config_shadow_i.report_interval != '0);
     poll_words_q <= config_shadow_i.report_grant_words;
   end

@@ -447,14 +447,19 @@ module tb_dba_env
       if (sla_busy || restart_busy) begin
         mismatch("bucket request while the bucket unit is busy");
       end
-      if (cut_window) begin
+      if (cut_window && !timeline_restart) begin
         mismatch($sformatf("bucket request for queue %0d after a restart", q));
       end
       if (sla_last_request && sla_last_queue == sla_request_data.queue) begin
         mismatch($sformatf("two bucket requests for queue %0d in a row", q));
       end
       rsp = '0;
-      if (sla_request_data.op == SLA_REFILL) begin
+
+      // Drop a request of the restart cycle, whose bucket write the bucket reset overwrites and
+      // whose refund stays
+      if (timeline_restart) begin
+        rsp.entry = entry[q];
+      end else if (sla_request_data.op == SLA_REFILL) begin
         in_order = refill_index < model.refill_order.size();
         if (!in_order || q != model.refill_order[refill_index]) begin
           mismatch($sformatf("refill of queue %0d out of order", q));
