@@ -177,7 +177,7 @@ issues. The layout rows were measured on the RTL of earlier revisions, as
 | Core clock, 575 MHz | no negative setup slack | single +103.6 ps, dual +49.7 ps, no failing endpoint | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | single +136.4 ps, dual +145.9 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
-| Layout | routed, no DRC violation, no negative slack | `elw_expect_fifo` (the core-to-word crossing FIFO) at full size: 8,017 cells after synthesis, 7,119 after layout, utilization 0.397, every net routed, 0 DRC violations, worst setup slack +629.9 ps (core) and +729.8 ps (word) at the slow corner, worst hold slack +30.8 ps (core) and +26.4 ps (word) at the fast corner. `elw_rx_fifo` (the word-to-core crossing FIFO) at full size: 4,264 cells after layout, every net routed, 0 DRC violations, worst setup slack +536.4 ps (core) and +1,186.8 ps (word), worst hold slack +30.8 ps (core) and +26.8 ps (word). `elw_tod` of the single build at full size, on an earlier revision: 9,312 cells, utilization 0.444, every net routed, 0 DRC violations, worst setup slack +869.2 ps (core) and +1,043.6 ps (word), worst hold slack +26.9 ps (core) and +27.6 ps (word). `elw_rpt` of the single build at full size (11,155 cells) had +335.3 ps setup and +10.0 ps hold after global routing and peaked at 7.7 GB in detailed routing under a 9 GB address-space limit, but was stopped at 40 % of the router's first pass with 692 violations, a miss. `elw_map` (15,081 cells, +71.4 ps setup and +4.3 ps hold after global routing) needs about 11.8 GB in detailed routing for its die and was not routed. `elw_tod` on this revision stopped in detailed routing with 1,304 violations in the router's second pass, and after global routing its output `word_up_o` missed setup by 773.3 ps, because the port rules put it on the word clock while it comes from a core-clock synchronizer. `elw_regs` was not laid out. The other units have no finished layout (see known issues and the Layout section of `syn/README.md`) | `make pnr PNR_RUNS=elw_expect_fifo_single`, `make pnr PNR_RUNS=elw_rx_fifo_single`, `make pnr PNR_RUNS=elw_tod_single`, `make pnr PNR_RUNS=elw_rpt_single`, `make pnr PNR_RUNS=elw_map_single`, `make pnr-grt-figures PNR_RUNS=elw_map_single` |
+| Layout | routed, no DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners | On this revision, on the RTL of the reset crossings, with all eight slacks judged per clock and recovery and removal timed from the reset ports and synchronizer outputs. `elw_expect_fifo` (the core-to-word crossing FIFO): 7,944 cells after synthesis, 7,659 after layout, utilization 0.411, every net routed, 0 DRC violations. `elw_rx_fifo` (the word-to-core crossing FIFO): 4,607 and 4,478 cells, utilization 0.411, every net routed, 0 DRC violations. `elw_tod` of the single build: 8,263 and 9,460 cells, utilization 0.443, every net routed, 0 DRC violations. The smallest slacks over the three runs, core and word clock, are setup +553.1 / +739.6 ps at `WC` and +910.9 / +934.6 ps at `BC`, hold +58.4 / +58.1 ps at `WC` and +23.9 / +25.5 ps at `BC`, recovery +1,097.3 / +1,400.6 ps at `WC` and +1,207.8 / +1,658.5 ps at `BC`, removal +78.3 / +79.4 ps at `WC` and +31.9 / +33.2 ps at `BC`. `syn/README.md` gives each run's figures. The other units were not laid out again, and their earlier figures in `syn/README.md` were judged on setup at `WC` and hold at `BC` only, with the reset ports as false paths. `elw_rpt` (11,155 cells) stopped at 40 % of the router's first pass at 7.7 GB, `elw_map` needs about 11.8 GB in detailed routing, and `elw_regs` was never laid out | `make pnr PNR_RUNS=elw_expect_fifo_single PNR_MEMORY_GB=8`, likewise `elw_rx_fifo_single` and `elw_tod_single` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | On this revision, 98.6% of line points (1,441 of 1,462), 98.8% of branches (2,304 of 2,332), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
@@ -337,6 +337,42 @@ Design:
   case.
 - Host EqD writes take effect at most 8 per frame and block each ONU for the
   frame its EqD moves, so bringing up 256 ONUs takes 32 frames.
+- A timeline restart keeps the refunds not yet netted, but a fronthaul query
+  that a cut final sweep made before the restart has already taken that
+  queue's sealed words out of admission. Their debit is dropped with the
+  build, so they neither reach the words in flight nor raise
+  `EVT_INFLIGHT_LOST`, where the Map emission section has the first sweep of
+  the new timeline take them. Sealed words of the queues that the cut sweep
+  had not reached are taken as specified. This was found by reading the RTL,
+  and no test builds it.
+- When every fronthaul slot is in use, a commit can give the slot of a
+  removed fronthaul queue to a new queue while the removed queue still has
+  bookings in sealed frames. A timeline restart before those frames arrive
+  then counts their deadline misses for the new queue. This was found by
+  reading the RTL, and no test builds it.
+- The lost-booking buffer of `elw_cts` holds four reports. When it is full, a
+  lost booking is not counted, and only a later timeline restart counts it.
+  A fallback map cut before its fronthaul placeholders were looked up reports
+  no lost booking for them. Both were found by reading the RTL, and no test
+  builds them.
+- The first tick of a new timeline that also swaps the service table waits
+  for the bucket reset of the restart (about 1,030 core cycles) and then the
+  copy sweep (about 2,050) before its build. By the allocator's worst case
+  this fits in 18,000 core cycles, but no test builds it.
+- The proofs of `make formal` take no metastability into account. A proof
+  of the bundle synchronizer in which each first synchronizer flop may settle
+  one cycle late was run once outside the tree and is not kept. It passed
+  when at most two edges of either clock fall between two edges of the other,
+  which holds at the two specified frequencies, and failed with any ratio of
+  the clocks, because the destination can see the source's handshake done
+  before the flushed request falls. The same model of the FIFO was not
+  decided in 20 minutes, so nothing proves that its three-flop pointer path
+  reaches the partner after the reset handshake.
+- A pulse that the toggle synchronizer is given while its reset handshake
+  pauses is dropped. No unit case and no proof covers the toggle
+  synchronizer after a reset.
+- After a reset of either domain, the crossings take up to about 40 cycles of
+  the slower clock after the later release before they pass records again.
 
 Verification and sign-off:
 
@@ -368,10 +404,13 @@ Verification and sign-off:
   list RAM between the two units. An item with an empty footprint counts
   for the order too, so a list with such an item inside an earlier footprint
   is exempt even if the appends pass would keep it apart.
-- The merge proof is the longest of `make formal`, at 206 s of processor time.
-  On a machine with a load of about 30 on 8 cores it took 969 s of wall time,
-  so the wall-time limit per proof (`FORMAL_LIMIT`) is 1,800 s. A proof that
-  reaches it is reported as a time-out and fails `make formal`.
+- The wall-time limit per proof (`FORMAL_LIMIT`) is 1,800 s, because the merge
+  proof, at 206 s of processor time, took 969 s of wall time on a machine with
+  a load of about 30 on 8 cores. A proof that reaches the limit is reported as
+  a time-out and fails `make formal`.
+- The FIFO proof with each reset free is the longest of `make formal`. It
+  took 998 s of wall time and 936 s of processor time under a load of about
+  9, more than half of `FORMAL_LIMIT`.
 - The gap-filling and free-gap checkers of the proofs are bound in the
   placement unit bench only, not in the top-level simulations. Their
   invariants loop over every gap and periodic item of the full-size list in
@@ -395,7 +434,25 @@ Verification and sign-off:
   scale. Reaching 40,000 cells needs changes to those formats. `syn/README.md`
   lists what remains per instance. The layout of `elw_evt` that stopped at
   the flow's maximum buffer count (RSZ-0060) has not been rerun with the
-  raised limit.
+  raised limit. Because the top has no layout, the reset tree from
+  `u_core_reset_sync` and `u_word_reset_sync` to the units is timed by no run.
+  Each unit run takes its reset port to arrive with the input delay of a data
+  port.
+- Only `elw_expect_fifo`, `elw_rx_fifo` and `elw_tod` were laid out on this
+  revision's RTL with all eight slacks judged. The figures of the other units
+  in `syn/README.md` come from earlier revisions whose runs judged setup at
+  `WC` and hold at `BC` only, with the reset ports as false paths.
+- The assertion of a partner reset through a crossing is not timed. OpenSTA
+  does not time through the clear arcs of the flops, so no run bounds the
+  order between the reset handshake and the pointer step that the
+  three-flop pointer path relies on.
+- The one timing exception left for the resets in layout, a false path to the
+  reset pins of the two flops in each reset synchronizer, matches them by
+  name (`*reset_sync*stages_q*`). A renamed synchronizer would leave its flops
+  timed against the port's input delay.
+- `make synth` times no recovery or removal, because before placement every
+  reset is one unbuffered net, and it reports `u_word_up_sync` of `elw_tod`
+  as an endpoint without a constraint, because only a reset drives it.
 - Detailed routing needs memory in proportion to the die area, not to the
   cell count. The router keeps a quarter of the die's routing tiles in memory
   at once in its first pass, about 16 MB per tile of 4 um square, so the
@@ -508,5 +565,27 @@ Verification and sign-off:
   and `+notice_lead=63`, the design left that match out of the tracked
   residual, so the path in which the testbench takes the residual of such a
   match has run only in the model's unit bench.
+- The reference model does not follow three rules of the specification that
+  no test reaches. It raises one of `EVT_DEADLINE_MISS` and
+  `EVT_BOOKING_LOST` for a fronthaul record with bookings in a fallback or
+  lost map, where both are raised. It clears the backlog of queue state word 0
+  at a timeline restart, which keeps it. It judges a large EqD move against
+  the earlier updates of the same map, not against the EqD that the table
+  holds at the build.
+- The model builds each frame whole at its tick, so it nets the refunds of a
+  fallback in the next build even when a restart cuts that build before its
+  final sweep. `restart_build` therefore checks that no grant is refunded
+  around its restarts, and the refunds kept across a cut sweep are checked
+  only in the `elw_dba` unit bench.
+- `restart_build` times its word resets from `frame_start_o`, because no port
+  shows the core's tick, so each offset is a few core cycles off. A reset 5
+  cycles after the frame start can drop the tick while it crosses, and then
+  no build is cut.
+- `coop_sweep` sends only requests that the model refuses both before and
+  after the final sweep, because the model does not know in which cycle the
+  design judges a request. A request that a correct design admits during the
+  sweep is not checked.
+- `reset_replay` times its resets by the expected-arrival writes of channel
+  0, which it probes inside the design, so it cannot run on the netlist.
 - `elw_top.sv` holds about 780 lines, all of them instance wiring, and is
   kept as one file.
