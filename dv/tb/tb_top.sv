@@ -114,8 +114,11 @@ module tb_top
   always @(posedge clk_core) core_cycle++;
 
   // Follow the core's timeline restart, so that a held beat can be timed to its cycle. Both are
-  // read at the falling edge, where the cycle count and the restart are stable.
+  // read at the falling edge, where the cycle count and the restart are stable. The netlist keeps
+  // no such net, so at gate level no restart is seen and the tests that time one fail.
+`ifndef ELW_GATE
   always @(u_dut.timeline_restart) restart_now = (u_dut.timeline_restart === 1'b1);
+`endif
 
   bit restart_before;
 

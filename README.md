@@ -66,6 +66,10 @@ arrives. The core runs at 575 MHz and the PHY word clock at 388.8 MHz
   of the ONU can reach. A large move that would block a service frame of one
   of the ONU's assured queues is held for `k` frames, and the allocator
   serves the blocked frame in advance as it does before a window.
+- Each clock domain can be reset alone. The clock crossings pass a reset to
+  the other side as a flush at that side's own clock edges, and a timeline
+  restart drops the build in progress in every unit and returns the
+  allocator's run-time state to fixed values.
 - Shadow and active tables checked on commit and put in force together at
   frame `E`, the first frame that is neither planned nor open for booking,
   with the build before `E` taking its head items of `E` from the new tables.
@@ -174,9 +178,9 @@ issues. The layout rows were measured on the RTL of earlier revisions, as
 | Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 46 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 48 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
 | Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 3,399 admitted over every top-level cooperative run, 0 misses, 308 (single) and 623 (dual) of them in the short `coop_load` runs. The 40-frame runs of `make coop` passed 10 of 10, and its `coop_load` runs admitted 2,742 (single) and 5,521 (dual) requests at 85% load with 31% of it fronthaul, 0 misses, smallest slack 4 words | `make test`, `make coop` |
-| Core clock, 575 MHz | no negative setup slack | single +103.6 ps, dual +49.7 ps, no failing endpoint | `make synth` |
-| Word clock, 388.8 MHz | no negative setup slack | single +136.4 ps, dual +145.9 ps, no failing endpoint | `make synth` |
-| Hold | no negative hold slack at the fast corner | core clock -2.0 ps on both builds, at 1,441 endpoints (single) and 2,882 (dual), all at macro write pins in `elw_cts`. Word clock +1.1 ps on both builds | `make synth` |
+| Core clock, 575 MHz | no negative setup slack | On this revision, single +92.2 ps, dual +51.6 ps, no failing endpoint | `make synth` |
+| Word clock, 388.8 MHz | no negative setup slack | On this revision, single +123.3 ps, dual +101.9 ps, no failing endpoint | `make synth` |
+| Hold | no negative hold slack at the fast corner | On this revision, core clock -2.0 ps on both builds, at 1,505 endpoints (single) and 2,946 (dual), all at macro write pins in `elw_cts` and the phase banks of `elw_sla`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners | On this revision, on the RTL of the reset crossings, with all eight slacks judged per clock and recovery and removal timed from the reset ports and synchronizer outputs. `elw_expect_fifo` (the core-to-word crossing FIFO): 7,944 cells after synthesis, 7,659 after layout, utilization 0.411, every net routed, 0 DRC violations. `elw_rx_fifo` (the word-to-core crossing FIFO): 4,607 and 4,478 cells, utilization 0.411, every net routed, 0 DRC violations. `elw_tod` of the single build: 8,263 and 9,460 cells, utilization 0.443, every net routed, 0 DRC violations. The smallest slacks over the three runs, core and word clock, are setup +553.1 / +739.6 ps at `WC` and +910.9 / +934.6 ps at `BC`, hold +58.4 / +58.1 ps at `WC` and +23.9 / +25.5 ps at `BC`, recovery +1,097.3 / +1,400.6 ps at `WC` and +1,207.8 / +1,658.5 ps at `BC`, removal +78.3 / +79.4 ps at `WC` and +31.9 / +33.2 ps at `BC`. `syn/README.md` gives each run's figures. The other units were not laid out again, and their earlier figures in `syn/README.md` were judged on setup at `WC` and hold at `BC` only, with the reset ports as false paths. `elw_rpt` (11,155 cells) stopped at 40 % of the router's first pass at 7.7 GB, `elw_map` needs about 11.8 GB in detailed routing, and `elw_regs` was never laid out | `make pnr PNR_RUNS=elw_expect_fifo_single PNR_MEMORY_GB=8`, likewise `elw_rx_fifo_single` and `elw_tod_single` |
 | Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
 | Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
@@ -187,41 +191,42 @@ issues. The layout rows were measured on the RTL of earlier revisions, as
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
-rows exist in the dual build only. Since the revision before, `u_brx` and
-`u_plc` lost about 36,000 and 68,000 cells when the receiver's EqD notices
-and the periodic table banks moved onto macros, `u_sla` gained the phase
-banks of the service interval and their ranking, and `u_rng` the ONU sets of
-the EqD holds. The section Receiver and placement arrays of Synthesis and
-timing lists `elw_brx` and `elw_plc` per sub-unit.
+rows exist in the dual build only. Since the last run of `make synth`,
+`u_sla` lost about 15,000 cells (single) when its phase banks moved onto
+macros, `u_cts` gained about 27,000 (single) and 47,000 (dual) with the
+record of the booked regions of sealed frames, and `u_rng` about 7,000 with
+the refusal of host EqD writes and the assured holds. The section Receiver
+and placement arrays of Synthesis and timing lists `elw_brx` and `elw_plc`
+per sub-unit.
 
 | Instance | Single cells | Single macros | Single area | Dual cells | Dual macros | Dual area |
 |---|---|---|---|---|---|---|
-| `g_channel[0].u_brx` | 50,138 | 84 | 30,147.1 | 50,279 | 84 | 30,161.7 |
+| `g_channel[0].u_brx` | 50,167 | 84 | 30,153.3 | 50,210 | 84 | 30,154.0 |
 | `g_channel[0].u_core_up_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
-| `g_channel[0].u_expect_fifo` | 6,974 | 0 | 1,010.0 | 6,974 | 0 | 1,010.0 |
-| `g_channel[0].u_map` | 13,812 | 36 | 8,132.7 | 13,785 | 36 | 8,132.3 |
-| `g_channel[0].u_plc` | 47,686 | 20 | 12,364.3 | 47,694 | 20 | 12,362.7 |
-| `g_channel[0].u_rng` | 53,719 | 10 | 10,361.0 | 53,601 | 10 | 10,377.7 |
-| `g_channel[0].u_rx_fifo` | 4,211 | 0 | 610.6 | 4,211 | 0 | 610.6 |
-| `g_channel[1].u_brx` |  |  |  | 49,749 | 84 | 30,132.1 |
+| `g_channel[0].u_expect_fifo` | 7,173 | 0 | 1,031.6 | 7,173 | 0 | 1,031.6 |
+| `g_channel[0].u_map` | 13,884 | 36 | 8,142.8 | 13,858 | 36 | 8,142.8 |
+| `g_channel[0].u_plc` | 48,967 | 20 | 12,573.2 | 49,140 | 20 | 12,587.7 |
+| `g_channel[0].u_rng` | 60,556 | 10 | 11,251.3 | 60,714 | 10 | 11,256.6 |
+| `g_channel[0].u_rx_fifo` | 4,349 | 0 | 626.5 | 4,349 | 0 | 626.5 |
+| `g_channel[1].u_brx` |  |  |  | 49,795 | 84 | 30,135.5 |
 | `g_channel[1].u_core_up_sync` |  |  |  | 5 | 0 | 0.9 |
-| `g_channel[1].u_expect_fifo` |  |  |  | 6,974 | 0 | 1,010.0 |
-| `g_channel[1].u_map` |  |  |  | 13,825 | 36 | 8,133.7 |
-| `g_channel[1].u_plc` |  |  |  | 47,698 | 20 | 12,368.7 |
-| `g_channel[1].u_rng` |  |  |  | 53,561 | 10 | 10,376.3 |
-| `g_channel[1].u_rx_fifo` |  |  |  | 4,211 | 0 | 610.6 |
+| `g_channel[1].u_expect_fifo` |  |  |  | 7,173 | 0 | 1,031.6 |
+| `g_channel[1].u_map` |  |  |  | 13,826 | 36 | 8,139.7 |
+| `g_channel[1].u_plc` |  |  |  | 49,223 | 20 | 12,595.1 |
+| `g_channel[1].u_rng` |  |  |  | 61,008 | 10 | 11,306.9 |
+| `g_channel[1].u_rx_fifo` |  |  |  | 4,349 | 0 | 626.5 |
 | `u_core_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
-| `u_cts` | 184,058 | 24 | 29,687.6 | 281,901 | 48 | 47,820.6 |
-| `u_dba` | 41,824 | 48 | 19,122.4 | 46,023 | 56 | 21,883.7 |
-| `u_evt` | 33,988 | 18 | 9,864.2 | 37,784 | 18 | 10,334.3 |
+| `u_cts` | 211,098 | 24 | 33,259.3 | 328,530 | 48 | 53,797.2 |
+| `u_dba` | 42,664 | 48 | 19,227.6 | 46,730 | 56 | 21,968.1 |
+| `u_evt` | 33,953 | 18 | 9,850.8 | 37,804 | 18 | 10,335.7 |
 | `u_lengths` | 29 | 0 | 2.1 | 65 | 0 | 5.5 |
-| `u_regs` | 21,040 | 0 | 2,904.2 | 21,119 | 0 | 2,911.8 |
-| `u_rpt` | 10,255 | 16 | 5,899.0 | 10,419 | 16 | 5,908.2 |
-| `u_sla` | 65,062 | 24 | 24,759.4 | 76,716 | 24 | 26,493.9 |
-| `u_tod` | 7,846 | 0 | 1,218.0 | 7,846 | 0 | 1,218.0 |
+| `u_regs` | 21,074 | 0 | 2,906.3 | 21,106 | 0 | 2,912.3 |
+| `u_rpt` | 10,325 | 16 | 5,904.7 | 10,420 | 16 | 5,912.7 |
+| `u_sla` | 50,733 | 26 | 23,226.0 | 66,181 | 26 | 25,635.7 |
+| `u_tod` | 7,774 | 0 | 1,218.2 | 7,799 | 0 | 1,220.2 |
 | `u_word_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | top level | 4 | 0 | 0.2 | 4 | 0 | 0.3 |
-| whole design | 540,661 | 280 | 156,085.5 | 834,459 | 462 | 241,866.3 |
+| whole design | 562,765 | 282 | 159,376.8 | 889,477 | 464 | 249,426.0 |
 
 `make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
 builds).
@@ -283,12 +288,11 @@ Design:
   short (single build, seed 96).
 - Both builds meet setup before placement, but with little margin for the
   wire delay that placement adds. The worst core clock path of the dual
-  build (+49.7 ps) runs from the region descriptor macros of `elw_cts`
-  through the store's decide logic. The worst of the single build (+103.6 ps)
-  runs from the allocator's bucket request to the read of the phase banks
-  in `elw_sla`, one net that drives 84 fF. The worst word clock path
-  (+136.4 ps, single) runs from the receiver slots of `elw_brx` to its match
-  result.
+  build (+51.6 ps) runs from the event output of `elw_tod` into the event
+  FIFO of `elw_evt`. The worst of the single build (+92.2 ps) runs from the
+  map emitter's index to the address of the map buffer macros, one net that
+  drives 90 fF. The worst word clock path (+101.9 ps, dual) runs from the
+  receiver slots of `elw_brx` to its match result.
 - Only the expected-arrival table, the queue state and the queue counters
   give each macro row its own read address register. Every other tiled RAM
   takes its read address from the user's logic on one net that reaches every
@@ -300,7 +304,8 @@ Design:
   clocks. Every failing endpoint is a write pin of a macro in `elw_cts` that
   a flop drives with no logic between, on the `fakeregfile_64x64` macros of
   the booking store rows, region descriptors and block rows and on the
-  `fakeregfile_128x64` capture buffer. The flop's clock-to-output time at the
+  `fakeregfile_128x64` capture buffer, or of the two phase bank macros of
+  `elw_sla`. The flop's clock-to-output time at the
   fast corner, 48.0 ps at the worst pin, is below the macro's hold time of
   50 ps. The macro libraries have a single corner and the platform sets no
   hold margin or constraint for them, so neither the flow nor `syn/elw.sdc`
@@ -308,17 +313,12 @@ Design:
   top has been run. The word clock keeps +1.1 ps at the read address pins
   that the row address registers drive.
 - `make synth` fails on the hold misses above.
-- `elw_cts` keeps its slot table, credit counts, entry maps and window slices
-  in flops, for the reasons given in the design guide. `elw_plc` and
+- `elw_cts` keeps its slot table, credit counts, entry maps, window slices
+  and the booked regions of the last `MAX_LEAD` sealed frames (2,048 bits
+  per channel) in flops, for the reasons given in the design guide. `elw_plc` and
   `elw_brx` keep in flops only the arrays that the design guide lists with
   their reasons. The ONU and profile tables stay in the register block, and
   placement reads them through 256-way multiplexers.
-- The `u_sla` rows of the Results table were measured with the phase banks
-  in flops, and `make synth` has not been rerun since they moved onto macros.
-  `make synth-unit UNIT=elw_sla` now gives 32,549 cells and 26 macros in
-  place of 65,167 and 24, and the dual build 43,644 in place of 76,750. The
-  write pins of the two phase bank macros miss hold by 2.0 ps in these runs,
-  for the reason given in the hold item above.
 - A large EqD move of an ONU with a fronthaul entry, made while any fronthaul
   queue owes admitted words, takes effect `BOOKING_HORIZON + 1 - L` frames
   later than other updates, and the DU's requests for that ONU are refused
