@@ -147,47 +147,41 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 
 ## Results
 
-This revision adds the whole `WINDOW_CAPACITY` check with the spacing of
-directed ranging windows, the assured holds of large EqD moves, the phase
-banks of `elw_sla` on macros and the commit of a map whose last beat meets a
-timeline restart. Unless a row says otherwise, the figures below were
-measured on the revision before it. Its simulation figures come from one run
-of `.ci/run` on a clean clone held to six of the eight cores of this machine
-(`make test` with 109 top-level runs and 13 unit benches, then `make
-coverage`, `make elab`, `make formal` and `make mutants`). `make assured`,
-`make cycles`, `make proof` and `make coop` ran on an earlier revision whose
-RTL is the same as that one's, and none of them has been run on this
-revision. The rows that give results of this revision name them as such. One run of `.ci/run` of this revision on a clean clone, on the eight cores of this machine shared with other builds, passed every target: `make test` with 121 top-level runs and 13 unit benches (132 passed, 0 failed, and the 2 known issues failed as listed), `make coverage`, `make elab`, 16 of 16 proofs in `make formal` and 52 of 52 rows in `make mutants`, in 79 minutes. The
-synthesis rows come from `make synth` on the RTL of the revision before,
+Unless a row says otherwise, the figures below were measured on this
+revision. The simulation figures come from one run of `.ci/run` on a clean
+clone with an empty `HOME`, on the eight cores of this machine beside the
+gate-level runs: `make test` with 137 top-level runs and 13 unit benches,
+then `make coverage`, `make elab`, `make formal` and `make mutants`. The
+synthesis rows come from `make synth` of both builds on this revision's RTL,
 before placement, with setup at the slow corner and hold at the fast corner.
-It took 42 minutes for both builds with two cores each on a shared machine,
-with a peak of 3.9 GB, and failed on the hold misses listed in the known
-issues. The layout rows were measured on the RTL of earlier revisions, as
-`syn/README.md` says per run, and the gate-level rows on the netlist of
-`make synth-reduced` of an earlier revision, at the reduced sizes in
-`syn/syn.mk`.
+It failed on the hold misses listed in the known issues. The gate-level rows
+come from the netlist of `make synth-reduced` of this revision, at the
+reduced sizes in `syn/syn.mk`. `make assured`, `make cycles`, `make proof` and
+`make coop` ran on an earlier revision and were not run on this one. Of the
+layouts, only the two crossing FIFOs and `elw_tod` were run on this
+revision.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 295,098 expected strobe sets over the 109 top-level runs, 0 errors | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map (5,406 normal, 15 fallback, 10 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
-| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run. On each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four and windows of six frames at word 10,000. `load +assured_settled` measures 2,304 spans on each build with the assured queue first in every ONU, 0 short, smallest margin 21 words. `load +assured_spans`, which also measures the frames in which EqD moves block ONUs, has short spans on both builds and is a listed known issue. On this revision, whose `window_assured`, `load` and `coop_load` take lower assured rates that the whole `WINDOW_CAPACITY` accepts, `window_capacity` fills the service frame of every channel to exactly 48,600 words and measures 64 spans (single, seed 87) and 128 (dual, seed 88), 0 short, smallest margin 21 words, and `eqd_assured` holds large EqD moves off the service frames of assured queues with 0 short spans at service intervals of 1, 2 and 4 frames. `make assured` was not run on this revision | `make assured`, `make test`, `make top-test TEST=window_capacity`, `make top-test TEST=eqd_assured` |
+| Strobes exact to the word | zero-word error | 331,956 expected strobe sets over the 137 top-level runs, 0 errors | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map (6,849 normal, 36 fallback, 10 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
+| Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run of `make test` on this revision but the listed known issue. In the 64-frame runs of `make assured` on an earlier revision, on each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four and windows of six frames at word 10,000. `load +assured_settled` measures 2,304 spans on each build with the assured queue first in every ONU, 0 short, smallest margin 21 words. `load +assured_spans`, which also measures the frames in which EqD moves block ONUs, has short spans on both builds and is a listed known issue. `window_assured`, `load` and `coop_load` take lower assured rates that the whole `WINDOW_CAPACITY` accepts. `window_capacity` fills the service frame of every channel to exactly 48,600 words and measures 64 spans (single, seed 87) and 128 (dual, seed 88), 0 short, smallest margin 21 words, and `eqd_assured` holds large EqD moves off the service frames of assured queues with 0 short spans at service intervals of 1, 2 and 4 frames. `make assured` was not run on this revision | `make assured`, `make test`, `make top-test TEST=window_capacity`, `make top-test TEST=eqd_assured` |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
-| DBA plus placement per frame | within 18,000 core cycles | at most 11,286 core cycles from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`. The `cycles` run of `make cycles` gives 10,319 (single, frame 13) and 11,280 (dual, frame 21) | `make test`, `make cycles` |
+| DBA plus placement per frame | within 18,000 core cycles | at most 11,286 core cycles from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`, and no map over 18,000 in `restart_build`, whose word resets cut builds from 5 to 2,500 core cycles after their tick. The `cycles` run of `make cycles` gave 10,319 (single, frame 13) and 11,280 (dual, frame 21) on an earlier revision | `make test`, `make cycles` |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
-| Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 46 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
-| Fronthaul insertion | within 2,000 core cycles of arrival | at most 48 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
-| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 3,399 admitted over every top-level cooperative run, 0 misses, 308 (single) and 623 (dual) of them in the short `coop_load` runs. The 40-frame runs of `make coop` passed 10 of 10, and its `coop_load` runs admitted 2,742 (single) and 5,521 (dual) requests at 85% load with 31% of it fronthaul, 0 misses, smallest slack 4 words | `make test`, `make coop` |
+| Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
+| Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
+| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 3,777 admitted over every top-level cooperative run, 0 misses, smallest slack 21 words, 305 (single) and 626 (dual) of them in the short `coop_load` runs. The 40-frame runs of `make coop` passed 10 of 10 on an earlier revision, and their `coop_load` runs admitted 2,742 (single) and 5,521 (dual) requests at 85% load with 31% of it fronthaul, 0 misses, smallest slack 4 words | `make test`, `make coop` |
 | Core clock, 575 MHz | no negative setup slack | On this revision, single +92.2 ps, dual +51.6 ps, no failing endpoint | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | On this revision, single +123.3 ps, dual +101.9 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | On this revision, core clock -2.0 ps on both builds, at 1,505 endpoints (single) and 2,946 (dual), all at macro write pins in `elw_cts` and the phase banks of `elw_sla`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners | On this revision, on the RTL of the reset crossings, with all eight slacks judged per clock and recovery and removal timed from the reset ports and synchronizer outputs. `elw_expect_fifo` (the core-to-word crossing FIFO): 7,944 cells after synthesis, 7,659 after layout, utilization 0.411, every net routed, 0 DRC violations. `elw_rx_fifo` (the word-to-core crossing FIFO): 4,607 and 4,478 cells, utilization 0.411, every net routed, 0 DRC violations. `elw_tod` of the single build: 8,263 and 9,460 cells, utilization 0.443, every net routed, 0 DRC violations. The smallest slacks over the three runs, core and word clock, are setup +553.1 / +739.6 ps at `WC` and +910.9 / +934.6 ps at `BC`, hold +58.4 / +58.1 ps at `WC` and +23.9 / +25.5 ps at `BC`, recovery +1,097.3 / +1,400.6 ps at `WC` and +1,207.8 / +1,658.5 ps at `BC`, removal +78.3 / +79.4 ps at `WC` and +31.9 / +33.2 ps at `BC`. `syn/README.md` gives each run's figures. The other units were not laid out again, and their earlier figures in `syn/README.md` were judged on setup at `WC` and hold at `BC` only, with the reset ports as false paths. `elw_rpt` (11,155 cells) stopped at 40 % of the router's first pass at 7.7 GB, `elw_map` needs about 11.8 GB in detailed routing, and `elw_regs` was never laid out | `make pnr PNR_RUNS=elw_expect_fifo_single PNR_MEMORY_GB=8`, likewise `elw_rx_fifo_single` and `elw_tod_single` |
-| Gate-level reset | every control output known after reset from X | 15 passed, 0 failed on the reduced single netlist (245,249 cells) in Icarus: the 14 control outputs are known in every sample after reset, 13 of them unknown before it | `make gate-reset` |
-| Gate-level test | the synthesized netlist passes one top-level test | `smoke` passes on the reduced single netlist (245,249 cells) in Verilator, 19,131 checks and none failed, with the same figures as on the RTL at the same sizes. Flattening, build with four jobs and run took 16 minutes, at most 5.7 GB | `make gate-smoke`, `make reduced-test` |
+| Gate-level reset | every control output known after reset from X | On this revision, 15 passed, 0 failed on the reduced single netlist (256,293 cells) in Icarus: the control outputs are known in every sample after reset, and all 23 output ports of the top are named in the check | `make gate-reset` |
+| Gate-level test | the synthesized netlist passes one top-level test | On this revision, `smoke` passes on the reduced single netlist (256,293 cells) in Verilator, 19,137 checks and none failed | `make gate-smoke` |
 | Coverage | 90% of the RTL's lines and branches, every cover point | On this revision, 98.6% of line points (1,441 of 1,462), 98.8% of branches (2,304 of 2,332), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
-| Formal | collision-freedom and map progress at 8 queues and 16 grants | 16 of 16 proofs and covers pass. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. Map emitter 26, expected-arrival FIFO 24, receiver slots 16. In the run of `.ci/run` the longest proof, the merge, took 138 s | `make formal` |
-| Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors. In the two timed runs of `.ci/run` the row of m01 named a line that the sequencer's new rule had moved, and the target failed on it. With the row corrected, a later run of `.ci/run` on a clean clone passed all 52 rows, m01 killed | `make mutants` |
-| CI run time | the six CI targets aim at half an hour | 79 minutes for this revision on eight cores shared with other builds, with 351 CPU-minutes in the top-level runs of `make test`. No two-core run of this revision was made. 96.2 minutes for the whole of `.ci/run` on two cores, and 47.9 minutes on six cores shared with other work. Both runs failed only at the m01 row of `make mutants` described above. With that row corrected, a run on a clean clone on eight cores shared with helper builds passed every target in about 29 minutes. An earlier revision with 94 top-level runs and 9 proofs took 79.6 minutes on two cores | `bash .ci/run` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | 17 of 17 proofs and covers pass. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. The clock-crossing FIFO and the bundle synchronizer are proved unbounded by `abc pdr` with two free clocks and each reset free to assert and release alone at any step: records arrive in order, once and whole, nothing is read that was not written, and each output holds between edges of its own clock. Map emitter 26, receiver slots 16. In the run of `.ci/run` the longest proof, the FIFO, took 1,079 s | `make formal` |
+| Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
+| CI run time | the six CI targets aim at half an hour | 72.6 minutes for the whole of `.ci/run` on the eight cores of this machine, shared with the gate-level runs for about its first 40 minutes, with 269 CPU-minutes in the top-level runs of `make test`. No two-core run of this revision was made. The best two-core figure, 79.6 minutes, is from an earlier revision with 94 top-level runs and 9 proofs | `bash .ci/run` |
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
@@ -229,23 +223,18 @@ per sub-unit.
 | whole design | 562,765 | 282 | 159,376.8 | 889,477 | 464 | 249,426.0 |
 
 `make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
-builds).
+builds) on an earlier revision.
 
-The CI run times were measured on 2026-12-22, each on a clean clone of this
-revision's RTL and testbench with an empty build folder, compiler cache and
-`HOME`. One run was held to two of the eight cores of this machine by
-`taskset -c 0,1` and took 1 hour 36 minutes 9 seconds with 189 CPU-minutes
-(196% of one core). The other ran at the same time on the other six cores,
-beside synthesis and measurement runs, and took 47 minutes 53 seconds. The
-table below gives each part of the two-core run.
+The run of `.ci/run` of this revision took 72 minutes 39 seconds of wall
+time and 359 CPU-minutes, on a clean clone with an empty build folder,
+compiler cache and `HOME`. The table gives each part.
 
 | Part | Wall time | CPU time |
 |---|---|---|
-| `ccache` install and `make lint` | under 1 minute | |
-| `make test`, 120 passed, 0 failed and 2 known issues failed as listed | 77 minutes | 132 CPU-minutes in the 109 top-level runs, 13 in the 13 unit benches, 9 in the two simulation builds |
+| `make lint`, and `make test` with 148 passed, 0 failed and 2 known issues failed as listed | about 47 minutes | 269 CPU-minutes in the 137 top-level runs, 18 in the 13 unit benches, 13 in the two simulation builds |
 | `make coverage` and `make elab` | under 1 minute | |
-| `make formal`, 16 of 16 proofs passed | 5 minutes | |
-| `make mutants`, 51 rows passed and m01 failed on its moved line, 2 at a time | 14.5 minutes | 28 CPU-minutes |
+| `make formal`, 17 of 17 proofs and covers passed, 2 at a time | 18 minutes, set by the FIFO proof (1,079 s) | |
+| `make mutants`, 52 rows passed, 4 at a time | 6 minutes | 33 CPU-minutes |
 
 ## Known issues
 
@@ -409,8 +398,7 @@ Verification and sign-off:
   a load of about 30 on 8 cores. A proof that reaches the limit is reported as
   a time-out and fails `make formal`.
 - The FIFO proof with each reset free is the longest of `make formal`. It
-  took 998 s of wall time and 936 s of processor time under a load of about
-  9, more than half of `FORMAL_LIMIT`.
+  took 1,079 s in the run of `.ci/run`, more than half of `FORMAL_LIMIT`.
 - The gap-filling and free-gap checkers of the proofs are bound in the
   placement unit bench only, not in the top-level simulations. Their
   invariants loop over every gap and periodic item of the full-size list in
@@ -487,26 +475,22 @@ Verification and sign-off:
   the platform's flops. Yosys flattens the cells into the top before
   Verilator reads it, and removes only logic that reaches no port, flop or
   macro (Synthesis and timing, Gate-level checks).
-- This revision adds 12 top-level runs (`window_capacity`, `eqd_assured`, `restart_lastbeat` and `refund_first_sweep`), and its one run of `.ci/run`, on eight cores shared with other builds, took 79 minutes. No two-core run of it was made. Its top-level CPU time, 351 minutes under that load, may put a two-core run past CI's limit of 120 minutes, so the top-level runs must be shortened before the project moves to a two-core machine.
-- `.ci/run` took 96 minutes on two cores on the revision before, past the 90 minutes aimed at here
-  and far from the half hour that CI aims at, though inside CI's limit of
-  120 minutes. An earlier revision took 79.6 minutes on two cores. Since then
-  15 top-level runs and 7 proofs and covers were added, and the two-core
-  run's top-level CPU time grew from 103 to 132 minutes. This is the second
-  measured attempt, and the miss stays listed with 79.6 minutes as its best
-  figure, on a revision with fewer tests.
-  The two-core figure follows two changes, two mutant rows at a time on two
-  cores and three unit benches that hand their most called task to one
-  process, but no two-core run was made without them, so their share is not
-  measured. The top-level runs take most of the time. Each test commits its
-  first tables while building is disabled, so they swap at the first tick
-  and building starts in frame 1 (`smoke` compares 13 maps by frame 15). A
-  commit made with building enabled takes effect 17 frames after its request
-  and a discovery window comes 16 frames or more after it is enabled, so
-  `corners`, `commit_wrap`, `window_sequence`, `commit_region` and
-  `commit_profile` simulate 67 to 92 frames each, and their dual runs took
-  158 to 240 CPU-seconds each in the earlier two-core run. Those commits are
-  what the tests check, so the tests keep them.
+- `.ci/run` took 72.6 minutes on eight cores, against the half hour that CI
+  aims at. No two-core run of this revision was made. After two measured
+  attempts the two-core figure stays a miss, with 79.6 minutes as its best,
+  on a revision with 94 top-level runs and 9 proofs. This revision has 137
+  top-level runs and 17 proofs and covers, and its run of `.ci/run` took 359
+  CPU-minutes, of which 269 in the top-level runs. Spread over two cores that
+  is about three hours, past CI's limit of 120 minutes, although no such run
+  was made. The top-level runs must be
+  shortened or split before the project moves to a two-core machine. Each
+  test commits its first tables while building is disabled, so they swap at
+  the first tick and building starts in frame 1 (`smoke` compares 13 maps by
+  frame 15). A commit made with building enabled takes effect 17 frames after
+  its request and a discovery window comes 16 frames or more after it is
+  enabled, so `corners`, `commit_wrap`, `window_sequence`, `commit_region`
+  and `commit_profile` simulate 67 to 92 frames each. Those commits are what
+  the tests check, so the tests keep them.
 - Coverage makes a top-level run about a third longer. `smoke` on the single
   build took 18.0 to 18.6 CPU-seconds in four runs of the simulation of `make
   test` and 13.0 to 14.5 in four runs of one built with `COVERAGE_FLAGS=`.
