@@ -1063,9 +1063,11 @@ records still refunded (see Allocation for the netting), so the queue
 statistics count every such map in full. Only its expected arrivals and EqD
 notices are dropped, because they belong to the old timeline. Its fronthaul
 bookings raise no further deadline miss (see Clocks and resets). Fronthaul
-words sealed before a restart and not yet swept are debited in the new
-timeline's first final sweep, join the words in flight, and are cleared as
-lost two frames later with ``EVT_INFLIGHT_LOST``.
+words sealed before a restart that no final sweep has reached are debited in
+the new timeline's first final sweep, join the words in flight, and are cleared
+as lost two frames later with ``EVT_INFLIGHT_LOST``. Those of the queues that a
+final sweep cut by the restart had already reached count as swept and are
+cleared with the words in flight, with no event.
 
 Report ingest
 -------------
@@ -1377,14 +1379,16 @@ over both channels, and at most ``FH_REGIONS_PER_QUEUE`` fronthaul entries to
 one queue on a channel. A table past either limit is not allowed.
 
 The candidate occurrences are those of the queue's fronthaul entries on every
-channel, in frames after the channel's seal pointer and at most 15 frames after
-it, and at most ``BOOKING_HORIZON`` frames after the receiver frame. The seal
+channel, in frames after both the channel's seal pointer and the receiver
+frame, at most 15 frames after the seal pointer and at most
+``BOOKING_HORIZON`` frames after the receiver frame. The seal
 pointer is the frame of the channel's last sealed map, so it stays while ticks
 find the block disabled. A channel has no seal pointer, and no frame is open
 for booking on it, from a reset or a timeline restart until its first map is
 sealed. Bookings of a frame that a stop leaves unbuilt count as deadline
 misses, one per booked occurrence, when the first map after the stop is
-sealed. Until then admission can still book such a frame.
+sealed. Until then admission can still book such a frame while it lies after
+the receiver frame.
 
 An occurrence with ``B`` words booked fits a request of ``w`` words when ``B +
 w`` is at most its length and word ``offset + B + w`` of its frame is at or

@@ -326,14 +326,6 @@ Design:
   case.
 - Host EqD writes take effect at most 8 per frame and block each ONU for the
   frame its EqD moves, so bringing up 256 ONUs takes 32 frames.
-- A timeline restart keeps the refunds not yet netted, but a fronthaul query
-  that a cut final sweep made before the restart has already taken that
-  queue's sealed words out of admission. Their debit is dropped with the
-  build, so they neither reach the words in flight nor raise
-  `EVT_INFLIGHT_LOST`, where the Map emission section has the first sweep of
-  the new timeline take them. Sealed words of the queues that the cut sweep
-  had not reached are taken as specified. This was found by reading the RTL,
-  and no test builds it.
 - When every fronthaul slot is in use, a commit can give the slot of a
   removed fronthaul queue to a new queue while the removed queue still has
   bookings in sealed frames. A timeline restart before those frames arrive
