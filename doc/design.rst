@@ -1186,7 +1186,9 @@ so a sweep cut part way keeps every refund that it has not netted. At the same
 restart ``elw_sla`` lets its bucket pipeline drain and then resets every
 bucket in one pass over the active service bank, to zero general credit, zero
 allowance and a fixed credit of ``burst_size``. It reports busy until the pass
-ends, and a restart during the pass starts it again. The first build of the new
-timeline starts while both clears run and waits for them in its load phase.
+ends, and a restart during the pass starts it again. A commit check that meets
+a waiting or running bucket reset keeps its request and starts when the reset
+ends. The first build of the new timeline starts while both clears run and
+waits for them in its load phase.
 This adds about 1,030 cycles to that build, or about 3,100 when its tick also
 swaps the service table, whose copy sweep follows the bucket reset.

@@ -108,6 +108,7 @@ module elw_sla
   logic            swap_pending_q;
   logic            restart_pending_q;
   logic            check_pending_q;
+  logic            check_begin;
   logic            check_reads_done_q;
   logic            check_drained;
   logic            check_read;
@@ -124,6 +125,10 @@ module elw_sla
 
   assign sweep_last = (sweep_addr_q == queue_t'(NUM_QUEUES - 1));
   assign check_drained = check_reads_done_q && check_idle && fixed_done_i;
+
+  // Begin a waiting check only when no swap or restart goes before it
+  assign check_begin = (mode_q == MODE_IDLE) && !swap_pending_q && !restart_pending_q &&
+      check_pending_q;
 
   // Serve a host access only when no commit or restart work waits
   assign host_start = (mode_q == MODE_IDLE) && !swap_pending_q && !restart_pending_q &&
@@ -162,7 +167,7 @@ module elw_sla
             if (bucket_idle) begin
               mode_q <= MODE_RESTART;
             end
-          end else if (check_pending_q) begin
+          end else if (check_begin) begin
             mode_q <= MODE_CHECK;
           end else if (host_start) begin
             mode_q <= MODE_HOST;
@@ -233,7 +238,7 @@ module elw_sla
 
       if (check_start_i) begin
         check_pending_q <= 1'b1;
-      end else if ((mode_q == MODE_IDLE) && !swap_pending_q) begin
+      end else if (check_begin) begin
         check_pending_q <= 1'b0;
       end
     end
@@ -408,7 +413,7 @@ module elw_sla
       .onu_shadow_i      (onu_shadow_i),
       .profile_shadow_i  (profile_shadow_i),
       .start_i           (check_start_i),
-      .clean_i           ((mode_q == MODE_IDLE) && check_pending_q && !swap_pending_q),
+      .clean_i           (check_begin),
       .entry_read_i      (check_read),
       .fixed_read_i      (fixed_take),
       .finish_i          ((mode_q == MODE_CHECK) && check_drained),
@@ -508,10 +513,8 @@ module elw_sla
   // Bit p of an ONU is set when one of its assured queues has phase p modulo 4. The sets swap
   // with the phase banks, so equalization reads the phases of the tables in force.
   logic [NUM_ONUS-1:0][3:0] assured_phases_q[2];
-  logic check_begin;
   logic phase_assured;
 
-  assign check_begin = (mode_q == MODE_IDLE) && !swap_pending_q && check_pending_q;
   assign phase_assured = phase_write && shadow_entry.valid &&
       (shadow_entry.tier != TIER_FRONTHAUL) && (shadow_entry.assured_rate != '0);
 
@@ -844,6 +847,9 @@ module elw_sla
   `ELW_ASSERT(phase_write_needs_read, clk_i, rst_ni, !check_read |=> !phase_write)
   `ELW_ASSERT(request_not_busy, clk_i, rst_ni, request_i |-> !busy_o)
   `ELW_ASSERT(response_latency, clk_i, rst_ni, request_i |-> ##SLA_LATENCY response_o)
+  `ELW_ASSERT(check_kept_until_begun, clk_i, rst_ni,
+              (check_pending_q && !check_begin) |=> check_pending_q)
+  `ELW_ASSERT(check_begun_runs, clk_i, rst_ni, check_begin |=> (mode_q == MODE_CHECK))
   `ELW_ASSERT(swap_not_checking, clk_i, rst_ni, commit_swap_i |-> (mode_q != MODE_CHECK))
   `ELW_ASSERT(phase_in_check, clk_i, rst_ni, phase_write |-> (mode_q == MODE_CHECK))
   `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)

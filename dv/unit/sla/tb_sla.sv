@@ -657,6 +657,7 @@ module tb_sla;
       @(posedge clk);
       guard++;
     end
+    check(check_done, "check done within 10,000 cycles");
     status = check_status;
     check(fixed_done && !fixed_valid, "check done after the last fixed entry");
     check(&periodic_done, "check done after the periodic checks");
@@ -1702,6 +1703,58 @@ module tb_sla;
     flush_requests();
   endtask
 
+  // Pulse a restart and start a commit check lead cycles after it, or before it when lead is
+  // negative. The check must run after the bucket reset that goes before it.
+  task automatic restart_and_check(int lead, output commit_status_e status);
+    fork
+      begin
+        if (lead < 0) cycles(-lead);
+        pulse_restart();
+        model_restart();
+      end
+      begin
+        if (lead > 0) cycles(lead);
+        commit(status, 1'b1);
+      end
+    join
+    wait_idle();
+  endtask
+
+  // Meet a restart with a check while the bucket requests before it still drain
+  task automatic test_restart_check();
+    commit_status_e status;
+    $display("test restart_check: a check that meets a waiting restart runs after the reset");
+    for (int lead = 0; lead < SLA_LATENCY - 1; lead++) begin
+      for (int q = 0; q < 8; q++) begin
+        send_request(make_request(SLA_REFILL, 10'(q)));
+      end
+      request <= 1'b0;
+      restart_and_check(lead, status);
+      check(status == model_check(), $sformatf(
+            "check %0d cycles after a restart with requests in flight", lead));
+      read_all_buckets();
+    end
+  endtask
+
+  // Restart and check while the clear sweep after reset runs, in either order and together
+  task automatic test_clear_check();
+    commit_status_e status;
+    const int leads[3] = '{-300, 0, 300};
+    $display("test clear_check: a restart and a check during the clear sweep both run");
+    foreach (leads[k]) begin
+      rst_n <= 1'b0;
+      cycles(2);
+      model_reset();
+      rst_n <= 1'b1;
+      cycles(100);
+      check(busy, "clear sweep still runs");
+      restart_and_check(leads[k], status);
+      check(status == COMMIT_OK, $sformatf(
+            "check of empty tables %0d cycles after a restart during the clear", leads[k]));
+      read_all_buckets();
+    end
+  endtask
+
   task automatic test_reset_traffic();
     logic [31:0] value;
     int unsigned wait_cycles;
@@ -1842,8 +1895,10 @@ module tb_sla;
     test_random_buckets(5000);
     test_restart_buckets();
     test_random_buckets(1000);
+    test_restart_check();
     test_reset_traffic();
     test_forward_fraction();
+    test_clear_check();
     $display("assured phases checked at every swap, %0d ONUs with an assured queue in all",
              assured_onus_seen);
     check(assured_onus_seen > 0, "assured phases compared on tables with assured queues");
