@@ -3228,9 +3228,14 @@ package elw_model_pkg;
       best_channel = 0;
       best_frame = 0;
       best_entry = 0;
-      horizon = tick_frame_q + BOOKING_HORIZON;
       for (int c = 0; c < int'(num_channels); c++) begin
-        lowest = seal_valid[c] ? seal_frame[c] : tick_frame_q;
+        // Book after both the seal pointer and the receiver frame, at most 15 frames past the seal
+        horizon = tick_frame_q + BOOKING_HORIZON;
+        lowest  = tick_frame_q;
+        if (seal_valid[c]) begin
+          if (frame_diff32(seal_frame[c], tick_frame_q) > 0) lowest = seal_frame[c];
+          if (frame_diff32(seal_frame[c] + 15, horizon) < 0) horizon = seal_frame[c] + 15;
+        end
         for (frame = lowest + 1; frame_diff32(frame, horizon) <= 0; frame++) begin
           for (int e = 0; e < PERIODIC_ENTRIES; e++) begin
             entry = periodic_active[c][e];
