@@ -7,18 +7,20 @@ localparam int unsigned DEADLINE_LENGTH = 1_000;
 localparam int unsigned DEADLINE_SLACK = 2_000;
 localparam int unsigned DEADLINE_FIRST = 2;
 
-// Book one request of queue 0 into a frame, with a deadline that only that frame's occurrence
-// meets, and check that it lands there
-task automatic deadline_book(longint unsigned frame);
+// Book one request of a queue whose only entry starts at offset into a frame, with a deadline
+// that only that frame's occurrence meets, and check that it lands there
+task automatic deadline_book(longint unsigned frame, int unsigned queue = DEADLINE_QUEUE,
+                             int unsigned offset = DEADLINE_OFFSET);
   verdict_rec_t verdict;
   longint unsigned latency;
   int unsigned words;
   words = $urandom_range(50, 20);
-  coop_post(DEADLINE_QUEUE, words, coop_ns_until(frame, DEADLINE_OFFSET + words + DEADLINE_SLACK));
+  coop_post(queue, words, coop_ns_until(frame, offset + words + DEADLINE_SLACK));
   u_du.wait_verdict(verdict, latency);
   check(verdict.admit && verdict.frame == rframe_t'(frame), $sformatf(
-        "restart_deadline: request of %0d words booked into frame %0d, verdict %016h",
+        "request of %0d words of queue %0d booked into frame %0d, verdict %016h",
         words,
+        queue,
         frame,
         64'(verdict)
         ));
