@@ -2642,7 +2642,10 @@ package elw_model_pkg;
         foreach (grants[i]) begin
           if (grants[i].flags.ranging) continue;
           refund_pool[grants[i].queue] += grants[i].length;
-          if (grants[i].flags.fronthaul) miss_booking(grants[i].queue, EVT_BOOKING_LOST);
+          if (grants[i].flags.fronthaul) begin
+            miss_booking(grants[i].queue, EVT_DEADLINE_MISS);
+            note_event(EVT_BOOKING_LOST, grants[i].queue);
+          end
         end
         note_event(EVT_MAP_LOST, ch);
         return;
@@ -2653,7 +2656,10 @@ package elw_model_pkg;
         foreach (grants[i]) begin
           if (grants[i].flags.ranging || grants[i].flags.fixed) continue;
           refund_pool[grants[i].queue] += grants[i].length;
-          if (grants[i].flags.fronthaul) miss_booking(grants[i].queue, EVT_DEADLINE_MISS);
+          if (grants[i].flags.fronthaul) begin
+            miss_booking(grants[i].queue, EVT_DEADLINE_MISS);
+            note_event(EVT_BOOKING_LOST, grants[i].queue);
+          end
         end
         if (!built.fallback_noted) note_event(EVT_MAP_FALLBACK, ch);
       end
