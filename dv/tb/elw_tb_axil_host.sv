@@ -253,16 +253,23 @@ module elw_tb_axil_host
     progress();
   endtask
 
-  // Pop the event FIFO head and, when it is valid, read its data, with no access between the two
-  task automatic read_event(output bit [31:0] event_word, output bit [31:0] data);
+  // Pop the event FIFO head and, when it is valid, read its data and with with_frame set its
+  // frame, with no access between them
+  task automatic read_event(output bit [31:0] event_word, output bit [31:0] data,
+                            output bit [31:0] frame, input bit with_frame = 0);
     bit [1:0] response;
     acquire();
     read_owned(REG_EVENT_LO, event_word, response);
     check(response == RESP_OKAY, $sformatf("read of EVENT_LO returned response %0d", response));
-    data = '0;
+    data  = '0;
+    frame = '0;
     if (event_word[31]) begin
       read_owned(REG_EVENT_DATA, data, response);
       check(response == RESP_OKAY, $sformatf("read of EVENT_DATA returned response %0d", response));
+    end
+    if (event_word[31] && with_frame) begin
+      read_owned(REG_EVENT_HI, frame, response);
+      check(response == RESP_OKAY, $sformatf("read of EVENT_HI returned response %0d", response));
     end
     release_bus();
   endtask

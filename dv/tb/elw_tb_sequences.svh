@@ -201,27 +201,31 @@ task automatic set_enable(bit enable);
   reg_write(REG_CONTROL, 32'(enable));
 endtask
 
-// Event FIFO entries as a host reads them
+// Event FIFO entries as a host reads them. The frame is read only while host_drain_frames is set.
 typedef struct {
   bit [7:0]  kind;
   bit [15:0] id;
   bit [19:0] data;
+  bit [15:0] frame;
 } host_event_t;
 
 host_event_t host_events[$];
 bit host_drain_running;
+bit host_drain_frames;
 
 // Pop every event with its data into host_events
 task automatic host_drain_once();
   bit [31:0] event_word;
   bit [31:0] data;
+  bit [31:0] frame;
   host_event_t item;
   for (int i = 0; i < 200; i++) begin
-    u_host.read_event(event_word, data);
+    u_host.read_event(event_word, data, frame, host_drain_frames);
     if (!event_word[31]) break;
-    item.kind = event_word[23:16];
-    item.id   = event_word[15:0];
-    item.data = data[19:0];
+    item.kind  = event_word[23:16];
+    item.id    = event_word[15:0];
+    item.data  = data[19:0];
+    item.frame = frame[15:0];
     host_events.push_back(item);
   end
 endtask
