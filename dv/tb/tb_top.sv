@@ -655,6 +655,7 @@ module tb_top
     `include "test_restart_deadline.svh"
     `include "test_reset_replay.svh"
     `include "test_restart_slot.svh"
+    `include "test_fallback_bookings.svh"
 
     // Run one test by name
     task automatic run(string name);
@@ -714,6 +715,7 @@ module tb_top
         "restart_deadline": test_restart_deadline();
         "reset_replay": test_reset_replay();
         "restart_slot": test_restart_slot();
+        "fallback_bookings": test_fallback_bookings();
         default: check(0, $sformatf("unknown test %s", name));
       endcase
     endtask
