@@ -785,6 +785,19 @@ booked lanes after the last sealed frame and, from these entries, the booked
 regions of the sealed frames after the receiver frame of the restart, each as
 one miss. Their words stay sealed for the next final sweep.
 
+The replay of a fallback or lost map reports each booked fronthaul record to
+``elw_cts_events`` and holds the report until the unit takes it, as it holds a
+refund. The unit buffers four reports per channel and raises, one event a
+cycle, ``EVT_BOOKING_LOST`` and then ``EVT_DEADLINE_MISS`` for each. It raises a
+deadline miss, of a report or of a sweep, only when the miss FIFO to the queue
+counters has room, so a slow counter port stalls the reports instead of losing
+a miss. A report is counted and clears its bit in the sealed bookings in the
+cycle it enters the buffer, so a restart after it does not count it again. The
+queue counters serve their miss port in turn with the byte counter ports, so
+apart from host reads a miss waits at most four cycles in the dual build. A map
+with ``PERIODIC_ENTRIES`` booked fronthaul records on each channel therefore
+adds about 1,000 cycles to its replay.
+
 Map emitter
 -----------
 
@@ -801,6 +814,18 @@ placeholders, at most ``PERIODIC_ENTRIES`` of them. A fallback leaves out
 every record without the fixed flag, so it can offer no beat for up to
 ``MAX_GRANTS`` cycles between two fixed records. That is under 1 us at the
 core clock and keeps the fallback well ahead of the tick.
+
+After the seal, the emitter looks up the placeholders one at a time and writes
+each booked length into the buffer. Intake stores every placeholder with
+length 0, so a placeholder that no lookup has reached counts as unbooked. A
+fallback map needs no placeholder length, so when the deadline or the tick
+comes during the lookups, the emitter leaves them at once, drops the answer of
+the lookup in flight and sends the fallback or settles the loss. Once the
+outcome is settled, it looks up the placeholders left and only then asks for
+the replay, so the replay refunds and reports every booked record. A timeline
+restart during these lookups asks for the replay at once, and the replay then
+passes over the placeholders that were not looked up, whose words it does not
+refund.
 
 ====================  ==========================================================
 Module                Job

@@ -56,6 +56,7 @@ module elw_cts
     output logic         [NUM_CHANNELS-1:0] booking_response_o,
     output len_t                            booking_words_o     [NUM_CHANNELS],
     input  logic         [NUM_CHANNELS-1:0] booking_lost_valid_i,
+    output logic         [NUM_CHANNELS-1:0] booking_lost_ready_o,
     input  booking_ref_t                    booking_lost_i      [NUM_CHANNELS],
 
     // Allocator final sweep
@@ -556,6 +557,7 @@ module elw_cts
       .sweep_miss_queue_i  (sweep_miss_queue),
       .sweep_miss_frame_i  (sweep_miss_frame),
       .booking_lost_valid_i(booking_lost_valid_i),
+      .booking_lost_ready_o(booking_lost_ready_o),
       .booking_lost_i      (booking_lost_i),
       .lost_entry_o        (lost_entry),
       .lost_valid_i        (lost_valid),

@@ -17,6 +17,7 @@ module elw_cts_events
 
     // Bookings lost by a fallback or a lost map
     input  logic         [NUM_CHANNELS-1:0] booking_lost_valid_i,
+    output logic         [NUM_CHANNELS-1:0] booking_lost_ready_o,
     input  booking_ref_t                    booking_lost_i      [NUM_CHANNELS],
     output entry_index_t                    lost_entry_o        [NUM_CHANNELS],
     input  logic         [NUM_CHANNELS-1:0] lost_valid_i,
@@ -37,7 +38,6 @@ module elw_cts_events
   localparam int unsigned LOST_DEPTH = 4;
   localparam int unsigned MISS_DEPTH = 4;
   localparam int unsigned LOST_W = QUEUE_W + RFRAME_W;
-  localparam int unsigned COUNT_W = 16;
 
   typedef struct packed {
     queue_t  queue;
@@ -55,18 +55,21 @@ module elw_cts_events
 
   logic second_q;
   incident_t second_incident_q;
+  logic second_take;
+  logic lost_take;
   logic miss_push;
   logic miss_room;
   queue_t miss_push_queue;
   logic sweep_take;
   event_t event_d;
-  logic [COUNT_W-1:0] lost_dropped_q;
-  logic [COUNT_W-1:0] miss_dropped_q;
 
   // ---------------------------------------------------------------------------
   // Lost bookings, resolved to their queue and buffered per channel
   // ---------------------------------------------------------------------------
 
+  // Hold a report at the map unit while the buffer of its channel is full. A report is
+  // counted, and cleared from the sealed bookings, in the cycle it enters the buffer. A report
+  // whose entry has no region is taken and dropped.
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_lost
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -75,6 +78,7 @@ module elw_cts_events
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign lost_entry_o[c] = booking_lost_i[c].entry;
+    assign booking_lost_ready_o[c] = lost_room[c];
     assign lost_push[c] = booking_lost_valid_i[c] && lost_valid_i[c];
     assign lost_counted_o[c] = lost_push[c] && lost_room[c];
     assign lost_in[c] = '{
@@ -105,6 +109,12 @@ module elw_cts_events
   // Raise one event per cycle, for a lost booking its own event before its miss
   // ---------------------------------------------------------------------------
 
+  // Raise a deadline miss only when its beat has room, so that no miss goes uncounted
+  assign second_take = second_q && miss_room;
+  assign lost_take = !second_q && lost_any;
+  assign sweep_take = sweep_miss_valid_i && !second_q && !lost_any && miss_room;
+  assign sweep_miss_ready_o = !second_q && !lost_any && miss_room;
+
   always_comb begin
     lost_any  = 1'b0;
     lost_next = lost_head[0];
@@ -122,14 +132,11 @@ module elw_cts_events
     end
   end
 
-  assign sweep_take = sweep_miss_valid_i && !second_q && !lost_any;
-  assign sweep_miss_ready_o = !second_q && !lost_any;
-
   always_comb begin
     event_d = '0;
     miss_push = 1'b0;
     miss_push_queue = second_incident_q.queue;
-    if (second_q) begin
+    if (second_take) begin
       event_d = '{
           valid: 1'b1,
           event_type: EVT_DEADLINE_MISS,
@@ -138,7 +145,7 @@ module elw_cts_events
           data: '0
       };
       miss_push = 1'b1;
-    end else if (lost_any) begin
+    end else if (lost_take) begin
       event_d = '{
           valid: 1'b1,
           event_type: EVT_BOOKING_LOST,
@@ -164,32 +171,19 @@ module elw_cts_events
       second_q <= 1'b0;
       second_incident_q <= '0;
       event_o <= '0;
-      lost_dropped_q <= '0;
-      miss_dropped_q <= '0;
     end else begin
       event_o <= event_d;
-      if (second_q) begin
+      if (second_take) begin
         second_q <= 1'b0;
-      end else if (lost_any) begin
+      end else if (lost_take) begin
         second_q <= 1'b1;
         second_incident_q <= lost_next;
-      end
-
-      // Count what could not be kept
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (booking_lost_valid_i[c] && (!lost_valid_i[c] || !lost_room[c]) &&
-            (lost_dropped_q != '1)) begin
-          lost_dropped_q <= lost_dropped_q + 1'b1;
-        end
-      end
-      if (miss_push && !miss_room && (miss_dropped_q != '1)) begin
-        miss_dropped_q <= miss_dropped_q + 1'b1;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Miss beats, a few buffered and the rest dropped
+  // Miss beats to the counters
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -214,6 +208,7 @@ module elw_cts_events
   );
 
   `ELW_ASSERT_STREAM(miss_held, clk_i, rst_ni, miss_valid_o, miss_ready_i, miss_queue_o)
+  `ELW_ASSERT(miss_kept, clk_i, rst_ni, miss_push |-> miss_room)
   `ELW_ASSERT_F(miss_level_bound, clk_i, rst_ni, 32'(miss_level) <= MISS_DEPTH)
   `ELW_ASSERT(one_pop, clk_i, rst_ni, $onehot0(lost_pop))
 

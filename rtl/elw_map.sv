@@ -51,6 +51,7 @@ module elw_map
     input  logic         booking_response_i,
     input  len_t         booking_words_i,
     output logic         booking_lost_valid_o,
+    input  logic         booking_lost_ready_i,
     output booking_ref_t booking_lost_o,
 
     // Replay
@@ -111,6 +112,7 @@ module elw_map
   map_entry_t ram_wdata[2];
   map_entry_t ram_rdata[2];
   logic [1:0] intake_write;
+  map_entry_t build_stored;
   logic emit_request;
   logic emit_write;
   logic emit_buffer;
@@ -240,6 +242,15 @@ module elw_map
   // Map buffers
   // ---------------------------------------------------------------------------
 
+  // Store a placeholder unbooked until its lookup writes its length, so that a replay asked
+  // for at a restart before every lookup is done passes over the placeholders left
+  always_comb begin
+    build_stored = build_i;
+    if (build_i.placeholder) begin
+      build_stored.grant.length = '0;
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       intake_write[b] = build_record && (build_target_q == 1'(b));
@@ -248,7 +259,7 @@ module elw_map
       ram_write[b] = intake_write[b] || (emit_request && emit_write && emit_buffer == 1'(b));
       if (intake_write[b]) begin
         ram_address[b] = ADDR_W'(record_count_q[b]);
-        ram_wdata[b]   = build_i;
+        ram_wdata[b]   = build_stored;
       end else if (emit_request && emit_buffer == 1'(b)) begin
         ram_address[b] = emit_address;
         ram_wdata[b]   = emit_wdata;
@@ -359,6 +370,7 @@ module elw_map
       .refund_ready_i      (refund_ready_i),
       .refund_o            (refund_o),
       .booking_lost_valid_o(booking_lost_valid_o),
+      .booking_lost_ready_i(booking_lost_ready_i),
       .booking_lost_o      (booking_lost_o)
   );
 

@@ -120,6 +120,18 @@ module elw_map_emit
   logic booking_stale_q;
   logic booking_issue;
 
+  // Lookups left for a fallback and finished before the replay
+  logic leave;
+  logic abandon;
+  logic deferred_q;
+  logic deferred_d;
+  logic resume_q;
+  logic resume_d;
+  map_outcome_e owed_mode_q;
+  map_outcome_e owed_mode_d;
+  logic settle;
+  map_outcome_e settle_mode;
+
   // Port register
   logic port_free;
   logic commit_beat;
@@ -243,6 +255,10 @@ module elw_map_emit
 
   assign record_last = (remaining_q == COUNT_W'(1));
 
+  // Leave the lookups once the frame no longer wants a normal map, so that a fallback needs no
+  // lookup before its header. The lookups left over run once the outcome is settled.
+  assign leave = !resume_q && (fallback[emit_buffer_q] || lost[emit_buffer_q]);
+
   always_comb begin
     state_d = state_q;
     emit_buffer_d = emit_buffer_q;
@@ -254,6 +270,12 @@ module elw_map_emit
     eqd_index_d = eqd_index_q;
     count_d = count_q;
     assigned_d = assigned_q;
+    deferred_d = deferred_q;
+    resume_d = resume_q;
+    owed_mode_d = owed_mode_q;
+    abandon = 1'b0;
+    settle = 1'b0;
+    settle_mode = COMMIT_LOST;
     load_header = 1'b0;
     load_eqd = 1'b0;
     load_grant = 1'b0;
@@ -285,17 +307,27 @@ module elw_map_emit
         index_d = '0;
         resolved_d = '0;
         unbooked_d = '0;
+        deferred_d = 1'b0;
+        resume_d = 1'b0;
         state_d = (placeholder_count_q == '0) ? EMIT_DECIDE : EMIT_READ;
       end
 
       EMIT_READ: begin
-        ram_request = 1'b1;
-        state_d = EMIT_CHECK;
+        if (leave) begin
+          deferred_d = 1'b1;
+          state_d = EMIT_DECIDE;
+        end else begin
+          ram_request = 1'b1;
+          state_d = EMIT_CHECK;
+        end
       end
 
       // Read data holds until the next read, so a wait here keeps the entry
       EMIT_CHECK: begin
-        if (ram_rdata_i.placeholder) begin
+        if (leave) begin
+          deferred_d = 1'b1;
+          state_d = EMIT_DECIDE;
+        end else if (ram_rdata_i.placeholder) begin
           if (!booking_pending_q) begin
             booking_issue = 1'b1;
             state_d = EMIT_BOOK;
@@ -322,12 +354,21 @@ module elw_map_emit
             index_d = index_q + 1'b1;
             state_d = EMIT_READ;
           end
+        end else if (leave) begin
+          abandon = 1'b1;
+          deferred_d = 1'b1;
+          state_d = EMIT_DECIDE;
         end
       end
 
-      // Choose the map that the frame still wants
+      // Choose the map that the frame still wants, or replay once the last lookup is done
       EMIT_DECIDE: begin
-        if (emit_normal) begin
+        if (resume_q) begin
+          resume_d  = 1'b0;
+          scan_now  = 1'b1;
+          scan_mode = owed_mode_q;
+          state_d   = EMIT_FINISH;
+        end else if (emit_normal) begin
           kind_d  = MAP_NORMAL;
           count_d = 11'(eqd_count_q) + 11'(record_count_q) - 11'(unbooked_q);
           state_d = EMIT_HEADER;
@@ -336,9 +377,9 @@ module elw_map_emit
           count_d = 11'(eqd_count_q) + 11'(fixed_count_q);
           state_d = EMIT_HEADER;
         end else if (emit_lost) begin
-          scan_now  = 1'b1;
-          scan_mode = COMMIT_LOST;
-          state_d   = EMIT_FINISH;
+          settle = 1'b1;
+          settle_mode = COMMIT_LOST;
+          state_d = EMIT_FINISH;
         end else begin
           state_d = EMIT_FINISH;
         end
@@ -394,9 +435,9 @@ module elw_map_emit
 
       EMIT_LAST: begin
         if (emit_done) begin
-          scan_now  = 1'b1;
-          scan_mode = (kind_q == MAP_NORMAL) ? COMMIT_NORMAL : COMMIT_FALLBACK;
-          state_d   = EMIT_FINISH;
+          settle = 1'b1;
+          settle_mode = (kind_q == MAP_NORMAL) ? COMMIT_NORMAL : COMMIT_FALLBACK;
+          state_d = EMIT_FINISH;
         end
       end
 
@@ -419,21 +460,37 @@ module elw_map_emit
         count_d = 11'(eqd_count_q) + 11'(fixed_count_q);
         state_d = EMIT_HEADER;
       end else begin
-        scan_now  = 1'b1;
-        scan_mode = COMMIT_LOST;
-        state_d   = EMIT_FINISH;
+        settle = 1'b1;
+        settle_mode = COMMIT_LOST;
+        state_d = EMIT_FINISH;
       end
     end
 
-    // Replay a map whose last beat the framer takes in the restart cycle. The
-    // map was committed before the restart, so its counts and refunds stand.
+    // Replay a settled map at once, or first look up what its deadline left
+    if (settle) begin
+      if (deferred_q) begin
+        deferred_d = 1'b0;
+        resume_d = 1'b1;
+        owed_mode_d = settle_mode;
+        state_d = EMIT_READ;
+      end else begin
+        scan_now  = 1'b1;
+        scan_mode = settle_mode;
+      end
+    end
+
+    // Replay a map whose last beat the framer takes in the restart cycle, or whose lookups run
+    // after its outcome. The map was settled before the restart, so its counts and refunds
+    // stand, and the replay passes over the placeholders not looked up.
     if (timeline_restart_i) begin
       reader_flush = 1'b1;
       reader_start = 1'b0;
       booking_issue = 1'b0;
       seal_now = 1'b0;
-      scan_now = commit_beat;
-      scan_mode = out_fallback ? COMMIT_FALLBACK : COMMIT_NORMAL;
+      scan_now = commit_beat || resume_q;
+      scan_mode = resume_q ? owed_mode_q : out_fallback ? COMMIT_FALLBACK : COMMIT_NORMAL;
+      deferred_d = 1'b0;
+      resume_d = 1'b0;
       load_header = 1'b0;
       load_eqd = 1'b0;
       load_grant = 1'b0;
@@ -456,6 +513,9 @@ module elw_map_emit
       eqd_index_q <= '0;
       count_q <= '0;
       assigned_q <= '0;
+      deferred_q <= 1'b0;
+      resume_q <= 1'b0;
+      owed_mode_q <= COMMIT_LOST;
       booking_pending_q <= 1'b0;
       booking_stale_q <= 1'b0;
     end else begin
@@ -469,9 +529,12 @@ module elw_map_emit
       eqd_index_q <= eqd_index_d;
       count_q <= count_d;
       assigned_q <= assigned_d;
+      deferred_q <= deferred_d;
+      resume_q <= resume_d;
+      owed_mode_q <= owed_mode_d;
 
       // Track the one booking request in flight, and drop the answer to a
-      // request abandoned by a timeline restart
+      // request abandoned by a timeline restart or a fallback
       if (booking_issue) begin
         booking_pending_q <= 1'b1;
         booking_stale_q   <= 1'b0;
@@ -479,7 +542,8 @@ module elw_map_emit
         booking_pending_q <= 1'b0;
         booking_stale_q   <= 1'b0;
       end
-      if (timeline_restart_i && (booking_pending_q || booking_issue) && !booking_response_i) begin
+      if ((timeline_restart_i || abandon) && (booking_pending_q || booking_issue) &&
+          !booking_response_i) begin
         booking_stale_q <= 1'b1;
       end
     end

@@ -48,6 +48,7 @@ module elw_map_replay
     input  logic         refund_ready_i,
     output refund_t      refund_o,
     output logic         booking_lost_valid_o,
+    input  logic         booking_lost_ready_i,
     output booking_ref_t booking_lost_o
 );
 
@@ -101,6 +102,8 @@ module elw_map_replay
   logic expect_free;
   logic granted_free;
   logic refund_free;
+  logic lost_report;
+  logic lost_free;
   logic fits;
 
   // Burst being gathered
@@ -281,8 +284,10 @@ module elw_map_replay
   assign expect_free = !expect_valid_q || expect_taken || discard;
   assign granted_free = !granted_valid_o || granted_ready_i;
   assign refund_free = !refund_valid_o || refund_ready_i;
+  assign lost_report = refund && current_q.placeholder && !discard;
+  assign lost_free = !booking_lost_valid_o || booking_lost_ready_i;
   assign fits = (!(kept && window) || expect_free) && (!(kept && !window) || granted_free) &&
-      (!refund || refund_free);
+      (!refund || refund_free) && (!lost_report || lost_free);
 
   always_comb begin
     load_eqd = 1'b0;
@@ -308,7 +313,7 @@ module elw_map_replay
             load_window = kept && window;
             load_granted = kept && !window;
             load_refund = refund;
-            load_booking_lost = refund && current_q.placeholder && !discard;
+            load_booking_lost = lost_report;
           end
         end
       end
@@ -408,7 +413,14 @@ module elw_map_replay
         refund_valid_o <= 1'b0;
       end
 
-      booking_lost_valid_o <= load_booking_lost;
+      // Drop a held lost booking at a restart, which counts it from the sealed bookings
+      if (timeline_restart_i) begin
+        booking_lost_valid_o <= 1'b0;
+      end else if (load_booking_lost) begin
+        booking_lost_valid_o <= 1'b1;
+      end else if (booking_lost_ready_i) begin
+        booking_lost_valid_o <= 1'b0;
+      end
     end
   end
 
@@ -465,6 +477,8 @@ module elw_map_replay
                      expect_taken, expect_o)
   `ELW_ASSERT_STREAM(granted_stream, clk_i, rst_ni, granted_valid_o, granted_ready_i, granted_o)
   `ELW_ASSERT_STREAM(refund_stream, clk_i, rst_ni, refund_valid_o, refund_ready_i, refund_o)
+  `ELW_ASSERT_STREAM(lost_stream, clk_i, rst_ni && !timeline_restart_i, booking_lost_valid_o,
+                     booking_lost_ready_i, booking_lost_o)
 
   `ELW_ASSERT(scan_slot_free, clk_i, rst_ni, scan_valid_i |-> !pending_q[scan_buffer_i])
   `ELW_ASSERT(reader_ends_scan, clk_i, rst_ni,

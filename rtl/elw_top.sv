@@ -441,6 +441,7 @@ module elw_top
   logic [NUM_CHANNELS-1:0] booking_response;
   len_t booking_words[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] booking_lost_valid;
+  logic [NUM_CHANNELS-1:0] booking_lost_ready;
   booking_ref_t booking_lost[NUM_CHANNELS];
   logic miss_valid;
   logic miss_ready;
@@ -481,6 +482,7 @@ module elw_top
       .booking_response_o  (booking_response),
       .booking_words_o     (booking_words),
       .booking_lost_valid_i(booking_lost_valid),
+      .booking_lost_ready_o(booking_lost_ready),
       .booking_lost_i      (booking_lost),
       .fh_query_i          (fh_query),
       .fh_query_queue_i    (fh_query_queue),
@@ -676,6 +678,7 @@ module elw_top
         .booking_response_i  (booking_response[ch]),
         .booking_words_i     (booking_words[ch]),
         .booking_lost_valid_o(booking_lost_valid[ch]),
+        .booking_lost_ready_i(booking_lost_ready[ch]),
         .booking_lost_o      (booking_lost[ch]),
         .expect_valid_o      (expect_write_valid),
         .expect_ready_i      (expect_write_ready),

@@ -24,7 +24,8 @@ module formal_map
     input logic                              timeline_live_i,
     input logic                              expect_ready_i,
     input logic                              granted_ready_i,
-    input logic                              refund_ready_i
+    input logic                              refund_ready_i,
+    input logic                              booking_lost_ready_i
 );
 
   `include "elw_formal.svh"
@@ -127,7 +128,7 @@ module formal_map
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || timeline_restart || build_start) begin
-      eqd_owed_q <= rst_n && build_start;
+      eqd_owed_q  <= rst_n && build_start;
       eqd_valid_q <= 1'b0;
       eqd_count_q <= '0;
     end else if (eqd_valid_q) begin
@@ -206,6 +207,7 @@ module formal_map
       .booking_response_i  (booking_delay_q[FH_LATENCY-1]),
       .booking_words_i     (booking_words_i),
       .booking_lost_valid_o(),
+      .booking_lost_ready_i(booking_lost_ready_i),
       .booking_lost_o      (),
       .expect_valid_o      (),
       .expect_ready_i      (expect_ready_i),
@@ -239,11 +241,11 @@ module formal_map
   );
 
   // Reach a normal commit, a fallback and a lost frame
-  cover_normal : cover property (@(posedge clk_i) rst_n && commit_valid &&
-                                 (commit.outcome == COMMIT_NORMAL));
-  cover_fallback : cover property (@(posedge clk_i) rst_n && commit_valid &&
-                                   (commit.outcome == COMMIT_FALLBACK));
-  cover_lost : cover property (@(posedge clk_i) rst_n && commit_valid &&
-                               (commit.outcome == COMMIT_LOST));
+  cover_normal :
+  cover property (@(posedge clk_i) rst_n && commit_valid && (commit.outcome == COMMIT_NORMAL));
+  cover_fallback :
+  cover property (@(posedge clk_i) rst_n && commit_valid && (commit.outcome == COMMIT_FALLBACK));
+  cover_lost :
+  cover property (@(posedge clk_i) rst_n && commit_valid && (commit.outcome == COMMIT_LOST));
 
 endmodule

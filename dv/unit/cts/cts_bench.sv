@@ -62,6 +62,7 @@ module cts_bench
   logic [NUM_CHANNELS-1:0] booking_response;
   len_t booking_words[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] booking_lost_valid = '0;
+  logic [NUM_CHANNELS-1:0] booking_lost_ready;
   booking_ref_t booking_lost[NUM_CHANNELS];
   logic fh_query = 1'b0;
   queue_t fh_query_queue = '0;
@@ -112,6 +113,7 @@ module cts_bench
       .booking_response_o  (booking_response),
       .booking_words_o     (booking_words),
       .booking_lost_valid_i(booking_lost_valid),
+      .booking_lost_ready_o(booking_lost_ready),
       .booking_lost_i      (booking_lost),
       .fh_query_i          (fh_query),
       .fh_query_queue_i    (fh_query_queue),
@@ -190,6 +192,7 @@ module cts_bench
   int event_lost[int];
   int event_frames[string];
   int unexpected_events = 0;
+  event_t event_log[$];
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -341,6 +344,7 @@ module cts_bench
       port_misses[int'(miss_queue)] = count_of(port_misses, int'(miss_queue)) + 1;
     end
     if (rst_n && event_bus.valid) begin
+      event_log.push_back(event_bus);
       if (event_bus.event_type == EVT_DEADLINE_MISS) begin
         string key;
         key = $sformatf("%0d@%0d", event_bus.id, event_bus.frame);

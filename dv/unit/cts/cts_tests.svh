@@ -1023,6 +1023,195 @@ task automatic test_restart_sealed();
   check(last_verdict.admit, "admitted on the new timeline");
 endtask
 
+// Lost bookings that fallback or lost maps report faster than the events can be raised
+typedef struct {
+  int index;
+  longint frame;
+  int queue;
+} lost_report_t;
+
+// Take every occurrence of a channel's fronthaul entries from a frame on, leaving out the
+// queues of the other channel so that the events of each channel can be told apart
+function automatic void lost_reports(int c, int count, longint from,
+                                     output lost_report_t reports[$]);
+  int others[int];
+  reports.delete();
+  for (int o = 0; o < NUM_CHANNELS; o++) begin
+    if (o != c) foreach (model.regions[o][i]) others[int'(model.regions[o][i].entry.queue)] = 1;
+  end
+  for (longint f = from; reports.size() < count; f++) begin
+    cts_model::region_t list[$];
+    model.table_of(c, f, list);
+    foreach (list[i]) begin
+      int q = int'(list[i].entry.queue);
+      if (!others.exists(q) && model.occurs(list[i].entry, f) && (reports.size() < count)) begin
+        reports.push_back('{index: list[i].index, frame: f, queue: q});
+      end
+    end
+  end
+endfunction
+
+// Offer the reports one a cycle, each held until the unit takes it
+task automatic offer_lost(int c, lost_report_t reports[$]);
+  foreach (reports[k]) begin
+    int guard = 0;
+    @(negedge clk);
+    booking_lost_valid[c] = 1'b1;
+    booking_lost[c] = '{
+        entry: entry_index_t'(reports[k].index),
+        frame: frame_t'(reports[k].frame)
+    };
+    while (!booking_lost_ready[c] && (guard < 5000)) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(booking_lost_ready[c], $sformatf("channel %0d: lost booking %0d not taken", c, k));
+    if (!booking_lost_ready[c]) break;
+    model.booking_lost(c, reports[k].index, reports[k].frame);
+  end
+  @(negedge clk);
+  booking_lost_valid[c] = 1'b0;
+endtask
+
+// Each report raises EVT_BOOKING_LOST and then EVT_DEADLINE_MISS of its queue, in the order
+// each channel reported them
+task automatic check_lost_events(int first, lost_report_t reports[2][$]);
+  int next[2] = '{0, 0};
+  int pairs = (event_log.size() - first) / 2;
+  for (int k = 0; k < pairs; k++) begin
+    event_t lost;
+    event_t miss;
+    int owner = -1;
+    lost = event_log[first+2*k];
+    miss = event_log[first+2*k+1];
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if ((next[c] < reports[c].size()) && (int'(lost.id) == reports[c][next[c]].queue) &&
+          (lost.frame == rframe_t'(reports[c][next[c]].frame))) begin
+        owner = c;
+      end
+    end
+    check(
+        (lost.event_type == EVT_BOOKING_LOST) && (miss.event_type == EVT_DEADLINE_MISS) &&
+              (miss.id == lost.id) && (miss.frame == lost.frame) && (owner >= 0),
+        $sformatf(
+        "event pair %0d: %s of queue %0d frame %0d, then %s of queue %0d frame %0d",
+        k,
+        event_type_e'(lost.event_type),
+        lost.id,
+        lost.frame,
+        event_type_e'(miss.event_type),
+        miss.id,
+        miss.frame
+        ));
+    if (owner >= 0) next[owner]++;
+  end
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    check(next[c] == reports[c].size(), $sformatf(
+          "channel %0d: events of %0d lost bookings in order, %0d reported",
+          c,
+          next[c],
+          reports[c].size()
+          ));
+  end
+endtask
+
+// Take 40 lost bookings a channel, first on one channel and then on every channel at once,
+// with the counters slow to take misses. Their frames lie far ahead, so that no seal or restart
+// of this test meets them.
+task automatic test_lost_many();
+  $display("[%0d ch] test lost many: 40 lost bookings a channel, more than the buffer holds",
+           NUM_CHANNELS);
+  random_miss_ready = 1;
+  for (int channels = 1; channels <= NUM_CHANNELS; channels++) begin
+    lost_report_t reports[2][$];
+    int first;
+    int total = 0;
+    for (int c = 0; c < channels; c++) begin
+      lost_reports(c, 40, frame_now + 1000 + 100 * channels, reports[c]);
+      total += reports[c].size();
+    end
+    first = event_log.size();
+    fork
+      offer_lost(0, reports[0]);
+      begin
+        if (channels > 1) offer_lost(1, reports[1]);
+      end
+    join
+    wait_events(first + 2 * total);
+    $display("[%0d ch]   %0d lost bookings on %0d channels raised %0d events", NUM_CHANNELS, total,
+             channels, event_log.size() - first);
+    check(event_log.size() == first + 2 * total, $sformatf(
+          "%0d events for %0d lost bookings", event_log.size() - first, total));
+    check_lost_events(first, reports);
+    check_misses("many lost bookings");
+  end
+  random_miss_ready = 0;
+endtask
+
+// Wait until the events of the lost bookings have been raised
+task automatic wait_events(int count);
+  int guard = 0;
+  while ((event_log.size() < count) && (guard < 5000)) begin
+    @(negedge clk);
+    guard++;
+  end
+  cycles(50);
+endtask
+
+// A lost booking held back by a full buffer is counted when it is taken, and a restart after it
+// counts only the sealed bookings that no report took
+task automatic test_lost_restart();
+  cts_model::region_t region;
+  lost_report_t reports[2][$];
+  lost_report_t ahead[$];
+  int index = -1;
+  int first;
+
+  $display("[%0d ch] test lost restart: sealed bookings lost behind a full buffer, then a restart",
+           NUM_CHANNELS);
+  next_frame();
+  region = region_of(0, 13);
+  foreach (tables[0][i]) begin
+    if ((tables[0][i].kind == PERIODIC_FRONTHAUL) && (int'(tables[0][i].queue) == 13)) index = i;
+  end
+  for (longint f = model.seal[0] + 1; f <= frame_now + 6; f++) begin
+    expect_verdict(by_word(13, 80, f, 30100 + longint'(model.words_of(region, f))), 1,
+                   REASON_ADMITTED, f, "booking before the losses");
+  end
+  for (int i = 0; i < 4; i++) next_frame();
+
+  // Queue the losses of the sealed frames after the receiver frame behind 40 others
+  lost_reports(0, 40, frame_now + 1000, reports[0]);
+  for (longint f = frame_now + 2; f <= model.seal[0]; f++) begin
+    reports[0].push_back('{index: index, frame: f, queue: 13});
+  end
+  $display("[%0d ch]   frames %0d to %0d of queue 13 lost behind 40 others", NUM_CHANNELS,
+           frame_now + 2, model.seal[0]);
+  random_miss_ready = 1;
+  first = event_log.size();
+  offer_lost(0, reports[0]);
+  wait_events(first + 2 * reports[0].size());
+  check_lost_events(first, reports);
+  random_miss_ready = 0;
+
+  // Restart in the receiver frame, which leaves the sealed frames unreached
+  @(negedge clk);
+  timeline_restart = 1'b1;
+  @(negedge clk);
+  timeline_restart = 1'b0;
+  model.restart();
+  for (int c = 0; c < 2; c++) begin
+    planned[c].delete();
+    windows_end[c] = 0;
+  end
+  wait_open();
+  check_misses("restart after lost bookings");
+  set_rx_frame(0);
+  publish_snapshot(0, 0, 1'b1, step_count);
+  next_frame();
+  next_frame();
+endtask
+
 task automatic test_reset_traffic();
   $display("[%0d ch] test reset under traffic", NUM_CHANNELS);
   for (int i = 0; i < 6; i++) send(far(10, 400), 0, 1, 0, i > 0);
@@ -1099,6 +1288,8 @@ initial begin
   test_random();
   test_restart();
   test_restart_sealed();
+  test_lost_many();
+  test_lost_restart();
   test_reset_traffic();
   $display("[%0d ch] %0d verdicts checked, maximum verdict latency %0d cycles", NUM_CHANNELS,
            verdicts_seen, latency_max);

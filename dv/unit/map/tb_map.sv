@@ -19,7 +19,11 @@ module tb_map;
     MODE_RESTART,
     MODE_EDGE_IN,
     MODE_EDGE_OUT,
-    MODE_REPLAY_CUT
+    MODE_REPLAY_CUT,
+    MODE_MANY_FALLBACK,
+    MODE_MANY_LOST,
+    MODE_LOOKUP_CUT,
+    MODE_LOOKUP_CUT_LOST
   } frame_mode_e;
 
   typedef struct {
@@ -62,6 +66,7 @@ module tb_map;
   logic booking_response;
   len_t booking_words;
   logic booking_lost_valid;
+  logic booking_lost_ready;
   booking_ref_t booking_lost;
   logic expect_valid;
   logic expect_ready;
@@ -110,6 +115,7 @@ module tb_map;
       .booking_response_i  (booking_response),
       .booking_words_i     (booking_words),
       .booking_lost_valid_o(booking_lost_valid),
+      .booking_lost_ready_i(booking_lost_ready),
       .booking_lost_o      (booking_lost),
       .expect_valid_o      (expect_valid),
       .expect_ready_i      (expect_ready),
@@ -136,6 +142,8 @@ module tb_map;
   frame_mode_e mode[FRAMES];
   int stall_beat[FRAMES];
   int stall_delay[FRAMES];
+  bit many[FRAMES];
+  longint answered_cycle[FRAMES];
   longint tick_cycle[FRAMES];
   longint start_cycle[FRAMES];
   longint deadline_cycle[FRAMES];
@@ -205,7 +213,7 @@ module tb_map;
       if (refund_valid && refund_ready) begin
         refunds.push_back(refund_data);
       end
-      if (booking_lost_valid) begin
+      if (booking_lost_valid && booking_lost_ready) begin
         lost_bookings.push_back(booking_lost);
       end
       if (seal_valid) begin
@@ -216,6 +224,26 @@ module tb_map;
       end
     end
     cycle <= cycle + 1;
+  end
+
+  // Time each replay from its scan request to its end, which must lie within a frame
+  longint scan_cycle[2];
+  longint replay_longest = 0;
+  logic [1:0] replay_pending_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        if (u_dut.u_replay.scan_valid_i && (u_dut.u_replay.scan_buffer_i == 1'(b))) begin
+          scan_cycle[b] = cycle;
+        end
+        if (replay_pending_q[b] && !u_dut.u_replay.pending_q[b] &&
+            (cycle - scan_cycle[b] > replay_longest)) begin
+          replay_longest = cycle - scan_cycle[b];
+        end
+      end
+      replay_pending_q <= u_dut.u_replay.pending_q;
+    end
   end
 
   task automatic wait_cycle(longint target);
@@ -241,8 +269,9 @@ module tb_map;
     endcase
   endfunction
 
-  // Build a random map in ascending start word, sometimes running past the frame end
-  function automatic void make_map(int f, int records);
+  // Build a random map in ascending start word, sometimes running past the frame end. A map with
+  // many placeholders gives most of its records to fronthaul entries.
+  function automatic void make_map(int f, int records, bit fronthaul_heavy = 0);
     int cursor;
     int entry_next;
     int eqd_total;
@@ -255,7 +284,7 @@ module tb_map;
     while (entries[f].size() < records && cursor < 64000) begin
       int kind;
       int parts;
-      kind = $urandom_range(9);
+      kind = (fronthaul_heavy && $urandom_range(3) != 0) ? 2 : $urandom_range(9);
       parts = 1;
       e = '0;
       e.grant.rec_type = MAP_GRANT;
@@ -271,7 +300,7 @@ module tb_map;
       end else if (kind < 4 && entry_next < 127) begin
         e.placeholder = 1'b1;
         e.entry = entry_index_t'(entry_next);
-        entry_next += 1 + $urandom_range(3);
+        entry_next += fronthaul_heavy ? 1 : 1 + $urandom_range(3);
         e.grant.flags.fronthaul = 1'b1;
       end else if (kind == 4 && cursor < WORDS_PER_FRAME) begin
         window_len_t length;
@@ -313,6 +342,22 @@ module tb_map;
       q.effective_frame = frame_of(f);
       eqds[f].push_back(q);
     end
+  endfunction
+
+  function automatic int placeholders_of(int f);
+    int count = 0;
+    foreach (entries[f][k]) count += int'(entries[f][k].placeholder);
+    return count;
+  endfunction
+
+  // Start an overrun build after its deadline, and end a lookup-cut build shortly before its
+  // deadline, so that the deadline comes while its slow lookups run
+  function automatic longint build_begin(int f);
+    if (mode[f] == MODE_OVERRUN) return deadline_cycle[f] + 100 + $urandom_range(400);
+    if (mode[f] inside {MODE_LOOKUP_CUT, MODE_LOOKUP_CUT_LOST}) begin
+      return deadline_cycle[f] - 250 - 3 * longint'(entries[f].size());
+    end
+    return start_cycle[f] + 50 + $urandom_range(600);
   endfunction
 
   // Placement neighbour, one record per beat and a terminator
@@ -376,15 +421,25 @@ module tb_map;
         if (f >= 0 && f < FRAMES) begin
           foreach (entries[f][k]) begin
             if (entries[f][k].placeholder && entries[f][k].entry == booking_ref.entry) begin
-              words = ($urandom_range(2) == 0) ? '0 :
+              words = (!many[f] && $urandom_range(2) == 0) ? '0 :
                   len_t'($urandom_range(1, int'(entries[f][k].grant.length)));
               found = 1;
             end
           end
         end
         check(found, "booking request for an unknown placeholder");
+
+        // Answer a repeated lookup as the first, since the booking store holds the occurrence
+        if (booked.exists(key)) words = booked[key];
         booked[key] = words;
-        repeat ($urandom_range(8)) @(negedge clk);
+
+        // Answer slowly where the deadline is to come during the lookups
+        if (f >= 0 && f < FRAMES && mode[f] inside {MODE_LOOKUP_CUT, MODE_LOOKUP_CUT_LOST}) begin
+          repeat (20 + $urandom_range(40)) @(negedge clk);
+        end else begin
+          repeat ($urandom_range(8)) @(negedge clk);
+        end
+        if (f >= 0 && f < FRAMES) answered_cycle[f] = cycle;
         booking_response = 1'b1;
         booking_words = words;
         @(negedge clk);
@@ -399,6 +454,7 @@ module tb_map;
     expect_ready_random <= ($urandom_range(99) < 60);
     granted_ready <= ($urandom_range(99) < 70);
     refund_ready <= ($urandom_range(99) < 50);
+    booking_lost_ready <= ($urandom_range(99) < 40);
   end
 
   // ---------------------------------------------------------------------------
@@ -492,11 +548,24 @@ module tb_map;
         f = index_of(held.frame);
         if (f >= 0 && f < FRAMES && !controlled[f] &&
             mode[f] inside {MODE_STALL_FALLBACK, MODE_STALL_LOST, MODE_FALLBACK_LAST,
-                            MODE_RESTART, MODE_EDGE_IN, MODE_EDGE_OUT}) begin
+                            MODE_RESTART, MODE_EDGE_IN, MODE_EDGE_OUT, MODE_MANY_FALLBACK,
+                            MODE_MANY_LOST}) begin
           controlled[f] = 1'b1;
           control_frame = f;
           control_count = 0;
           control_state = (mode[f] inside {MODE_EDGE_IN, MODE_EDGE_OUT}) ? 5 : 1;
+          fallback_seen = 0;
+        end
+      end
+
+      // Hold the last beat of a fallback that its lookups left for later past the tick
+      if (control_state == 0 && m_tvalid && held.rec_type == MAP_HEADER &&
+          held.kind == MAP_FALLBACK) begin
+        f = index_of(held.frame);
+        if (f >= 0 && f < FRAMES && !controlled[f] && mode[f] == MODE_LOOKUP_CUT_LOST) begin
+          controlled[f] = 1'b1;
+          control_frame = f;
+          control_state = 3;
           fallback_seen = 0;
         end
       end
@@ -506,7 +575,7 @@ module tb_map;
           if (control_count >= stall_beat[f]) begin
             ready = 1'b0;
             control_state = 2;
-            if (mode[f] == MODE_STALL_LOST) begin
+            if (mode[f] inside {MODE_STALL_LOST, MODE_MANY_LOST}) begin
               stall_end = next_tick_cycle[f] + stall_delay[f];
             end else if (mode[f] == MODE_RESTART) begin
               restart_cycle[f] = cycle + 20 + $urandom_range(80);
@@ -763,6 +832,7 @@ module tb_map;
         COMMIT_FALLBACK: fallback_frames++;
         default: lost_frames++;
       endcase
+      check_many(f, outcome);
       $display("frame %0d: mode %s, %0d records, outcome %s", f, mode[f].name(), entries[f].size(),
                outcome.name());
       foreach (entries[f][k]) begin
@@ -842,10 +912,36 @@ module tb_map;
     $display("outcomes: %0d normal, %0d fallback, %0d lost", normal_frames, fallback_frames,
              lost_frames);
     $display("replays cut by a word reset: %0d", cut_frames);
+    $display("longest replay: %0d cycles", replay_longest);
+    check(replay_longest < FRAME_CYCLES, $sformatf(
+          "a replay took %0d cycles, longer than a frame", replay_longest));
     check(cut_frames > 0, "a replay was cut by a word reset");
     check(long_normal > 0, "window longer than 65535 words in a normal map");
     check(long_fallback > 0, "window longer than 65535 words in a frame that fell back");
     check_windows();
+  endtask
+
+  // A many-placeholder frame reports more booked records than a few, and a lookup-cut frame
+  // falls back while its lookups are still running
+  task automatic check_many(int f, map_outcome_e outcome);
+    int booked_records = 0;
+    map_outcome_e wanted;
+    if (!many[f]) return;
+    foreach (entries[f][k]) begin
+      if (entries[f][k].placeholder && length_of(f, entries[f][k]) != '0) booked_records++;
+    end
+    wanted = (mode[f] inside {MODE_MANY_FALLBACK, MODE_LOOKUP_CUT}) ? COMMIT_FALLBACK : COMMIT_LOST;
+    $display(
+        "frame %0d: %0d booked fronthaul records, last lookup answered %0d cycles after the deadline",
+        f, booked_records, answered_cycle[f] - deadline_cycle[f]);
+    check(booked_records >= 40, $sformatf(
+          "frame %0d: %0d booked fronthaul records", f, booked_records));
+    check(outcome == wanted, $sformatf(
+          "frame %0d: outcome %s, expected %s", f, outcome.name(), wanted.name()));
+    if (mode[f] inside {MODE_LOOKUP_CUT, MODE_LOOKUP_CUT_LOST}) begin
+      check(answered_cycle[f] > deadline_cycle[f] + 100, $sformatf(
+            "frame %0d: lookups ended before the deadline", f));
+    end
   endtask
 
   // Read the accepted beats on their own: windows keep length_high, and no
@@ -884,14 +980,21 @@ module tb_map;
     for (int f = 0; f < FRAMES; f++) begin
       foreach (entries[f][k]) begin
         if (entries[f][k].placeholder) begin
-          check(asked[{entries[f][k].entry, frame_of(f)}] == 1, $sformatf(
-                "frame %0d: placeholder %0d resolved %0d times",
-                f,
-                entries[f][k].entry,
-                asked[{
-                  entries[f][k].entry, frame_of(f)
-                }]
-                ));
+          int times;
+          times = asked[{entries[f][k].entry, frame_of(f)}];
+
+          // A lookup left at the deadline is asked again after the outcome
+          check(
+              (times == 1) || ((times == 2) && (mode[f] inside {MODE_LOOKUP_CUT,
+                                                                  MODE_LOOKUP_CUT_LOST})),
+              $sformatf(
+              "frame %0d: placeholder %0d resolved %0d times",
+              f,
+              entries[f][k].entry,
+              asked[{
+                entries[f][k].entry, frame_of(f)
+              }]
+              ));
         end
       end
     end
@@ -951,9 +1054,23 @@ module tb_map;
       if (f == 9) mode[f] = MODE_EDGE_IN;
       if (f == 10) mode[f] = MODE_EDGE_OUT;
       if (f == 11) mode[f] = MODE_REPLAY_CUT;
+      if (f == 12) mode[f] = MODE_MANY_FALLBACK;
+      if (f == 13) mode[f] = MODE_MANY_LOST;
+      if (f == 14) mode[f] = MODE_LOOKUP_CUT;
+      if (f == 15) mode[f] = MODE_LOOKUP_CUT_LOST;
+      if (f == 16) mode[f] = MODE_NORMAL;
       if (f == FRAMES - 1) mode[f] = MODE_NORMAL;
       if (mode[f] == MODE_RESTART) mode[f-1] = MODE_NORMAL;
-      make_map(f, (mode[f] == MODE_FULL) ? int'(MAX_GRANTS) : $urandom_range(60));
+
+      // Give the many-placeholder frames more booked fronthaul records than a map usually has
+      many[f] = mode[f] inside {MODE_MANY_FALLBACK, MODE_MANY_LOST, MODE_LOOKUP_CUT,
+                                MODE_LOOKUP_CUT_LOST};
+      if (many[f]) begin
+        do make_map(f, 70 + $urandom_range(20), 1); while (placeholders_of(f) < 48);
+      end else begin
+        make_map(f, (mode[f] == MODE_FULL) ? int'(MAX_GRANTS) : $urandom_range(60));
+      end
+      answered_cycle[f] = -1;
 
       // Give a cut replay EqD notices and bursts behind its cut
       while (mode[f] == MODE_REPLAY_CUT && eqds[f].size() < 2) make_map(f, 30 + $urandom_range(30));
@@ -961,7 +1078,8 @@ module tb_map;
       cut_cycle[f] = -1;
       stall_beat[f] = (mode[f] == MODE_RESTART) ? $urandom_range(1) :
           $urandom_range(entries[f].size() + eqds[f].size());
-      stall_delay[f] = 1 + $urandom_range(mode[f] == MODE_STALL_LOST ? 1500 : 200);
+      stall_delay[f] = 1 +
+          $urandom_range((mode[f] inside {MODE_STALL_LOST, MODE_MANY_LOST}) ? 1500 : 200);
       tick_cycle[f] = FIRST_TICK + longint'(f) * FRAME_CYCLES;
       start_cycle[f] = tick_cycle[f] + 2;
       deadline_cycle[f] = start_cycle[f] + DEADLINE;
@@ -986,8 +1104,7 @@ module tb_map;
       fork
         automatic int g = f;
         begin
-          send_build(g, (mode[g] == MODE_OVERRUN) ? deadline_cycle[g] + 100 + $urandom_range(400
-                     ) : start_cycle[g] + 50 + $urandom_range(600));
+          send_build(g, build_begin(g));
         end
         send_eqd(g);
       join_none
