@@ -714,6 +714,8 @@ debited                                of three slots in one cycle, and the inst
                                        every outstanding count as zero or not
 booked regions of sealed frames        a seal sets a whole entry of every slot, and a lost booking
                                        clears one bit while a sweep writes another slot
+earlier owners of the slots            a lost booking on each channel and the miss walk read any
+                                       slot of every entry in one cycle
 window slices, 32 per channel          a blocking pass reads the slices of three frames at once
 conversion stages                      pipeline registers of the 24-cycle conversion, not arrays
 verdict buffer                         16 entries of 64 bits, a quarter of the smallest macro
@@ -784,6 +786,37 @@ before the sweep reaches its row stays cleared. The restart sweep counts the
 booked lanes after the last sealed frame and, from these entries, the booked
 regions of the sealed frames after the receiver frame of the restart, each as
 one miss. Their words stay sealed for the next final sweep.
+
+A slot keeps its lanes before the boundary and its sealed entries when a
+commit gives it to another queue, so a booking that a sweep drops or a map
+loses may belong to an earlier owner of its slot. ``elw_cts_owners`` keeps
+the last five commits that gave a slot to a new queue, each with the
+boundary of every channel and, for each slot, whether the commit changed
+the slot's queue and which queue held the slot before. A dropped booking
+counts for the queue that held its slot before the oldest of these commits
+that changed the slot and whose boundary lies after the booking's frame, and
+for the slot's queue when there is none. A lost booking is resolved in the
+same way against the newest entry only. A map is lost at the latest at the
+tick after its build, and the replay reports its lost bookings soon after,
+so at most one commit lies between its build and its lost bookings, which
+the saved entry map of the region unit assumes as well. A commit whose
+boundaries equal those of the newest entry adds its slots to that entry,
+where the first earlier queue of a slot stays. An entry ages out once its
+boundary lies ``MAX_LEAD`` frames behind the base on every channel that had
+lanes at the commit, which a timeline restart brings about when its sweep
+ends.
+
+Five entries cover every case that the frame schedule allows. Two commits
+with different boundaries have a seal between them. A swap at a tick that
+stops building makes the next build skip a frame, and swaps at the ticks
+that build ``E`` lie at least 17 frames apart, so the nine frames from
+``MAX_LEAD - 1`` before the base to the one after it hold at most five
+boundaries. The miss walk gives each miss as its slot and its frame less the
+base. The owner unit registers each boundary's distance from the base,
+limited to the range of that offset, and compares the two, so no frame adder
+lies on the path from the walk to the event. A sweep reads its first row
+several cycles after the base or a boundary moves, so the registered
+distances are settled whenever a miss waits.
 
 Map emitter
 -----------

@@ -89,6 +89,7 @@ module elw_cts
   localparam int unsigned SUM_W = LEN_W + 2;
   localparam int unsigned SEALED_INDEX_W = $clog2(MAX_LEAD);
   localparam int unsigned SEALED_W = MAX_LEAD * FH_REGIONS_PER_QUEUE;
+  localparam int unsigned OFFSET_W = LANE_W + 1;
 
   // Admission control
   logic [LEVEL_W-1:0] in_flight_q;
@@ -166,6 +167,7 @@ module elw_cts
   logic [FH_QUEUES-1:0] outstanding_zero;
   logic slot_reset;
   logic [SLOT_W-1:0] slot_reset_index;
+  queue_t slot_reset_queue;
   logic desc_read;
   logic [SLOT_W-1:0] desc_slot;
   region_desc_t desc[NUM_CHANNELS][FH_REGIONS_PER_QUEUE];
@@ -184,6 +186,7 @@ module elw_cts
   logic [SLOT_W-1:0] lost_slot[NUM_CHANNELS];
   logic [REGION_W-1:0] lost_region[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] lost_counted;
+  queue_t lost_queue[NUM_CHANNELS];
 
   // Credit
   logic [SLOT_W-1:0] rate_slot;
@@ -212,6 +215,9 @@ module elw_cts
   logic sweep_done;
   logic sweep_miss_valid;
   logic sweep_miss_ready;
+  logic sweep_miss_channel;
+  logic [SLOT_W-1:0] sweep_miss_slot;
+  logic signed [OFFSET_W-1:0] sweep_miss_offset;
   queue_t sweep_miss_queue;
   rframe_t sweep_miss_frame;
 
@@ -367,6 +373,7 @@ module elw_cts
       .outstanding_zero_i(outstanding_zero),
       .slot_reset_o      (slot_reset),
       .slot_reset_index_o(slot_reset_index),
+      .slot_reset_queue_o(slot_reset_queue),
       .desc_read_i       (desc_read || blocks_read),
       .desc_slot_i       (blocks_read ? blocks_slot : desc_slot),
       .desc_o            (desc),
@@ -513,7 +520,9 @@ module elw_cts
       .booked_row_i        (booked_row),
       .miss_valid_o        (sweep_miss_valid),
       .miss_ready_i        (sweep_miss_ready),
-      .miss_queue_o        (sweep_miss_queue),
+      .miss_channel_o      (sweep_miss_channel),
+      .miss_slot_o         (sweep_miss_slot),
+      .miss_offset_o       (sweep_miss_offset),
       .miss_frame_o        (sweep_miss_frame)
   );
 
@@ -559,13 +568,36 @@ module elw_cts
       .booking_lost_i      (booking_lost_i),
       .lost_entry_o        (lost_entry),
       .lost_valid_i        (lost_valid),
-      .lost_slot_i         (lost_slot),
-      .slot_queue_i        (slot_queue),
+      .lost_queue_i        (lost_queue),
       .lost_counted_o      (lost_counted),
       .miss_valid_o        (miss_valid_o),
       .miss_ready_i        (miss_ready_i),
       .miss_queue_o        (miss_queue_o),
       .event_o             (event_o)
+  );
+
+  // Resolve each dropped or lost booking to the queue that made it
+  elw_cts_owners #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_owners (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .base_known_i   (base_known),
+      .base_frame_i   (base_frame),
+      .install_start_i(install_start),
+      .boundary_i     (boundary),
+      .change_valid_i (slot_reset),
+      .change_slot_i  (slot_reset_index),
+      .change_queue_i (slot_reset_queue),
+      .slot_queue_i   (slot_queue),
+      .miss_valid_i   (sweep_miss_valid),
+      .miss_channel_i (sweep_miss_channel),
+      .miss_slot_i    (sweep_miss_slot),
+      .miss_offset_i  (sweep_miss_offset),
+      .miss_queue_o   (sweep_miss_queue),
+      .lost_slot_i    (lost_slot),
+      .lost_frame_i   (lost_frame),
+      .lost_queue_o   (lost_queue)
   );
 
   elw_cts_sealed #(

@@ -3,8 +3,7 @@
 module elw_cts_events
   import elw_pkg::*;
 #(
-    parameter  int unsigned NUM_CHANNELS = 1,
-    localparam int unsigned SLOT_W       = $clog2(FH_QUEUES)
+    parameter int unsigned NUM_CHANNELS = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,8 +19,7 @@ module elw_cts_events
     input  booking_ref_t                    booking_lost_i      [NUM_CHANNELS],
     output entry_index_t                    lost_entry_o        [NUM_CHANNELS],
     input  logic         [NUM_CHANNELS-1:0] lost_valid_i,
-    input  logic         [      SLOT_W-1:0] lost_slot_i         [NUM_CHANNELS],
-    input  queue_t                          slot_queue_i        [   FH_QUEUES],
+    input  queue_t                          lost_queue_i        [NUM_CHANNELS],
     output logic         [NUM_CHANNELS-1:0] lost_counted_o,
 
     // Deadline misses to the counters
@@ -77,10 +75,7 @@ module elw_cts_events
     assign lost_entry_o[c] = booking_lost_i[c].entry;
     assign lost_push[c] = booking_lost_valid_i[c] && lost_valid_i[c];
     assign lost_counted_o[c] = lost_push[c] && lost_room[c];
-    assign lost_in[c] = '{
-            queue: slot_queue_i[lost_slot_i[c]],
-            frame: booking_lost_i[c].frame[RFRAME_W-1:0]
-        };
+    assign lost_in[c] = '{queue: lost_queue_i[c], frame: booking_lost_i[c].frame[RFRAME_W-1:0]};
 
     elw_fifo_sync #(
         .WIDTH(LOST_W),

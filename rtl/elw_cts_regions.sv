@@ -34,6 +34,7 @@ module elw_cts_regions
     input  logic   [           FH_QUEUES-1:0] outstanding_zero_i,
     output logic                              slot_reset_o,
     output logic   [              SLOT_W-1:0] slot_reset_index_o,
+    output queue_t                            slot_reset_queue_o,
 
     // Region descriptors for the booking store and the blocking passes
     input  logic                      desc_read_i,
@@ -458,6 +459,7 @@ module elw_cts_regions
       end
       slot_reset_o <= 1'b0;
       slot_reset_index_o <= '0;
+      slot_reset_queue_o <= '0;
     end else begin
       slot_reset_o <= 1'b0;
 
@@ -499,6 +501,7 @@ module elw_cts_regions
           slot_queue_q[install_slot] <= resolve_entry_q.entry.queue;
           slot_reset_o <= 1'b1;
           slot_reset_index_o <= install_slot;
+          slot_reset_queue_o <= slot_queue_q[install_slot];
           for (int c = 0; c < NUM_CHANNELS; c++) begin
             region_valid_q[c][install_slot] <= '0;
           end

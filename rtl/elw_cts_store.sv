@@ -12,7 +12,8 @@ module elw_cts_store
     localparam int unsigned LIMIT_W        = 19,
     localparam int unsigned SUM_W          = LEN_W + 2,
     localparam int unsigned SEALED_INDEX_W = $clog2(MAX_LEAD),
-    localparam int unsigned SEALED_W       = MAX_LEAD * FH_REGIONS_PER_QUEUE
+    localparam int unsigned SEALED_W       = MAX_LEAD * FH_REGIONS_PER_QUEUE,
+    localparam int unsigned OFFSET_W       = LANE_W + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -109,10 +110,12 @@ module elw_cts_store
     output logic [FH_REGIONS_PER_QUEUE-1:0] booked_regions_o,
     input  logic [            SEALED_W-1:0] booked_row_i,
 
-    // Bookings dropped by a sweep
+    // Bookings dropped by a sweep, with the frame less the base
     output logic miss_valid_o,
     input logic miss_ready_i,
-    output queue_t miss_queue_o,
+    output logic miss_channel_o,
+    output logic [SLOT_W-1:0] miss_slot_o,
+    output logic signed [OFFSET_W-1:0] miss_offset_o,
     output rframe_t miss_frame_o
 );
 
@@ -773,10 +776,11 @@ module elw_cts_store
       .base_i         (sweep_base_q),
       .busy_o         (miss_busy),
       .row_i          (row_raw),
-      .slot_queue_i   (slot_queue_i),
       .miss_valid_o   (miss_valid_o),
       .miss_ready_i   (miss_ready_i),
-      .miss_queue_o   (miss_queue_o),
+      .miss_channel_o (miss_channel_o),
+      .miss_slot_o    (miss_slot_o),
+      .miss_offset_o  (miss_offset_o),
       .miss_frame_o   (miss_frame_o),
       .release_valid_o(release_valid_o),
       .release_slot_o (release_slot_o),

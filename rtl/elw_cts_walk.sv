@@ -8,7 +8,8 @@ module elw_cts_walk
     localparam int unsigned LANE_W       = $clog2(BOOKING_HORIZON),
     localparam int unsigned ROW_W        = BOOKING_HORIZON * LEN_W,
     localparam int unsigned DEAD_W       = FH_REGIONS_PER_QUEUE * BOOKING_HORIZON,
-    localparam int unsigned SEALED_W     = FH_REGIONS_PER_QUEUE * MAX_LEAD
+    localparam int unsigned SEALED_W     = FH_REGIONS_PER_QUEUE * MAX_LEAD,
+    localparam int unsigned OFFSET_W     = LANE_W + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,15 +25,16 @@ module elw_cts_walk
     input  rframe_t                base_i,
     output logic                   busy_o,
 
-    // Row data still held on the RAM outputs, and the slot's queue
-    input logic   [ROW_W-1:0] row_i       [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
-    input queue_t             slot_queue_i[   FH_QUEUES],
+    // Row data still held on the RAM outputs
+    input logic [ROW_W-1:0] row_i[NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
-    // One miss per booked occurrence
-    output logic    miss_valid_o,
-    input  logic    miss_ready_i,
-    output queue_t  miss_queue_o,
-    output rframe_t miss_frame_o,
+    // One miss per booked occurrence, with its frame less the base
+    output logic                       miss_valid_o,
+    input  logic                       miss_ready_i,
+    output logic                       miss_channel_o,
+    output logic        [  SLOT_W-1:0] miss_slot_o,
+    output logic signed [OFFSET_W-1:0] miss_offset_o,
+    output rframe_t                    miss_frame_o,
 
     // Words of each miss leave the outstanding count
     output logic              release_valid_o,
@@ -55,6 +57,7 @@ module elw_cts_walk
   logic [REGION_W+SEALED_INDEX_W-1:0] sealed_index;
   logic [SEALED_INDEX_W-1:0] entry;
   logic [SEALED_INDEX_W-1:0] back;
+  logic [LANE_W-1:0] ahead;
   logic busy_q;
   logic [SLOT_W-1:0] slot_q;
   logic channel_q;
@@ -130,16 +133,18 @@ module elw_cts_walk
   end
 
   assign miss_valid_o = busy_o;
-  assign miss_queue_o = slot_queue_i[slot_q];
+  assign miss_channel_o = channel_q;
+  assign miss_slot_o = slot_q;
 
   // Count a sealed frame back from the base. Its words stay sealed for the debit.
   assign back = base_q[SEALED_INDEX_W-1:0] - entry;
-  assign miss_frame_o = sealed ? base_q - rframe_t'(back) :
-      base_q + rframe_t'(LANE_W'(lane - base_q[LANE_W-1:0]));
+  assign ahead = lane - base_q[LANE_W-1:0];
+  assign miss_offset_o = sealed ? -$signed(OFFSET_W'(back)) : $signed(OFFSET_W'(ahead));
+  assign miss_frame_o = sealed ? base_q - rframe_t'(back) : base_q + rframe_t'(ahead);
 
   `ELW_ASSERT_F(busy_when_dead, clk_i, rst_ni, busy_q == dead_any)
   `ELW_ASSERT(load_when_idle, clk_i, rst_ni, load_i |-> !busy_o)
-  `ELW_ASSERT_STREAM(miss_held, clk_i, rst_ni, miss_valid_o, miss_ready_i, {miss_queue_o,
-                                                                            miss_frame_o})
+  `ELW_ASSERT_STREAM(miss_held, clk_i, rst_ni, miss_valid_o, miss_ready_i, {
+                     miss_channel_o, miss_slot_o, miss_frame_o})
 
 endmodule

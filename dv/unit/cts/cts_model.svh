@@ -341,20 +341,29 @@ class cts_model;
   endfunction
 
   // Every booking in a frame after the receiver frame is a miss, sealed or
-  // not, unless it was counted as lost. The timeline starts again.
+  // not, unless it was counted as lost. Each miss counts for the queue that
+  // made the booking, whatever queue holds its slot now. The timeline starts
+  // again.
   function automatic void restart();
+    string keys[$];
+    foreach (booked[k]) keys.push_back(k);
+    foreach (keys[i]) begin
+      int c;
+      int q;
+      int onu;
+      int offset;
+      int length;
+      int period_log2;
+      int phase;
+      longint f;
+      void'($sscanf(
+          keys[i], "%d:%d:%d:%d:%d:%d:%d@%d", c, q, onu, offset, length, period_log2, phase, f
+      ));
+      if (!base_known[c] || lost_bookings.exists(keys[i])) continue;
+      if ((f > rx_frame) && (f <= base[c])) note_miss(q, f);
+      if ((f > base[c]) && (f <= base[c] + 15)) count_miss(q, f, booked[keys[i]]);
+    end
     for (int c = 0; c < channels; c++) begin
-      if (base_known[c]) begin
-        for (longint f = rx_frame + 1; f <= base[c]; f++) begin
-          region_t list[$];
-          table_of(c, f, list);
-          foreach (list[i]) begin
-            if ((words_of(list[i], f) > 0) && !lost_bookings.exists(booking_key(list[i], f)))
-              note_miss(list[i].entry.queue, f);
-          end
-        end
-      end
-      foreach (regions[c][i]) drop_from(regions[c][i], base[c] + 1);
       seal_known[c] = 0;
       base_known[c] = 0;
       slices[c].delete();

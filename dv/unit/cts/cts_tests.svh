@@ -1057,6 +1057,230 @@ task automatic test_reset_traffic();
   check_table();
 endtask
 
+// ---------------------------------------------------------------------------
+// Slots handed to another queue while sealed frames hold their bookings
+// ---------------------------------------------------------------------------
+
+localparam int FULL_QUEUE = 400;
+localparam int FULL_ONU = 30;
+localparam int HANDED_INDEX = 40;
+localparam int NEWCOMER_QUEUE = 500;
+localparam int NEWCOMER_ONU = 40;
+
+periodic_entry_t plan_full[2][$];
+int handed_owner;
+int newcomers = 0;
+
+function automatic int full_offset(int index);
+  return 100 + 700 * index;
+endfunction
+
+// Fill every slot: 64 queues of 8 ONUs, one entry each on channel 0
+task automatic test_full_setup();
+  $display("[%0d ch] test full setup: 64 fronthaul queues hold every slot", NUM_CHANNELS);
+  plan_full[0].delete();
+  plan_full[1].delete();
+  fh_queues.delete();
+  for (int i = 0; i < FH_QUEUES; i++) begin
+    plan_full[0].push_back(
+        entry(PERIODIC_FRONTHAUL, FULL_QUEUE + i, FULL_ONU + i / 8, full_offset(i), 600, 0, 0));
+    fh_queues.push_back(FULL_QUEUE + i);
+  end
+  handed_owner = FULL_QUEUE + HANDED_INDEX;
+  commit_tables(plan_full);
+  final_sweep();
+  next_frame();
+  next_frame();
+  check_table();
+endtask
+
+// Book one request of the handed entry's queue into each frame from first on
+task automatic book_handed(longint first, int count);
+  cts_model::region_t region;
+  region = region_of(0, handed_owner);
+  for (longint f = first; f < first + count; f++) begin
+    expect_verdict(
+        by_word(
+        handed_owner, 80, f, full_offset(HANDED_INDEX) + 100 + longint'(model.words_of(region, f))),
+        1, REASON_ADMITTED, f, $sformatf("queue %0d books frame %0d", handed_owner, f));
+  end
+endtask
+
+// Give the handed entry, same offset and length, to a new queue of an ONU
+// without fronthaul entries. A final sweep first debits the sealed words of
+// the queue that leaves, so that its slot owes nothing, and another one
+// gives the new queue its mirror.
+task automatic hand_over();
+  int leaving;
+  int newcomer;
+  int slot_before;
+  int slot_after;
+
+  leaving  = handed_owner;
+  newcomer = NEWCOMER_QUEUE + newcomers;
+  find_slot(leaving, slot_before);
+  final_sweep();
+  plan_full[0][HANDED_INDEX] = entry(PERIODIC_FRONTHAUL, newcomer, NEWCOMER_ONU + newcomers,
+                                     full_offset(HANDED_INDEX), 600, 0, 0);
+  foreach (fh_queues[i]) begin
+    if (fh_queues[i] == leaving) fh_queues[i] = newcomer;
+  end
+  commit_tables(plan_full);
+  find_slot(newcomer, slot_after);
+  $display("[%0d ch]   queue %0d takes slot %0d from queue %0d with the seal at frame %0d",
+           NUM_CHANNELS, newcomer, slot_after, leaving, model.seal[0]);
+  check((slot_before >= 0) && (slot_after == slot_before), $sformatf(
+        "queue %0d in slot %0d, queue %0d held slot %0d", newcomer, slot_after, leaving, slot_before
+        ));
+  handed_owner = newcomer;
+  newcomers++;
+  final_sweep();
+  check_misses("hand over");
+endtask
+
+// Restart in the receiver frame and start the new timeline
+task automatic restart_timeline(string where);
+  @(negedge clk);
+  timeline_restart = 1'b1;
+  @(negedge clk);
+  timeline_restart = 1'b0;
+  model.restart();
+  for (int c = 0; c < 2; c++) begin
+    planned[c].delete();
+    windows_end[c] = 0;
+  end
+  wait_open();
+  check_misses(where);
+  set_rx_frame(0);
+  publish_snapshot(0, 0, 1'b1, step_count);
+  next_frame();
+  next_frame();
+endtask
+
+// Misses of one queue in one frame, as the events gave them
+function automatic int misses_at(int queue, longint frame);
+  string key = $sformatf("%0d@%0d", queue, frame & 16'hFFFF);
+  return event_frames.exists(key) ? event_frames[key] : 0;
+endfunction
+
+// Four sealed bookings of a queue whose slot a commit gives to another
+// queue are its misses at a restart
+task automatic test_restart_handed();
+  longint first;
+  int leaving;
+  int before_leaving;
+  int before_newcomer;
+
+  $display("[%0d ch] test restart handed: sealed bookings of a queue that left its slot",
+           NUM_CHANNELS);
+  first   = model.seal[0] + 1;
+  leaving = handed_owner;
+  book_handed(first, 4);
+  for (int i = 0; i < 4; i++) next_frame();
+  check(model.seal[0] >= first + 3, "the four booked frames are sealed");
+  hand_over();
+  before_leaving  = count_of(event_misses, leaving);
+  before_newcomer = count_of(event_misses, handed_owner);
+  $display("[%0d ch]   restart in frame %0d with frames %0d to %0d sealed for queue %0d",
+           NUM_CHANNELS, frame_now, first, first + 3, leaving);
+  restart_timeline("restart after a hand over");
+  check(count_of(event_misses, leaving) - before_leaving == 4, $sformatf(
+        "misses of queue %0d that made the bookings: got %0d want 4",
+        leaving,
+        count_of(
+            event_misses, leaving
+        ) - before_leaving
+        ));
+  check(count_of(event_misses, handed_owner) == before_newcomer, $sformatf(
+        "misses of queue %0d that holds the slot now: got %0d want 0",
+        handed_owner,
+        count_of(
+            event_misses, handed_owner
+        ) - before_newcomer
+        ));
+endtask
+
+// One slot changes owner twice within MAX_LEAD frames, and each of its
+// three queues keeps the miss of its own sealed booking
+task automatic test_restart_handed_twice();
+  int queues[3];
+  longint frames[3];
+  int earlier[3];
+  int got;
+
+  $display("[%0d ch] test restart handed twice: one slot with three owners in three frames",
+           NUM_CHANNELS);
+  for (int i = 0; i < 3; i++) begin
+    queues[i] = handed_owner;
+    frames[i] = model.seal[0] + 1;
+    book_handed(frames[i], 1);
+    next_frame();
+    if (i < 2) hand_over();
+  end
+  check(frames[2] - frames[0] < MAX_LEAD, "three owners within MAX_LEAD frames");
+  for (int i = 0; i < 3; i++) earlier[i] = misses_at(queues[i], frames[i]);
+  restart_timeline("restart after two hand overs");
+  for (int i = 0; i < 3; i++) begin
+    got = misses_at(queues[i], frames[i]) - earlier[i];
+    $display("[%0d ch]   queue %0d: %0d miss in frame %0d", NUM_CHANNELS, queues[i], got,
+             frames[i]);
+    check(got == 1, $sformatf(
+          "miss of queue %0d in frame %0d: got %0d want 1", queues[i], frames[i], got));
+  end
+endtask
+
+// Two commits with no seal between them split the frames at the same frame,
+// and the queue that booked before both keeps its miss
+task automatic test_restart_handed_at_once();
+  longint frame;
+  int booker;
+  int earlier;
+  int got;
+
+  $display("[%0d ch] test restart handed at once: two hand overs with no seal between",
+           NUM_CHANNELS);
+  frame  = model.seal[0] + 1;
+  booker = handed_owner;
+  book_handed(frame, 1);
+  next_frame();
+  hand_over();
+  hand_over();
+  earlier = misses_at(booker, frame);
+  restart_timeline("restart after two hand overs at one seal");
+  got = misses_at(booker, frame) - earlier;
+  check(got == 1, $sformatf("miss of queue %0d in frame %0d: got %0d want 1", booker, frame, got));
+endtask
+
+// A lost map of a frame sealed before the hand over reports the queue that booked it
+task automatic test_lost_handed();
+  longint frame;
+  int leaving;
+  int before_leaving;
+
+  $display("[%0d ch] test lost handed: a lost booking of a queue that left its slot", NUM_CHANNELS);
+  frame   = model.seal[0] + 1;
+  leaving = handed_owner;
+  book_handed(frame, 1);
+  next_frame();
+  hand_over();
+  before_leaving = count_of(event_lost, leaving);
+  @(negedge clk);
+  booking_lost_valid[0] = 1'b1;
+  booking_lost[0] = '{entry: entry_index_t'(HANDED_INDEX), frame: frame_t'(frame)};
+  model.booking_lost(0, HANDED_INDEX, frame);
+  @(negedge clk);
+  booking_lost_valid[0] = 1'b0;
+  check_misses("lost after a hand over");
+  check(count_of(event_lost, leaving) - before_leaving == 1, $sformatf(
+        "lost bookings of queue %0d in frame %0d: got %0d want 1",
+        leaving,
+        frame,
+        count_of(
+            event_lost, leaving
+        ) - before_leaving
+        ));
+endtask
+
 assign passed_o  = passed;
 assign failed_o  = failed;
 assign latency_o = latency_max;
@@ -1100,6 +1324,11 @@ initial begin
   test_restart();
   test_restart_sealed();
   test_reset_traffic();
+  test_full_setup();
+  test_restart_handed();
+  test_restart_handed_twice();
+  test_restart_handed_at_once();
+  test_lost_handed();
   $display("[%0d ch] %0d verdicts checked, maximum verdict latency %0d cycles", NUM_CHANNELS,
            verdicts_seen, latency_max);
   $display("[%0d ch] maximum insertion delay %0d cycles after arrival", NUM_CHANNELS,

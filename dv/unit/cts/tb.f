@@ -19,6 +19,7 @@ rtl/elw_cts_pick.sv
 rtl/elw_cts_limits.sv
 rtl/elw_cts_walk.sv
 rtl/elw_cts_sealed.sv
+rtl/elw_cts_owners.sv
 rtl/elw_cts_compare.sv
 rtl/elw_cts_decide.sv
 rtl/elw_cts_issue.sv
