@@ -16,7 +16,8 @@ the service interval. C3 was found by tracing a failing top-level test
 through the reference model, and E1 is its fix. C4 was found by counting what placement and the
 allocator spend in a service frame against the words condition. F1 to F7 were
 found by directed runs of the unfixed design and by reading its RTL against
-the interface specification and the sign-off rules.
+the interface specification and the sign-off rules. F8 to F10 were found by
+directed runs of the unfixed design.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -511,3 +512,37 @@ yet says so.
        fails a run whose report lacks one. The layout runs time recovery and
        removal from the reset synchronizers and the reset ports.
      - ``make pnr`` of ``elw_expect_fifo``, ``elw_rx_fifo`` and ``elw_tod``
+   * - F8
+     - The host commits within about 1,000 core cycles of power-up, or while a
+       timeline restart waits for bucket requests in flight. The commit check
+       request meets the restart's bucket reset, and ``COMMIT_STATUS`` reads
+       ``COMMIT_PENDING`` for ever, with every later commit and shadowed table
+       write refused.
+     - high
+     - A check waits behind a swap or a restart and leaves its pending state
+       only in the cycle in which the service unit begins it.
+     - top ``commit_powerup`` on both builds; unit-sla (a check during the
+       clear sweep with a restart, a check meeting a restart with bucket
+       requests in flight)
+   * - F9
+     - All 64 fronthaul slots in use, and a commit gives the slot of queue A,
+       whose bookings lie in sealed frames, to queue B. A timeline restart, or
+       a fallback or lost map of such a frame, counts A's bookings for B.
+     - medium
+     - Admission keeps, for the last commits that gave a slot to another
+       queue, the queue that held each slot before, and counts a dropped or
+       lost booking for the queue that held its slot in the booking's frame.
+     - top ``restart_slot`` on both builds; unit-cts (a slot given away once
+       and twice within the sealed frames, a lost booking after the change)
+   * - F10
+     - A fallback or lost map with more than four fronthaul records with
+       bookings. The events and deadline-miss counts of the records past the
+       fourth are dropped, and so are misses that meet a busy counter port.
+     - medium
+     - The replay holds each lost booking until admission takes it, a
+       deadline miss is raised only when the counter FIFO has room, and a
+       deadline during the placeholder lookups defers the remaining lookups
+       until the map's outcome is settled.
+     - top ``fallback_bookings`` on both builds; unit-map (maps of over 40
+       booked records falling back or lost, a deadline during slow lookups);
+       unit-cts (40 lost bookings on one and on both channels)

@@ -326,16 +326,38 @@ Design:
   case.
 - Host EqD writes take effect at most 8 per frame and block each ONU for the
   frame its EqD moves, so bringing up 256 ONUs takes 32 frames.
-- When every fronthaul slot is in use, a commit can give the slot of a
-  removed fronthaul queue to a new queue while the removed queue still has
-  bookings in sealed frames. A timeline restart before those frames arrive
-  then counts their deadline misses for the new queue. This was found by
-  reading the RTL, and no test builds it.
-- The lost-booking buffer of `elw_cts` holds four reports. When it is full, a
-  lost booking is not counted, and only a later timeline restart counts it.
-  A fallback map cut before its fronthaul placeholders were looked up reports
-  no lost booking for them. Both were found by reading the RTL, and no test
-  builds them.
+- The credit mirror of a fronthaul slot that a commit gives to another queue
+  reads 0 until that queue's next final sweep, where the Cooperative requests
+  section makes it the queue's general credit after its last final sweep, so
+  a request of the new queue before that sweep can be refused with
+  `RATE_EXCEEDED`. `restart_slot` compares the new owner's mirror only with
+  `+slot_mirror`, and that run is a listed known issue.
+- When a new queue takes a slot, the slot's sealed and debited word counts
+  are cleared, so the removed queue's sealed words are never debited from its
+  bucket, against the rule that sealed words are debited in the next final
+  sweep. Sealed words of a frame before `E` that is sealed after the swap
+  are debited from the new queue, and words released when the walk drops a
+  lane that the old queue booked come off the new queue's outstanding count.
+  These were found by reading the RTL, and no test builds them.
+- The region unit compares a lookup's frame with the boundary of the last
+  commit in 16 bits and keeps the boundary until a timeline restart. By
+  reading the RTL, 32,768 frames (about 4.1 s) after a commit that changed
+  the fronthaul entries, the placeholder lookups and lost bookings take the
+  entry map from before that commit again, for the next 32,768 frames, so
+  fronthaul records would carry the wrong booked lengths. No run reaches that
+  many frames, and this is not confirmed by a simulation.
+- A lost booking is resolved against the newest commit that gave a slot to
+  another queue, which is exact because a map is lost at the latest at the
+  tick after its build. The saved entry map of the region unit rests on the
+  same bound.
+- A timeline restart while the emitter runs the placeholder lookups that a
+  deadline deferred asks for the replay at once, and the replay passes over
+  the placeholders not looked up. Their words are not refunded and no
+  `EVT_BOOKING_LOST` is raised for them, where the Map emission section has
+  the replay of such a map refund every dropped record. No test builds it.
+- By reading `elw_map_port`, an interrupt or a timeline restart in the cycle
+  in which an owed abort record is loaded leaves a second abort owed for the
+  same frame. No test builds it.
 - The first tick of a new timeline that also swaps the service table waits
   for the bucket reset of the restart (about 1,030 core cycles) and then the
   copy sweep (about 2,050) before its build. By the allocator's worst case
@@ -541,10 +563,8 @@ Verification and sign-off:
   and `+notice_lead=63`, the design left that match out of the tracked
   residual, so the path in which the testbench takes the residual of such a
   match has run only in the model's unit bench.
-- The reference model does not follow three rules of the specification that
-  no test reaches. It raises one of `EVT_DEADLINE_MISS` and
-  `EVT_BOOKING_LOST` for a fronthaul record with bookings in a fallback or
-  lost map, where both are raised. It clears the backlog of queue state word 0
+- The reference model does not follow two rules of the specification that
+  no test reaches. It clears the backlog of queue state word 0
   at a timeline restart, which keeps it. It judges a large EqD move against
   the earlier updates of the same map, not against the EqD that the table
   holds at the build.
@@ -563,5 +583,11 @@ Verification and sign-off:
   sweep is not checked.
 - `reset_replay` times its resets by the expected-arrival writes of channel
   0, which it probes inside the design, so it cannot run on the netlist.
+- `make test` runs each unit bench at seed 1 only. At other seeds, the
+  `elw_cts` bench fails its sealed-booking restart case at seed 5, and the
+  `elw_map` bench fails at seed 4 (a word reset after the last expected
+  arrival of a cut replay) and at seed 5 (no abort record after a restart).
+  These were seen on the RTL before the mends of this revision as well and
+  are not investigated.
 - `elw_top.sv` holds about 780 lines, all of them instance wiring, and is
   kept as one file.
