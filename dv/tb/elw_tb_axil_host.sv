@@ -212,9 +212,10 @@ module elw_tb_axil_host
     env.tables.host_write(address, data);
   endfunction
 
-  // Write one word and return the response
-  task automatic write(input bit [15:0] address, input bit [31:0] data, output bit [1:0] response,
-                       input bit [3:0] strobe = 4'hF);
+  // Write one word on the bus and return the response, without telling the model. A test that
+  // times a write near a frame tick calls record_write itself once the model has ticked.
+  task automatic write_bus(input bit [15:0] address, input bit [31:0] data,
+                           output bit [1:0] response, input bit [3:0] strobe = 4'hF);
     bit timed_out;
     bit data_timed_out;
     bit response_timed_out;
@@ -228,6 +229,12 @@ module elw_tb_axil_host
     release_bus();
     check(!timed_out && !data_timed_out && !response_timed_out, $sformatf(
           "write of 0x%04h completed", address));
+  endtask
+
+  // Write one word and return the response
+  task automatic write(input bit [15:0] address, input bit [31:0] data, output bit [1:0] response,
+                       input bit [3:0] strobe = 4'hF);
+    write_bus(address, data, response, strobe);
     record_write(address, data, response);
     if (!quiet)
       info($sformatf("host write 0x%04h = 0x%08h, response %0d", address, data, response));

@@ -379,30 +379,37 @@ task automatic add_periodic(int unsigned channel, int unsigned index, periodic_k
   write_periodic(channel, index, entry);
 endtask
 
-// Eight ONUs with fixed, assured and best-effort queues
-task automatic setup_basic(bit new_fibers = 1);
+// Eight ONUs with fixed, assured and best-effort queues. With onus clear the profile, ONU and
+// periodic tables are left alone, and with queues clear the service table is.
+task automatic setup_basic(bit new_fibers = 1, bit onus = 1, bit queues = 1);
   int unsigned next_entry[TB_CHANNELS];
   bit [1:0] channels;
   channel_policy_e policy;
   int unsigned home;
-  setup_profiles();
-  reg_write(REG_REPORT_POLL, {16'd16, 8'd0, 8'd2});
+  if (onus) begin
+    setup_profiles();
+    reg_write(REG_REPORT_POLL, {16'd16, 8'd0, 8'd2});
+  end
   next_entry[0] = 0;
   next_entry[1] = 0;
   for (int o = 0; o < 8; o++) begin
     channels = channels_of(o);
     home = (channels == 2'b10) ? 1 : 0;
-    add_random_onu(o, o % 4, channels, new_fibers);
+    if (onus) add_random_onu(o, o % 4, channels, new_fibers);
     policy = policy_of(channels, 2 * o);
     if (o < 4) begin
-      add_queue(2 * o, o, TIER_NON_ASSURED, policy, 16, 200, 1200, 100, 600, 4000);
-      add_periodic(home, next_entry[home], PERIODIC_FIXED, 2 * o, o, 2000 + 6000 * o, 200);
+      if (queues) add_queue(2 * o, o, TIER_NON_ASSURED, policy, 16, 200, 1200, 100, 600, 4000);
+      if (onus) begin
+        add_periodic(home, next_entry[home], PERIODIC_FIXED, 2 * o, o, 2000 + 6000 * o, 200);
+      end
       next_entry[home]++;
-    end else begin
+    end else if (queues) begin
       add_queue(2 * o, o, TIER_NON_ASSURED, policy, 16, 0, 1200, 300, 800, 3000);
     end
-    add_queue(2 * o + 1, o, TIER_BEST_EFFORT, policy_of(channels, 2 * o + 1), 1 + $urandom_range(
-              63, 0), 0, 1200, 0, 1000, 5000);
+    if (queues) begin
+      add_queue(2 * o + 1, o, TIER_BEST_EFFORT, policy_of(channels, 2 * o + 1), 1 + $urandom_range(
+                63, 0), 0, 1200, 0, 1000, 5000);
+    end
   end
 endtask
 
