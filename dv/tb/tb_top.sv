@@ -656,6 +656,7 @@ module tb_top
     `include "test_reset_replay.svh"
     `include "test_restart_slot.svh"
     `include "test_fallback_bookings.svh"
+    `include "test_commit_powerup.svh"
 
     // Run one test by name
     task automatic run(string name);
@@ -716,6 +717,7 @@ module tb_top
         "reset_replay": test_reset_replay();
         "restart_slot": test_restart_slot();
         "fallback_bookings": test_fallback_bookings();
+        "commit_powerup": test_commit_powerup();
         default: check(0, $sformatf("unknown test %s", name));
       endcase
     endtask
