@@ -589,5 +589,10 @@ Verification and sign-off:
   arrival of a cut replay) and at seed 5 (no abort record after a restart).
   These were seen on the RTL before the mends of this revision as well and
   are not investigated.
+- The bench's `restart_at` and `reset_core` tasks lose a tick of the
+  reference model when the reset drops within 256 core cycles of a frame
+  start, and `restart_at` misses the new frame 0 when the old timeline is
+  still in frame 0. The tests that use them drop their resets elsewhere in the
+  frame, and `commit_powerup` times its own resets.
 - `elw_top.sv` holds about 780 lines, all of them instance wiring, and is
   kept as one file.
