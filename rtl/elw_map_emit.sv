@@ -481,7 +481,9 @@ module elw_map_emit
 
     // Replay a map whose last beat the framer takes in the restart cycle, or whose lookups run
     // after its outcome. The map was settled before the restart, so its counts and refunds
-    // stand, and the replay passes over the placeholders not looked up.
+    // stand, and the replay passes over the placeholders not looked up. The buffer read of the
+    // restart cycle stays ungated and only its write is dropped, because the restart on the read
+    // select would reach the address pins of every buffer macro. The read data is never used.
     if (timeline_restart_i) begin
       reader_flush = 1'b1;
       reader_start = 1'b0;
@@ -494,7 +496,7 @@ module elw_map_emit
       load_header = 1'b0;
       load_eqd = 1'b0;
       load_grant = 1'b0;
-      ram_request = 1'b0;
+      ram_write = 1'b0;
       assigned_d = '0;
       emit_buffer_d = 1'b0;
       state_d = EMIT_IDLE;
