@@ -172,8 +172,8 @@ revision.
 | Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
 | Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 3,777 admitted over every top-level cooperative run, 0 misses, smallest slack 21 words, 305 (single) and 626 (dual) of them in the short `coop_load` runs. The 40-frame runs of `make coop` passed 10 of 10 on an earlier revision, and their `coop_load` runs admitted 2,742 (single) and 5,521 (dual) requests at 85% load with 31% of it fronthaul, 0 misses, smallest slack 4 words | `make test`, `make coop` |
-| Core clock, 575 MHz | no negative setup slack | On this revision, single +92.2 ps, dual +51.6 ps, no failing endpoint | `make synth` |
-| Word clock, 388.8 MHz | no negative setup slack | On this revision, single +123.3 ps, dual +101.9 ps, no failing endpoint | `make synth` |
+| Core clock, 575 MHz | no negative setup slack | On this revision, single +74.4 ps with no failing endpoint. The dual build misses by 127.9 ps at 558 endpoints, all at the address and enable pins of the map buffer macros of `elw_map`, a listed known issue | `make synth` |
+| Word clock, 388.8 MHz | no negative setup slack | On this revision, single +140.9 ps, dual +139.5 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | On this revision, core clock -2.0 ps on both builds, at 1,505 endpoints (single) and 2,946 (dual), all at macro write pins in `elw_cts` and the phase banks of `elw_sla`. Word clock +1.1 ps on both builds | `make synth` |
 | Layout | routed, no DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners | On this revision, on the RTL of the reset crossings, with all eight slacks judged per clock and recovery and removal timed from the reset ports and synchronizer outputs. `elw_expect_fifo` (the core-to-word crossing FIFO): 7,944 cells after synthesis, 7,659 after layout, utilization 0.411, every net routed, 0 DRC violations. `elw_rx_fifo` (the word-to-core crossing FIFO): 4,607 and 4,478 cells, utilization 0.411, every net routed, 0 DRC violations. `elw_tod` of the single build: 8,263 and 9,460 cells, utilization 0.443, every net routed, 0 DRC violations. The smallest slacks over the three runs, core and word clock, are setup +553.1 / +739.6 ps at `WC` and +910.9 / +934.6 ps at `BC`, hold +58.4 / +58.1 ps at `WC` and +23.9 / +25.5 ps at `BC`, recovery +1,097.3 / +1,400.6 ps at `WC` and +1,207.8 / +1,658.5 ps at `BC`, removal +78.3 / +79.4 ps at `WC` and +31.9 / +33.2 ps at `BC`. `syn/README.md` gives each run's figures. The other units were not laid out again, and their earlier figures in `syn/README.md` were judged on setup at `WC` and hold at `BC` only, with the reset ports as false paths. `elw_rpt` (11,155 cells) stopped at 40 % of the router's first pass at 7.7 GB, `elw_map` needs about 11.8 GB in detailed routing, and `elw_regs` was never laid out | `make pnr PNR_RUNS=elw_expect_fifo_single PNR_MEMORY_GB=8`, likewise `elw_rx_fifo_single` and `elw_tod_single` |
 | Gate-level reset | every control output known after reset from X | On this revision, 15 passed, 0 failed on the reduced single netlist (256,293 cells) in Icarus: the control outputs are known in every sample after reset, and all 23 output ports of the top are named in the check | `make gate-reset` |
@@ -185,42 +185,37 @@ revision.
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
-rows exist in the dual build only. Since the last run of `make synth`,
-`u_sla` lost about 15,000 cells (single) when its phase banks moved onto
-macros, `u_cts` gained about 27,000 (single) and 47,000 (dual) with the
-record of the booked regions of sealed frames, and `u_rng` about 7,000 with
-the refusal of host EqD writes and the assured holds. The section Receiver
-and placement arrays of Synthesis and timing lists `elw_brx` and `elw_plc`
-per sub-unit.
+rows exist in the dual build only. The section Receiver and placement arrays
+of Synthesis and timing lists `elw_brx` and `elw_plc` per sub-unit.
 
 | Instance | Single cells | Single macros | Single area | Dual cells | Dual macros | Dual area |
 |---|---|---|---|---|---|---|
-| `g_channel[0].u_brx` | 50,167 | 84 | 30,153.3 | 50,210 | 84 | 30,154.0 |
+| `g_channel[0].u_brx` | 50,211 | 84 | 30,149.8 | 50,106 | 84 | 30,143.0 |
 | `g_channel[0].u_core_up_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | `g_channel[0].u_expect_fifo` | 7,173 | 0 | 1,031.6 | 7,173 | 0 | 1,031.6 |
-| `g_channel[0].u_map` | 13,884 | 36 | 8,142.8 | 13,858 | 36 | 8,142.8 |
-| `g_channel[0].u_plc` | 48,967 | 20 | 12,573.2 | 49,140 | 20 | 12,587.7 |
-| `g_channel[0].u_rng` | 60,556 | 10 | 11,251.3 | 60,714 | 10 | 11,256.6 |
+| `g_channel[0].u_map` | 13,927 | 36 | 8,148.5 | 13,958 | 36 | 8,150.2 |
+| `g_channel[0].u_plc` | 49,044 | 20 | 12,578.5 | 49,079 | 20 | 12,583.3 |
+| `g_channel[0].u_rng` | 60,166 | 10 | 11,224.1 | 60,576 | 10 | 11,258.2 |
 | `g_channel[0].u_rx_fifo` | 4,349 | 0 | 626.5 | 4,349 | 0 | 626.5 |
-| `g_channel[1].u_brx` |  |  |  | 49,795 | 84 | 30,135.5 |
+| `g_channel[1].u_brx` |  |  |  | 49,515 | 84 | 30,115.2 |
 | `g_channel[1].u_core_up_sync` |  |  |  | 5 | 0 | 0.9 |
 | `g_channel[1].u_expect_fifo` |  |  |  | 7,173 | 0 | 1,031.6 |
-| `g_channel[1].u_map` |  |  |  | 13,826 | 36 | 8,139.7 |
-| `g_channel[1].u_plc` |  |  |  | 49,223 | 20 | 12,595.1 |
-| `g_channel[1].u_rng` |  |  |  | 61,008 | 10 | 11,306.9 |
+| `g_channel[1].u_map` |  |  |  | 13,945 | 36 | 8,149.5 |
+| `g_channel[1].u_plc` |  |  |  | 49,201 | 20 | 12,595.6 |
+| `g_channel[1].u_rng` |  |  |  | 60,593 | 10 | 11,248.8 |
 | `g_channel[1].u_rx_fifo` |  |  |  | 4,349 | 0 | 626.5 |
 | `u_core_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
-| `u_cts` | 211,098 | 24 | 33,259.3 | 328,530 | 48 | 53,797.2 |
-| `u_dba` | 42,664 | 48 | 19,227.6 | 46,730 | 56 | 21,968.1 |
-| `u_evt` | 33,953 | 18 | 9,850.8 | 37,804 | 18 | 10,335.7 |
+| `u_cts` | 231,471 | 24 | 36,206.6 | 355,017 | 48 | 57,183.5 |
+| `u_dba` | 42,676 | 48 | 19,229.9 | 46,694 | 56 | 21,966.3 |
+| `u_evt` | 33,974 | 18 | 9,861.0 | 37,782 | 18 | 10,334.1 |
 | `u_lengths` | 29 | 0 | 2.1 | 65 | 0 | 5.5 |
 | `u_regs` | 21,074 | 0 | 2,906.3 | 21,106 | 0 | 2,912.3 |
-| `u_rpt` | 10,325 | 16 | 5,904.7 | 10,420 | 16 | 5,912.7 |
-| `u_sla` | 50,733 | 26 | 23,226.0 | 66,181 | 26 | 25,635.7 |
-| `u_tod` | 7,774 | 0 | 1,218.2 | 7,799 | 0 | 1,220.2 |
+| `u_rpt` | 10,284 | 16 | 5,899.4 | 10,403 | 16 | 5,907.5 |
+| `u_sla` | 51,074 | 26 | 23,240.6 | 66,184 | 26 | 25,638.3 |
+| `u_tod` | 7,791 | 0 | 1,218.3 | 7,799 | 0 | 1,220.2 |
 | `u_word_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | top level | 4 | 0 | 0.2 | 4 | 0 | 0.3 |
-| whole design | 562,765 | 282 | 159,376.8 | 889,477 | 464 | 249,426.0 |
+| whole design | 583,262 | 282 | 162,326.3 | 915,091 | 464 | 252,731.8 |
 
 `make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
 builds) on an earlier revision.
@@ -275,13 +270,21 @@ Design:
   use, would remove this case and is not done. With `+assured_settled` the
   same test measures from the frame after the last EqD move, and no span is
   short (single build, seed 96).
-- Both builds meet setup before placement, but with little margin for the
-  wire delay that placement adds. The worst core clock path of the dual
-  build (+51.6 ps) runs from the event output of `elw_tod` into the event
-  FIFO of `elw_evt`. The worst of the single build (+92.2 ps) runs from the
-  map emitter's index to the address of the map buffer macros, one net that
-  drives 90 fF. The worst word clock path (+101.9 ps, dual) runs from the
-  receiver slots of `elw_brx` to its match result.
+- The dual build misses core clock setup by 127.9 ps before placement, at
+  558 endpoints, all at the address and enable pins of the map buffer macros
+  of `elw_map` on both channels (-19.1 ps on channel 1). The path starts at
+  the timeline restart of `elw_tod`, whose one unbuffered inverter takes
+  360 ps to reach its loads, runs through the frame status of the emitter,
+  which the restart clears, into the choice between a placeholder lookup
+  read and the grant reader's address, and ends on one net of 90 fF that
+  reaches every buffer macro. The first run of this revision missed by
+  166.5 ps with the restart also on the read request, and a second run with
+  only the buffer write gated by the restart missed by 127.9 ps. Taking the
+  frame status off the lookup read, so that the emitter reads its entry even
+  in a cycle in which it leaves the lookups, would cut the path and is not
+  done. The single build meets setup (+74.4 ps) on the same path, and the
+  worst word clock path (+139.5 ps, dual) runs from the receiver slots of
+  `elw_brx` to its match result.
 - Only the expected-arrival table, the queue state and the queue counters
   give each macro row its own read address register. Every other tiled RAM
   takes its read address from the user's logic on one net that reaches every
@@ -301,7 +304,8 @@ Design:
   was changed. Layout repairs hold with buffers, and no layout of the whole
   top has been run. The word clock keeps +1.1 ps at the read address pins
   that the row address registers drive.
-- `make synth` fails on the hold misses above.
+- `make synth` fails on the hold misses above and on the setup miss of the
+  dual build.
 - `elw_cts` keeps its slot table, credit counts, entry maps, window slices
   and the booked regions of the last `MAX_LEAD` sealed frames (2,048 bits
   per channel) in flops, for the reasons given in the design guide. `elw_plc` and
