@@ -210,10 +210,11 @@ this section comes from an earlier run on commit 0998912, just before the
 event FIFO was rebuilt and the map replay learned to drop its record at a
 timeline restart, unless a row names another target or revision. On this
 revision the word clock and both hold checks are led by the same paths, with
-the slacks of the README. The core clock of both builds is led by the
-timeline restart of `elw_tod` through the frame status of the map emitter
-into the address of the map buffer macros, which the dual build misses (see
-the README's known issues). The two builds ran side by side, next to other
+the slacks of the README. The core clock of both builds is led by paths
+through the frame status of the map emitter into the address of the map
+buffer macros, from the timeline restart of `elw_tod` in the dual build,
+which misses (see the README's known issues), and from the emitter's buffer
+select in the single build. The two builds ran side by side, next to other
 simulations, and took 14 minutes (single) and 30 minutes (dual).
 
 | Figure | Single | Dual |
