@@ -150,38 +150,39 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 Unless a row says otherwise, the figures below were measured on this
 revision. The simulation figures come from one run of `.ci/run` on a clean
 clone with an empty `HOME`, on the eight cores of this machine beside the
-gate-level runs: `make test` with 137 top-level runs and 13 unit benches,
+synthesis and gate-level runs: `make test` with 146 top-level runs and 13 unit benches,
 then `make coverage`, `make elab`, `make formal` and `make mutants`. The
 synthesis rows come from `make synth` of both builds on this revision's RTL,
 before placement, with setup at the slow corner and hold at the fast corner.
-It failed on the hold misses listed in the known issues. The gate-level rows
+It failed on the hold misses and the dual build's setup miss listed in the
+known issues. The gate-level rows
 come from the netlist of `make synth-reduced` of this revision, at the
 reduced sizes in `syn/syn.mk`. `make assured`, `make cycles`, `make proof` and
-`make coop` ran on an earlier revision and were not run on this one. Of the
-layouts, only the two crossing FIFOs and `elw_tod` were run on this
-revision.
+`make coop` ran on an earlier revision and were not run on this one. No layout
+ran on this revision. The two crossing FIFOs and `elw_tod`, whose RTL this
+revision leaves unchanged, were laid out on the revision before it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 331,956 expected strobe sets over the 137 top-level runs, 0 errors | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map (6,849 normal, 36 fallback, 10 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
+| Strobes exact to the word | zero-word error | 335,529 expected strobe sets over the 146 top-level runs, 0 errors | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map (7,040 normal, 47 fallback, 21 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run of `make test` on this revision but the listed known issue. In the 64-frame runs of `make assured` on an earlier revision, on each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four and windows of six frames at word 10,000. `load +assured_settled` measures 2,304 spans on each build with the assured queue first in every ONU, 0 short, smallest margin 21 words. `load +assured_spans`, which also measures the frames in which EqD moves block ONUs, has short spans on both builds and is a listed known issue. `window_assured`, `load` and `coop_load` take lower assured rates that the whole `WINDOW_CAPACITY` accepts. `window_capacity` fills the service frame of every channel to exactly 48,600 words and measures 64 spans (single, seed 87) and 128 (dual, seed 88), 0 short, smallest margin 21 words, and `eqd_assured` holds large EqD moves off the service frames of assured queues with 0 short spans at service intervals of 1, 2 and 4 frames. `make assured` was not run on this revision | `make assured`, `make test`, `make top-test TEST=window_capacity`, `make top-test TEST=eqd_assured` |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
 | DBA plus placement per frame | within 18,000 core cycles | at most 11,286 core cycles from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`, and no map over 18,000 in `restart_build`, whose word resets cut builds from 5 to 2,500 core cycles after their tick. The `cycles` run of `make cycles` gave 10,319 (single, frame 13) and 11,280 (dual, frame 21) on an earlier revision | `make test`, `make cycles` |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
 | Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
-| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 3,777 admitted over every top-level cooperative run, 0 misses, smallest slack 21 words, 305 (single) and 626 (dual) of them in the short `coop_load` runs. The 40-frame runs of `make coop` passed 10 of 10 on an earlier revision, and their `coop_load` runs admitted 2,742 (single) and 5,521 (dual) requests at 85% load with 31% of it fronthaul, 0 misses, smallest slack 4 words | `make test`, `make coop` |
+| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 6,682 admitted over every top-level cooperative run, 0 misses, smallest slack 17 words, 305 (single) and 626 (dual) of them in the short `coop_load` runs. The 40-frame runs of `make coop` passed 10 of 10 on an earlier revision, and their `coop_load` runs admitted 2,742 (single) and 5,521 (dual) requests at 85% load with 31% of it fronthaul, 0 misses, smallest slack 4 words | `make test`, `make coop` |
 | Core clock, 575 MHz | no negative setup slack | On this revision, single +74.4 ps with no failing endpoint. The dual build misses by 127.9 ps at 558 endpoints, all at the address and enable pins of the map buffer macros of `elw_map`, a listed known issue | `make synth` |
 | Word clock, 388.8 MHz | no negative setup slack | On this revision, single +140.9 ps, dual +139.5 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | On this revision, core clock -2.0 ps on both builds, at 1,505 endpoints (single) and 2,946 (dual), all at macro write pins in `elw_cts` and the phase banks of `elw_sla`. Word clock +1.1 ps on both builds | `make synth` |
-| Layout | routed, no DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners | On this revision, on the RTL of the reset crossings, with all eight slacks judged per clock and recovery and removal timed from the reset ports and synchronizer outputs. `elw_expect_fifo` (the core-to-word crossing FIFO): 7,944 cells after synthesis, 7,659 after layout, utilization 0.411, every net routed, 0 DRC violations. `elw_rx_fifo` (the word-to-core crossing FIFO): 4,607 and 4,478 cells, utilization 0.411, every net routed, 0 DRC violations. `elw_tod` of the single build: 8,263 and 9,460 cells, utilization 0.443, every net routed, 0 DRC violations. The smallest slacks over the three runs, core and word clock, are setup +553.1 / +739.6 ps at `WC` and +910.9 / +934.6 ps at `BC`, hold +58.4 / +58.1 ps at `WC` and +23.9 / +25.5 ps at `BC`, recovery +1,097.3 / +1,400.6 ps at `WC` and +1,207.8 / +1,658.5 ps at `BC`, removal +78.3 / +79.4 ps at `WC` and +31.9 / +33.2 ps at `BC`. `syn/README.md` gives each run's figures. The other units were not laid out again, and their earlier figures in `syn/README.md` were judged on setup at `WC` and hold at `BC` only, with the reset ports as false paths. `elw_rpt` (11,155 cells) stopped at 40 % of the router's first pass at 7.7 GB, `elw_map` needs about 11.8 GB in detailed routing, and `elw_regs` was never laid out | `make pnr PNR_RUNS=elw_expect_fifo_single PNR_MEMORY_GB=8`, likewise `elw_rx_fifo_single` and `elw_tod_single` |
-| Gate-level reset | every control output known after reset from X | On this revision, 15 passed, 0 failed on the reduced single netlist (256,293 cells) in Icarus: the control outputs are known in every sample after reset, and all 23 output ports of the top are named in the check | `make gate-reset` |
-| Gate-level test | the synthesized netlist passes one top-level test | On this revision, `smoke` passes on the reduced single netlist (256,293 cells) in Verilator, 19,137 checks and none failed | `make gate-smoke` |
-| Coverage | 90% of the RTL's lines and branches, every cover point | On this revision, 98.6% of line points (1,441 of 1,462), 98.8% of branches (2,304 of 2,332), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
-| Formal | collision-freedom and map progress at 8 queues and 16 grants | 17 of 17 proofs and covers pass. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. The clock-crossing FIFO and the bundle synchronizer are proved unbounded by `abc pdr` with two free clocks and each reset free to assert and release alone at any step: records arrive in order, once and whole, nothing is read that was not written, and each output holds between edges of its own clock. Map emitter 26, receiver slots 16. In the run of `.ci/run` the longest proof, the FIFO, took 1,079 s | `make formal` |
+| Layout | routed, no DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners | On the revision before this one, whose RTL of these three units this revision leaves unchanged, with all eight slacks judged per clock and recovery and removal timed from the reset ports and synchronizer outputs. `elw_expect_fifo` (the core-to-word crossing FIFO): 7,944 cells after synthesis, 7,659 after layout, utilization 0.411, every net routed, 0 DRC violations. `elw_rx_fifo` (the word-to-core crossing FIFO): 4,607 and 4,478 cells, utilization 0.411, every net routed, 0 DRC violations. `elw_tod` of the single build: 8,263 and 9,460 cells, utilization 0.443, every net routed, 0 DRC violations. The smallest slacks over the three runs, core and word clock, are setup +553.1 / +739.6 ps at `WC` and +910.9 / +934.6 ps at `BC`, hold +58.4 / +58.1 ps at `WC` and +23.9 / +25.5 ps at `BC`, recovery +1,097.3 / +1,400.6 ps at `WC` and +1,207.8 / +1,658.5 ps at `BC`, removal +78.3 / +79.4 ps at `WC` and +31.9 / +33.2 ps at `BC`. `syn/README.md` gives each run's figures. The other units were not laid out again, and their earlier figures in `syn/README.md` were judged on setup at `WC` and hold at `BC` only, with the reset ports as false paths. `elw_rpt` (11,155 cells) stopped at 40 % of the router's first pass at 7.7 GB, `elw_map` needs about 11.8 GB in detailed routing, and `elw_regs` was never laid out | `make pnr PNR_RUNS=elw_expect_fifo_single PNR_MEMORY_GB=8`, likewise `elw_rx_fifo_single` and `elw_tod_single` |
+| Gate-level reset | every control output known after reset from X | On this revision, 15 passed, 0 failed on the reduced single netlist (258,244 cells) in Icarus: the control outputs are known in every sample after reset, and all 23 output ports of the top are named in the check | `make gate-reset` |
+| Gate-level test | the synthesized netlist passes one top-level test | On this revision, `smoke` passes on the reduced single netlist (258,244 cells) in Verilator, 19,137 checks and none failed | `make gate-smoke` |
+| Coverage | 90% of the RTL's lines and branches, every cover point | On this revision, 98.6% of line points (1,510 of 1,532), 99.2% of branches (2,410 of 2,430), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
+| Formal | collision-freedom and map progress at 8 queues and 16 grants | 17 of 17 proofs and covers pass. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. The clock-crossing FIFO and the bundle synchronizer are proved unbounded by `abc pdr` with two free clocks and each reset free to assert and release alone at any step: records arrive in order, once and whole, nothing is read that was not written, and each output holds between edges of its own clock. Map emitter 26, receiver slots 16. In the run of `.ci/run` the longest proof, the FIFO, took 1,346 s | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
-| CI run time | the six CI targets aim at half an hour | 72.6 minutes for the whole of `.ci/run` on the eight cores of this machine, shared with the gate-level runs for about its first 40 minutes, with 269 CPU-minutes in the top-level runs of `make test`. No two-core run of this revision was made. The best two-core figure, 79.6 minutes, is from an earlier revision with 94 top-level runs and 9 proofs | `bash .ci/run` |
+| CI run time | the six CI targets aim at half an hour | 77.2 minutes for the whole of `.ci/run` on the eight cores of this machine, shared with the synthesis and gate-level runs for most of its time, with 285 CPU-minutes in the top-level runs of `make test`. No two-core run of this revision was made. The best two-core figure, 79.6 minutes, is from an earlier revision with 94 top-level runs and 9 proofs | `bash .ci/run` |
 
 The report of `make synth` lists each instance below the top as follows.
 Areas are the Liberty areas of the cells and macros, in um2. The channel 1
@@ -220,15 +221,15 @@ of Synthesis and timing lists `elw_brx` and `elw_plc` per sub-unit.
 `make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
 builds) on an earlier revision.
 
-The run of `.ci/run` of this revision took 72 minutes 39 seconds of wall
-time and 359 CPU-minutes, on a clean clone with an empty build folder,
+The run of `.ci/run` of this revision took 77 minutes 12 seconds of wall
+time and 377 CPU-minutes, on a clean clone with an empty build folder,
 compiler cache and `HOME`. The table gives each part.
 
 | Part | Wall time | CPU time |
 |---|---|---|
-| `make lint`, and `make test` with 148 passed, 0 failed and 2 known issues failed as listed | about 47 minutes | 269 CPU-minutes in the 137 top-level runs, 18 in the 13 unit benches, 13 in the two simulation builds |
+| `make lint`, and `make test` with 156 passed, 0 failed and 3 known issues failed as listed | about 48 minutes | 285 CPU-minutes in the 146 top-level runs, 21 in the 13 unit benches, 15 in the two simulation builds |
 | `make coverage` and `make elab` | under 1 minute | |
-| `make formal`, 17 of 17 proofs and covers passed, 2 at a time | 18 minutes, set by the FIFO proof (1,079 s) | |
+| `make formal`, 17 of 17 proofs and covers passed, 2 at a time | 22 minutes, set by the FIFO proof (1,346 s) | |
 | `make mutants`, 52 rows passed, 4 at a time | 6 minutes | 33 CPU-minutes |
 
 ## Known issues
@@ -281,8 +282,10 @@ Design:
   166.5 ps with the restart also on the read request, and a second run with
   only the buffer write gated by the restart missed by 127.9 ps. Taking the
   frame status off the lookup read, so that the emitter reads its entry even
-  in a cycle in which it leaves the lookups, would cut the path and is not
-  done. The single build meets setup (+74.4 ps) on the same path, and the
+  in a cycle in which it leaves the lookups, cuts the path. A `make synth` of
+  the dual build with that change, made outside the tree, met setup with
+  +51.6 ps on the event path of `elw_tod`, but the change is not in this
+  revision, because no regression ran on it. The single build meets setup (+74.4 ps) on the same path, and the
   worst word clock path (+139.5 ps, dual) runs from the receiver slots of
   `elw_brx` to its match result.
 - Only the expected-arrival table, the queue state and the queue counters
@@ -416,7 +419,7 @@ Verification and sign-off:
   a load of about 30 on 8 cores. A proof that reaches the limit is reported as
   a time-out and fails `make formal`.
 - The FIFO proof with each reset free is the longest of `make formal`. It
-  took 1,079 s in the run of `.ci/run`, more than half of `FORMAL_LIMIT`.
+  took 1,346 s in the run of `.ci/run`, more than half of `FORMAL_LIMIT`.
 - The gap-filling and free-gap checkers of the proofs are bound in the
   placement unit bench only, not in the top-level simulations. Their
   invariants loop over every gap and periodic item of the full-size list in
@@ -493,12 +496,12 @@ Verification and sign-off:
   the platform's flops. Yosys flattens the cells into the top before
   Verilator reads it, and removes only logic that reaches no port, flop or
   macro (Synthesis and timing, Gate-level checks).
-- `.ci/run` took 72.6 minutes on eight cores, against the half hour that CI
+- `.ci/run` took 77.2 minutes on eight cores, against the half hour that CI
   aims at. No two-core run of this revision was made. After two measured
   attempts the two-core figure stays a miss, with 79.6 minutes as its best,
-  on a revision with 94 top-level runs and 9 proofs. This revision has 137
-  top-level runs and 17 proofs and covers, and its run of `.ci/run` took 359
-  CPU-minutes, of which 269 in the top-level runs. Spread over two cores that
+  on a revision with 94 top-level runs and 9 proofs. This revision has 146
+  top-level runs and 17 proofs and covers, and its run of `.ci/run` took 377
+  CPU-minutes, of which 285 in the top-level runs. Spread over two cores that
   is about three hours, past CI's limit of 120 minutes, although no such run
   was made. The top-level runs must be
   shortened or split before the project moves to a two-core machine. Each
