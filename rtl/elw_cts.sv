@@ -58,6 +58,7 @@ module elw_cts
     input  logic         [NUM_CHANNELS-1:0] booking_lost_valid_i,
     output logic         [NUM_CHANNELS-1:0] booking_lost_ready_o,
     input  booking_ref_t                    booking_lost_i      [NUM_CHANNELS],
+    input  logic         [NUM_CHANNELS-1:0] map_restart_hold_i,
 
     // Allocator final sweep
     input  logic                 fh_query_i,
@@ -319,6 +320,7 @@ module elw_cts
       .sealed_fill_o       (sealed_fill),
       .sealed_drop_o       (sealed_drop),
       .drained_i           (drained),
+      .restart_wait_i      (map_restart_hold_i != '0),
       .hold_o              (hold),
       .exclusive_o         (exclusive),
       .blocks_urgent_i     (blocks_urgent),

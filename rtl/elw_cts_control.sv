@@ -33,6 +33,7 @@ module elw_cts_control
 
     // Admission
     input  logic drained_i,
+    input  logic restart_wait_i,
     output logic hold_o,
     output logic exclusive_o,
 
@@ -303,10 +304,13 @@ module elw_cts_control
           launch = 1'b1;
           launch_kind = SWEEP_SEAL;
         end else if (restart_pending_q) begin
-          state_d = CONTROL_RESTART;
-          channel_d = 1'b0;
-          launch = 1'b1;
-          launch_kind = SWEEP_RETIRE;
+          // Wait for the lookups and lost bookings of the maps settled before the restart
+          if (!restart_wait_i) begin
+            state_d = CONTROL_RESTART;
+            channel_d = 1'b0;
+            launch = 1'b1;
+            launch_kind = SWEEP_RETIRE;
+          end
         end else if (commit_hold_q && stream_done_i) begin
           state_d = CONTROL_MATCH;
           match_start_o = 1'b1;

@@ -53,6 +53,7 @@ module elw_map
     output logic         booking_lost_valid_o,
     input  logic         booking_lost_ready_i,
     output booking_ref_t booking_lost_o,
+    output logic         restart_hold_o,
 
     // Replay
     output logic        expect_valid_o,
@@ -127,6 +128,11 @@ module elw_map
   logic scan_buffer;
   map_outcome_e scan_mode;
   frame_t scan_frame;
+  logic scan_old;
+  logic emit_carry;
+  logic replay_old_busy;
+  logic restart_hold_q;
+  logic [1:0] buffer_held;
 
   // ---------------------------------------------------------------------------
   // Intake
@@ -180,7 +186,7 @@ module elw_map
 
       // Open a buffer once its last replay has finished reading it
       for (int b = 0; b < 2; b++) begin
-        if (open_pending_q[b] && !buffer_busy[b]) begin
+        if (open_pending_q[b] && !buffer_held[b]) begin
           open_pending_q[b] <= 1'b0;
           build_open_q[b] <= 1'b1;
           eqd_open_q[b] <= 1'b1;
@@ -338,6 +344,8 @@ module elw_map
       .scan_buffer_o      (scan_buffer),
       .scan_mode_o        (scan_mode),
       .scan_frame_o       (scan_frame),
+      .scan_old_o         (scan_old),
+      .carry_o            (emit_carry),
       .event_o            (event_o)
   );
 
@@ -352,7 +360,9 @@ module elw_map
       .scan_buffer_i       (scan_buffer),
       .scan_mode_i         (scan_mode),
       .scan_frame_i        (scan_frame),
+      .scan_old_i          (scan_old),
       .buffer_busy_o       (buffer_busy),
+      .old_busy_o          (replay_old_busy),
       .record_count_i      (record_count_q),
       .eqd_count_i         (eqd_count_q),
       .eqd_onu_i           (eqd_onu_q),
@@ -373,6 +383,25 @@ module elw_map
       .booking_lost_ready_i(booking_lost_ready_i),
       .booking_lost_o      (booking_lost_o)
   );
+
+  // Keep a buffer closed while its replay or its carried lookups read it
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      buffer_held[b] = buffer_busy[b] || (emit_carry && (emit_buffer == 1'(b)));
+    end
+  end
+
+  // Hold the restart sweep of the booking store from a restart until the lookups and lost
+  // bookings of the maps settled before it are done. The bookings stay readable until then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_hold_q <= 1'b0;
+    end else begin
+      restart_hold_q <= timeline_restart_i || (restart_hold_q && (emit_carry || replay_old_busy));
+    end
+  end
+
+  assign restart_hold_o = restart_hold_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -58,6 +58,8 @@ module elw_map_emit
     output logic         scan_buffer_o,
     output map_outcome_e scan_mode_o,
     output frame_t       scan_frame_o,
+    output logic         scan_old_o,
+    output logic         carry_o,
     output event_t       event_o
 );
 
@@ -132,6 +134,11 @@ module elw_map_emit
   logic settle;
   map_outcome_e settle_mode;
 
+  // Lookups of a settled map carried across a timeline restart
+  logic carry_now;
+  logic carry_q;
+  logic carry_d;
+
   // Port register
   logic port_free;
   logic commit_beat;
@@ -166,8 +173,10 @@ module elw_map_emit
   logic reader_last;
   logic reader_keep;
   frame_t emit_frame;
+  frame_t carry_frame_q;
 
-  assign emit_frame = frame[emit_buffer_q];
+  // Keep the frame of carried lookups, since a build of the new timeline rewrites the status
+  assign emit_frame = carry_q ? carry_frame_q : frame[emit_buffer_q];
 
   // Copy the contents of the buffer to emit when its emission starts. A built
   // buffer does not change until it is emitted, and the copies keep the
@@ -256,8 +265,14 @@ module elw_map_emit
   assign record_last = (remaining_q == COUNT_W'(1));
 
   // Leave the lookups once the frame no longer wants a normal map, so that a fallback needs no
-  // lookup before its header. The lookups left over run once the outcome is settled.
+  // lookup before its header. The lookups left over run once the outcome is settled. The frame
+  // status chooses only the next state and never the buffer read, because the timeline restart
+  // clears it late in the cycle and the read address reaches every buffer macro.
   assign leave = !resume_q && (fallback[emit_buffer_q] || lost[emit_buffer_q]);
+
+  // Carry on the lookups that a settled map still owes, including a fallback whose last beat the
+  // framer takes in the restart cycle
+  assign carry_now = resume_q || (commit_beat && deferred_q);
 
   always_comb begin
     state_d = state_q;
@@ -273,6 +288,7 @@ module elw_map_emit
     deferred_d = deferred_q;
     resume_d = resume_q;
     owed_mode_d = owed_mode_q;
+    carry_d = carry_q;
     abandon = 1'b0;
     settle = 1'b0;
     settle_mode = COMMIT_LOST;
@@ -312,18 +328,25 @@ module elw_map_emit
         state_d = (placeholder_count_q == '0) ? EMIT_DECIDE : EMIT_READ;
       end
 
+      // Read even when leaving, since a resumed lookup reads its entry again
       EMIT_READ: begin
+        ram_request = 1'b1;
         if (leave) begin
           deferred_d = 1'b1;
           state_d = EMIT_DECIDE;
         end else begin
-          ram_request = 1'b1;
           state_d = EMIT_CHECK;
         end
       end
 
-      // Read data holds until the next read, so a wait here keeps the entry
+      // Read data holds until the next read, so a wait here keeps the entry. The read ahead goes
+      // out before the leave decision, and a resumed lookup starts again with its own read.
       EMIT_CHECK: begin
+        if (!ram_rdata_i.placeholder && (index_q + 1'b1 < record_count_q)) begin
+          ram_request = 1'b1;
+          ram_address = ADDR_W'(index_q + 1'b1);
+        end
+
         if (leave) begin
           deferred_d = 1'b1;
           state_d = EMIT_DECIDE;
@@ -334,8 +357,6 @@ module elw_map_emit
           end
         end else if (index_q + 1'b1 < record_count_q) begin
           index_d = index_q + 1'b1;
-          ram_request = 1'b1;
-          ram_address = ADDR_W'(index_q + 1'b1);
         end else begin
           state_d = EMIT_DECIDE;
         end
@@ -441,9 +462,15 @@ module elw_map_emit
         end
       end
 
+      // Start the new timeline at buffer 0 after carried lookups
       EMIT_FINISH: begin
-        assigned_d[emit_buffer_q] = 1'b0;
-        emit_buffer_d = !emit_buffer_q;
+        if (carry_q) begin
+          carry_d = 1'b0;
+          emit_buffer_d = 1'b0;
+        end else begin
+          assigned_d[emit_buffer_q] = 1'b0;
+          emit_buffer_d = !emit_buffer_q;
+        end
         state_d = EMIT_IDLE;
       end
 
@@ -479,27 +506,36 @@ module elw_map_emit
       end
     end
 
-    // Replay a map whose last beat the framer takes in the restart cycle, or whose lookups run
-    // after its outcome. The map was settled before the restart, so its counts and refunds
-    // stand, and the replay passes over the placeholders not looked up. The buffer read of the
-    // restart cycle stays ungated and only its write is dropped, because the restart on the read
-    // select would reach the address pins of every buffer macro. The read data is never used.
+    // A map settled before the restart keeps its lookups, which go on until every placeholder
+    // is looked up, and is then replayed. A map whose last beat the framer takes in the restart
+    // cycle is replayed at once, or after its deferred lookups. Any other map is dropped. The
+    // restart never reaches the buffer port, whose address and write reach every buffer macro.
     if (timeline_restart_i) begin
       reader_flush = 1'b1;
       reader_start = 1'b0;
-      booking_issue = 1'b0;
       seal_now = 1'b0;
-      scan_now = commit_beat || resume_q;
-      scan_mode = resume_q ? owed_mode_q : out_fallback ? COMMIT_FALLBACK : COMMIT_NORMAL;
-      deferred_d = 1'b0;
-      resume_d = 1'b0;
       load_header = 1'b0;
       load_eqd = 1'b0;
       load_grant = 1'b0;
-      ram_write = 1'b0;
       assigned_d = '0;
-      emit_buffer_d = 1'b0;
-      state_d = EMIT_IDLE;
+      if (carry_now) begin
+        carry_d = 1'b1;
+        if (!resume_q) begin
+          deferred_d = 1'b0;
+          resume_d = 1'b1;
+          owed_mode_d = COMMIT_FALLBACK;
+          state_d = EMIT_READ;
+        end
+      end else begin
+        booking_issue = 1'b0;
+        scan_now = commit_beat;
+        scan_mode = out_fallback ? COMMIT_FALLBACK : COMMIT_NORMAL;
+        deferred_d = 1'b0;
+        resume_d = 1'b0;
+        carry_d = 1'b0;
+        emit_buffer_d = 1'b0;
+        state_d = EMIT_IDLE;
+      end
     end
   end
 
@@ -518,6 +554,7 @@ module elw_map_emit
       deferred_q <= 1'b0;
       resume_q <= 1'b0;
       owed_mode_q <= COMMIT_LOST;
+      carry_q <= 1'b0;
       booking_pending_q <= 1'b0;
       booking_stale_q <= 1'b0;
     end else begin
@@ -534,6 +571,7 @@ module elw_map_emit
       deferred_q <= deferred_d;
       resume_q <= resume_d;
       owed_mode_q <= owed_mode_d;
+      carry_q <= carry_d;
 
       // Track the one booking request in flight, and drop the answer to a
       // request abandoned by a timeline restart or a fallback
@@ -544,7 +582,7 @@ module elw_map_emit
         booking_pending_q <= 1'b0;
         booking_stale_q   <= 1'b0;
       end
-      if ((timeline_restart_i || abandon) && (booking_pending_q || booking_issue) &&
+      if (((timeline_restart_i && !carry_now) || abandon) && (booking_pending_q || booking_issue) &&
           !booking_response_i) begin
         booking_stale_q <= 1'b1;
       end
@@ -555,6 +593,9 @@ module elw_map_emit
     if (booking_issue) begin
       held_entry_q <= ram_rdata_i;
     end
+    if (timeline_restart_i && !carry_q) begin
+      carry_frame_q <= frame[emit_buffer_q];
+    end
   end
 
   // Write back the booked length of a placeholder
@@ -564,9 +605,10 @@ module elw_map_emit
   end
 
   assign ram_request_o = ram_request || reader_read;
-  assign ram_write_o   = ram_write;
-  assign ram_buffer_o  = emit_buffer_q;
+  assign ram_write_o = ram_write;
+  assign ram_buffer_o = emit_buffer_q;
   assign ram_address_o = ram_request ? ram_address : reader_address;
+  assign carry_o = carry_q;
 
   // ---------------------------------------------------------------------------
   // Grant records
@@ -654,6 +696,7 @@ module elw_map_emit
       scan_buffer_o <= emit_buffer_q;
       scan_mode_o   <= scan_mode;
       scan_frame_o  <= emit_frame;
+      scan_old_o    <= carry_q || timeline_restart_i;
     end
   end
 

@@ -20,7 +20,9 @@ module elw_map_replay
     input  logic               scan_buffer_i,
     input  map_outcome_e       scan_mode_i,
     input  frame_t             scan_frame_i,
+    input  logic               scan_old_i,
     output logic         [1:0] buffer_busy_o,
+    output logic               old_busy_o,
 
     // Buffer contents
     input logic [    COUNT_W-1:0] record_count_i[2],
@@ -134,26 +136,27 @@ module elw_map_replay
       (record_count_i[buffer_q] != '0);
 
   // Keep scanning across a restart. The maps asked for before it were committed or lost, so
-  // their granted bytes and refunds still go out, and only their expected arrivals and lost
-  // bookings belong to the old timeline and are dropped. A scan that arrives in the cycle after
-  // the restart was asked for by a last beat taken in the restart cycle, so it stays stale too.
-  logic restart_q;
-
+  // their granted bytes, refunds and lost bookings still go out, and only their expected
+  // arrivals belong to the old timeline and are dropped. The emitter marks the scans of maps
+  // settled before the restart that it asks for in the restart cycle or later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_q   <= '0;
-      restart_q <= 1'b0;
+      stale_q <= '0;
     end else begin
-      restart_q <= timeline_restart_i;
       for (int b = 0; b < 2; b++) begin
         if (timeline_restart_i) begin
           stale_q[b] <= 1'b1;
-        end else if (scan_valid_i && scan_buffer_i == 1'(b) && !restart_q) begin
-          stale_q[b] <= 1'b0;
+        end else if (scan_valid_i && scan_buffer_i == 1'(b)) begin
+          stale_q[b] <= scan_old_i;
         end
       end
     end
   end
+
+  // Flag the work left from the old timeline, which the restart sweep of the booking store waits
+  // for, so that each lost booking is counted before the sweep counts what remains
+  assign old_busy_o = ((pending_q & stale_q) != '0) || (scan_valid_i && scan_old_i) ||
+      booking_lost_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,7 +287,7 @@ module elw_map_replay
   assign expect_free = !expect_valid_q || expect_taken || discard;
   assign granted_free = !granted_valid_o || granted_ready_i;
   assign refund_free = !refund_valid_o || refund_ready_i;
-  assign lost_report = refund && current_q.placeholder && !discard;
+  assign lost_report = refund && current_q.placeholder;
   assign lost_free = !booking_lost_valid_o || booking_lost_ready_i;
   assign fits = (!(kept && window) || expect_free) && (!(kept && !window) || granted_free) &&
       (!refund || refund_free) && (!lost_report || lost_free);
@@ -413,10 +416,7 @@ module elw_map_replay
         refund_valid_o <= 1'b0;
       end
 
-      // Drop a held lost booking at a restart, which counts it from the sealed bookings
-      if (timeline_restart_i) begin
-        booking_lost_valid_o <= 1'b0;
-      end else if (load_booking_lost) begin
+      if (load_booking_lost) begin
         booking_lost_valid_o <= 1'b1;
       end else if (booking_lost_ready_i) begin
         booking_lost_valid_o <= 1'b0;
@@ -477,8 +477,8 @@ module elw_map_replay
                      expect_taken, expect_o)
   `ELW_ASSERT_STREAM(granted_stream, clk_i, rst_ni, granted_valid_o, granted_ready_i, granted_o)
   `ELW_ASSERT_STREAM(refund_stream, clk_i, rst_ni, refund_valid_o, refund_ready_i, refund_o)
-  `ELW_ASSERT_STREAM(lost_stream, clk_i, rst_ni && !timeline_restart_i, booking_lost_valid_o,
-                     booking_lost_ready_i, booking_lost_o)
+  `ELW_ASSERT_STREAM(lost_stream, clk_i, rst_ni, booking_lost_valid_o, booking_lost_ready_i,
+                     booking_lost_o)
 
   `ELW_ASSERT(scan_slot_free, clk_i, rst_ni, scan_valid_i |-> !pending_q[scan_buffer_i])
   `ELW_ASSERT(reader_ends_scan, clk_i, rst_ni,

@@ -443,6 +443,7 @@ module elw_top
   logic [NUM_CHANNELS-1:0] booking_lost_valid;
   logic [NUM_CHANNELS-1:0] booking_lost_ready;
   booking_ref_t booking_lost[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] map_restart_hold;
   logic miss_valid;
   logic miss_ready;
   queue_t miss_queue;
@@ -484,6 +485,7 @@ module elw_top
       .booking_lost_valid_i(booking_lost_valid),
       .booking_lost_ready_o(booking_lost_ready),
       .booking_lost_i      (booking_lost),
+      .map_restart_hold_i  (map_restart_hold),
       .fh_query_i          (fh_query),
       .fh_query_queue_i    (fh_query_queue),
       .fh_debit_words_o    (fh_debit_words),
@@ -680,6 +682,7 @@ module elw_top
         .booking_lost_valid_o(booking_lost_valid[ch]),
         .booking_lost_ready_i(booking_lost_ready[ch]),
         .booking_lost_o      (booking_lost[ch]),
+        .restart_hold_o      (map_restart_hold[ch]),
         .expect_valid_o      (expect_write_valid),
         .expect_ready_i      (expect_write_ready),
         .expect_o            (expect_write),

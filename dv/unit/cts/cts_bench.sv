@@ -115,6 +115,7 @@ module cts_bench
       .booking_lost_valid_i(booking_lost_valid),
       .booking_lost_ready_o(booking_lost_ready),
       .booking_lost_i      (booking_lost),
+      .map_restart_hold_i  ('0),
       .fh_query_i          (fh_query),
       .fh_query_queue_i    (fh_query_queue),
       .fh_debit_words_o    (fh_debit_words),
