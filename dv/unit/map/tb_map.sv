@@ -4,6 +4,9 @@ module tb_map;
   import elw_pkg::*;
 
   localparam int FRAMES = 64;
+  localparam int RESTART_CASES = 8;
+  localparam int ALL_FRAMES = FRAMES + RESTART_CASES;
+  localparam int RESTART_DEADLINE = 400;
   localparam int FRAME_CYCLES = 5000;
   localparam int DEADLINE = 3000;
   localparam int FIRST_TICK = 400;
@@ -44,6 +47,8 @@ module tb_map;
   logic frame_tick;
   logic timeline_restart;
   logic replay_restart;
+  logic directed_restart;
+  logic restart_hold;
   logic timeline_live;
   logic build_start;
   frame_t build_frame;
@@ -92,7 +97,7 @@ module tb_map;
       .profile_active_i    (profile_active),
       .frame_tick_i        (frame_tick),
       .rx_frame_i          ('0),
-      .timeline_restart_i  (timeline_restart || replay_restart),
+      .timeline_restart_i  (timeline_restart || replay_restart || directed_restart),
       .timeline_live_i     (timeline_live),
       .build_start_i       (build_start),
       .build_frame_i       (build_frame),
@@ -117,6 +122,7 @@ module tb_map;
       .booking_lost_valid_o(booking_lost_valid),
       .booking_lost_ready_i(booking_lost_ready),
       .booking_lost_o      (booking_lost),
+      .restart_hold_o      (restart_hold),
       .expect_valid_o      (expect_valid),
       .expect_ready_i      (expect_ready),
       .expect_o            (expect_data),
@@ -139,23 +145,22 @@ module tb_map;
   int failed = 0;
   longint cycle = 0;
 
-  frame_mode_e mode[FRAMES];
-  int stall_beat[FRAMES];
-  int stall_delay[FRAMES];
-  bit many[FRAMES];
-  longint answered_cycle[FRAMES];
-  longint tick_cycle[FRAMES];
-  longint start_cycle[FRAMES];
-  longint deadline_cycle[FRAMES];
-  longint next_tick_cycle[FRAMES];
-  longint restart_cycle[FRAMES];
-  int cut_after[FRAMES];
-  longint cut_cycle[FRAMES];
-  int cut_expects[FRAMES];
-  int cut_lost[FRAMES];
+  frame_mode_e mode[ALL_FRAMES];
+  int stall_beat[ALL_FRAMES];
+  int stall_delay[ALL_FRAMES];
+  bit many[ALL_FRAMES];
+  longint answered_cycle[ALL_FRAMES];
+  longint tick_cycle[ALL_FRAMES];
+  longint start_cycle[ALL_FRAMES];
+  longint deadline_cycle[ALL_FRAMES];
+  longint next_tick_cycle[ALL_FRAMES];
+  longint restart_cycle[ALL_FRAMES];
+  int cut_after[ALL_FRAMES];
+  longint cut_cycle[ALL_FRAMES];
+  int cut_expects[ALL_FRAMES];
   logic cut_active;
-  map_entry_t entries[FRAMES][$];
-  map_eqd_t eqds[FRAMES][$];
+  map_entry_t entries[ALL_FRAMES][$];
+  map_eqd_t eqds[ALL_FRAMES][$];
   len_t booked[logic [ENTRY_W+FRAME_W-1:0]];
 
   beat_t beats[$];
@@ -418,7 +423,7 @@ module tb_map;
         key = {booking_ref.entry, booking_ref.frame};
         words = '0;
         found = 0;
-        if (f >= 0 && f < FRAMES) begin
+        if (f >= 0 && f < ALL_FRAMES) begin
           foreach (entries[f][k]) begin
             if (entries[f][k].placeholder && entries[f][k].entry == booking_ref.entry) begin
               words = (!many[f] && $urandom_range(2) == 0) ? '0 :
@@ -434,12 +439,12 @@ module tb_map;
         booked[key] = words;
 
         // Answer slowly where the deadline is to come during the lookups
-        if (f >= 0 && f < FRAMES && mode[f] inside {MODE_LOOKUP_CUT, MODE_LOOKUP_CUT_LOST}) begin
+        if (f >= 0 && f < ALL_FRAMES && mode[f] inside {MODE_LOOKUP_CUT, MODE_LOOKUP_CUT_LOST}) begin
           repeat (20 + $urandom_range(40)) @(negedge clk);
         end else begin
           repeat ($urandom_range(8)) @(negedge clk);
         end
-        if (f >= 0 && f < FRAMES) answered_cycle[f] = cycle;
+        if (f >= 0 && f < ALL_FRAMES) answered_cycle[f] = cycle;
         booking_response = 1'b1;
         booking_words = words;
         @(negedge clk);
@@ -450,11 +455,13 @@ module tb_map;
   end
 
   // Random ready on the replay outputs
+  bit lost_hold = 0;
+
   always @(negedge clk) begin
     expect_ready_random <= ($urandom_range(99) < 60);
     granted_ready <= ($urandom_range(99) < 70);
     refund_ready <= ($urandom_range(99) < 50);
-    booking_lost_ready <= ($urandom_range(99) < 40);
+    booking_lost_ready <= !lost_hold && ($urandom_range(99) < 40);
   end
 
   // ---------------------------------------------------------------------------
@@ -510,10 +517,6 @@ module tb_map;
       cut_ready = 1'b0;
       cut_active = 1'b0;
       timeline_live = 1'b1;
-
-      // Count the lost bookings the cut replay sent once its held beats have drained
-      repeat (40) @(negedge clk);
-      cut_lost[f] = lost_bookings.size();
     end
   end
 
@@ -521,7 +524,8 @@ module tb_map;
   // Framer with stalls
   // ---------------------------------------------------------------------------
 
-  bit controlled[FRAMES];
+  bit controlled[ALL_FRAMES];
+  bit framer_eager = 0;
   int control_frame = -1;
   int control_count;
   int control_state = 0;
@@ -630,6 +634,7 @@ module tb_map;
         default: begin
         end
       endcase
+      if (framer_eager) ready = 1'b1;
     end
     m_tready = ready;
   end
@@ -844,13 +849,12 @@ module tb_map;
       want_commit.push_back('{outcome: outcome, frame: frame_of(f)});
       replay(f, outcome, want_expect, want_granted, want_refund, want_lost);
 
-      // Expect every granted byte and refund of a cut replay, but its expected arrivals and lost
-      // bookings only up to its word reset
+      // Expect every granted byte, refund and lost booking of a cut replay, but its expected
+      // arrivals only up to its word reset
       if (mode[f] == MODE_REPLAY_CUT && cut_cycle[f] >= 0) begin
         check(want_expect.size() > cut_expects[f], $sformatf(
               "frame %0d: the word reset came after the last expected arrival", f));
         while (want_expect.size() > cut_expects[f]) void'(want_expect.pop_back());
-        while (want_lost.size() > cut_lost[f]) void'(want_lost.pop_back());
         cut_frames++;
       end
     end
@@ -1005,6 +1009,220 @@ module tb_map;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Restarts around the deferred lookups of a fallback
+  // ---------------------------------------------------------------------------
+
+  // Each case commits a fallback whose deadline left most of its lookups, then restarts the
+  // timeline at one point of the lookups or of the replay
+  typedef enum int {
+    CUT_ON_TAKE,
+    CUT_AFTER_COMMIT,
+    CUT_LOOKUP,
+    CUT_SCAN,
+    CUT_HELD_LOST
+  } cut_kind_e;
+
+  cut_kind_e cut_kind;
+  bit cut_armed = 0;
+  int cut_lookup;
+  int cut_delay;
+  int cut_frame = -1;
+  bit fallback_open = 0;
+  longint commit_seen_cycle = -1;
+  longint cut_fired_cycle = -1;
+  int lookups_since_commit;
+  longint last_lost_cycle = -1;
+  longint hold_low_cycle = -1;
+  longint hold_since;
+
+  // Fire the restart on the registered signals of the DUT, which are steady at the falling edge
+  always @(negedge clk) begin
+    bit fire;
+    map_header_t held;
+    held = map_header_t'(m_tdata);
+    fire = 1'b0;
+    if (rst_n && cut_frame >= FRAMES) begin
+      if (m_tvalid && m_tready && held.rec_type == MAP_HEADER && held.kind == MAP_FALLBACK &&
+          held.frame == frame_of(
+              cut_frame
+          )) begin
+        fallback_open = 1;
+      end
+      if (commit_valid && commit_data.frame == frame_of(cut_frame) && commit_seen_cycle < 0) begin
+        commit_seen_cycle = cycle;
+        lookups_since_commit = 0;
+      end
+      if (commit_seen_cycle >= 0 && booking_request) lookups_since_commit++;
+    end
+    if (rst_n && cut_armed) begin
+      unique case (cut_kind)
+        CUT_ON_TAKE: begin
+          fire = fallback_open && m_tvalid && m_tlast && held.rec_type != MAP_ABORT;
+        end
+        CUT_AFTER_COMMIT: begin
+          fire = (commit_seen_cycle >= 0) && (cycle >= commit_seen_cycle + cut_delay);
+        end
+        CUT_LOOKUP: begin
+          fire = (lookups_since_commit == cut_lookup) && u_dut.u_emit.booking_pending_q;
+        end
+        CUT_SCAN: begin
+          fire = (commit_seen_cycle >= 0) && u_dut.u_emit.resume_q && u_dut.u_emit.scan_now;
+        end
+        // Stop taking lost bookings after the first few, then restart on a held one
+        default: begin
+          if (!lost_hold && lost_bookings.size() >= cut_lookup) begin
+            lost_hold  = 1;
+            hold_since = cycle;
+          end
+          fire = lost_hold && (cycle > hold_since + 2) && booking_lost_valid;
+        end
+      endcase
+      if (fire) begin
+        cut_armed = 0;
+        cut_fired_cycle = cycle;
+      end
+    end
+    directed_restart = fire;
+    if (rst_n && booking_lost_valid && booking_lost_ready) last_lost_cycle = cycle;
+    if (rst_n && !restart_hold && cut_fired_cycle >= 0 && hold_low_cycle < 0 &&
+        cycle > cut_fired_cycle + 1) begin
+      hold_low_cycle = cycle;
+    end
+  end
+
+  task automatic run_restart_case(int index, cut_kind_e kind, int choice);
+    int f;
+    int remaining;
+    int asked[logic [ENTRY_W+FRAME_W-1:0]];
+    expect_rec_t want_expect[$];
+    byte_count_t want_granted[$];
+    refund_t want_refund[$];
+    booking_ref_t want_lost[$];
+    string name;
+    longint give_up;
+    bit matching;
+
+    f = FRAMES + index;
+    mode[f] = MODE_LOOKUP_CUT;
+    many[f] = 1;
+    do make_map(f, 50 + $urandom_range(30), 1); while (placeholders_of(f) < 24);
+    answered_cycle[f] = -1;
+
+    // Start from reset with a short deadline and a framer that takes every beat
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    beats.delete();
+    commits.delete();
+    expects.delete();
+    granteds.delete();
+    refunds.delete();
+    lost_bookings.delete();
+    seals.delete();
+    events.delete();
+    requests.delete();
+    config_value.map_deadline = DEADLINE_W'(RESTART_DEADLINE);
+    framer_eager = 1;
+    lost_hold = 0;
+    cut_kind = kind;
+    cut_frame = f;
+    cut_lookup = 0;
+    cut_delay = choice;
+    fallback_open = 0;
+    commit_seen_cycle = -1;
+    cut_fired_cycle = -1;
+    last_lost_cycle = -1;
+    hold_low_cycle = -1;
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    frame_tick = 1'b1;
+    @(negedge clk);
+    frame_tick = 1'b0;
+    @(negedge clk);
+    build_start = 1'b1;
+    build_frame = frame_of(f);
+    @(negedge clk);
+    build_start = 1'b0;
+    cut_armed   = (kind == CUT_ON_TAKE);
+    fork
+      send_build(f, cycle + 5);
+      send_eqd(f);
+    join_none
+
+    // Wait for the fallback to commit, then choose the lookup at which to restart
+    give_up = cycle + 4000;
+    while (commit_seen_cycle < 0 && cycle < give_up) @(negedge clk);
+    remaining = placeholders_of(f) - int'(u_dut.u_emit.resolved_q);
+    if (kind != CUT_ON_TAKE) begin
+      cut_lookup = (kind == CUT_HELD_LOST) ? 2 : (choice == 0) ? 1 :
+          (choice == 1) ? (remaining + 1) / 2 : remaining;
+      cut_armed = 1;
+    end
+
+    // Let the lookups and the replay end, then release a held lost booking
+    repeat (6000) begin
+      @(negedge clk);
+      if (lost_hold && cut_fired_cycle >= 0 && cycle > cut_fired_cycle + 20) lost_hold = 0;
+    end
+    cut_armed = 0;
+    framer_eager = 0;
+
+    name = $sformatf("restart case %0d (%s %0d)", index, kind.name(), choice);
+    replay(f, COMMIT_FALLBACK, want_expect, want_granted, want_refund, want_lost);
+    $display(
+        "%s: restart %0d cycles after the commit, %0d of %0d lookups left then, %0d lost bookings",
+        name, cut_fired_cycle - commit_seen_cycle, remaining, placeholders_of(f), want_lost.size());
+    check(cut_fired_cycle >= 0, $sformatf("%s: no restart fired", name));
+    check(
+        commits.size() == 1 && commits[0].outcome == COMMIT_FALLBACK &&
+          commits[0].frame == frame_of(
+        f), $sformatf("%s: %0d commits", name, commits.size()));
+    check(events.size() == 1 && events[0].event_type == EVT_MAP_FALLBACK, $sformatf(
+          "%s: %0d events", name, events.size()));
+
+    // Every placeholder is looked up, refunded and reported once
+    foreach (requests[k]) asked[{requests[k].entry, requests[k].frame}]++;
+    foreach (entries[f][k]) begin
+      if (entries[f][k].placeholder) begin
+        check(asked.exists({entries[f][k].entry, frame_of(f)}), $sformatf(
+              "%s: placeholder %0d never looked up", name, entries[f][k].entry));
+      end
+    end
+    matching = (granteds.size() == want_granted.size());
+    foreach (want_granted[k]) if (matching && granteds[k] != want_granted[k]) matching = 0;
+    check(matching, $sformatf(
+          "%s: granted %0d, expected %0d", name, granteds.size(), want_granted.size()));
+    matching = (refunds.size() == want_refund.size());
+    foreach (want_refund[k]) if (matching && refunds[k] != want_refund[k]) matching = 0;
+    check(matching, $sformatf(
+          "%s: refunds %0d, expected %0d", name, refunds.size(), want_refund.size()));
+    matching = (lost_bookings.size() == want_lost.size());
+    foreach (want_lost[k]) if (matching && lost_bookings[k] != want_lost[k]) matching = 0;
+    check(matching, $sformatf(
+          "%s: lost bookings %0d, expected %0d", name, lost_bookings.size(), want_lost.size()));
+
+    // The restart sweep waits for the last lost booking
+    check(hold_low_cycle > last_lost_cycle, $sformatf(
+          "%s: restart hold fell at %0d, last lost booking at %0d",
+          name,
+          hold_low_cycle,
+          last_lost_cycle
+          ));
+  endtask
+
+  task automatic run_restart_cases();
+    $display("restart cases: %0d", RESTART_CASES);
+    run_restart_case(0, CUT_ON_TAKE, 0);
+    run_restart_case(1, CUT_AFTER_COMMIT, 1);
+    run_restart_case(2, CUT_AFTER_COMMIT, 3 + $urandom_range(5));
+    run_restart_case(3, CUT_LOOKUP, 0);
+    run_restart_case(4, CUT_LOOKUP, 1);
+    run_restart_case(5, CUT_LOOKUP, 2);
+    run_restart_case(6, CUT_SCAN, 0);
+    run_restart_case(7, CUT_HELD_LOST, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1121,12 +1339,13 @@ module tb_map;
     $display("checking %0d beats", beats.size());
     check_stream();
     check_bookings();
+    run_restart_cases();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 
   initial begin
-    #(2 * (FIRST_TICK + (FRAMES + 3) * FRAME_CYCLES + 10000));
+    #(2 * (FIRST_TICK + (FRAMES + 3) * FRAME_CYCLES + 10000 + RESTART_CASES * 8000));
     $display("FAIL: watchdog");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
