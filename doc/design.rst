@@ -855,10 +855,25 @@ fallback map needs no placeholder length, so when the deadline or the tick
 comes during the lookups, the emitter leaves them at once, drops the answer of
 the lookup in flight and sends the fallback or settles the loss. Once the
 outcome is settled, it looks up the placeholders left and only then asks for
-the replay, so the replay refunds and reports every booked record. A timeline
-restart during these lookups asks for the replay at once, and the replay then
-passes over the placeholders that were not looked up, whose words it does not
-refund.
+the replay, so the replay refunds and reports every booked record.
+
+The frame status decides only where the emitter goes next and never which
+buffer read it issues. The emitter reads the entry in ``EMIT_READ`` and the
+next entry in ``EMIT_CHECK`` even in a cycle in which it leaves the lookups,
+and a resumed lookup reads its entry again, so a read that is not used changes
+nothing. Keep the timeline restart, the frame status and the leave decision
+off the address, enable and write of the buffer port, because that net
+reaches every buffer macro and the restart arrives late in the cycle.
+
+The lookups of a map whose outcome is settled outlast a timeline restart. A
+restart while they run, or in the cycle in which the framer takes the last
+beat of a fallback whose lookups were deferred, leaves them running to the
+last placeholder, and the replay is asked for only then. The emitter keeps
+the frame of these lookups and their buffer busy, and it starts the new
+timeline at buffer 0 once they end. A map that is not settled at the restart
+is dropped with its lookups. The bookings stay readable for these lookups,
+because the restart sweep of the booking store waits for them (see
+Clock-domain crossings).
 
 ====================  ==========================================================
 Module                Job
@@ -868,7 +883,7 @@ Module                Job
 ``elw_map_reader``    read-ahead of the grant records in buffer order
 ``elw_map_port``      port register, abort records and stream checks
 ``elw_map_events``    overrun, lost map and fallback events
-``elw_map_replay``    expected arrivals, granted bytes and refunds after commit
+``elw_map_replay``    expected arrivals, granted bytes, refunds, lost bookings
 ====================  ==========================================================
 
 Receiver control
@@ -1185,16 +1200,28 @@ until the next word reset reaches the core, and it drops its held record at
 the restart. Otherwise the first record offered after a word reset would belong
 to the old timeline and hold up the whole table until its frame came round.
 
-The scans asked for before the restart, and one asked for in the restart
-cycle, go on. A map whose last beat the framer takes in the restart cycle
-asks for its scan in that cycle, and the request arrives one cycle later.
-The restart marks both buffers stale, and a new scan request clears the
-mark of its buffer unless it arrives in the cycle after the restart. A stale scan sends its granted bytes and
-refunds but loads no expected arrival and reports no lost booking, so it
-never waits on the FIFO. Its buffer stays busy until the scan ends, and a
-build of the new timeline waits for that before it writes the buffer. The
-emitter starts the new timeline at buffer 0, so an idle replay with no scan
-waiting at its current buffer turns to the other one when that one waits.
+The scans asked for before the restart, and those that the emitter asks for
+in the restart cycle or after it for a map settled before it, go on. The
+emitter marks each of these scan requests as old. The restart marks both
+buffers stale, and a scan request sets the mark of its buffer to its own
+old flag. A stale scan sends its granted bytes, refunds and lost bookings
+but loads no expected arrival, so it never waits on the FIFO. A lost booking
+that the replay holds at the restart stays offered until the booking store
+takes it. Its buffer stays busy until the scan ends, and a build of the new
+timeline waits for that before it writes the buffer. The emitter starts the
+new timeline at buffer 0, so an idle replay with no scan waiting at its
+current buffer turns to the other one when that one waits.
+
+``elw_map`` raises ``restart_hold_o`` from a restart until the emitter's
+carried lookups, the stale scans and the last lost booking are done, and
+``elw_cts_control`` starts the restart sweep only when no channel holds it.
+Every lost booking of a map settled before the restart is therefore counted,
+with its ``EVT_BOOKING_LOST`` and its deadline miss, and its sealed bit
+cleared, before the sweep counts the bookings that remain, so each booked
+record raises one deadline miss. The hold is a flop, so the sweep starts at
+least one cycle after the last lost booking is taken, when its sealed bit is
+already clear. The wait lasts at most the lookups of one map and the
+replays of two.
 
 Receiver results carry these fields.
 
