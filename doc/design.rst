@@ -761,6 +761,14 @@ frame up to ``E - 1``. Those frames were built from the old table, so their
 bookings stay for the placeholder lookups, and a lookup or a lost booking of a
 frame before ``E`` finds its region through the saved map. A booking at or
 after ``E`` would be dropped as a deadline miss, but admission has left none.
+The lookup path compares only the low 16 frame bits with the boundary, to keep
+the index decode short. The sequencer therefore retires the saved map of a
+channel once its base lies ``MAX_LEAD`` frames past the boundary, judged on the
+whole frame number, because no lookup or lost booking then refers to a frame
+before the boundary. After a stop in building the base can move by any number
+of frames in one seal, and the saved map is still retired at that seal. A
+commit made before the first seal after a restart saves no map unless it has
+an accepted ``E``, because no frame was built from the old table.
 The install pass then places the new regions. A new queue takes a free slot
 first, then an idle slot with no outstanding words, and only then any idle
 slot. A queue removed by the commit may still owe the sealed words of the
@@ -804,7 +812,10 @@ boundaries equal those of the newest entry adds its slots to that entry,
 where the first earlier queue of a slot stays. An entry ages out once its
 boundary lies ``MAX_LEAD`` frames behind the base on every channel that had
 lanes at the commit, which a timeline restart brings about when its sweep
-ends.
+ends. The entry keeps whole boundaries for this test, so that a seal after a
+long stop in building ages it out however far the base moves. The miss and
+lost compares use the low 16 bits, which suffice for an entry that has not
+aged out.
 
 Five entries cover every case that the frame schedule allows. Two commits
 with different boundaries have a seal between them. A swap at a tick that

@@ -177,7 +177,7 @@ module elw_cts
   frame_t lost_frame[NUM_CHANNELS];
   logic commit_limit_valid;
   frame_t commit_limit_frame;
-  logic boundary_known;
+  logic [NUM_CHANNELS-1:0] previous_used;
   frame_t boundary[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] lookup_valid;
   logic [SLOT_W-1:0] lookup_slot[NUM_CHANNELS];
@@ -328,7 +328,7 @@ module elw_cts
       .commit_frame_i      (commit_frame_i),
       .commit_limit_valid_o(commit_limit_valid),
       .commit_limit_frame_o(commit_limit_frame),
-      .boundary_known_o    (boundary_known),
+      .previous_used_o     (previous_used),
       .boundary_o          (boundary),
       .commit_swap_i       (commit_swap_i),
       .stream_done_i       (stream_done),
@@ -378,7 +378,7 @@ module elw_cts
       .desc_read_i       (desc_read || blocks_read),
       .desc_slot_i       (blocks_read ? blocks_slot : desc_slot),
       .desc_o            (desc),
-      .boundary_known_i  (boundary_known),
+      .previous_used_i   (previous_used),
       .boundary_i        (boundary),
       .lookup_entry_i    (lookup_entry),
       .lookup_frame_i    (lookup_frame),

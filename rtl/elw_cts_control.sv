@@ -46,7 +46,7 @@ module elw_cts_control
     input frame_t commit_frame_i,
     output logic commit_limit_valid_o,
     output frame_t commit_limit_frame_o,
-    output logic boundary_known_o,
+    output logic [NUM_CHANNELS-1:0] previous_used_o,
     output frame_t boundary_o[NUM_CHANNELS],
     input logic commit_swap_i,
     input logic stream_done_i,
@@ -134,7 +134,8 @@ module elw_cts_control
   logic retire_launch;
   logic commit_limit_valid_q;
   frame_t commit_limit_frame_q;
-  logic boundary_known_q;
+  logic [NUM_CHANNELS-1:0] previous_used_q;
+  logic [NUM_CHANNELS-1:0] previous_ended;
   frame_t boundary_q[NUM_CHANNELS];
 
   // Lanes of the frames from base up to one before target, among the sixteen held
@@ -369,6 +370,19 @@ module elw_cts_control
     endcase
   end
 
+  // Retire the saved entry map of a channel once its base lies MAX_LEAD
+  // frames past the boundary, where no lookup or lost booking refers to a
+  // frame before it. The region unit compares only the low frame bits, so
+  // the map must not stay in use half that range past the boundary.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      frame_t past;
+
+      past = base_frame_q[c] - boundary_q[c];
+      previous_ended[c] = base_known_q[c] && !past[FRAME_W-1] && (past >= frame_t'(MAX_LEAD));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sweep parameters, fixed for the whole sweep
   // ---------------------------------------------------------------------------
@@ -448,7 +462,7 @@ module elw_cts_control
       commit_hold_q <= 1'b0;
       commit_limit_valid_q <= 1'b0;
       commit_limit_frame_q <= '0;
-      boundary_known_q <= 1'b0;
+      previous_used_q <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         boundary_q[c] <= '0;
       end
@@ -529,14 +543,17 @@ module elw_cts_control
 
       // Split the frames between the old and new entry indices. A swap
       // without an accepted commit hands the frames after the seal pointer
-      // to the new tables.
+      // to the new tables, and with no seal since a restart no frame was
+      // built from the old ones.
       if (match_start_o) begin
-        boundary_known_q <= 1'b1;
         for (int c = 0; c < NUM_CHANNELS; c++) begin
+          previous_used_q[c] <= commit_limit_valid_q || seal_known_q[c];
           boundary_q[c] <= commit_limit_valid_q ? commit_limit_frame_q : seal_frame_q[c] + 1'b1;
         end
       end else if (restart_finish) begin
-        boundary_known_q <= 1'b0;
+        previous_used_q <= '0;
+      end else begin
+        previous_used_q <= previous_used_q & ~previous_ended;
       end
 
       // Mark the requests in flight at a change of the blocked bits. The
@@ -565,7 +582,7 @@ module elw_cts_control
   assign base_moved_o = base_moved_q;
   assign commit_limit_valid_o = commit_limit_valid_q;
   assign commit_limit_frame_o = commit_limit_frame_q;
-  assign boundary_known_o = boundary_known_q;
+  assign previous_used_o = previous_used_q;
   assign boundary_o = boundary_q;
   assign hold_o = !((state_q == CONTROL_IDLE) || (state_q == CONTROL_SEAL)) || exclusive_needed;
   assign exclusive_o = !((state_q == CONTROL_IDLE) || (state_q == CONTROL_SEAL) ||
@@ -586,6 +603,11 @@ module elw_cts_control
                   !pending_q[c] || (skip_q[c] == ((target_q[c] - base_frame_q[c]) != 32'd1)))
     `ELW_ASSERT_F(last_follows_base, clk_i, rst_ni,
                   base_last_q[c] == base_frame_q[c] + frame_t'(LANES - 1))
+    // Keep the frames that may take the saved map within the short compare
+    `ELW_ASSERT_F(previous_map_near, clk_i, rst_ni,
+                  !(previous_used_q[c] && base_known_q[c] && !previous_ended[c]) ||
+                  (boundary_q[c] - base_frame_q[c] + frame_t'(MAX_LEAD) <
+                   frame_t'(2 ** (RFRAME_W - 2))))
     `ELW_ASSERT(seal_once_per_sweep, clk_i, rst_ni, seal_valid_i[c] |-> !pending_q[c])
     `ELW_ASSERT(seal_moves_on, clk_i, rst_ni,
                 (seal_valid_i[c] && seal_known_q[c]) |->

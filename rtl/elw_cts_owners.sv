@@ -47,7 +47,7 @@ module elw_cts_owners
 
   logic [COMMITS-1:0] valid_q;
   logic [NUM_CHANNELS-1:0] known_q[COMMITS];
-  rframe_t boundary_q[COMMITS][NUM_CHANNELS];
+  frame_t boundary_q[COMMITS][NUM_CHANNELS];
   logic [SLOTS-1:0] changed_q[COMMITS];
   queue_t previous_q[COMMITS][SLOTS];
   logic fresh_q;
@@ -64,15 +64,17 @@ module elw_cts_owners
 
   // Age out a commit once its boundary lies MAX_LEAD frames behind the base
   // on every channel. The sealed frames reach MAX_LEAD - 1 frames behind it.
+  // Compare the whole frame, because a seal after a long stop in building
+  // moves the base by any number of frames.
   always_comb begin
     for (int n = 0; n < COMMITS; n++) begin
       aged[n] = 1'b1;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        rframe_t past;
+        frame_t past;
 
-        past = base_frame_i[c][RFRAME_W-1:0] - boundary_q[n][c];
+        past = base_frame_i[c] - boundary_q[n][c];
         if (known_q[n][c] && base_known_i[c] &&
-            (past[RFRAME_W-1] || (past < rframe_t'(MAX_LEAD)))) begin
+            (past[FRAME_W-1] || (past < frame_t'(MAX_LEAD)))) begin
           aged[n] = 1'b0;
         end
       end
@@ -84,8 +86,7 @@ module elw_cts_owners
   always_comb begin
     same = valid_q[0];
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if ((known_q[0][c] != base_known_i[c]) ||
-          (boundary_q[0][c] != boundary_i[c][RFRAME_W-1:0])) begin
+      if ((known_q[0][c] != base_known_i[c]) || (boundary_q[0][c] != boundary_i[c])) begin
         same = 1'b0;
       end
     end
@@ -133,7 +134,7 @@ module elw_cts_owners
         previous_q[n] <= previous_q[n-1];
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        boundary_q[0][c] <= boundary_i[c][RFRAME_W-1:0];
+        boundary_q[0][c] <= boundary_i[c];
       end
     end
     if (record) begin
@@ -163,7 +164,7 @@ module elw_cts_owners
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < COMMITS; n++) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        ahead_q[n][c] <= distance_of(boundary_q[n][c], base_frame_i[c][RFRAME_W-1:0]);
+        ahead_q[n][c] <= distance_of(boundary_q[n][c][RFRAME_W-1:0], base_frame_i[c][RFRAME_W-1:0]);
       end
     end
   end
@@ -200,7 +201,7 @@ module elw_cts_owners
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       rframe_t distance;
 
-      distance = lost_frame_i[c][RFRAME_W-1:0] - boundary_q[0][c];
+      distance = lost_frame_i[c][RFRAME_W-1:0] - boundary_q[0][c][RFRAME_W-1:0];
       lost_queue_o[c] = slot_queue_i[lost_slot_i[c]];
       if (valid_q[0] && known_q[0][c] && changed_q[0][lost_slot_i[c]] && distance[RFRAME_W-1]) begin
         lost_queue_o[c] = previous_q[0][lost_slot_i[c]];
@@ -217,7 +218,7 @@ module elw_cts_owners
       `ELW_ASSERT_F(distance_settled, clk_i, rst_ni,
                     !(miss_valid_i && valid_q[n] && (miss_channel_i == 1'(c))) ||
                     (ahead_q[n][c] == distance_of(
-                    boundary_q[n][c], base_frame_i[c][RFRAME_W-1:0])))
+                    boundary_q[n][c][RFRAME_W-1:0], base_frame_i[c][RFRAME_W-1:0])))
     end
   end
 

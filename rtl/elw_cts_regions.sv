@@ -41,9 +41,10 @@ module elw_cts_regions
     input  logic         [SLOT_W-1:0] desc_slot_i,
     output region_desc_t              desc_o     [NUM_CHANNELS][FH_REGIONS_PER_QUEUE],
 
-    // First frame of each channel built from the newest tables
-    input logic   boundary_known_i,
-    input frame_t boundary_i      [NUM_CHANNELS],
+    // First frame of each channel built from the newest tables, and whether
+    // frames before it may still refer to the saved entry map
+    input logic   [NUM_CHANNELS-1:0] previous_used_i,
+    input frame_t                    boundary_i     [NUM_CHANNELS],
 
     // Periodic entry index to region, from the tables the frame was built with
     input  entry_index_t                    lookup_entry_i [NUM_CHANNELS],
@@ -598,9 +599,10 @@ module elw_cts_regions
   // Old index map for the frames before the boundary
   // ---------------------------------------------------------------------------
 
-  // Compare the low 16 frame bits serially. A reference is at most a few
-  // frames from the boundary, so the short compare keeps the lookup path
-  // close to the index decode.
+  // Compare the low 16 frame bits serially, which keeps the lookup path
+  // close to the index decode. The sequencer keeps the saved map in use only
+  // until its base lies MAX_LEAD frames past the boundary, so a reference
+  // then lies a few frames from the boundary, well inside the short range.
   always_comb begin
     rframe_t lookup_distance;
     rframe_t lost_distance;
@@ -608,8 +610,8 @@ module elw_cts_regions
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       lookup_distance = lookup_frame_i[c][RFRAME_W-1:0] - boundary_i[c][RFRAME_W-1:0];
       lost_distance = lost_frame_i[c][RFRAME_W-1:0] - boundary_i[c][RFRAME_W-1:0];
-      lookup_previous[c] = boundary_known_i && lookup_distance[RFRAME_W-1];
-      lost_previous[c] = boundary_known_i && lost_distance[RFRAME_W-1];
+      lookup_previous[c] = previous_used_i[c] && lookup_distance[RFRAME_W-1];
+      lost_previous[c] = previous_used_i[c] && lost_distance[RFRAME_W-1];
     end
   end
 
