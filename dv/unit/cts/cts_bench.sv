@@ -19,7 +19,7 @@ module cts_bench
   localparam int LATENCY_LIMIT = 64;
   localparam int INSERTION_LIMIT = 2_000;
   localparam int STALL_LIMIT = 2_000;
-  localparam longint RUN_LIMIT = 200_000;
+  localparam longint RUN_LIMIT = 300_000;
   localparam longint EPOCH_NS = 64'd1_700_000_000 * 64'd1_000_000_000;
   localparam real NS_PER_WORD = 2.572016460905;
 

@@ -638,7 +638,7 @@ task automatic expect_verdict(cts_model::request_t r, bit admit, verdict_reason_
   settle();
   check(
       (last_verdict.admit == admit) && (last_verdict.reason == reason) &&
-        (!admit || (int'(last_verdict.frame) == int'(16'(frame)))),
+        (!admit || (last_verdict.frame == rframe_t'(frame))),
       $sformatf(
       "%s: got admit %0d reason %0d frame %0d",
       what,
@@ -1470,6 +1470,129 @@ task automatic test_lost_handed();
         ));
 endtask
 
+// ---------------------------------------------------------------------------
+// Frames half the short frame range after a commit
+// ---------------------------------------------------------------------------
+
+localparam int SWAP_FIRST = 10;
+localparam int SWAP_SECOND = 20;
+localparam longint HALF_RANGE = longint'(1) << (RFRAME_W - 1);
+
+// Swap two entries of channel 0, so that both regions stay and each entry
+// index points at the other one
+function automatic void swap_entries();
+  periodic_entry_t held;
+  held = plan_full[0][SWAP_FIRST];
+  plan_full[0][SWAP_FIRST] = plan_full[0][SWAP_SECOND];
+  plan_full[0][SWAP_SECOND] = held;
+endfunction
+
+// Book a queue's region in one frame after the words booked there so far
+task automatic book_queue(int queue, longint frame, longint bytes);
+  cts_model::region_t region;
+  region = region_of(0, queue);
+  expect_verdict(by_word(
+                 queue,
+                 bytes,
+                 frame,
+                 longint'(region.entry.offset) + 100 + longint'(model.words_of(
+                     region, frame))
+                 ), 1, REASON_ADMITTED, frame, $sformatf("queue %0d books frame %0d", queue, frame
+                 ));
+endtask
+
+// Stop building for a number of frames and seal the first frame built after the stop
+task automatic skip_frames(longint count);
+  set_rx_frame(frame_now + count);
+  publish_snapshot(frame_now, 0, 1'b1, step_count);
+  for (int c = 0; c < NUM_CHANNELS; c++) seal(c, frame_now + LEAD);
+  wait_open();
+endtask
+
+// Book the swapped queues and, when given, the handed queue in the next
+// frame to seal, and seal it. Report a lost booking of the first swapped
+// entry only, because losing both would count once for each queue whichever
+// map resolved them.
+task automatic wrap_frame(longint boundary, bit handed);
+  longint frame;
+  int indices[$];
+
+  frame = model.seal[0] + 1;
+  $display("[%0d ch]   frame %0d lies %0d frames after the boundary %0d", NUM_CHANNELS, frame,
+           frame - boundary, boundary);
+  book_queue(int'(plan_full[0][SWAP_FIRST].queue), frame, 80);
+  book_queue(int'(plan_full[0][SWAP_SECOND].queue), frame, 240);
+  indices = {SWAP_FIRST};
+  if (handed) begin
+    book_queue(handed_owner, frame, 160);
+    indices.push_back(HANDED_INDEX);
+  end
+  while (model.seal[0] < frame) next_frame();
+  foreach (indices[i]) begin
+    @(negedge clk);
+    booking_lost_valid[0] = 1'b1;
+    booking_lost[0] = '{entry: entry_index_t'(indices[i]), frame: frame_t'(frame)};
+    model.booking_lost(0, indices[i], frame);
+  end
+  @(negedge clk);
+  booking_lost_valid[0] = 1'b0;
+  check_misses($sformatf("lost %0d frames after the boundary", frame - boundary));
+endtask
+
+// A commit swaps two entries, and the frames then run on across half the
+// short frame range after its boundary, in steps and then one by one
+task automatic test_wrap();
+  longint boundary;
+  longint target;
+
+  $display("[%0d ch] test wrap: lookups and lost bookings %0d frames after a commit", NUM_CHANNELS,
+           HALF_RANGE);
+  swap_entries();
+  commit_tables(plan_full);
+  boundary = model.boundary[0];
+  final_sweep();
+  check_table();
+  check_misses("swap");
+
+  // Stop building for most of the range
+  target = boundary + HALF_RANGE - 4;
+  while (model.seal[0] < target) begin
+    skip_frames((target - model.seal[0] > 4096) ? 4096 : target - model.seal[0]);
+  end
+  check_misses("steps to the wrap");
+
+  // Book and lose bookings in the frames on both sides of the wrap
+  while (model.seal[0] + 1 < boundary + HALF_RANGE + 2) wrap_frame(boundary, 1'b0);
+endtask
+
+// A commit swaps two entries back and gives a slot to a new queue, and the
+// first seal after a stop lies more than half the short range past it
+task automatic test_wrap_stop();
+  longint boundary;
+  int leaving;
+
+  $display("[%0d ch] test wrap stop: a seal %0d frames after a hand over", NUM_CHANNELS,
+           HALF_RANGE + 7232);
+  leaving = handed_owner;
+  swap_entries();
+  hand_over();
+  boundary = model.boundary[0];
+  skip_frames(model.seal[0] + HALF_RANGE + 7232 - frame_now - LEAD);
+  check_misses("stop after the hand over");
+  next_frame();
+  wrap_frame(boundary, 1'b1);
+  check(count_of(event_lost, leaving) == count_of(model.lost, leaving), $sformatf(
+        "lost bookings of queue %0d that left the slot: got %0d want %0d",
+        leaving,
+        count_of(
+            event_lost, leaving
+        ),
+        count_of(
+            model.lost, leaving
+        )
+        ));
+endtask
+
 assign passed_o  = passed;
 assign failed_o  = failed;
 assign latency_o = latency_max;
@@ -1520,6 +1643,8 @@ initial begin
   test_restart_handed_twice();
   test_restart_handed_at_once();
   test_lost_handed();
+  test_wrap();
+  test_wrap_stop();
   $display("[%0d ch] %0d verdicts checked, maximum verdict latency %0d cycles", NUM_CHANNELS,
            verdicts_seen, latency_max);
   $display("[%0d ch] maximum insertion delay %0d cycles after arrival", NUM_CHANNELS,
