@@ -38,6 +38,18 @@ task automatic frame_wrap_send(frame_wrap_report_t report);
   for (int f = 0; f < 3 && env.receivers[0].upstream.size() > 0; f++) wait_ticks(1);
   check(env.receivers[0].upstream.size() == 0 && env.receivers[0].delivered > delivered, $sformatf(
         "%s: report taken by the core", report.name));
+
+  // Log what the model holds for the queue after the report
+  info($sformatf(
+       "frame_wrap: %s taken, model report frame 0x%04h, last grant frame 0x%04h, %0d words in flight, %0d stale reports",
+       report.name,
+       model.report_frame[report.queue],
+       16'(model.last_grant[report.queue]),
+       model.in_flight[report.queue],
+       model.report_counter(
+           2
+       )
+       ));
 endtask
 
 // Compare the queue state and the report counters with the model after the frame's records
