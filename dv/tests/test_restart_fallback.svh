@@ -10,7 +10,6 @@ localparam int unsigned RESTART_FALLBACK_MAX_WORDS = 76;
 localparam int unsigned RESTART_FALLBACK_SLACK = 2_000;
 localparam int unsigned RESTART_FALLBACK_NORMAL_DEADLINE = 60_000;
 localparam int unsigned RESTART_FALLBACK_WAIT = 6_000;
-localparam int unsigned RESTART_FALLBACK_AFTER_TICKS = 4;
 
 // Deadline before the normal header, in core cycles, within the placeholder lookups
 localparam int unsigned RESTART_FALLBACK_EARLY_MIN = 30;
@@ -476,14 +475,18 @@ task automatic restart_fallback_round(int unsigned round, int target, int unsign
   if (committed) restart_fallback_commits++;
   u_host.tick_guard = 1;
 
-  // Build the new timeline until sealed words not refunded would be cleared as lost
+  // Build the new timeline until sealed words not refunded are cleared as lost, two frames after
+  // the frame of its first build
   reg_write(REG_MAP_DEADLINE, RESTART_FALLBACK_NORMAL_DEADLINE);
   coop_load_time();
   set_enable(1);
   wait_ticks(1);
   wait_core(BUILD_BUDGET);
   restart_fallback_check_flight(label, "after the first build of the new timeline");
-  wait_ticks(RESTART_FALLBACK_AFTER_TICKS);
+  wait_ticks(env.tables.map_lead + 2);
+
+  // Let the last build raise its events, which the model raised at its tick
+  wait_core(BUILD_BUDGET);
   host_drain_once();
 
   // Compare the events and counters with the model
@@ -514,6 +517,7 @@ task automatic test_restart_fallback();
   int unsigned flight;
   longint unsigned calibration;
   int targets[$];
+  int target;
   bit held;
 
   if (!$value$plusargs("restart_channel=%d", restart_fallback_channel))
@@ -591,10 +595,9 @@ task automatic test_restart_fallback();
   // Run the rounds, the restart at the deadline last in each group of four, timed by the others
   targets = {20, 65, 180, RESTART_FALLBACK_AT_DEADLINE};
   for (int r = 0; r < rounds; r++) begin
-    restart_fallback_round(r,
-                           (targets[r%4] == RESTART_FALLBACK_AT_DEADLINE) ?
-                              RESTART_FALLBACK_AT_DEADLINE : targets[r%4] + $urandom_range(
-                           6, 0) - 3, $urandom_range(5, 2));
+    target = targets[r%4];
+    if (target != RESTART_FALLBACK_AT_DEADLINE) target += $urandom_range(6, 0) - 3;
+    restart_fallback_round(r, target, $urandom_range(5, 2));
   end
 
   reg_read(REG_EVENT_STATUS, data);
