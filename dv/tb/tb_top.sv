@@ -658,6 +658,7 @@ module tb_top
     `include "test_fallback_bookings.svh"
     `include "test_commit_powerup.svh"
     `include "test_frame_wrap.svh"
+    `include "test_restart_fallback.svh"
 
     // Run one test by name
     task automatic run(string name);
@@ -720,6 +721,7 @@ module tb_top
         "fallback_bookings": test_fallback_bookings();
         "commit_powerup": test_commit_powerup();
         "frame_wrap": test_frame_wrap();
+        "restart_fallback": test_restart_fallback();
         default: check(0, $sformatf("unknown test %s", name));
       endcase
     endtask
