@@ -110,6 +110,14 @@ module elw_rpt
     return difference[RFRAME_W-1];
   endfunction
 
+  // Serial frame order, true when frame a is frame b or lies before it. A distance of exactly
+  // 2^15 counts a as older, so this is not the inverse of frame_before(b, a).
+  function automatic logic frame_reached(rframe_t a, rframe_t b);
+    rframe_t difference;
+    difference = a - b;
+    return difference[RFRAME_W-1] || (difference == '0);
+  endfunction
+
   // Add to a report counter, holding at the maximum
   function automatic logic [REPORT_COUNTER_W-1:0] saturating_add(logic [REPORT_COUNTER_W-1:0] count,
                                                                  logic [DEMAND_W-1:0] amount);
@@ -528,10 +536,10 @@ module elw_rpt
   end
 
   // Age the report and the grant
-  assign report_reached = !frame_before(rx_q, state.report_frame);
-  assign report_expired = !frame_before(age_threshold_q, state.report_frame);
-  assign grant_reached = !frame_before(rx_q, state.grant_frame);
-  assign grant_expired = !frame_before(past_threshold_q, state.grant_frame);
+  assign report_reached = frame_reached(state.report_frame, rx_q);
+  assign report_expired = frame_reached(state.report_frame, age_threshold_q);
+  assign grant_reached = frame_reached(state.grant_frame, rx_q);
+  assign grant_expired = frame_reached(state.grant_frame, past_threshold_q);
   assign aged = age_enable_q && state.report_valid && report_reached && report_expired;
   assign grant_past = state.grant_valid && grant_reached && grant_expired;
   assign lost = grant_past && (state.inflight != '0);
