@@ -712,6 +712,9 @@ entry-to-slot maps, current and saved  the match pass copies and clears them who
 credit mirror, outstanding, sealed,    admission, release and credit update the outstanding count
 debited                                of three slots in one cycle, and the install search reads
                                        every outstanding count as zero or not
+owed records, 64                       sealed words, releases, queries and credits find their
+                                       queue's record among all 64 in one cycle
+swept credit known bits, 1,024         a reset clears every bit at once
 booked regions of sealed frames        a seal sets a whole entry of every slot, and a lost booking
                                        clears one bit while a sweep writes another slot
 earlier owners of the slots            a lost booking on each channel and the miss walk read any
@@ -733,11 +736,60 @@ from the precomputed order, and adds the request's words to the chosen
 lane. A seal in the issue, compare or decide cycle of a request on the
 chosen channel suppresses the write and sends the request round once more.
 
-``elw_cts_credit`` moves the sealed words of a final sweep query into a
-debited count of the slot. They leave the outstanding count only when the
-bucket's credit after their debit arrives, in the same cycle as the new
-mirror, so the rate check and the table read-back always see a mirror and an
-outstanding count that belong together.
+``elw_cts_credit`` keeps the mirror, outstanding, sealed and debited counts
+of each slot's queue. It moves the sealed words of a final sweep query into
+the debited count. They leave the outstanding count only when the bucket's
+credit after their debit arrives, in the same cycle as the new mirror, so the
+rate check and the table read-back always see a mirror and an outstanding
+count that belong together.
+
+The counts belong to the queue and follow it when a commit gives its slot to
+another queue. The final sweep returns the credit of every queue, of any
+tier, and the credit unit writes it into a store of 1,024 words, one per
+queue, in an ``elw_ram_1r1w``. A bit per queue in flops marks the queues
+whose credit has arrived since reset. When the install pass gives a slot to
+a queue, the unit reads that queue's word and loads it as the slot's mirror
+one cycle later, or 0 when no credit has arrived. A credit that arrives for
+the slot in the same cycle wins over the loaded word.
+
+In the cycle in which the install pass takes a slot, ``elw_cts_owed`` takes the
+counts of the queue that held it, with the changes of that cycle, into a
+record of that queue. The unit has 64 records, and a queue has at most one,
+which gathers the counts of every slot it lost. A record frees once all its
+counts are zero, or when its queue takes a slot again and the record's counts
+move into that slot in the load cycle.
+
+Sealed and released words go to the queue that made the booking.
+``elw_cts_owners`` resolves a dropped booking to its queue, and it resolves the
+sealed frame of a seal sweep in the same way, from the frame less the base of
+the sweep's channel. The credit unit registers the sealed words with their
+queue, and takes a release with the queue that the miss walk named one cycle
+earlier. Each then goes to the slot that the queue holds, and to the queue's
+record when it holds none. A final sweep query adds the sealed words of the
+queue's slot and of its record, and the credit after the debit clears the
+debited words of both. A search of the 64 records by queue lies on these
+paths only. The rate check and the admission write read the slot's own
+counts, as before.
+
+The move of a slot's counts and the load of its mirror assume that no final
+sweep query or credit arrives in the slot's install or load cycle. The
+install pass runs at the swap, and the final sweep of the build at that tick
+starts after the refill, assured and round passes, so the two never meet. An
+assertion checks this. ``fh_idle_o`` also waits until no record holds
+outstanding words. The per-slot zero flags that free an idle slot cover the
+slot's own queue only, because the words of an earlier queue stay in its
+record and never leave with the slot.
+
+Five commits that each take up to 64 slots from queues that still owe words
+could fill more than the 64 records. Each commit takes a slot from a queue
+that owes words only when no slot is free or idle with nothing outstanding.
+Its queue owes words only for the frames before the boundary, and the final
+sweep after the seal of the frame before the boundary debits them. Swaps at
+the ticks that build ``E`` lie at least 17 frames apart, so in normal
+operation the records of one commit are free before the next commit swaps.
+Swaps at ticks that stop building can follow each other sooner, and an
+assertion checks that a record is free whenever a queue that owes words
+loses its slot.
 
 A placeholder lookup is checked one cycle before it may issue. The check
 finds the lookup's region from its periodic entry index and tests that its
@@ -764,8 +816,8 @@ after ``E`` would be dropped as a deadline miss, but admission has left none.
 The install pass then places the new regions. A new queue takes a free slot
 first, then an idle slot with no outstanding words, and only then any idle
 slot. A queue removed by the commit may still owe the sealed words of the
-frames before ``E``, and taking its slot would reset the credit and lose
-them. The install pass reads one entry
+frames before ``E``, and its counts then move to an owed record, as described
+above. The install pass reads one entry
 every other cycle, so that the slot search of an entry sees the slot and
 region taken by the entry before it. Every slot search compares the queue with
 all 64 slots. A queue holds at most one slot, so the hits are one-hot and the

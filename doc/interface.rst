@@ -485,7 +485,8 @@ Queue state (four words, read only)
 
 Fronthaul queues (four words, read only)
   Word 0 gives the slot's valid bit in [31] and its queue in [9:0], word 1
-  the credit mirror in words and word 2 the outstanding admitted words.
+  the credit mirror of that queue in words and word 2 its outstanding
+  admitted words.
 
 Report counters (read only)
   Index 0 malformed records, 1 records for unknown or inactive queues, 2 stale
@@ -1413,6 +1414,14 @@ request is rejected with ``RATE_EXCEEDED`` when the mirror less the
 outstanding count is below ``w``. Sealed words are debited in the next final
 sweep. They leave the outstanding count in the cycle in which the mirror takes
 the credit after that debit, so the check never counts them as free.
+
+The mirror and the counts belong to the queue, not to its slot. A queue that
+takes a slot at a commit starts with the general credit after its last final
+sweep as its mirror, whatever its tier was then, or with 0 when no final sweep
+has run since reset. A queue that loses its slot at a commit keeps its counts.
+Its sealed words, also those of a frame before ``E`` that is sealed after the
+swap, are debited from its own bucket at its next final sweep, and the words
+of its dropped bookings leave its own outstanding count.
 
 Three core clock cycles of a request matter to a test at the ports.
 

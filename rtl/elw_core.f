@@ -28,6 +28,7 @@ rtl/elw_cts_convert.sv
 rtl/elw_cts_windows.sv
 rtl/elw_cts_blocks.sv
 rtl/elw_cts_regions.sv
+rtl/elw_cts_owed.sv
 rtl/elw_cts_credit.sv
 rtl/elw_cts_occurrence.sv
 rtl/elw_cts_pick.sv

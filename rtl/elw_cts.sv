@@ -202,6 +202,10 @@ module elw_cts
   logic release_valid;
   logic [SLOT_W-1:0] release_slot;
   len_t release_words;
+  queue_t release_queue_q;
+  logic signed [OFFSET_W-1:0] sealed_offset;
+  queue_t sealed_queue;
+  logic owed_zero;
 
   // Sweeps
   logic sweep_start;
@@ -527,6 +531,14 @@ module elw_cts
       .miss_frame_o        (sweep_miss_frame)
   );
 
+  // Take each released booking's owner with the release, one cycle after the miss walk names it
+  always_ff @(posedge clk_i) begin
+    release_queue_q <= sweep_miss_queue;
+  end
+
+  // Offset of the sealed frame from the base of the sweep's channel
+  assign sealed_offset = $signed(OFFSET_W'(LANE_W'(sweep_sum_lane - sweep_base[LANE_W-1:0])));
+
   elw_cts_credit u_credit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -534,7 +546,9 @@ module elw_cts
       .slot_queue_i      (slot_queue),
       .slot_reset_i      (slot_reset),
       .slot_reset_index_i(slot_reset_index),
+      .slot_reset_queue_i(slot_reset_queue),
       .outstanding_zero_o(outstanding_zero),
+      .owed_zero_o       (owed_zero),
       .rate_slot_i       (rate_slot),
       .rate_mirror_o     (rate_mirror),
       .rate_outstanding_o(rate_outstanding),
@@ -542,10 +556,11 @@ module elw_cts
       .admit_slot_i      (admit_slot),
       .admit_words_i     (admit_words),
       .sealed_valid_i    (sealed_valid),
-      .sealed_slot_i     (sealed_slot),
+      .sealed_queue_i    (sealed_queue),
       .sealed_words_i    (sealed_words),
       .release_valid_i   (release_valid),
       .release_slot_i    (release_slot),
+      .release_queue_i   (release_queue_q),
       .release_words_i   (release_words),
       .fh_query_i        (fh_query_i),
       .fh_query_queue_i  (fh_query_queue_i),
@@ -582,24 +597,28 @@ module elw_cts
   elw_cts_owners #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_owners (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .base_known_i   (base_known),
-      .base_frame_i   (base_frame),
-      .install_start_i(install_start),
-      .boundary_i     (boundary),
-      .change_valid_i (slot_reset),
-      .change_slot_i  (slot_reset_index),
-      .change_queue_i (slot_reset_queue),
-      .slot_queue_i   (slot_queue),
-      .miss_valid_i   (sweep_miss_valid),
-      .miss_channel_i (sweep_miss_channel),
-      .miss_slot_i    (sweep_miss_slot),
-      .miss_offset_i  (sweep_miss_offset),
-      .miss_queue_o   (sweep_miss_queue),
-      .lost_slot_i    (lost_slot),
-      .lost_frame_i   (lost_frame),
-      .lost_queue_o   (lost_queue)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .base_known_i    (base_known),
+      .base_frame_i    (base_frame),
+      .install_start_i (install_start),
+      .boundary_i      (boundary),
+      .change_valid_i  (slot_reset),
+      .change_slot_i   (slot_reset_index),
+      .change_queue_i  (slot_reset_queue),
+      .slot_queue_i    (slot_queue),
+      .miss_valid_i    (sweep_miss_valid),
+      .miss_channel_i  (sweep_miss_channel),
+      .miss_slot_i     (sweep_miss_slot),
+      .miss_offset_i   (sweep_miss_offset),
+      .miss_queue_o    (sweep_miss_queue),
+      .sealed_channel_i(sweep_channel),
+      .sealed_slot_i   (sealed_slot),
+      .sealed_offset_i (sealed_offset),
+      .sealed_queue_o  (sealed_queue),
+      .lost_slot_i     (lost_slot),
+      .lost_frame_i    (lost_frame),
+      .lost_queue_o    (lost_queue)
   );
 
   elw_cts_sealed #(
@@ -652,7 +671,7 @@ module elw_cts
   `ELW_ASSERT_F(one_desc_reader, clk_i, rst_ni, !(desc_read && blocks_read))
   // Report no booking while no queue owes admitted words and no request is between the
   // store's issue and its verdict, whose admission the counts do not show yet
-  assign fh_idle_o = (&outstanding_zero) && !store_busy;
+  assign fh_idle_o = (&outstanding_zero) && owed_zero && !store_busy;
 
   `ELW_ASSERT_F(in_flight_bound, clk_i, rst_ni, in_flight_q <= LEVEL_W'(VERDICT_BUFFER_DEPTH))
   `ELW_ASSERT_F(buffer_within_flight, clk_i, rst_ni, verdict_level <= in_flight_q)

@@ -15,7 +15,9 @@ module elw_cts_credit
     input  queue_t                 slot_queue_i      [FH_QUEUES],
     input  logic                   slot_reset_i,
     input  logic   [   SLOT_W-1:0] slot_reset_index_i,
+    input  queue_t                 slot_reset_queue_i,
     output logic   [FH_QUEUES-1:0] outstanding_zero_o,
+    output logic                   owed_zero_o,
 
     // Admission
     input  logic [ SLOT_W-1:0] rate_slot_i,
@@ -25,13 +27,14 @@ module elw_cts_credit
     input  logic [ SLOT_W-1:0] admit_slot_i,
     input  logic [WORDS_W-1:0] admit_words_i,
 
-    // Sweeps
-    input logic              sealed_valid_i,
-    input logic [SLOT_W-1:0] sealed_slot_i,
-    input logic [ SUM_W-1:0] sealed_words_i,
-    input logic              release_valid_i,
-    input logic [SLOT_W-1:0] release_slot_i,
-    input len_t              release_words_i,
+    // Sweeps, with the queue that made each booking
+    input logic                sealed_valid_i,
+    input queue_t              sealed_queue_i,
+    input logic   [ SUM_W-1:0] sealed_words_i,
+    input logic                release_valid_i,
+    input logic   [SLOT_W-1:0] release_slot_i,
+    input queue_t              release_queue_i,
+    input len_t                release_words_i,
 
     // Final sweep of the allocator
     input  logic                 fh_query_i,
@@ -67,6 +70,8 @@ module elw_cts_credit
   logic [SLOT_W-1:0] debit_slot_q;
   logic [WORDS_W-1:0] debit_words;
   logic [WORDS_W-1:0] debit_q;
+  logic [WORDS_W-1:0] owed_debit;
+  logic [WORDS_W:0] debit_total;
 
   // Mirror refresh, applied one cycle after it arrives
   logic [SLOTS-1:0] mirror_hits;
@@ -77,6 +82,18 @@ module elw_cts_credit
   logic [BURST_W-1:0] refresh_credit_q;
   logic [WORDS_W-1:0] refresh_words;
 
+  // Sealed and released words, each at the slot of the queue that made the booking
+  logic sealed_valid_q;
+  queue_t sealed_queue_q;
+  logic [SUM_W-1:0] sealed_words_q;
+  logic [SLOTS-1:0] sealed_hits;
+  logic sealed_hit;
+  logic [SLOT_W-1:0] sealed_slot;
+  logic [SLOTS-1:0] release_hits;
+  logic release_hit;
+  logic [SLOT_W-1:0] release_slot;
+  logic [WORDS_W-1:0] sealed_amount;
+
   // Outstanding count, one new value per source
   logic [WORDS_W-1:0] after_admit;
   logic [WORDS_W-1:0] after_release;
@@ -85,6 +102,25 @@ module elw_cts_credit
   // Sealed and debited counts
   logic [WORDS_W-1:0] sealed_added;
   logic [WORDS_W-1:0] debited_added;
+
+  // Credit of every queue after its last final sweep
+  logic [NUM_QUEUES-1:0] credit_known_q;
+  logic [BURST_W-1:0] credit_read;
+  queue_t reset_queue;
+  logic load_valid_q;
+  logic [SLOT_W-1:0] load_slot_q;
+  queue_t load_queue_q;
+  logic load_known_q;
+
+  // Counts that leave a slot with its queue
+  logic evict_valid;
+  logic [WORDS_W-1:0] evict_outstanding;
+  logic [WORDS_W-1:0] evict_sealed;
+  logic [WORDS_W-1:0] evict_debited;
+  logic claim_hit;
+  logic [WORDS_W-1:0] claim_outstanding;
+  logic [WORDS_W-1:0] claim_sealed;
+  logic [WORDS_W-1:0] claim_debited;
 
   // Host reads
   logic ack_q;
@@ -116,26 +152,41 @@ module elw_cts_credit
     return total[WORDS_W-1:0];
   endfunction
 
-  // Find the slots of the queried and the refreshed queue. A queue holds at
-  // most one slot, so the hits are one-hot and an OR of the indices needs no
-  // priority chain.
+  // Find the slots of the queried, the refreshed and the owing queues. A
+  // queue holds at most one slot, so the hits are one-hot and an OR of the
+  // indices needs no priority chain. The slot loaded in this cycle leaves its
+  // queue's sealed and released words to the owed records, which hand them
+  // over with the rest of its counts.
   always_comb begin
-    query_hit   = 1'b0;
-    query_slot  = '0;
-    mirror_hit  = 1'b0;
-    mirror_slot = '0;
+    query_hit    = 1'b0;
+    query_slot   = '0;
+    mirror_hit   = 1'b0;
+    mirror_slot  = '0;
+    sealed_slot  = '0;
+    release_slot = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      query_hits[s]  = slot_valid_i[s] && (slot_queue_i[s] == fh_query_queue_i);
-      mirror_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == fh_mirror_i.queue);
-      query_slot     = query_slot | (query_hits[s] ? SLOT_W'(s) : '0);
-      mirror_slot    = mirror_slot | (mirror_hits[s] ? SLOT_W'(s) : '0);
+      logic open;
+
+      open            = slot_valid_i[s] && !(load_valid_q && (load_slot_q == SLOT_W'(s)));
+      query_hits[s]   = slot_valid_i[s] && (slot_queue_i[s] == fh_query_queue_i);
+      mirror_hits[s]  = slot_valid_i[s] && (slot_queue_i[s] == fh_mirror_i.queue);
+      sealed_hits[s]  = open && (slot_queue_i[s] == sealed_queue_q);
+      release_hits[s] = open && (slot_queue_i[s] == release_queue_i);
+      query_slot      = query_slot | (query_hits[s] ? SLOT_W'(s) : '0);
+      mirror_slot     = mirror_slot | (mirror_hits[s] ? SLOT_W'(s) : '0);
+      sealed_slot     = sealed_slot | (sealed_hits[s] ? SLOT_W'(s) : '0);
+      release_slot    = release_slot | (release_hits[s] ? SLOT_W'(s) : '0);
     end
-    query_hit  = query_hits != '0;
-    mirror_hit = mirror_hits != '0;
+    query_hit   = query_hits != '0;
+    mirror_hit  = mirror_hits != '0;
+    sealed_hit  = sealed_valid_q && (sealed_hits != '0);
+    release_hit = release_valid_i && (release_hits != '0);
   end
 
-  assign debit_words   = sealed_q[debit_slot_q];
+  assign debit_words = sealed_q[debit_slot_q];
   assign refresh_words = debited_q[refresh_slot_q];
+  assign sealed_amount = (sealed_words_q > SUM_W'(WORDS_MAX)) ? WORDS_MAX :
+      WORDS_W'(sealed_words_q);
 
   always_comb begin
     after_admit = settle(
@@ -144,21 +195,21 @@ module elw_cts_credit
       admit_valid_i,
       admit_slot_i,
       admit_words_i,
-      release_valid_i,
-      release_slot_i,
+      release_hit,
+      release_slot,
       WORDS_W'(release_words_i),
       refresh_valid_q,
       refresh_slot_q,
       refresh_words
     );
     after_release = settle(
-      outstanding_q[release_slot_i],
-      release_slot_i,
+      outstanding_q[release_slot],
+      release_slot,
       admit_valid_i,
       admit_slot_i,
       admit_words_i,
-      release_valid_i,
-      release_slot_i,
+      release_hit,
+      release_slot,
       WORDS_W'(release_words_i),
       refresh_valid_q,
       refresh_slot_q,
@@ -170,8 +221,21 @@ module elw_cts_credit
       admit_valid_i,
       admit_slot_i,
       admit_words_i,
-      release_valid_i,
-      release_slot_i,
+      release_hit,
+      release_slot,
+      WORDS_W'(release_words_i),
+      refresh_valid_q,
+      refresh_slot_q,
+      refresh_words
+    );
+    evict_outstanding = settle(
+      outstanding_q[slot_reset_index_i],
+      slot_reset_index_i,
+      admit_valid_i,
+      admit_slot_i,
+      admit_words_i,
+      release_hit,
+      release_slot,
       WORDS_W'(release_words_i),
       refresh_valid_q,
       refresh_slot_q,
@@ -183,9 +247,9 @@ module elw_cts_credit
   always_comb begin
     logic [SUM_W:0] total;
 
-    total = (debit_valid_q && (debit_slot_q == sealed_slot_i)) ? '0 :
-        (SUM_W + 1)'(sealed_q[sealed_slot_i]);
-    total = total + (SUM_W + 1)'(sealed_words_i);
+    total = (debit_valid_q && (debit_slot_q == sealed_slot)) ? '0 :
+        (SUM_W + 1)'(sealed_q[sealed_slot]);
+    total = total + (SUM_W + 1)'(sealed_words_q);
     sealed_added = (total > (SUM_W + 1)'(WORDS_MAX)) ? WORDS_MAX : total[WORDS_W-1:0];
   end
 
@@ -198,6 +262,101 @@ module elw_cts_credit
     total = total + (WORDS_W + 1)'(debit_words);
     debited_added = total[WORDS_W] ? WORDS_MAX : total[WORDS_W-1:0];
   end
+
+  // Take the counts of a slot that a commit gives to another queue, with the
+  // changes of this cycle
+  always_comb begin
+    evict_sealed = sealed_q[slot_reset_index_i];
+    if (sealed_hit && (sealed_slot == slot_reset_index_i)) begin
+      evict_sealed = sealed_added;
+    end else if (debit_valid_q && (debit_slot_q == slot_reset_index_i)) begin
+      evict_sealed = '0;
+    end
+
+    evict_debited = debited_q[slot_reset_index_i];
+    if (debit_valid_q && (debit_slot_q == slot_reset_index_i)) begin
+      evict_debited = debited_added;
+    end else if (refresh_valid_q && (refresh_slot_q == slot_reset_index_i)) begin
+      evict_debited = '0;
+    end
+
+    evict_valid = slot_reset_i && ((evict_outstanding | evict_sealed | evict_debited) != '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queues that lost their slot
+  // ---------------------------------------------------------------------------
+
+  elw_cts_owed u_owed (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .evict_valid_i      (evict_valid),
+      .evict_queue_i      (slot_reset_queue_i),
+      .evict_outstanding_i(evict_outstanding),
+      .evict_sealed_i     (evict_sealed),
+      .evict_debited_i    (evict_debited),
+      .claim_valid_i      (load_valid_q),
+      .claim_queue_i      (load_queue_q),
+      .claim_hit_o        (claim_hit),
+      .claim_outstanding_o(claim_outstanding),
+      .claim_sealed_o     (claim_sealed),
+      .claim_debited_o    (claim_debited),
+      .sealed_valid_i     (sealed_valid_q && !sealed_hit),
+      .sealed_queue_i     (sealed_queue_q),
+      .sealed_words_i     (sealed_amount),
+      .release_valid_i    (release_valid_i && !release_hit),
+      .release_queue_i    (release_queue_i),
+      .release_words_i    (WORDS_W'(release_words_i)),
+      .query_i            (fh_query_i),
+      .query_queue_i      (fh_query_queue_i),
+      .debit_words_o      (owed_debit),
+      .refresh_i          (fh_mirror_valid_i),
+      .refresh_queue_i    (fh_mirror_i.queue),
+      .zero_o             (owed_zero_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Credit of every queue
+  // ---------------------------------------------------------------------------
+
+  // Keep the credit that every final sweep returns, for the queue that takes a slot later
+  assign reset_queue = slot_queue_i[slot_reset_index_i];
+
+  elw_ram_1r1w #(
+      .WIDTH(BURST_W),
+      .DEPTH(NUM_QUEUES)
+  ) u_credit_store (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .read_i (slot_reset_i),
+      .raddr_i(reset_queue),
+      .rdata_o(credit_read),
+      .write_i(fh_mirror_valid_i),
+      .waddr_i(fh_mirror_i.queue),
+      .wdata_i(fh_mirror_i.credit)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_known_q <= '0;
+      load_valid_q <= 1'b0;
+      load_slot_q <= '0;
+      load_queue_q <= '0;
+      load_known_q <= 1'b0;
+    end else begin
+      if (fh_mirror_valid_i) begin
+        credit_known_q[fh_mirror_i.queue] <= 1'b1;
+      end
+      load_valid_q <= slot_reset_i;
+      load_slot_q  <= slot_reset_index_i;
+      load_queue_q <= reset_queue;
+      load_known_q <= credit_known_q[reset_queue];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counts of each slot's queue
+  // ---------------------------------------------------------------------------
 
   // The sealed words of a query leave the outstanding count only with the
   // credit that the bucket returns after their debit. The mirror and the
@@ -217,20 +376,26 @@ module elw_cts_credit
       refresh_valid_q <= 1'b0;
       refresh_slot_q <= '0;
       refresh_credit_q <= '0;
+      sealed_valid_q <= 1'b0;
+      sealed_queue_q <= '0;
+      sealed_words_q <= '0;
     end else begin
       debit_valid_q <= fh_query_i && query_hit;
       debit_slot_q <= query_slot;
-      debit_q <= debit_valid_q ? debit_words : '0;
+      debit_q <= debit_total[WORDS_W] ? WORDS_MAX : debit_total[WORDS_W-1:0];
       refresh_valid_q <= fh_mirror_valid_i && mirror_hit;
       refresh_slot_q <= mirror_slot;
       refresh_credit_q <= fh_mirror_i.credit;
+      sealed_valid_q <= sealed_valid_i;
+      sealed_queue_q <= sealed_queue_i;
+      sealed_words_q <= sealed_words_i;
 
       // Outstanding words
       if (refresh_valid_q) begin
         outstanding_q[refresh_slot_q] <= after_refresh;
       end
-      if (release_valid_i) begin
-        outstanding_q[release_slot_i] <= after_release;
+      if (release_hit) begin
+        outstanding_q[release_slot] <= after_release;
       end
       if (admit_valid_i) begin
         outstanding_q[admit_slot_i] <= after_admit;
@@ -240,8 +405,8 @@ module elw_cts_credit
       if (debit_valid_q) begin
         sealed_q[debit_slot_q] <= '0;
       end
-      if (sealed_valid_i) begin
-        sealed_q[sealed_slot_i] <= sealed_added;
+      if (sealed_hit) begin
+        sealed_q[sealed_slot] <= sealed_added;
       end
 
       // Debited words until the credit comes back
@@ -252,20 +417,32 @@ module elw_cts_credit
         debited_q[debit_slot_q] <= debited_added;
       end
 
-      // Credit mirror
-      if (refresh_valid_q) begin
-        mirror_q[refresh_slot_q] <= refresh_credit_q;
-      end
-
-      // A slot given to a new queue starts from nothing
+      // Move the counts of a slot that a commit gives to another queue to the owed records
       if (slot_reset_i) begin
-        mirror_q[slot_reset_index_i] <= '0;
         outstanding_q[slot_reset_index_i] <= '0;
         sealed_q[slot_reset_index_i] <= '0;
         debited_q[slot_reset_index_i] <= '0;
       end
+
+      // Load the new queue's credit and any counts it still owes from an earlier slot
+      if (load_valid_q) begin
+        mirror_q[load_slot_q] <= load_known_q ? credit_read : '0;
+        if (claim_hit) begin
+          outstanding_q[load_slot_q] <= claim_outstanding;
+          sealed_q[load_slot_q] <= claim_sealed;
+          debited_q[load_slot_q] <= claim_debited;
+        end
+      end
+
+      // Credit mirror
+      if (refresh_valid_q) begin
+        mirror_q[refresh_slot_q] <= refresh_credit_q;
+      end
     end
   end
+
+  assign debit_total = (WORDS_W + 1)'(debit_valid_q ? debit_words : '0) +
+      (WORDS_W + 1)'(owed_debit);
 
   assign fh_debit_words_o = debit_q;
   assign rate_mirror_o = mirror_q[rate_slot_i];
@@ -311,5 +488,15 @@ module elw_cts_credit
   `ELW_ASSERT_F(query_hits_one_hot, clk_i, rst_ni, $onehot0(query_hits) && $onehot0(mirror_hits))
   `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)
   `ELW_ASSERT_F(query_one_slot, clk_i, rst_ni, !(debit_valid_q && !slot_valid_i[debit_slot_q]))
+  `ELW_ASSERT_F(owing_hits_one_hot, clk_i, rst_ni, $onehot0(sealed_hits) && $onehot0(release_hits))
+  `ELW_ASSERT_F(
+      release_own_slot, clk_i, rst_ni,
+      !(release_hit && slot_valid_i[release_slot_i] && (slot_queue_i[release_slot_i] == release_queue_i) && (release_slot != release_slot_i)))
+  // The install pass runs while the final sweep is idle, so no query or credit
+  // of a queue meets the move of its counts
+  `ELW_ASSERT_F(install_apart_from_sweep, clk_i, rst_ni,
+                !((slot_reset_i || load_valid_q) && (fh_query_i || fh_mirror_valid_i)))
+  `ELW_ASSERT_F(no_admit_on_load, clk_i, rst_ni,
+                !(load_valid_q && admit_valid_i && (admit_slot_i == load_slot_q)))
 
 endmodule

@@ -31,6 +31,12 @@ module elw_cts_owners
     input  logic signed [OFFSET_W-1:0] miss_offset_i,
     output queue_t                     miss_queue_o,
 
+    // Owner of the words of a sealed frame, from the frame less the base of its channel
+    input  logic                       sealed_channel_i,
+    input  logic        [  SLOT_W-1:0] sealed_slot_i,
+    input  logic signed [OFFSET_W-1:0] sealed_offset_i,
+    output queue_t                     sealed_queue_o,
+
     // Owner of a lost booking
     input  logic   [SLOT_W-1:0] lost_slot_i [NUM_CHANNELS],
     input  frame_t              lost_frame_i[NUM_CHANNELS],
@@ -170,27 +176,33 @@ module elw_cts_owners
 
   // Take the queue that held the slot before the oldest kept commit that
   // changed the slot and whose boundary lies after the booking's frame
-  always_comb begin
+  function automatic queue_t owner_of(logic channel, logic [SLOT_W-1:0] slot,
+                                      logic signed [OFFSET_W-1:0] frame_offset);
     logic signed [OFFSET_W:0] ahead;
     logic signed [OFFSET_W:0] offset;
     logic known;
+    queue_t owner;
 
-    offset = $signed({miss_offset_i[OFFSET_W-1], miss_offset_i});
-    miss_queue_o = slot_queue_i[miss_slot_i];
+    offset = $signed({frame_offset[OFFSET_W-1], frame_offset});
+    owner  = slot_queue_i[slot];
     for (int n = 0; n < COMMITS; n++) begin
       ahead = ahead_q[n][0];
       known = known_q[n][0];
       for (int c = 1; c < NUM_CHANNELS; c++) begin
-        if (miss_channel_i == 1'(c)) begin
+        if (channel == 1'(c)) begin
           ahead = ahead_q[n][c];
           known = known_q[n][c];
         end
       end
-      if (valid_q[n] && known && changed_q[n][miss_slot_i] && (ahead > offset)) begin
-        miss_queue_o = previous_q[n][miss_slot_i];
+      if (valid_q[n] && known && changed_q[n][slot] && (ahead > offset)) begin
+        owner = previous_q[n][slot];
       end
     end
-  end
+    return owner;
+  endfunction
+
+  assign miss_queue_o   = owner_of(miss_channel_i, miss_slot_i, miss_offset_i);
+  assign sealed_queue_o = owner_of(sealed_channel_i, sealed_slot_i, sealed_offset_i);
 
   // Compare a lost booking with the newest entry only. A map is lost at the
   // latest at the tick after its build, so at most one commit lies between

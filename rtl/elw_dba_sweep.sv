@@ -130,7 +130,6 @@ module elw_dba_sweep
   logic [BURST_W-1:0] s4_assured_q;
   logic [WORDS_W-1:0] s4_fixed_q;
   logic [WORDS_W-1:0] s4_refund_q;
-  logic s4_fronthaul_q;
 
   logic s5_valid_q;
   logic [INDEX_W-1:0] s5_queue_q;
@@ -140,7 +139,6 @@ module elw_dba_sweep
 
   logic [SLA_LATENCY:1] debit_valid_q;
   logic [INDEX_W-1:0] debit_queue_q[1:SLA_LATENCY];
-  logic [SLA_LATENCY:1] debit_fronthaul_q;
 
   logic mirror_valid_q;
   fh_mirror_t mirror_q;
@@ -339,13 +337,12 @@ module elw_dba_sweep
   assign sealed = s3_fronthaul_q ? fh_debit_words_i : '0;
 
   always_ff @(posedge clk_i) begin
-    s4_queue_q <= s3_queue_q;
+    s4_queue_q   <= s3_queue_q;
     s4_general_q <= GROSS_W'(s3_dynamic_q) + GROSS_W'(sealed);
-    s4_gross_q <= GROSS_W'(s3_base_q) + GROSS_W'(sealed);
+    s4_gross_q   <= GROSS_W'(s3_base_q) + GROSS_W'(sealed);
     s4_assured_q <= s3_assured_q;
-    s4_fixed_q <= s3_fixed_q;
-    s4_refund_q <= s3_refund_q;
-    s4_fronthaul_q <= s3_fronthaul_q;
+    s4_fixed_q   <= s3_fixed_q;
+    s4_refund_q  <= s3_refund_q;
   end
 
   // Debit the bucket once. A debit that leaves in the restart cycle is not gated by the restart,
@@ -417,7 +414,8 @@ module elw_dba_sweep
   // Fronthaul credit mirror after the debit response
   // ---------------------------------------------------------------------------
 
-  // Carry the debited queue until its response
+  // Return the credit of every queue, because a queue of any tier may take a fronthaul slot at
+  // the next commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       debit_valid_q  <= '0;
@@ -427,16 +425,14 @@ module elw_dba_sweep
       for (int k = 2; k <= SLA_LATENCY; k++) begin
         debit_valid_q[k] <= debit_valid_q[k-1] && !abort_i;
       end
-      mirror_valid_q <= debit_valid_q[SLA_LATENCY] && debit_fronthaul_q[SLA_LATENCY] && !abort_i;
+      mirror_valid_q <= debit_valid_q[SLA_LATENCY] && !abort_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     debit_queue_q[1] <= s4_queue_q;
-    debit_fronthaul_q[1] <= s4_fronthaul_q;
     for (int k = 2; k <= SLA_LATENCY; k++) begin
       debit_queue_q[k] <= debit_queue_q[k-1];
-      debit_fronthaul_q[k] <= debit_fronthaul_q[k-1];
     end
     mirror_q.queue  <= queue_t'(debit_queue_q[SLA_LATENCY]);
     mirror_q.credit <= sla_response_data_i.credit;

@@ -860,8 +860,11 @@ module cts_bench
               ));
       end
     end
+    // A queue that lost its slot to a commit may still owe words without one
     foreach (model.allocated[q]) begin
-      if (model.allocated[q]) check(seen.exists(q), $sformatf("queue %0d has no slot", q));
+      if (model.allocated[q] && model.known(q)) begin
+        check(seen.exists(q), $sformatf("queue %0d has no slot", q));
+      end
     end
   endtask
 

@@ -67,6 +67,9 @@ class cts_model;
   int sealed[int];
   int debited[int];
 
+  // Credit of every queue after its last final sweep, which a queue takes with a slot
+  int swept_credit[int];
+
   // Expected misses and lost bookings per queue, misses per queue and frame,
   // and the booked occurrences already counted as lost
   int misses[int];
@@ -266,7 +269,7 @@ class cts_model;
         int q = regions[c][i].entry.queue;
         if (!(allocated.exists(q) && allocated[q])) begin
           allocated[q] = 1;
-          mirror[q] = 0;
+          mirror[q] = value(swept_credit, q);
           outstanding[q] = 0;
           sealed[q] = 0;
           debited[q] = 0;
@@ -279,14 +282,19 @@ class cts_model;
   // Seal a frame: skipped frames are misses, the sealed frame's words move on
   function automatic void seal_frame(int c, longint frame);
     if (base_known[c]) begin
-      foreach (regions[c][i]) begin
-        for (longint f = base[c] + 1; (f < frame) && (f <= base[c] + 15); f++) begin
-          int w = words_of(regions[c][i], f);
-          if (w > 0) count_miss(regions[c][i].entry.queue, f, w);
+      region_t list[$];
+      for (longint f = base[c] + 1; (f < frame) && (f <= base[c] + 15); f++) begin
+        table_of(c, f, list);
+        foreach (list[i]) begin
+          int w = words_of(list[i], f);
+          if (w > 0) count_miss(list[i].entry.queue, f, w);
         end
-        if (frame - base[c] <= 15) begin
-          int q = regions[c][i].entry.queue;
-          sealed[q] = value(sealed, q) + words_of(regions[c][i], frame);
+      end
+      if (frame - base[c] <= 15) begin
+        table_of(c, frame, list);
+        foreach (list[i]) begin
+          int q = list[i].entry.queue;
+          sealed[q] = value(sealed, q) + words_of(list[i], frame);
         end
       end
     end
@@ -319,6 +327,7 @@ class cts_model;
   endfunction
 
   function automatic void refresh(int queue, int credit);
+    swept_credit[queue] = credit;
     if (!(allocated.exists(queue) && allocated[queue])) return;
     mirror[queue] = credit;
     outstanding[queue] = value(outstanding, queue) - value(debited, queue);

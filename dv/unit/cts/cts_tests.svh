@@ -1470,6 +1470,151 @@ task automatic test_lost_handed();
         ));
 endtask
 
+// ---------------------------------------------------------------------------
+// Counts that follow their queue when a commit moves its slot
+// ---------------------------------------------------------------------------
+
+// Let the next new queue take part in the final sweeps, so that it has a
+// credit before it takes a slot
+task automatic prepare_newcomer(int credit, output int newcomer);
+  newcomer = NEWCOMER_QUEUE + newcomers;
+  fh_queues.push_back(newcomer);
+  mirror_credit[newcomer] = credit;
+  final_sweep();
+endtask
+
+// Give the handed entry, same offset and length, to the prepared queue. The
+// queue that leaves keeps its place in the final sweeps.
+task automatic give_slot(output int leaving, output int newcomer);
+  int slot_before;
+  int slot_after;
+
+  leaving  = handed_owner;
+  newcomer = NEWCOMER_QUEUE + newcomers;
+  find_slot(leaving, slot_before);
+  plan_full[0][HANDED_INDEX] = entry(PERIODIC_FRONTHAUL, newcomer, NEWCOMER_ONU + newcomers,
+                                     full_offset(HANDED_INDEX), 600, 0, 0);
+  commit_tables(plan_full);
+  find_slot(newcomer, slot_after);
+  $display("[%0d ch]   queue %0d takes slot %0d from queue %0d, which owes %0d words",
+           NUM_CHANNELS, newcomer, slot_after, leaving, model.value(model.outstanding, leaving));
+  check((slot_before >= 0) && (slot_after == slot_before), $sformatf(
+        "queue %0d in slot %0d, queue %0d held slot %0d", newcomer, slot_after, leaving, slot_before
+        ));
+  handed_owner = newcomer;
+  newcomers++;
+endtask
+
+// Request 25 words of the handed entry's queue in a frame
+task automatic book_newcomer(longint frame, string what);
+  expect_verdict(by_word(handed_owner, 200, frame, full_offset(HANDED_INDEX) + 100), 1,
+                 REASON_ADMITTED, frame, what);
+endtask
+
+// A queue that takes a slot of a full table at a swap without a build reads
+// its own credit and books at once
+task automatic test_handed_credit();
+  int leaving;
+  int newcomer;
+  logic [31:0] credit;
+  int slot;
+
+  $display("[%0d ch] test handed credit: a new queue in a full table keeps its swept credit",
+           NUM_CHANNELS);
+  prepare_newcomer(1200, newcomer);
+  give_slot(leaving, newcomer);
+  find_slot(newcomer, slot);
+  table_read(slot, 1, credit);
+  check(credit == 32'd1200, $sformatf(
+        "mirror of queue %0d after the swap: got %0d want 1200", newcomer, credit));
+  book_newcomer(model.seal[0] + 2, $sformatf("queue %0d books after the swap", newcomer));
+  check_table();
+endtask
+
+// Sealed words of the queue that leaves are debited from it at its next final sweep
+task automatic test_handed_sealed();
+  int leaving;
+  int newcomer;
+  longint frame;
+
+  $display("[%0d ch] test handed sealed: a queue that leaves its slot keeps its sealed words",
+           NUM_CHANNELS);
+  prepare_newcomer(1500, newcomer);
+  frame = model.seal[0] + 1;
+  book_handed(frame, 1);
+  next_frame();
+  check((model.seal[0] >= frame) && (model.value(model.sealed, handed_owner) > 0),
+        "the booked frame is sealed and not yet debited");
+  give_slot(leaving, newcomer);
+  check_table();
+  final_sweep();
+  check(model.value(model.sealed, leaving) == 0, $sformatf(
+        "sealed words of queue %0d debited", leaving));
+  check_table();
+endtask
+
+// A frame before E that is sealed after the swap counts for the queue that booked it
+task automatic test_handed_late_seal();
+  int leaving;
+  int newcomer;
+  longint first;
+  longint effective;
+
+  $display("[%0d ch] test handed late seal: frames before E sealed after the swap", NUM_CHANNELS);
+  next_frame();
+  prepare_newcomer(1800, newcomer);
+  first = model.seal[0] + 1;
+  effective = first + 2;
+  book_handed(first, 2);
+  accept_commit(effective);
+  give_slot(leaving, newcomer);
+  check_table();
+  book_newcomer(effective, $sformatf("queue %0d books frame E", newcomer));
+  while (model.seal[0] < effective + 1) begin
+    next_frame();
+    check_table();
+  end
+  final_sweep();
+  check_table();
+  check((model.value(model.outstanding, leaving) == 0) && (model.value(model.sealed, leaving) == 0),
+        $sformatf("queue %0d owes nothing once its frames are debited", leaving));
+endtask
+
+// A seal that skips a frame drops the booking of the queue that left, and
+// the words come off its count, never off the new queue's
+task automatic test_handed_release();
+  int leaving;
+  int newcomer;
+  longint frame;
+  longint effective;
+  int newcomer_words;
+
+  $display("[%0d ch] test handed release: a dropped booking of the queue that left its slot",
+           NUM_CHANNELS);
+  next_frame();
+  prepare_newcomer(2100, newcomer);
+  frame = model.seal[0] + 2;
+  effective = frame + 2;
+  book_handed(frame, 1);
+  accept_commit(effective);
+  give_slot(leaving, newcomer);
+  book_newcomer(effective + 1, $sformatf("queue %0d books after E", newcomer));
+  newcomer_words = model.value(model.outstanding, newcomer);
+  check(newcomer_words > 0, "the new queue owes words");
+  seal(0, frame + 1);
+  wait_open();
+  cycles(200);
+  check_misses("skip after a hand over");
+  check_table();
+  check(model.value(model.outstanding, newcomer) == newcomer_words, $sformatf(
+        "outstanding words of queue %0d unchanged by the drop", newcomer));
+  check(model.value(model.outstanding, leaving) == 0, $sformatf(
+        "dropped words of queue %0d leave its own count", leaving));
+  while (model.seal[0] < effective + 2) next_frame();
+  final_sweep();
+  check_table();
+endtask
+
 assign passed_o  = passed;
 assign failed_o  = failed;
 assign latency_o = latency_max;
@@ -1520,6 +1665,10 @@ initial begin
   test_restart_handed_twice();
   test_restart_handed_at_once();
   test_lost_handed();
+  test_handed_credit();
+  test_handed_sealed();
+  test_handed_late_seal();
+  test_handed_release();
   $display("[%0d ch] %0d verdicts checked, maximum verdict latency %0d cycles", NUM_CHANNELS,
            verdicts_seen, latency_max);
   $display("[%0d ch] maximum insertion delay %0d cycles after arrival", NUM_CHANNELS,

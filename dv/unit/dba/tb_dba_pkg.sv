@@ -445,9 +445,7 @@ package tb_dba_pkg;
         d.refund  = refunds[q];
         debit[q]  = d;
         bucket_debit(bucket[q], entry[q], d, interval_log2);
-        if (fronthaul[q]) begin
-          mirror.push_back('{queue: q, credit: bucket[q].credit >> 8});
-        end
+        mirror.push_back('{queue: q, credit: bucket[q].credit >> 8});
         gross = total + fixed_words[q] + fronthaul_words;
         if (gross > 0 || refunds[q] > 0) begin
           inflight.push_back('{queue: q, granted: gross > 0,
