@@ -767,15 +767,15 @@ queue, and takes a release with the queue that the miss walk named one cycle
 earlier. Each then goes to the slot that the queue holds, and to the queue's
 record when it holds none. A final sweep query adds the sealed words of the
 queue's slot and of its record, and the credit after the debit clears the
-debited words of both. A search of the 64 records by queue lies on these
-paths only. The rate check and the admission write read the slot's own
-counts, as before.
+debited words of both. A release is found at its slot in one cycle and
+applied in the next, so neither the slot search nor the search of the 64
+records by queue lies on the rate check or the admission write.
 
 The move of a slot's counts and the load of its mirror assume that no final
 sweep query or credit arrives in the slot's install or load cycle. The
-install pass runs at the swap, and the final sweep of the build at that tick
-starts after the refill, assured and round passes, so the two never meet. An
-assertion checks this. ``fh_idle_o`` also waits until no record holds
+install pass follows the swap and takes a few hundred cycles, while the
+build at that tick reaches its final sweep only after its refill and assured
+passes over all 1,024 queues. An assertion checks this. ``fh_idle_o`` also waits until no record holds
 outstanding words. The per-slot zero flags that free an idle slot cover the
 slot's own queue only, because the words of an earlier queue stay in its
 record and never leave with the slot.

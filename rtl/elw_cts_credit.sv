@@ -92,6 +92,10 @@ module elw_cts_credit
   logic [SLOTS-1:0] release_hits;
   logic release_hit;
   logic [SLOT_W-1:0] release_slot;
+  logic release_at_own;
+  logic release_valid_q;
+  logic [SLOT_W-1:0] release_slot_q;
+  logic [WORDS_W-1:0] release_words_q;
   logic [WORDS_W-1:0] sealed_amount;
 
   // Outstanding count, one new value per source
@@ -154,9 +158,9 @@ module elw_cts_credit
 
   // Find the slots of the queried, the refreshed and the owing queues. A
   // queue holds at most one slot, so the hits are one-hot and an OR of the
-  // indices needs no priority chain. The slot loaded in this cycle leaves its
-  // queue's sealed and released words to the owed records, which hand them
-  // over with the rest of its counts.
+  // indices needs no priority chain. A slot in its install or load cycle
+  // leaves its new queue's sealed and released words to the owed records,
+  // which hand them over with the rest of the queue's counts.
   always_comb begin
     query_hit    = 1'b0;
     query_slot   = '0;
@@ -167,21 +171,25 @@ module elw_cts_credit
     for (int s = 0; s < SLOTS; s++) begin
       logic open;
 
-      open            = slot_valid_i[s] && !(load_valid_q && (load_slot_q == SLOT_W'(s)));
-      query_hits[s]   = slot_valid_i[s] && (slot_queue_i[s] == fh_query_queue_i);
-      mirror_hits[s]  = slot_valid_i[s] && (slot_queue_i[s] == fh_mirror_i.queue);
-      sealed_hits[s]  = open && (slot_queue_i[s] == sealed_queue_q);
+      open = slot_valid_i[s] && !(load_valid_q && (load_slot_q == SLOT_W'(s))) &&
+          !(slot_reset_i && (slot_reset_index_i == SLOT_W'(s)));
+      query_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == fh_query_queue_i);
+      mirror_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == fh_mirror_i.queue);
+      sealed_hits[s] = open && (slot_queue_i[s] == sealed_queue_q);
       release_hits[s] = open && (slot_queue_i[s] == release_queue_i);
-      query_slot      = query_slot | (query_hits[s] ? SLOT_W'(s) : '0);
-      mirror_slot     = mirror_slot | (mirror_hits[s] ? SLOT_W'(s) : '0);
-      sealed_slot     = sealed_slot | (sealed_hits[s] ? SLOT_W'(s) : '0);
-      release_slot    = release_slot | (release_hits[s] ? SLOT_W'(s) : '0);
+      query_slot = query_slot | (query_hits[s] ? SLOT_W'(s) : '0);
+      mirror_slot = mirror_slot | (mirror_hits[s] ? SLOT_W'(s) : '0);
+      sealed_slot = sealed_slot | (sealed_hits[s] ? SLOT_W'(s) : '0);
+      release_slot = release_slot | (release_hits[s] ? SLOT_W'(s) : '0);
     end
     query_hit   = query_hits != '0;
     mirror_hit  = mirror_hits != '0;
     sealed_hit  = sealed_valid_q && (sealed_hits != '0);
     release_hit = release_valid_i && (release_hits != '0);
   end
+
+  assign release_at_own = slot_valid_i[release_slot_i] &&
+      (slot_queue_i[release_slot_i] == release_queue_i);
 
   assign debit_words = sealed_q[debit_slot_q];
   assign refresh_words = debited_q[refresh_slot_q];
@@ -195,22 +203,22 @@ module elw_cts_credit
       admit_valid_i,
       admit_slot_i,
       admit_words_i,
-      release_hit,
-      release_slot,
-      WORDS_W'(release_words_i),
+      release_valid_q,
+      release_slot_q,
+      release_words_q,
       refresh_valid_q,
       refresh_slot_q,
       refresh_words
     );
     after_release = settle(
-      outstanding_q[release_slot],
-      release_slot,
+      outstanding_q[release_slot_q],
+      release_slot_q,
       admit_valid_i,
       admit_slot_i,
       admit_words_i,
-      release_hit,
-      release_slot,
-      WORDS_W'(release_words_i),
+      release_valid_q,
+      release_slot_q,
+      release_words_q,
       refresh_valid_q,
       refresh_slot_q,
       refresh_words
@@ -221,9 +229,9 @@ module elw_cts_credit
       admit_valid_i,
       admit_slot_i,
       admit_words_i,
-      release_hit,
-      release_slot,
-      WORDS_W'(release_words_i),
+      release_valid_q,
+      release_slot_q,
+      release_words_q,
       refresh_valid_q,
       refresh_slot_q,
       refresh_words
@@ -234,9 +242,9 @@ module elw_cts_credit
       admit_valid_i,
       admit_slot_i,
       admit_words_i,
-      release_hit,
-      release_slot,
-      WORDS_W'(release_words_i),
+      release_valid_q,
+      release_slot_q,
+      release_words_q,
       refresh_valid_q,
       refresh_slot_q,
       refresh_words
@@ -379,6 +387,9 @@ module elw_cts_credit
       sealed_valid_q <= 1'b0;
       sealed_queue_q <= '0;
       sealed_words_q <= '0;
+      release_valid_q <= 1'b0;
+      release_slot_q <= '0;
+      release_words_q <= '0;
     end else begin
       debit_valid_q <= fh_query_i && query_hit;
       debit_slot_q <= query_slot;
@@ -390,12 +401,17 @@ module elw_cts_credit
       sealed_queue_q <= sealed_queue_i;
       sealed_words_q <= sealed_words_i;
 
+      // Register a release at its slot, which keeps the slot search off the admission write
+      release_valid_q <= release_hit;
+      release_slot_q <= release_slot;
+      release_words_q <= WORDS_W'(release_words_i);
+
       // Outstanding words
       if (refresh_valid_q) begin
         outstanding_q[refresh_slot_q] <= after_refresh;
       end
-      if (release_hit) begin
-        outstanding_q[release_slot] <= after_release;
+      if (release_valid_q) begin
+        outstanding_q[release_slot_q] <= after_release;
       end
       if (admit_valid_i) begin
         outstanding_q[admit_slot_i] <= after_admit;
@@ -489,9 +505,8 @@ module elw_cts_credit
   `ELW_ASSERT(table_ack_pulse, clk_i, rst_ni, ack_q |=> !ack_q)
   `ELW_ASSERT_F(query_one_slot, clk_i, rst_ni, !(debit_valid_q && !slot_valid_i[debit_slot_q]))
   `ELW_ASSERT_F(owing_hits_one_hot, clk_i, rst_ni, $onehot0(sealed_hits) && $onehot0(release_hits))
-  `ELW_ASSERT_F(
-      release_own_slot, clk_i, rst_ni,
-      !(release_hit && slot_valid_i[release_slot_i] && (slot_queue_i[release_slot_i] == release_queue_i) && (release_slot != release_slot_i)))
+  `ELW_ASSERT_F(release_own_slot, clk_i, rst_ni,
+                !(release_hit && release_at_own && (release_slot != release_slot_i)))
   // The install pass runs while the final sweep is idle, so no query or credit
   // of a queue meets the move of its counts
   `ELW_ASSERT_F(install_apart_from_sweep, clk_i, rst_ni,

@@ -1569,6 +1569,9 @@ task automatic test_handed_late_seal();
   accept_commit(effective);
   give_slot(leaving, newcomer);
   check_table();
+
+  // Sweep once before the new queue books, so that only the late seals are at stake
+  final_sweep();
   book_newcomer(effective, $sformatf("queue %0d books frame E", newcomer));
   while (model.seal[0] < effective + 1) begin
     next_frame();
@@ -1598,6 +1601,9 @@ task automatic test_handed_release();
   book_handed(frame, 1);
   accept_commit(effective);
   give_slot(leaving, newcomer);
+
+  // Sweep once before the new queue books, so that only the dropped booking is at stake
+  final_sweep();
   book_newcomer(effective + 1, $sformatf("queue %0d books after E", newcomer));
   newcomer_words = model.value(model.outstanding, newcomer);
   check(newcomer_words > 0, "the new queue owes words");
