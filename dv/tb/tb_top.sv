@@ -657,6 +657,7 @@ module tb_top
     `include "test_restart_slot.svh"
     `include "test_fallback_bookings.svh"
     `include "test_commit_powerup.svh"
+    `include "test_slot_credit.svh"
 
     // Run one test by name
     task automatic run(string name);
@@ -718,6 +719,7 @@ module tb_top
         "restart_slot": test_restart_slot();
         "fallback_bookings": test_fallback_bookings();
         "commit_powerup": test_commit_powerup();
+        "slot_credit": test_slot_credit();
         default: check(0, $sformatf("unknown test %s", name));
       endcase
     endtask
