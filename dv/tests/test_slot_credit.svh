@@ -89,10 +89,10 @@ task automatic credit_read_slot(int unsigned queue, output bit [31:0] mirror,
   reg_read(16'(address + 8), outstanding);
 endtask
 
-// Wait for the tick after a build, so that the host works early in a frame
+// Wait through the next tick until its build has sent its map, early in the frame
 task automatic credit_fresh_tick();
   wait_ticks(1);
-  while (word_count < 300) @(negedge clk_core);
+  u_du.wait_safe();
 endtask
 
 // Stop building and give a fronthaul entry, with its offset and length, to another queue. The
@@ -140,7 +140,7 @@ endtask
 // Book one request of an entry's queue into a frame, with a deadline only that occurrence meets
 task automatic credit_book(string label, int unsigned entry, longint unsigned frame);
   verdict_rec_t verdict;
-  credit_request(credit_owner[entry], entry, 8 * $urandom_range(50, 20), frame, verdict);
+  credit_request(credit_owner[entry], entry, 8 * $urandom_range(30, 10), frame, verdict);
   check(verdict.admit && verdict.frame == rframe_t'(frame), $sformatf(
         "%s: request of queue %0d booked into frame %0d, verdict reason %s frame %0d",
         label,
@@ -321,6 +321,7 @@ task automatic credit_phase_moved(int unsigned entry);
         ));
   set_enable(1);
   credit_seal(label, frame);
+  u_du.wait_safe();
   credit_check_table($sformatf("%s, after the build of frame %0d", label, frame));
   coop_drain();
   credit_check_misses(label, {a, b}, {0, 0}, host_from, model_from, counted, modelled);
@@ -357,7 +358,6 @@ task automatic credit_phase_owed(int unsigned entry);
   for (longint unsigned f = first; f < first + frames; f++) credit_book(label, entry, f);
   u_du.wait_all_verdicts();
   credit_seal(label, first + frames - 1);
-  while (word_count < 300) @(negedge clk_core);
   info($sformatf(
        "%s: A's frames %0d to %0d sealed, %0d words of frame %0d owed",
        label,
@@ -374,7 +374,6 @@ task automatic credit_phase_owed(int unsigned entry);
   // Let one build debit A's owed words
   set_enable(1);
   credit_fresh_tick();
-  wait_core(REPLAY_DRAIN_CYCLES);
   check(model.fh_sealed[a] == 0 && model.swept_words(a) > 0, $sformatf(
         "%s: the final sweep at the tick of frame %0d debited %0d words of A",
         label,
@@ -409,7 +408,6 @@ task automatic credit_phase_owed(int unsigned entry);
         ));
   set_enable(1);
   credit_fresh_tick();
-  wait_core(REPLAY_DRAIN_CYCLES);
   credit_check_table($sformatf("%s, after the build after the swap back", label));
   credit_check_misses(label, {a, b}, {0, 0}, host_from, model_from, counted, modelled);
 endtask
@@ -450,11 +448,11 @@ task automatic credit_phase_unsealed(int unsigned entry);
   set_enable(1);
   while (longint'(model.last_built_frame()) < last) begin
     credit_fresh_tick();
-    wait_core(REPLAY_DRAIN_CYCLES);
     credit_check_table($sformatf("%s, after the build of frame %0d", label, model.last_built_frame()
                        ));
   end
-  wait_ticks(2);
+  wait_ticks(1);
+  credit_fresh_tick();
   credit_check_table($sformatf("%s, after the sweep of frame %0d", label, last));
   credit_check_misses(label, {a, b}, {3, 0}, host_from, model_from, counted, modelled);
 endtask
@@ -504,7 +502,6 @@ task automatic credit_phase_lane(int unsigned entry);
         ));
   set_enable(1);
   credit_fresh_tick();
-  wait_core(REPLAY_DRAIN_CYCLES);
   check(model.last_built_frame() == skipped + 1, $sformatf(
         "%s: the first build after the swap made frame %0d, model %0d",
         label,
@@ -523,6 +520,7 @@ task automatic credit_phase_lane(int unsigned entry);
         ));
   credit_check_table($sformatf("%s, after the build that skipped frame %0d", label, skipped));
   credit_seal(label, frame);
+  u_du.wait_safe();
   credit_check_table($sformatf("%s, after the build of frame %0d", label, frame));
   coop_drain();
   credit_check_misses(label, {a, b}, {1, 0}, host_from, model_from, counted, modelled);
