@@ -412,13 +412,65 @@ task automatic credit_phase_owed(int unsigned entry);
   credit_check_misses(label, {a, b}, {0, 0}, host_from, model_from, counted, modelled);
 endtask
 
-// A books three frames after the seal pointer, from the second on, which are still to be sealed
-// when the commit gives A's entry to B. The swap drops them as misses of A, and the builds after
-// it seal nothing of A's into B's occurrences and debit nothing of A's from B.
+// Give a fronthaul entry to another queue through a commit accepted while building runs, then
+// stop building, so that the commit swaps at the next tick before its frame E. The frames between
+// the seal pointer and E were open for booking against the old tables.
+task automatic credit_move_accepted(string label, int unsigned entry, int unsigned queue);
+  int unsigned swaps_before;
+  swaps_before = model.commit_swaps;
+  info($sformatf(
+       "%s: entry %0d at word %0d goes from queue %0d to queue %0d",
+       label,
+       entry,
+       credit_offset(
+           entry
+       ),
+       credit_owner[entry],
+       queue
+       ));
+  add_periodic(0, entry, PERIODIC_FRONTHAUL, queue, credit_onu[queue], credit_offset(entry),
+               CREDIT_LENGTH);
+  credit_owner[entry] = queue;
+  commit();
+  set_enable(0);
+  wait_ticks(1);
+  check(model.commit_swaps == swaps_before + 1, $sformatf(
+        "%s: the accepted commit for frame %0d swapped at the tick of frame %0d, which found building off",
+        label,
+        model.commit_frame(),
+        current_frame
+        ));
+  wait_core(REPLAY_DRAIN_CYCLES);
+endtask
+
+// Book B's request into a frame after the swap, while building is stopped
+task automatic credit_book_spare(string label, int unsigned entry, longint unsigned frame);
+  verdict_rec_t verdict;
+  u_du.wait_safe();
+  credit_request(credit_spare, entry, CREDIT_REQUEST_BYTES, frame, verdict);
+  check(verdict.admit && verdict.frame == rframe_t'(frame), $sformatf(
+        "%s: B's request of 25 words booked into frame %0d, verdict reason %s frame %0d, model mirror %0d",
+        label,
+        frame,
+        verdict.reason.name(),
+        verdict.frame,
+        model.credit_mirror(
+            credit_spare
+        )
+        ));
+endtask
+
+// A books the two frames after the one that the first build after the swap skips. The commit
+// is accepted at the build of the frame after the seal pointer, and the next tick finds building
+// off and swaps, which drops A's bookings as misses of A. B books a later frame. The builds after
+// the swap seal nothing of A's into B's occurrences, debit nothing of A's from B and leave B's
+// outstanding count at B's words.
 task automatic credit_phase_unsealed(int unsigned entry);
   string label;
+  longint unsigned seal;
   longint unsigned first;
   longint unsigned last;
+  longint unsigned frame;
   int unsigned a;
   int unsigned b;
   int unsigned dropped;
@@ -432,37 +484,38 @@ task automatic credit_phase_unsealed(int unsigned entry);
   label = $sformatf("slot_credit unsealed: A %0d, B %0d", a, b);
   credit_mark({a, b}, host_from, model_from, counted, modelled);
   credit_fresh_tick();
-  set_enable(0);
-  u_du.wait_safe();
-  first = longint'(model.last_built_frame()) + 2;
-  last  = first + 2;
+  seal  = longint'(model.last_built_frame());
+  first = seal + 3;
+  last  = seal + 4;
   for (longint unsigned f = first; f <= last; f++) credit_book(label, entry, f);
   u_du.wait_all_verdicts();
   label = $sformatf("%s, A's frames %0d to %0d", label, first, last);
-  credit_move(label, entry, b);
+  credit_move_accepted(label, entry, b);
   dropped = credit_forget(a, first, last);
-  check(dropped == 3, $sformatf("%s: the swap drops A's %0d bookings, 3 booked", label, dropped));
+  check(dropped == 2, $sformatf("%s: the swap drops A's %0d bookings, 2 booked", label, dropped));
   credit_check_table($sformatf("%s, after the swap", label));
+  frame = last + 2;
+  credit_book_spare(label, entry, frame);
 
-  // Build the frames, checking the table after each build
+  // Build A's frames, checking the table after each build
   set_enable(1);
-  while (longint'(model.last_built_frame()) < last) begin
+  while (longint'(model.last_built_frame()) < last + 1) begin
     credit_fresh_tick();
     credit_check_table($sformatf("%s, after the build of frame %0d", label, model.last_built_frame()
                        ));
   end
-  wait_ticks(1);
-  credit_fresh_tick();
-  credit_check_table($sformatf("%s, after the sweep of frame %0d", label, last));
-  credit_check_misses(label, {a, b}, {3, 0}, host_from, model_from, counted, modelled);
+  credit_seal(label, frame);
+  u_du.wait_safe();
+  credit_check_table($sformatf("%s, after the build of frame %0d", label, frame));
+  coop_drain();
+  credit_check_misses(label, {a, b}, {2, 0}, host_from, model_from, counted, modelled);
 endtask
 
-// A books the frame after the seal pointer, which the first build after the swap skips, and B
-// then books the frame two after it. The sweep of that build drops A's lane, whose words leave
-// A's outstanding count, while B's outstanding count keeps B's words.
+// A books the frame that the first build after the swap skips, through the same accepted commit
+// and stop. B then books the frame after that build's. The sweep of that build drops A's lane,
+// whose words left A's outstanding count at the swap, while B's outstanding count keeps B's words.
 task automatic credit_phase_lane(int unsigned entry);
   string label;
-  verdict_rec_t verdict;
   bit [31:0] mirror;
   bit [31:0] outstanding;
   longint unsigned skipped;
@@ -480,26 +533,18 @@ task automatic credit_phase_lane(int unsigned entry);
   label = $sformatf("slot_credit lane: A %0d, B %0d", a, b);
   credit_mark({a, b}, host_from, model_from, counted, modelled);
   credit_fresh_tick();
-  u_du.wait_safe();
-  skipped = longint'(model.last_built_frame()) + 1;
+  skipped = longint'(model.last_built_frame()) + 2;
   credit_book(label, entry, skipped);
   u_du.wait_all_verdicts();
-  credit_move(label, entry, b);
+  label = $sformatf("%s, A's frame %0d", label, skipped);
+  credit_move_accepted(label, entry, b);
   dropped = credit_forget(a, skipped, skipped);
   check(dropped == 1, $sformatf("%s: the swap drops A's %0d bookings, 1 booked", label, dropped));
   credit_check_table($sformatf("%s, after the swap", label));
 
-  // Book B two frames after A's, then let the build skip A's frame
+  // Book B after the first build, then let that build skip A's frame
   frame = skipped + 2;
-  u_du.wait_safe();
-  credit_request(b, entry, CREDIT_REQUEST_BYTES, frame, verdict);
-  check(verdict.admit && verdict.frame == rframe_t'(frame), $sformatf(
-        "%s: B's request of 25 words booked into frame %0d, verdict reason %s frame %0d",
-        label,
-        frame,
-        verdict.reason.name(),
-        verdict.frame
-        ));
+  credit_book_spare(label, entry, frame);
   set_enable(1);
   credit_fresh_tick();
   check(model.last_built_frame() == skipped + 1, $sformatf(
@@ -527,10 +572,10 @@ task automatic credit_phase_lane(int unsigned entry);
 endtask
 
 // All 64 fronthaul slots are in use on channel 0, and queue B of ONU 8 holds none. Building runs
-// for a few frames, then a commit at a tick without a build gives the entry of a queue A, with
-// its offset and length, to B. The default run asks for B's words right after the swap. With
-// +credit_owed, +credit_unsealed or +credit_lane, A's bookings sealed before the swap, booked in
-// frames built after it, or in the frame the first build skips follow A. The lead, the queues,
+// for a few frames, then a commit that swaps at a tick without a build gives the entry of a queue
+// A, with its offset and length, to B. The default run asks for B's words right after the swap.
+// With +credit_owed, +credit_unsealed or +credit_lane, A's bookings sealed before the swap, booked
+// in frames built after it, or in the frame the first build skips follow A. The lead, the queues,
 // the rates and the booked words are drawn from the seed.
 task automatic test_slot_credit();
   int unsigned lead;
