@@ -593,6 +593,9 @@ task automatic test_slot_credit();
   else if ($test$plusargs("credit_unsealed")) credit_phase_unsealed(entry);
   else if ($test$plusargs("credit_lane")) credit_phase_lane(entry);
   else credit_phase_moved(entry);
+
+  // Let the last bursts arrive, so that their strobes are checked
+  wait_ticks(2);
   expect_outcomes(3 * NUM_CHANNELS);
   expect_strobes();
 endtask
