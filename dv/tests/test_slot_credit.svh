@@ -580,6 +580,7 @@ endtask
 task automatic test_slot_credit();
   int unsigned lead;
   int unsigned entry;
+  longint unsigned through;
   lead  = $urandom_range(8, 2);
   entry = $urandom_range(FH_QUEUES - 1, 0);
   credit_population();
@@ -594,8 +595,9 @@ task automatic test_slot_credit();
   else if ($test$plusargs("credit_lane")) credit_phase_lane(entry);
   else credit_phase_moved(entry);
 
-  // Let the last bursts arrive, so that their strobes are checked
-  wait_ticks(2);
+  // Let the bursts of the frames built so far arrive, so that their strobes are checked
+  through = longint'(model.last_built_frame()) + 1;
+  while (longint'(current_frame) <= through) wait_ticks(1);
   expect_outcomes(3 * NUM_CHANNELS);
   expect_strobes();
 endtask
