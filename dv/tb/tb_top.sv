@@ -659,6 +659,7 @@ module tb_top
     `include "test_commit_powerup.svh"
     `include "test_frame_wrap.svh"
     `include "test_restart_fallback.svh"
+    `include "test_slot_credit.svh"
 
     // Run one test by name
     task automatic run(string name);
@@ -722,6 +723,7 @@ module tb_top
         "commit_powerup": test_commit_powerup();
         "frame_wrap": test_frame_wrap();
         "restart_fallback": test_restart_fallback();
+        "slot_credit": test_slot_credit();
         default: check(0, $sformatf("unknown test %s", name));
       endcase
     endtask
