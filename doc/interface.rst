@@ -1419,9 +1419,9 @@ The mirror and the counts belong to the queue, not to its slot. A queue that
 takes a slot at a commit starts with the general credit after its last final
 sweep as its mirror, whatever its tier was then, or with 0 when no final sweep
 has run since reset. A queue that loses its slot at a commit keeps its counts.
-Its sealed words, also those of a frame before ``E`` that is sealed after the
-swap, are debited from its own bucket at its next final sweep, and the words
-of its dropped bookings leave its own outstanding count.
+Its sealed words, also those of a frame built before the swap and sealed
+after it, are debited from its own bucket at its next final sweep, and the
+words of its dropped bookings leave its own outstanding count.
 
 Three core clock cycles of a request matter to a test at the ports.
 
