@@ -211,8 +211,7 @@ function automatic bit listed(int unsigned values[$], int unsigned value);
 endfunction
 
 // Compare every slot of the fronthaul queue table with the model
-task automatic check_fronthaul_table(string label, int unsigned queues[$],
-                                     int unsigned mirror_skipped[$] = {});
+task automatic check_fronthaul_table(string label, int unsigned queues[$]);
   bit [31:0] data;
   int unsigned slot_of[int unsigned];
   int unsigned queue;
@@ -230,7 +229,7 @@ task automatic check_fronthaul_table(string label, int unsigned queues[$],
     slot_of[queue] = s;
     reg_read(16'(address + 4), data);
     expected = model.credit_mirror(queue);
-    check(data == expected || listed(mirror_skipped, queue), $sformatf(
+    check(data == expected, $sformatf(
           "%s: queue %0d credit mirror reads %0d, model %0d", label, queue, data, expected));
     reg_read(16'(address + 8), data);
     expected = model.outstanding_words(queue);

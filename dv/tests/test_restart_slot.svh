@@ -135,13 +135,7 @@ task automatic slot_move(string label, int unsigned entry, int unsigned queue);
   foreach (slot_owner[e]) owners.push_back(slot_owner[e]);
   wait_core(REPLAY_DRAIN_CYCLES);
 
-  // Compare the new owner's credit mirror only with +slot_mirror. The block clears the mirror of
-  // a slot that changes queue until the queue's next final sweep, which the README lists.
-  if ($test$plusargs("slot_mirror")) begin
-    check_fronthaul_table($sformatf("%s, after the swap", label), owners);
-  end else begin
-    check_fronthaul_table($sformatf("%s, after the swap", label), owners, {queue});
-  end
+  check_fronthaul_table($sformatf("%s, after the swap", label), owners);
 endtask
 
 // Drop the word reset pin at a word of the current frame for some word cycles, then let the
