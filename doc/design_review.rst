@@ -17,7 +17,9 @@ through the reference model, and E1 is its fix. C4 was found by counting what pl
 allocator spend in a service frame against the words condition. F1 to F7 were
 found by directed runs of the unfixed design and by reading its RTL against
 the interface specification and the sign-off rules. F8 to F10 were found by
-directed runs of the unfixed design.
+directed runs of the unfixed design. F11 was found by ``make synth``, F12
+and F13 by directed runs, F14 by reading the RTL, and F15 by the top-level
+test ``frame_wrap``.
 The last column names the test or
 run that would fail on the unfixed design. A finding whose test does not exist
 yet says so.
@@ -546,3 +548,59 @@ yet says so.
      - top ``fallback_bookings`` on both builds; unit-map (maps of over 40
        booked records falling back or lost, a deadline during slow lookups);
        unit-cts (40 lost bookings on one and on both channels)
+   * - F11
+     - The dual build misses core clock setup by 127.9 ps at the address and
+       enable pins of the map buffer macros. The timeline restart clears the
+       frame status, and the status chose whether the emitter issued its
+       buffer read while it ran the placeholder lookups.
+     - high
+     - The emitter issues its buffer reads whatever the frame status, which
+       chooses only the next state. A resumed lookup reads its entry again.
+     - ``make synth`` of the dual build
+   * - F12
+     - A deadline during the placeholder lookups turns a map into a fallback,
+       the framer takes it, and a timeline restart follows within about 200
+       core cycles. The placeholders not yet looked up are passed over and a
+       lost booking held by the replay is dropped, so up to all 16
+       ``EVT_BOOKING_LOST`` events are missing and the dropped records' words
+       later count as lost words in flight.
+     - high
+     - The lookups of a settled map go on across the restart, the replay
+       keeps its held lost booking, and the restart sweep of the booking store
+       waits until both are done.
+     - top ``restart_fallback`` on both builds and on channel 1; unit-map
+       (restarts before, during and after the deferred lookups and while the
+       replay holds a lost booking)
+   * - F13
+     - All 64 fronthaul slots in use, and a commit gives the slot of queue A
+       to queue B. B's credit mirror reads 0 and its request is refused with
+       ``RATE_EXCEEDED``. A's sealed words are never debited from its bucket.
+     - high
+     - Every final sweep returns the credit of every queue, which a
+       per-queue store keeps for the queue that next takes a slot. The counts
+       of a queue that loses its slot move to an owed record, and sealed and
+       released words go to the queue that made the booking.
+     - top ``slot_credit`` (four cases) and ``restart_slot`` on both builds;
+       unit-cts (a new queue's credit, sealed words of the queue that left, a
+       frame sealed after the swap, a dropped booking of the queue that left)
+   * - F14
+     - 32,768 frames after a commit that changed the fronthaul entries, the
+       placeholder lookups and lost bookings take the entry map from before
+       that commit again, so fronthaul records carry wrong lengths. After a
+       long stop in building, an owner entry is kept and a lost booking counts
+       for the slot's earlier queue.
+     - high
+     - The sequencer retires the saved entry map once the base lies
+       ``MAX_LEAD`` frames past the boundary, judged on the whole frame
+       number, and the owner entries age on whole frame numbers.
+     - unit-cts (lookups and a lost booking 32,765 to 32,769 frames past a
+       commit, and a seal 40,001 frames after one)
+   * - F15
+     - A stored report whose frame lies exactly 2^15 frames behind the
+       receiver frame counts as ahead of it and does not age, and a grant
+       frame at that distance does not clear its words in flight.
+     - medium
+     - The report unit counts a frame at that distance as reached, as the
+       specification's serial frame order makes it older.
+     - top ``frame_wrap`` on both builds (reports at exactly and one frame
+       short of 2^15 from the receiver frame)
