@@ -603,4 +603,5 @@ yet says so.
      - The report unit counts a frame at that distance as reached, as the
        specification's serial frame order makes it older.
      - top ``frame_wrap`` on both builds (reports at exactly and one frame
-       short of 2^15 from the receiver frame)
+       short of 2^15 from the receiver frame). The grant frame case has the
+       same cause and no test of its own.
