@@ -271,23 +271,6 @@ Design:
   use, would remove this case and is not done. With `+assured_settled` the
   same test measures from the frame after the last EqD move, and no span is
   short (single build, seed 96).
-- The dual build misses core clock setup by 127.9 ps before placement, at
-  558 endpoints, all at the address and enable pins of the map buffer macros
-  of `elw_map` on both channels (-19.1 ps on channel 1). The path starts at
-  the timeline restart of `elw_tod`, whose one unbuffered inverter takes
-  360 ps to reach its loads, runs through the frame status of the emitter,
-  which the restart clears, into the choice between a placeholder lookup
-  read and the grant reader's address, and ends on one net of 90 fF that
-  reaches every buffer macro. The first run of this revision missed by
-  166.5 ps with the restart also on the read request, and a second run with
-  only the buffer write gated by the restart missed by 127.9 ps. Taking the
-  frame status off the lookup read, so that the emitter reads its entry even
-  in a cycle in which it leaves the lookups, cuts the path. A `make synth` of
-  the dual build with that change, made outside the tree, met setup with
-  +51.6 ps on the event path of `elw_tod`, but the change is not in this
-  revision, because no regression ran on it. The single build meets setup (+74.4 ps) on the same path, and the
-  worst word clock path (+139.5 ps, dual) runs from the receiver slots of
-  `elw_brx` to its match result.
 - Only the expected-arrival table, the queue state and the queue counters
   give each macro row its own read address register. Every other tiled RAM
   takes its read address from the user's logic on one net that reaches every
@@ -307,9 +290,9 @@ Design:
   was changed. Layout repairs hold with buffers, and no layout of the whole
   top has been run. The word clock keeps +1.1 ps at the read address pins
   that the row address registers drive.
-- `make synth` fails on the hold misses above and on the setup miss of the
-  dual build.
-- `elw_cts` keeps its slot table, credit counts, entry maps, window slices
+- `make synth` fails on the hold misses above.
+- `elw_cts` keeps its slot table, credit counts, the 64 owed records of
+  queues that lost their slot, entry maps, window slices
   and the booked regions of the last `MAX_LEAD` sealed frames (2,048 bits
   per channel) in flops, for the reasons given in the design guide. `elw_plc` and
   `elw_brx` keep in flops only the arrays that the design guide lists with
@@ -333,38 +316,52 @@ Design:
   case.
 - Host EqD writes take effect at most 8 per frame and block each ONU for the
   frame its EqD moves, so bringing up 256 ONUs takes 32 frames.
-- The credit mirror of a fronthaul slot that a commit gives to another queue
-  reads 0 until that queue's next final sweep, where the Cooperative requests
-  section makes it the queue's general credit after its last final sweep, so
-  a request of the new queue before that sweep can be refused with
-  `RATE_EXCEEDED`. `restart_slot` compares the new owner's mirror only with
-  `+slot_mirror`, and that run is a listed known issue.
-- When a new queue takes a slot, the slot's sealed and debited word counts
-  are cleared, so the removed queue's sealed words are never debited from its
-  bucket, against the rule that sealed words are debited in the next final
-  sweep. Sealed words of a frame before `E` that is sealed after the swap
-  are debited from the new queue, and words released when the walk drops a
-  lane that the old queue booked come off the new queue's outstanding count.
-  These were found by reading the RTL, and no test builds them.
-- The region unit compares a lookup's frame with the boundary of the last
-  commit in 16 bits and keeps the boundary until a timeline restart. By
-  reading the RTL, 32,768 frames (about 4.1 s) after a commit that changed
-  the fronthaul entries, the placeholder lookups and lost bookings take the
-  entry map from before that commit again, for the next 32,768 frames, so
-  fronthaul records would carry the wrong booked lengths. No run reaches that
-  many frames, and this is not confirmed by a simulation.
 - A lost booking is resolved against the newest commit that gave a slot to
   another queue, which is exact because a map is lost at the latest at the
   tick after its build. The saved entry map of the region unit rests on the
   same bound.
-- A timeline restart while the emitter runs the placeholder lookups that a
-  deadline deferred asks for the replay at once, and the replay passes over
-  the placeholders not looked up. Their words are not refunded and no
-  `EVT_BOOKING_LOST` is raised for them, where the Map emission section has
-  the replay of such a map refund every dropped record. No test builds it.
 - By reading `elw_map_port`, an interrupt or a timeline restart in the cycle
   in which an owed abort record is loaded leaves a second abort owed for the
   same frame. No test builds it.
+- The owed records of `elw_cts_owed` rest on two assertions and no test. A
+  commit takes a slot's counts into a record on the assumption that no final
+  sweep query or credit for that slot arrives in its install or load cycle,
+  which holds because the install pass ends long before the final sweep of
+  the build at that tick. The 64 records suffice when swaps lie at least 17
+  frames apart, as swaps at the ticks that build `E` do, but swaps at ticks
+  that stop building can follow each other sooner, and only the assertion
+  `record_free` guards that case.
+- A queue that changes tier at a commit takes a slot with the credit of its
+  last final sweep, of any tier. No test changes a queue's tier and then
+  reads its mirror.
+- The credit mirror follows the Cooperative requests section after a timeline
+  restart too. A queue that takes a slot after the restart and before its
+  next final sweep gets the credit of its last sweep before the restart,
+  although the restart sets every bucket's general credit to 0, as a slot
+  that keeps its queue does.
+- The restart sweep of the booking store waits until the lookups, stale
+  replays and lost bookings of the maps settled before the restart are done,
+  at most the lookups of one map and the replays of two. On the dual build
+  nothing but the length of a build keeps the other channel from sealing a
+  map of the new timeline during that wait. `restart_build` and
+  `restart_fallback` pass, but no run measures the wait.
+- The specification compares a report's frame with the stored report, the
+  last grant frame and the receiver frame by their signed 16-bit difference.
+  A stored report more than 2^15 frames (about 4.1 s) behind the receiver
+  frame therefore counts as ahead and no longer ages, so a queue with no
+  report for that long offers its old backlog as demand again, for up to
+  2^15 frames. A report 2^15 to 2^16 - 1 frames after the stored one is
+  dropped as stale. The report unit follows these rules, and no test runs
+  that long.
+- By reading `elw_rng`, an EqD update that a stop in building of more than
+  2^15 frames holds can wait up to 2^15 frames more before it is released,
+  because its due frame is compared in 16 bits. No test builds it.
+- The frame counter starts at 0 after a word reset and no port loads it, so
+  no top-level run crosses frame 2^15, 2^16 or 2^32. `frame_wrap` with
+  `+wrap_case=timeline` fails at once with the frames it would need, and its
+  two runs are listed known issues. The unit cases of `elw_cts` reach 32,768
+  frames past a commit through stops in building, and check the last five
+  of those frames one by one.
 - The first tick of a new timeline that also swaps the service table waits
   for the bucket reset of the restart (about 1,030 core cycles) and then the
   copy sweep (about 2,050) before its build. By the allocator's worst case
