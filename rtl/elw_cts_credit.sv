@@ -116,11 +116,16 @@ module elw_cts_credit
   queue_t load_queue_q;
   logic load_known_q;
 
-  // Counts that leave a slot with its queue
+  // Counts that leave a slot with its queue, handed to the owed records a cycle later
   logic evict_valid;
   logic [WORDS_W-1:0] evict_outstanding;
   logic [WORDS_W-1:0] evict_sealed;
   logic [WORDS_W-1:0] evict_debited;
+  logic evict_valid_q;
+  queue_t evict_queue_q;
+  logic [WORDS_W-1:0] evict_outstanding_q;
+  logic [WORDS_W-1:0] evict_sealed_q;
+  logic [WORDS_W-1:0] evict_debited_q;
   logic claim_hit;
   logic [WORDS_W-1:0] claim_outstanding;
   logic [WORDS_W-1:0] claim_sealed;
@@ -298,11 +303,11 @@ module elw_cts_credit
   elw_cts_owed u_owed (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .evict_valid_i      (evict_valid),
-      .evict_queue_i      (slot_reset_queue_i),
-      .evict_outstanding_i(evict_outstanding),
-      .evict_sealed_i     (evict_sealed),
-      .evict_debited_i    (evict_debited),
+      .evict_valid_i      (evict_valid_q),
+      .evict_queue_i      (evict_queue_q),
+      .evict_outstanding_i(evict_outstanding_q),
+      .evict_sealed_i     (evict_sealed_q),
+      .evict_debited_i    (evict_debited_q),
       .claim_valid_i      (load_valid_q),
       .claim_queue_i      (load_queue_q),
       .claim_hit_o        (claim_hit),
@@ -343,6 +348,25 @@ module elw_cts_credit
       .waddr_i(fh_mirror_i.queue),
       .wdata_i(fh_mirror_i.credit)
   );
+
+  // Register the counts that leave a slot, so that the slot select and its sum stay apart from
+  // the record search. The record takes them in the load cycle, and the owed words of the queue
+  // that arrive in that cycle meet the record placed then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_valid_q <= 1'b0;
+      evict_queue_q <= '0;
+      evict_outstanding_q <= '0;
+      evict_sealed_q <= '0;
+      evict_debited_q <= '0;
+    end else begin
+      evict_valid_q <= evict_valid;
+      evict_queue_q <= slot_reset_queue_i;
+      evict_outstanding_q <= evict_outstanding;
+      evict_sealed_q <= evict_sealed;
+      evict_debited_q <= evict_debited;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,6 +535,11 @@ module elw_cts_credit
   // of a queue meets the move of its counts
   `ELW_ASSERT_F(install_apart_from_sweep, clk_i, rst_ni,
                 !((slot_reset_i || load_valid_q) && (fh_query_i || fh_mirror_valid_i)))
+  // The install pass runs while no sweep seals or releases words, so no owed word of a queue
+  // arrives in the cycle in which it loses its slot, before its record exists
+  `ELW_ASSERT_F(
+      no_owed_words_on_reset, clk_i, rst_ni,
+      !(slot_reset_i && ((sealed_valid_q && !sealed_hit && (sealed_queue_q == slot_reset_queue_i)) || (release_valid_i && !release_hit && (release_queue_i == slot_reset_queue_i)))))
   `ELW_ASSERT_F(no_admit_on_load, clk_i, rst_ni,
                 !(load_valid_q && admit_valid_i && (admit_slot_i == load_slot_q)))
 

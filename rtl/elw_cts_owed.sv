@@ -69,6 +69,8 @@ module elw_cts_owed
   logic [RECORDS-1:0] query_hits;
   logic [RECORDS-1:0] refresh_hits;
 
+  logic [RECORDS-1:0] first_free_q;
+  logic [RECORDS-1:0] idle;
   logic debit_valid_q;
   logic [INDEX_W-1:0] debit_index_q;
   logic refresh_valid_q;
@@ -112,11 +114,13 @@ module elw_cts_owed
     end
   end
 
-  // Place an evicted queue in its own record or the first free one
+  // Place an evicted queue in its own record or the first free one. The first free record is
+  // found a cycle ahead, which holds because evictions lie at least two cycles apart and only a
+  // placement takes a record.
   always_comb begin
     place = '0;
     if (evict_valid_i && (evict_hits == '0)) begin
-      place = free & ~(free - RECORDS'(1));
+      place = first_free_q;
     end
     taken = evict_valid_i ? (evict_hits | place) : '0;
   end
@@ -175,9 +179,18 @@ module elw_cts_owed
     end
   end
 
+  // Find the records that owe nothing and take nothing in this cycle
+  always_comb begin
+    for (int r = 0; r < RECORDS; r++) begin
+      idle[r] = ((outstanding_q[r] | sealed_q[r] | debited_q[r]) == '0) && !taken[r] &&
+          !sealed_hits[r] && !release_hits[r];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      first_free_q <= '0;
       for (int r = 0; r < RECORDS; r++) begin
         queue_q[r] <= '0;
         outstanding_q[r] <= '0;
@@ -189,12 +202,15 @@ module elw_cts_owed
       refresh_valid_q <= 1'b0;
       refresh_index_q <= '0;
     end else begin
-      debit_valid_q   <= query_i && (query_hits != '0);
-      debit_index_q   <= query_index;
+      debit_valid_q <= query_i && (query_hits != '0);
+      debit_index_q <= query_index;
       refresh_valid_q <= refresh_i && (refresh_hits != '0);
       refresh_index_q <= refresh_index;
 
-      // Free a record once its queue owes nothing or takes a slot again
+      first_free_q <= free & ~(free - RECORDS'(1));
+
+      // Free a record in the cycle after its queue owes nothing, or when its queue takes a slot
+      // again. Testing the registered counts keeps the sums off the valid bits.
       for (int r = 0; r < RECORDS; r++) begin
         outstanding_q[r] <= outstanding_d[r];
         sealed_q[r] <= sealed_d[r];
@@ -202,9 +218,7 @@ module elw_cts_owed
         if (place[r]) begin
           queue_q[r] <= evict_queue_i;
         end
-        valid_q[r] <= (valid_q[r] || place[r]) &&
-            ((outstanding_d[r] | sealed_d[r] | debited_d[r]) != '0) &&
-            !(claim_valid_i && claim_hits[r]);
+        valid_q[r] <= place[r] || (valid_q[r] && !idle[r] && !(claim_valid_i && claim_hits[r]));
         if (claim_valid_i && claim_hits[r]) begin
           outstanding_q[r] <= '0;
           sealed_q[r] <= '0;
@@ -225,8 +239,9 @@ module elw_cts_owed
   assign claim_sealed_o = sealed_d[claim_index];
   assign claim_debited_o = debited_d[claim_index];
 
+  // Count the words of an eviction in flight too
   always_comb begin
-    zero_o = 1'b1;
+    zero_o = !(evict_valid_i && (evict_outstanding_i != '0));
     for (int r = 0; r < RECORDS; r++) begin
       if (valid_q[r] && (outstanding_q[r] != '0)) begin
         zero_o = 1'b0;
@@ -237,6 +252,9 @@ module elw_cts_owed
   `ELW_ASSERT_F(record_free, clk_i, rst_ni, !(evict_valid_i && (evict_hits == '0) && (free == '0)))
   `ELW_ASSERT_F(one_record_per_queue, clk_i, rst_ni, $onehot0(evict_hits) && $onehot0(claim_hits)
                 && $onehot0(query_hits) && $onehot0(refresh_hits))
+  `ELW_ASSERT(evict_apart, clk_i, rst_ni, evict_valid_i |=> !evict_valid_i)
+  `ELW_ASSERT_F(first_free_current, clk_i, rst_ni,
+                !(evict_valid_i && ((first_free_q & valid_q) != '0)))
   `ELW_ASSERT_F(claim_not_evicted, clk_i, rst_ni,
                 !(claim_valid_i && evict_valid_i && (claim_queue_i == evict_queue_i)))
 
