@@ -163,9 +163,7 @@ module elw_cts_credit
 
   // Find the slots of the queried, the refreshed and the owing queues. A
   // queue holds at most one slot, so the hits are one-hot and an OR of the
-  // indices needs no priority chain. A slot in its install or load cycle
-  // leaves its new queue's sealed and released words to the owed records,
-  // which hand them over with the rest of the queue's counts.
+  // indices needs no priority chain.
   always_comb begin
     query_hit    = 1'b0;
     query_slot   = '0;
@@ -174,14 +172,10 @@ module elw_cts_credit
     sealed_slot  = '0;
     release_slot = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      logic open;
-
-      open = slot_valid_i[s] && !(load_valid_q && (load_slot_q == SLOT_W'(s))) &&
-          !(slot_reset_i && (slot_reset_index_i == SLOT_W'(s)));
       query_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == fh_query_queue_i);
       mirror_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == fh_mirror_i.queue);
-      sealed_hits[s] = open && (slot_queue_i[s] == sealed_queue_q);
-      release_hits[s] = open && (slot_queue_i[s] == release_queue_i);
+      sealed_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == sealed_queue_q);
+      release_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == release_queue_i);
       query_slot = query_slot | (query_hits[s] ? SLOT_W'(s) : '0);
       mirror_slot = mirror_slot | (mirror_hits[s] ? SLOT_W'(s) : '0);
       sealed_slot = sealed_slot | (sealed_hits[s] ? SLOT_W'(s) : '0);
@@ -535,11 +529,11 @@ module elw_cts_credit
   // of a queue meets the move of its counts
   `ELW_ASSERT_F(install_apart_from_sweep, clk_i, rst_ni,
                 !((slot_reset_i || load_valid_q) && (fh_query_i || fh_mirror_valid_i)))
-  // The install pass runs while no sweep seals or releases words, so no owed word of a queue
-  // arrives in the cycle in which it loses its slot, before its record exists
+  // The install pass runs while no sweep seals or releases words, so no such word meets the
+  // move of a slot's counts between its reset cycle and the placement of its record
   `ELW_ASSERT_F(
-      no_owed_words_on_reset, clk_i, rst_ni,
-      !(slot_reset_i && ((sealed_valid_q && !sealed_hit && (sealed_queue_q == slot_reset_queue_i)) || (release_valid_i && !release_hit && (release_queue_i == slot_reset_queue_i)))))
+      install_apart_from_words, clk_i, rst_ni,
+      !((slot_reset_i || load_valid_q || evict_valid_q) && (sealed_valid_q || release_valid_i || release_valid_q)))
   `ELW_ASSERT_F(no_admit_on_load, clk_i, rst_ni,
                 !(load_valid_q && admit_valid_i && (admit_slot_i == load_slot_q)))
 

@@ -235,9 +235,10 @@ module elw_cts_owed
   assign debit_words_o = debit_valid_q ? sealed_q[debit_index_q] : '0;
 
   assign claim_hit_o = claim_valid_i && (claim_hits != '0);
-  assign claim_outstanding_o = outstanding_d[claim_index];
-  assign claim_sealed_o = sealed_d[claim_index];
-  assign claim_debited_o = debited_d[claim_index];
+  // Hand over the registered counts, since nothing lands on a record in its claim cycle
+  assign claim_outstanding_o = outstanding_q[claim_index];
+  assign claim_sealed_o = sealed_q[claim_index];
+  assign claim_debited_o = debited_q[claim_index];
 
   // Count the words of an eviction in flight too
   always_comb begin
@@ -255,6 +256,10 @@ module elw_cts_owed
   `ELW_ASSERT(evict_apart, clk_i, rst_ni, evict_valid_i |=> !evict_valid_i)
   `ELW_ASSERT_F(first_free_current, clk_i, rst_ni,
                 !(evict_valid_i && ((first_free_q & valid_q) != '0)))
+  `ELW_ASSERT_F(claim_untouched, clk_i, rst_ni,
+                !(claim_valid_i && ((claim_hits & (sealed_hits | release_hits)) != '0)))
+  `ELW_ASSERT_F(claim_apart_from_sweep, clk_i, rst_ni,
+                !(claim_valid_i && (debit_valid_q || refresh_valid_q)))
   `ELW_ASSERT_F(claim_not_evicted, clk_i, rst_ni,
                 !(claim_valid_i && evict_valid_i && (claim_queue_i == evict_queue_i)))
 
