@@ -752,12 +752,16 @@ a queue, the unit reads that queue's word and loads it as the slot's mirror
 one cycle later, or 0 when no credit has arrived. A credit that arrives for
 the slot in the same cycle wins over the loaded word.
 
-In the cycle in which the install pass takes a slot, ``elw_cts_owed`` takes the
-counts of the queue that held it, with the changes of that cycle, into a
-record of that queue. The unit has 64 records, and a queue has at most one,
-which gathers the counts of every slot it lost. A record frees once all its
-counts are zero, or when its queue takes a slot again and the record's counts
-move into that slot in the load cycle.
+When the install pass takes a slot, the credit unit registers the counts of
+the queue that held it, and one cycle later, in the load cycle,
+``elw_cts_owed`` takes them into a record of that queue. The register keeps
+the slot select and its sum in one cycle and the record search and its sum
+in the next. The unit has 64 records, and a queue has at most one, which
+gathers the counts of every slot it lost. The first free record is found a
+cycle ahead, which holds because the install pass takes a slot at most every
+other cycle. A record frees in the cycle after all its counts are zero, or
+when its queue takes a slot again and the record's registered counts move
+into that slot in the load cycle.
 
 Sealed and released words go to the queue that made the booking.
 ``elw_cts_owners`` resolves a dropped booking to its queue, and it resolves the
@@ -772,10 +776,11 @@ applied in the next, so neither the slot search nor the search of the 64
 records by queue lies on the rate check or the admission write.
 
 The move of a slot's counts and the load of its mirror assume that no final
-sweep query or credit arrives in the slot's install or load cycle. The
-install pass follows the swap and takes a few hundred cycles, while the
-build at that tick reaches its final sweep only after its refill and assured
-passes over all 1,024 queues. An assertion checks this. ``fh_idle_o`` also waits until no record holds
+sweep query or credit arrives in the slot's install or load cycle, and that
+no sweep seals or releases words then. The install pass follows the swap and
+takes a few hundred cycles while no sweep runs, and the build at that tick
+reaches its final sweep only after its refill and assured passes over all
+1,024 queues. Assertions check both. ``fh_idle_o`` also waits until no record holds
 outstanding words. The per-slot zero flags that free an idle slot cover the
 slot's own queue only, because the words of an earlier queue stay in its
 record and never leave with the slot.
