@@ -323,11 +323,12 @@ Design:
 - By reading `elw_map_port`, an interrupt or a timeline restart in the cycle
   in which an owed abort record is loaded leaves a second abort owed for the
   same frame. No test builds it.
-- The owed records of `elw_cts_owed` rest on two assertions and no test. A
-  commit takes a slot's counts into a record on the assumption that no final
-  sweep query or credit for that slot arrives in its install or load cycle,
-  which holds because the install pass ends long before the final sweep of
-  the build at that tick. The 64 records suffice when swaps lie at least 17
+- The owed records of `elw_cts_owed` rest on assertions that no test
+  contradicts but no proof covers. A commit takes a slot's counts into a
+  record on the assumption that no final sweep query or credit arrives in
+  the slot's install or load cycle and that no sweep seals or releases words
+  then, which holds because no sweep runs during the install pass and the
+  install pass ends long before the final sweep of the build at that tick. The 64 records suffice when swaps lie at least 17
   frames apart, as swaps at the ticks that build `E` do, but swaps at ticks
   that stop building can follow each other sooner, and only the assertion
   `record_free` guards that case.
