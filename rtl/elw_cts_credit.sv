@@ -87,7 +87,10 @@ module elw_cts_credit
   queue_t sealed_queue_q;
   logic [SUM_W-1:0] sealed_words_q;
   logic [SLOTS-1:0] sealed_hits;
+  logic sealed_found;
+  logic sealed_found_q;
   logic sealed_hit;
+  logic [SLOT_W-1:0] sealed_slot_d;
   logic [SLOT_W-1:0] sealed_slot;
   logic [SLOTS-1:0] release_hits;
   logic release_hit;
@@ -95,6 +98,9 @@ module elw_cts_credit
   logic release_at_own;
   logic release_valid_q;
   logic [SLOT_W-1:0] release_slot_q;
+  logic owed_release_valid_q;
+  queue_t owed_release_queue_q;
+  logic [WORDS_W-1:0] owed_release_words_q;
   logic [WORDS_W-1:0] release_words_q;
   logic [WORDS_W-1:0] sealed_amount;
 
@@ -169,21 +175,22 @@ module elw_cts_credit
     query_slot   = '0;
     mirror_hit   = 1'b0;
     mirror_slot  = '0;
-    sealed_slot  = '0;
-    release_slot = '0;
+    sealed_slot_d = '0;
+    release_slot  = '0;
     for (int s = 0; s < SLOTS; s++) begin
       query_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == fh_query_queue_i);
       mirror_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == fh_mirror_i.queue);
-      sealed_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == sealed_queue_q);
+      sealed_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == sealed_queue_i);
       release_hits[s] = slot_valid_i[s] && (slot_queue_i[s] == release_queue_i);
       query_slot = query_slot | (query_hits[s] ? SLOT_W'(s) : '0);
       mirror_slot = mirror_slot | (mirror_hits[s] ? SLOT_W'(s) : '0);
-      sealed_slot = sealed_slot | (sealed_hits[s] ? SLOT_W'(s) : '0);
+      sealed_slot_d = sealed_slot_d | (sealed_hits[s] ? SLOT_W'(s) : '0);
       release_slot = release_slot | (release_hits[s] ? SLOT_W'(s) : '0);
     end
-    query_hit   = query_hits != '0;
-    mirror_hit  = mirror_hits != '0;
-    sealed_hit  = sealed_valid_q && (sealed_hits != '0);
+    query_hit = query_hits != '0;
+    mirror_hit = mirror_hits != '0;
+    sealed_found = sealed_hits != '0;
+    sealed_hit = sealed_valid_q && sealed_found_q;
     release_hit = release_valid_i && (release_hits != '0);
   end
 
@@ -308,12 +315,12 @@ module elw_cts_credit
       .claim_outstanding_o(claim_outstanding),
       .claim_sealed_o     (claim_sealed),
       .claim_debited_o    (claim_debited),
-      .sealed_valid_i     (sealed_valid_q && !sealed_hit),
+      .sealed_valid_i     (sealed_valid_q && !sealed_found_q),
       .sealed_queue_i     (sealed_queue_q),
       .sealed_words_i     (sealed_amount),
-      .release_valid_i    (release_valid_i && !release_hit),
-      .release_queue_i    (release_queue_i),
-      .release_words_i    (WORDS_W'(release_words_i)),
+      .release_valid_i    (owed_release_valid_q),
+      .release_queue_i    (owed_release_queue_q),
+      .release_words_i    (owed_release_words_q),
       .query_i            (fh_query_i),
       .query_queue_i      (fh_query_queue_i),
       .debit_words_o      (owed_debit),
@@ -405,9 +412,14 @@ module elw_cts_credit
       sealed_valid_q <= 1'b0;
       sealed_queue_q <= '0;
       sealed_words_q <= '0;
+      sealed_found_q <= 1'b0;
+      sealed_slot <= '0;
       release_valid_q <= 1'b0;
       release_slot_q <= '0;
       release_words_q <= '0;
+      owed_release_valid_q <= 1'b0;
+      owed_release_queue_q <= '0;
+      owed_release_words_q <= '0;
     end else begin
       debit_valid_q <= fh_query_i && query_hit;
       debit_slot_q <= query_slot;
@@ -415,14 +427,21 @@ module elw_cts_credit
       refresh_valid_q <= fh_mirror_valid_i && mirror_hit;
       refresh_slot_q <= mirror_slot;
       refresh_credit_q <= fh_mirror_i.credit;
+      // Register the sealed words with the slot of their queue, found before the register
       sealed_valid_q <= sealed_valid_i;
       sealed_queue_q <= sealed_queue_i;
       sealed_words_q <= sealed_words_i;
+      sealed_found_q <= sealed_found;
+      sealed_slot <= sealed_slot_d;
 
-      // Register a release at its slot, which keeps the slot search off the admission write
+      // Register a release at its slot, which keeps the slot search off the admission write, or
+      // for the owed records when its queue holds no slot
       release_valid_q <= release_hit;
       release_slot_q <= release_slot;
       release_words_q <= WORDS_W'(release_words_i);
+      owed_release_valid_q <= release_valid_i && !release_hit;
+      owed_release_queue_q <= release_queue_i;
+      owed_release_words_q <= WORDS_W'(release_words_i);
 
       // Outstanding words
       if (refresh_valid_q) begin
@@ -533,7 +552,7 @@ module elw_cts_credit
   // move of a slot's counts between its reset cycle and the placement of its record
   `ELW_ASSERT_F(
       install_apart_from_words, clk_i, rst_ni,
-      !((slot_reset_i || load_valid_q || evict_valid_q) && (sealed_valid_q || release_valid_i || release_valid_q)))
+      !((slot_reset_i || load_valid_q || evict_valid_q) && (sealed_valid_i || sealed_valid_q || release_valid_i || release_valid_q || owed_release_valid_q)))
   `ELW_ASSERT_F(no_admit_on_load, clk_i, rst_ni,
                 !(load_valid_q && admit_valid_i && (admit_slot_i == load_slot_q)))
 

@@ -114,24 +114,20 @@ module elw_cts_owed
     end
   end
 
-  // Place an evicted queue in its own record or the first free one. The first free record is
-  // found a cycle ahead, which holds because evictions lie at least two cycles apart and only a
-  // placement takes a record.
+  // Place an evicted queue in the first free record. A queue that holds a slot has claimed its
+  // record, so an evicted queue has none. The first free record is found a cycle ahead, which
+  // holds because evictions lie at least two cycles apart and only a placement takes a record.
   always_comb begin
-    place = '0;
-    if (evict_valid_i && (evict_hits == '0)) begin
-      place = first_free_q;
-    end
-    taken = evict_valid_i ? (evict_hits | place) : '0;
+    place = evict_valid_i ? first_free_q : '0;
+    taken = place;
   end
 
-  // Match sealed and released words also against the record placed now
+  // Match sealed and released words. None arrives with an eviction, since no sweep runs during
+  // the install pass.
   always_comb begin
     for (int r = 0; r < RECORDS; r++) begin
-      sealed_hits[r] = sealed_valid_i && ((valid_q[r] && (queue_q[r] == sealed_queue_i)) ||
-                                          (place[r] && (evict_queue_i == sealed_queue_i)));
-      release_hits[r] = release_valid_i && ((valid_q[r] && (queue_q[r] == release_queue_i)) ||
-                                            (place[r] && (evict_queue_i == release_queue_i)));
+      sealed_hits[r]  = sealed_valid_i && valid_q[r] && (queue_q[r] == sealed_queue_i);
+      release_hits[r] = release_valid_i && valid_q[r] && (queue_q[r] == release_queue_i);
     end
   end
 
@@ -250,7 +246,10 @@ module elw_cts_owed
     end
   end
 
-  `ELW_ASSERT_F(record_free, clk_i, rst_ni, !(evict_valid_i && (evict_hits == '0) && (free == '0)))
+  `ELW_ASSERT_F(record_free, clk_i, rst_ni, !(evict_valid_i && (first_free_q == '0)))
+  `ELW_ASSERT_F(evicted_without_record, clk_i, rst_ni, !(evict_valid_i && (evict_hits != '0)))
+  `ELW_ASSERT_F(no_words_on_evict, clk_i, rst_ni,
+                !(evict_valid_i && (sealed_valid_i || release_valid_i)))
   `ELW_ASSERT_F(one_record_per_queue, clk_i, rst_ni, $onehot0(evict_hits) && $onehot0(claim_hits)
                 && $onehot0(query_hits) && $onehot0(refresh_hits))
   `ELW_ASSERT(evict_apart, clk_i, rst_ni, evict_valid_i |=> !evict_valid_i)
