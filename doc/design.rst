@@ -756,9 +756,10 @@ When the install pass takes a slot, the credit unit registers the counts of
 the queue that held it, and one cycle later, in the load cycle,
 ``elw_cts_owed`` takes them into a record of that queue. The register keeps
 the slot select and its sum in one cycle and the record search and its sum
-in the next. The unit has 64 records, and a queue has at most one, which
-gathers the counts of every slot it lost. The first free record is found a
-cycle ahead, which holds because the install pass takes a slot at most every
+in the next. The unit has 64 records. A queue that holds a slot has no record, because
+it claims its record when it takes the slot, so an evicted queue always
+takes a free record and no search by queue is needed. The first free record
+is found a cycle ahead, which holds because the install pass takes a slot at most every
 other cycle. A record frees in the cycle after all its counts are zero, or
 when its queue takes a slot again and the record's registered counts move
 into that slot in the load cycle.
@@ -766,10 +767,11 @@ into that slot in the load cycle.
 Sealed and released words go to the queue that made the booking.
 ``elw_cts_owners`` resolves a dropped booking to its queue, and it resolves the
 sealed frame of a seal sweep in the same way, from the frame less the base of
-the sweep's channel. The credit unit registers the sealed words with their
-queue, and takes a release with the queue that the miss walk named one cycle
-earlier. Each then goes to the slot that the queue holds, and to the queue's
-record when it holds none. A final sweep query adds the sealed words of the
+the sweep's channel. The credit unit finds the slot of the sealed words' queue before it
+registers them, and takes a release with the queue that the miss walk named
+one cycle earlier. Each then goes to the slot that the queue holds, and to
+the queue's record when it holds none, a cycle after its register in both
+cases. A final sweep query adds the sealed words of the
 queue's slot and of its record, and the credit after the debit clears the
 debited words of both. A release is found at its slot in one cycle and
 applied in the next, so neither the slot search nor the search of the 64
