@@ -128,6 +128,8 @@ module elw_cts_credit
   logic [WORDS_W-1:0] evict_sealed;
   logic [WORDS_W-1:0] evict_debited;
   logic evict_valid_q;
+  logic records_zero;
+  logic owed_zero_q;
   queue_t evict_queue_q;
   logic [WORDS_W-1:0] evict_outstanding_q;
   logic [WORDS_W-1:0] evict_sealed_q;
@@ -326,7 +328,7 @@ module elw_cts_credit
       .debit_words_o      (owed_debit),
       .refresh_i          (fh_mirror_valid_i),
       .refresh_queue_i    (fh_mirror_i.queue),
-      .zero_o             (owed_zero_o)
+      .zero_o             (records_zero)
   );
 
   // ---------------------------------------------------------------------------
@@ -353,6 +355,18 @@ module elw_cts_credit
   // Register the counts that leave a slot, so that the slot select and its sum stay apart from
   // the record search. The record takes them in the load cycle, and the owed words of the queue
   // that arrive in that cycle meet the record placed then.
+  // Report the owed words a cycle late, counting an eviction in flight as owed. Words reach a
+  // record only through an eviction, so a late report never shows idle while one owes words.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_zero_q <= 1'b1;
+    end else begin
+      owed_zero_q <= records_zero && !slot_reset_i && !evict_valid_q;
+    end
+  end
+
+  assign owed_zero_o = owed_zero_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evict_valid_q <= 1'b0;

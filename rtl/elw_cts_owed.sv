@@ -236,9 +236,8 @@ module elw_cts_owed
   assign claim_sealed_o = sealed_q[claim_index];
   assign claim_debited_o = debited_q[claim_index];
 
-  // Count the words of an eviction in flight too
   always_comb begin
-    zero_o = !(evict_valid_i && (evict_outstanding_i != '0));
+    zero_o = 1'b1;
     for (int r = 0; r < RECORDS; r++) begin
       if (valid_q[r] && (outstanding_q[r] != '0)) begin
         zero_o = 1'b0;
