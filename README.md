@@ -150,36 +150,35 @@ synthesis, timing, layout and the gate-level checks on ASAP7.
 Unless a row says otherwise, the figures below were measured on this
 revision. The simulation figures come from one run of `.ci/run` on a clean
 clone with an empty `HOME`, on the eight cores of this machine beside the
-synthesis and gate-level runs: `make test` with 146 top-level runs and 13 unit benches,
+synthesis and gate-level runs: `make test` with 161 top-level runs and 13 unit benches,
 then `make coverage`, `make elab`, `make formal` and `make mutants`. The
 synthesis rows come from `make synth` of both builds on this revision's RTL,
 before placement, with setup at the slow corner and hold at the fast corner.
-It failed on the hold misses and the dual build's setup miss listed in the
-known issues. The gate-level rows
+It failed on the hold misses listed in the known issues. The gate-level rows
 come from the netlist of `make synth-reduced` of this revision, at the
 reduced sizes in `syn/syn.mk`. `make assured`, `make cycles`, `make proof` and
 `make coop` ran on an earlier revision and were not run on this one. No layout
-ran on this revision. The two crossing FIFOs and `elw_tod`, whose RTL this
-revision leaves unchanged, were laid out on the revision before it.
+ran on this revision. The two crossing FIFOs and `elw_tod`, whose RTL is
+unchanged since, were laid out on an earlier revision.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Strobes exact to the word | zero-word error | 335,529 expected strobe sets over the 146 top-level runs, 0 errors | `make test` |
-| Bit-exact maps and collision-freedom | every map | every map (7,040 normal, 47 fallback, 21 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
+| Strobes exact to the word | zero-word error | 337,641 expected strobe sets over the 161 top-level runs, 0 errors | `make test` |
+| Bit-exact maps and collision-freedom | every map | every map (7,512 normal, 56 fallback, 21 lost) equal to the reference model and no overlap on actual arrivals in every top-level run | `make test` |
 | Assured rate | assured rate within one burst overhead plus 8 bytes over any 8 frames | 0 short spans in every run of `make test` on this revision but the listed known issue. In the 64-frame runs of `make assured` on an earlier revision, on each build: `assured` 1,300 spans over 20 queues, `assured_all` 59,392 spans over 1,024 queues whose maximum rate and burst size equal their assured rate, smallest margin 21 words, and `window_assured` at window periods of 3, 5, 7, 9 and 16 frames with windows of one, two and six frames, 198 spans (single) and 396 (dual) per run, smallest margin 5,271 words. The shorter runs of `make test` add windows of three frames that touch four and windows of six frames at word 10,000. `load +assured_settled` measures 2,304 spans on each build with the assured queue first in every ONU, 0 short, smallest margin 21 words. `load +assured_spans`, which also measures the frames in which EqD moves block ONUs, has short spans on both builds and is a listed known issue. `window_assured`, `load` and `coop_load` take lower assured rates that the whole `WINDOW_CAPACITY` accepts. `window_capacity` fills the service frame of every channel to exactly 48,600 words and measures 64 spans (single, seed 87) and 128 (dual, seed 88), 0 short, smallest margin 21 words, and `eqd_assured` holds large EqD moves off the service frames of assured queues with 0 short spans at service intervals of 1, 2 and 4 frames. `make assured` was not run on this revision | `make assured`, `make test`, `make top-test TEST=window_capacity`, `make top-test TEST=eqd_assured` |
 | 512 grant records per map | up to 512 per channel | maps of exactly 512 grant records on both channels of both builds | `make test` (`map_full`, `cycles`) |
 | DBA plus placement per frame | within 18,000 core cycles | at most 11,286 core cycles from the frame start to the map header over every frame of every top-level run, 512 grants per channel and 1,024 queues in `cycles`, and no map over 18,000 in `restart_build`, whose word resets cut builds from 5 to 2,500 core cycles after their tick. The `cycles` run of `make cycles` gave 10,319 (single, frame 13) and 11,280 (dual, frame 21) on an earlier revision | `make test`, `make cycles` |
 | Allocator worst case | within 18,000 core cycles | 11,492 cycles in the worst build of the unit bench | `make unit-dba` |
 | Cooperative verdict latency | within 64 core cycles, stalled verdict cycles left out | at most 44 cycles over every top-level cooperative run, 44 in the unit bench | `make test`, `make unit-cts` |
 | Fronthaul insertion | within 2,000 core cycles of arrival | at most 46 cycles at the top level, bounded by the verdict, which follows the insertion; 42 in the unit bench | `make test`, `make unit-cts` |
-| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 6,682 admitted over every top-level cooperative run, 0 misses, smallest slack 17 words, 305 (single) and 626 (dual) of them in the short `coop_load` runs. The 40-frame runs of `make coop` passed 10 of 10 on an earlier revision, and their `coop_load` runs admitted 2,742 (single) and 5,521 (dual) requests at 85% load with 31% of it fronthaul, 0 misses, smallest slack 4 words | `make test`, `make coop` |
-| Core clock, 575 MHz | no negative setup slack | On this revision, single +74.4 ps with no failing endpoint. The dual build misses by 127.9 ps at 558 endpoints, all at the address and enable pins of the map buffer macros of `elw_map`, a listed known issue | `make synth` |
-| Word clock, 388.8 MHz | no negative setup slack | On this revision, single +140.9 ps, dual +139.5 ps, no failing endpoint | `make synth` |
+| Admitted fronthaul requests arrive by their deadline | every request, at 85% load with 30% fronthaul | 6,938 admitted over every top-level cooperative run, 0 misses, smallest slack 15 words, 305 (single) and 626 (dual) of them in the short `coop_load` runs. The 40-frame runs of `make coop` passed 10 of 10 on an earlier revision, and their `coop_load` runs admitted 2,742 (single) and 5,521 (dual) requests at 85% load with 31% of it fronthaul, 0 misses, smallest slack 4 words | `make test`, `make coop` |
+| Core clock, 575 MHz | no negative setup slack | On this revision, single +87.9 ps and dual +51.6 ps, no failing endpoint | `make synth` |
+| Word clock, 388.8 MHz | no negative setup slack | On this revision, single +151.5 ps, dual +135.9 ps, no failing endpoint | `make synth` |
 | Hold | no negative hold slack at the fast corner | On this revision, core clock -2.0 ps on both builds, at 1,505 endpoints (single) and 2,946 (dual), all at macro write pins in `elw_cts` and the phase banks of `elw_sla`. Word clock +1.1 ps on both builds | `make synth` |
-| Layout | routed, no DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners | On the revision before this one, whose RTL of these three units this revision leaves unchanged, with all eight slacks judged per clock and recovery and removal timed from the reset ports and synchronizer outputs. `elw_expect_fifo` (the core-to-word crossing FIFO): 7,944 cells after synthesis, 7,659 after layout, utilization 0.411, every net routed, 0 DRC violations. `elw_rx_fifo` (the word-to-core crossing FIFO): 4,607 and 4,478 cells, utilization 0.411, every net routed, 0 DRC violations. `elw_tod` of the single build: 8,263 and 9,460 cells, utilization 0.443, every net routed, 0 DRC violations. The smallest slacks over the three runs, core and word clock, are setup +553.1 / +739.6 ps at `WC` and +910.9 / +934.6 ps at `BC`, hold +58.4 / +58.1 ps at `WC` and +23.9 / +25.5 ps at `BC`, recovery +1,097.3 / +1,400.6 ps at `WC` and +1,207.8 / +1,658.5 ps at `BC`, removal +78.3 / +79.4 ps at `WC` and +31.9 / +33.2 ps at `BC`. `syn/README.md` gives each run's figures. The other units were not laid out again, and their earlier figures in `syn/README.md` were judged on setup at `WC` and hold at `BC` only, with the reset ports as false paths. `elw_rpt` (11,155 cells) stopped at 40 % of the router's first pass at 7.7 GB, `elw_map` needs about 11.8 GB in detailed routing, and `elw_regs` was never laid out | `make pnr PNR_RUNS=elw_expect_fifo_single PNR_MEMORY_GB=8`, likewise `elw_rx_fifo_single` and `elw_tod_single` |
-| Gate-level reset | every control output known after reset from X | On this revision, 15 passed, 0 failed on the reduced single netlist (258,244 cells) in Icarus: the control outputs are known in every sample after reset, and all 23 output ports of the top are named in the check | `make gate-reset` |
-| Gate-level test | the synthesized netlist passes one top-level test | On this revision, `smoke` passes on the reduced single netlist (258,244 cells) in Verilator, 19,137 checks and none failed | `make gate-smoke` |
-| Coverage | 90% of the RTL's lines and branches, every cover point | On this revision, 98.6% of line points (1,510 of 1,532), 99.2% of branches (2,410 of 2,430), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
+| Layout | routed, no DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners | On an earlier revision, whose RTL of these three units is unchanged since, with all eight slacks judged per clock and recovery and removal timed from the reset ports and synchronizer outputs. `elw_expect_fifo` (the core-to-word crossing FIFO): 7,944 cells after synthesis, 7,659 after layout, utilization 0.411, every net routed, 0 DRC violations. `elw_rx_fifo` (the word-to-core crossing FIFO): 4,607 and 4,478 cells, utilization 0.411, every net routed, 0 DRC violations. `elw_tod` of the single build: 8,263 and 9,460 cells, utilization 0.443, every net routed, 0 DRC violations. The smallest slacks over the three runs, core and word clock, are setup +553.1 / +739.6 ps at `WC` and +910.9 / +934.6 ps at `BC`, hold +58.4 / +58.1 ps at `WC` and +23.9 / +25.5 ps at `BC`, recovery +1,097.3 / +1,400.6 ps at `WC` and +1,207.8 / +1,658.5 ps at `BC`, removal +78.3 / +79.4 ps at `WC` and +31.9 / +33.2 ps at `BC`. `syn/README.md` gives each run's figures. The other units were not laid out again, and their earlier figures in `syn/README.md` were judged on setup at `WC` and hold at `BC` only, with the reset ports as false paths. `elw_rpt` (11,155 cells) stopped at 40 % of the router's first pass at 7.7 GB, `elw_map` needs about 11.8 GB in detailed routing, and `elw_regs` was never laid out | `make pnr PNR_RUNS=elw_expect_fifo_single PNR_MEMORY_GB=8`, likewise `elw_rx_fifo_single` and `elw_tod_single` |
+| Gate-level reset | every control output known after reset from X | On this revision, 15 passed, 0 failed on the reduced single netlist (265,472 cells) in Icarus: the control outputs are known in every sample after reset, and all 23 output ports of the top are named in the check | `make gate-reset` |
+| Gate-level test | the synthesized netlist passes one top-level test | On this revision, `smoke` passes on the reduced single netlist (265,472 cells) in Verilator, 19,137 checks and none failed | `make gate-smoke` |
+| Coverage | 90% of the RTL's lines and branches, every cover point | On this revision, 98.5% of line points (1,540 of 1,564), 99.1% of branches (2,459 of 2,482), 85 cover points hit and 1 missed, listed with its reason | `make coverage` |
 | Formal | collision-freedom and map progress at 8 queues and 16 grants | 17 of 17 proofs and covers pass. Gap filling, the free-gap list, the reserve, the merge and the appends pass are proved unbounded by k-induction, so every dynamic record of every build lies inside one free gap and after the record before it, no free gap overlaps a reserved footprint, the reserve writes every item with its record's footprint and after the end of the item before it, the merge sends every reserved and cursor record unchanged, in the order of its stream and no later than the next record of the other stream, and the appends pass keeps each item's record and start and keeps the items apart. The appended words against the ONU totals, the gap list that the cursor reads and the list RAM between the reserve and the appends pass are not proved (see known issues). The gap-filling proof narrows word positions and lengths to 6 bits, and passes at the package's widths in 241 s of processor time outside `make formal`. The whole placement unit is proved to depth 45, which checks the first records of a build, and its cover run reaches records, a window record and a second burst. The clock-crossing FIFO and the bundle synchronizer are proved unbounded by `abc pdr` with two free clocks and each reset free to assert and release alone at any step: records arrive in order, once and whole, nothing is read that was not written, and each output holds between edges of its own clock. Map emitter 26, receiver slots 16. In the run of `.ci/run` the longest proof, the FIFO, took 1,346 s | `make formal` |
 | Mutants | all 30 killed, at most two waived | 52 rows: 45 killed, 5 proved equivalent by eqy, 2 waived with their reasons, 0 survivors | `make mutants` |
 | CI run time | the six CI targets aim at half an hour | 77.2 minutes for the whole of `.ci/run` on the eight cores of this machine, shared with the synthesis and gate-level runs for most of its time, with 285 CPU-minutes in the top-level runs of `make test`. No two-core run of this revision was made. The best two-core figure, 79.6 minutes, is from an earlier revision with 94 top-level runs and 9 proofs | `bash .ci/run` |
@@ -191,32 +190,32 @@ of Synthesis and timing lists `elw_brx` and `elw_plc` per sub-unit.
 
 | Instance | Single cells | Single macros | Single area | Dual cells | Dual macros | Dual area |
 |---|---|---|---|---|---|---|
-| `g_channel[0].u_brx` | 50,211 | 84 | 30,149.8 | 50,106 | 84 | 30,143.0 |
+| `g_channel[0].u_brx` | 50,147 | 84 | 30,147.9 | 50,189 | 84 | 30,149.8 |
 | `g_channel[0].u_core_up_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
-| `g_channel[0].u_expect_fifo` | 7,173 | 0 | 1,031.6 | 7,173 | 0 | 1,031.6 |
-| `g_channel[0].u_map` | 13,927 | 36 | 8,148.5 | 13,958 | 36 | 8,150.2 |
-| `g_channel[0].u_plc` | 49,044 | 20 | 12,578.5 | 49,079 | 20 | 12,583.3 |
-| `g_channel[0].u_rng` | 60,166 | 10 | 11,224.1 | 60,576 | 10 | 11,258.2 |
-| `g_channel[0].u_rx_fifo` | 4,349 | 0 | 626.5 | 4,349 | 0 | 626.5 |
-| `g_channel[1].u_brx` |  |  |  | 49,515 | 84 | 30,115.2 |
+| `g_channel[0].u_expect_fifo` | 7,173 | 0 | 1,031.6 | 7,170 | 0 | 1,030.8 |
+| `g_channel[0].u_map` | 14,226 | 36 | 8,185.7 | 14,177 | 36 | 8,181.6 |
+| `g_channel[0].u_plc` | 49,355 | 20 | 12,603.7 | 48,993 | 20 | 12,577.8 |
+| `g_channel[0].u_rng` | 60,311 | 10 | 11,241.7 | 60,336 | 10 | 11,246.1 |
+| `g_channel[0].u_rx_fifo` | 4,349 | 0 | 626.5 | 4,345 | 0 | 626.1 |
+| `g_channel[1].u_brx` |  |  |  | 49,620 | 84 | 30,122.8 |
 | `g_channel[1].u_core_up_sync` |  |  |  | 5 | 0 | 0.9 |
-| `g_channel[1].u_expect_fifo` |  |  |  | 7,173 | 0 | 1,031.6 |
-| `g_channel[1].u_map` |  |  |  | 13,945 | 36 | 8,149.5 |
-| `g_channel[1].u_plc` |  |  |  | 49,201 | 20 | 12,595.6 |
-| `g_channel[1].u_rng` |  |  |  | 60,593 | 10 | 11,248.8 |
-| `g_channel[1].u_rx_fifo` |  |  |  | 4,349 | 0 | 626.5 |
+| `g_channel[1].u_expect_fifo` |  |  |  | 7,170 | 0 | 1,030.8 |
+| `g_channel[1].u_map` |  |  |  | 14,155 | 36 | 8,178.2 |
+| `g_channel[1].u_plc` |  |  |  | 49,110 | 20 | 12,585.0 |
+| `g_channel[1].u_rng` |  |  |  | 60,297 | 10 | 11,244.8 |
+| `g_channel[1].u_rx_fifo` |  |  |  | 4,345 | 0 | 626.1 |
 | `u_core_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
-| `u_cts` | 231,471 | 24 | 36,206.6 | 355,017 | 48 | 57,183.5 |
-| `u_dba` | 42,676 | 48 | 19,229.9 | 46,694 | 56 | 21,966.3 |
-| `u_evt` | 33,974 | 18 | 9,861.0 | 37,782 | 18 | 10,334.1 |
+| `u_cts` | 324,021 | 32 | 49,373.2 | 450,535 | 56 | 70,704.8 |
+| `u_dba` | 42,672 | 48 | 19,228.0 | 46,732 | 56 | 21,967.6 |
+| `u_evt` | 33,913 | 18 | 9,854.1 | 37,782 | 18 | 10,334.1 |
 | `u_lengths` | 29 | 0 | 2.1 | 65 | 0 | 5.5 |
-| `u_regs` | 21,074 | 0 | 2,906.3 | 21,106 | 0 | 2,912.3 |
-| `u_rpt` | 10,284 | 16 | 5,899.4 | 10,403 | 16 | 5,907.5 |
-| `u_sla` | 51,074 | 26 | 23,240.6 | 66,184 | 26 | 25,638.3 |
-| `u_tod` | 7,791 | 0 | 1,218.3 | 7,799 | 0 | 1,220.2 |
+| `u_regs` | 21,074 | 0 | 2,906.3 | 21,172 | 0 | 2,921.9 |
+| `u_rpt` | 10,529 | 16 | 5,921.6 | 10,690 | 16 | 5,941.1 |
+| `u_sla` | 50,513 | 26 | 23,206.5 | 66,315 | 26 | 25,639.2 |
+| `u_tod` | 7,807 | 0 | 1,220.1 | 7,799 | 0 | 1,220.2 |
 | `u_word_reset_sync` | 5 | 0 | 0.9 | 5 | 0 | 0.9 |
 | top level | 4 | 0 | 0.2 | 4 | 0 | 0.3 |
-| whole design | 583,262 | 282 | 162,326.3 | 915,091 | 464 | 252,731.8 |
+| whole design | 676,138 | 290 | 175,552.1 | 1,011,021 | 472 | 266,338.1 |
 
 `make proof` passed 16 of 16 runs (`load` and `drift` at four seeds on both
 builds) on an earlier revision.
@@ -332,6 +331,12 @@ Design:
   frames apart, as swaps at the ticks that build `E` do, but swaps at ticks
   that stop building can follow each other sooner, and only the assertion
   `record_free` guards that case.
+- Keeping the credit counts with their queue made `u_cts` larger by 92,550
+  cells in the single build (324,021) and 95,518 in the dual build
+  (450,535), against the revision before, by `make synth`. The 64 owed
+  records each keep three saturating sums, and the credit store of 1,024
+  queues adds eight macros to `u_cts` (32 single, 56 dual). The split of
+  the cells between the records and the store was not read out.
 - A queue that changes tier at a commit takes a slot with the credit of its
   last final sweep, of any tier. No test changes a queue's tier and then
   reads its mirror.
@@ -433,7 +438,7 @@ Verification and sign-off:
   copy of `rtl/elw_pkg.sv` with smaller values into the build folder, because
   the block sizes are package constants and not parameters.
 - No layout of the whole top has been run, and none fits on this machine.
-  At the reduced sizes of `syn/syn.mk` the single top is 245,249 cells, and
+  At the reduced sizes of `syn/syn.mk` the single top is 265,472 cells, and
   the dual was 375,528 one revision earlier. The buffer depths and slot counts follow package
   constants that the reduced build lowers, but the deadline conversion, the
   steering of the event FIFO, the commit checks, placement, the allocator and

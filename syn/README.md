@@ -210,12 +210,12 @@ this section comes from an earlier run on commit 0998912, just before the
 event FIFO was rebuilt and the map replay learned to drop its record at a
 timeline restart, unless a row names another target or revision. On this
 revision the word clock and both hold checks are led by the same paths, with
-the slacks of the README. The core clock of both builds is led by paths
-through the frame status of the map emitter into the address of the map
-buffer macros, from the timeline restart of `elw_tod` in the dual build,
-which misses (see the README's known issues), and from the emitter's buffer
-select in the single build. The two builds ran side by side, next to other
-simulations, and took 14 minutes (single) and 30 minutes (dual).
+the slacks of the README. The core clock of the single build is led by
+`refresh_slot_q` of the credit unit of `elw_cts` into the outstanding counts
+of its slots (+87.9 ps, 33 cells), and that of the dual build by the events
+of `elw_tod` into the rows of the event FIFO of `elw_evt` (+51.6 ps, 29
+cells). The two builds ran side by side, next to the run of `.ci/run`, and
+took 15 minutes (single) and 26 minutes (dual).
 
 | Figure | Single | Dual |
 |---|---|---|
@@ -270,12 +270,12 @@ input delay is a quarter of the period. Each run took between 27 seconds and
 
 | Check | Result | Make target |
 |---|---|---|
-| Macro view against plain view | 27 of 27 RAM configurations of both builds agree | `make synth-check` |
-| Unit tests on the macro view | the benches of `elw_sla`, `elw_dba`, `elw_cts`, `elw_brx`, `elw_evt` and `elw_rpt` pass | `make unit-<name> SIM_MACROS=1` |
+| Macro view against plain view | 30 of 30 RAM configurations of both builds agree, on this revision | `make synth-check` |
+| Unit tests on the macro view | the benches of `elw_sla`, `elw_dba`, `elw_cts`, `elw_brx`, `elw_evt` and `elw_rpt` pass, and the `elw_cts` bench again on this revision, 41,904 checks and none failed | `make unit-<name> SIM_MACROS=1` |
 | Top-level test `load` on the macro view, single | 61,653 checks passed, 0 failed, on commit 6000c60 | `make top-test TEST=load BUILD=single SIM_MACROS=1` |
 | Top-level test `load` on the macro view, dual | 71,350 checks passed, 0 failed, on commit 6000c60 | `make top-test TEST=load BUILD=dual SIM_MACROS=1` |
 
-The synthesis check and the unit benches ran on commit 0998912 with `SEED=1`.
+The unit benches ran on commit 0998912 with `SEED=1`.
 The other seven unit benches were not rerun on the macro view. The top-level
 tests ran before the units were pipelined for timing, with `SEED=1` and
 random initial state (`+verilator+rand+reset+2 +verilator+seed+1`), and have
@@ -821,16 +821,17 @@ To show that the check can fail, the bench was run against a stand-in
 ### Results
 
 The results below were measured on this revision's netlist of `make
-synth-reduced` at the reduced sizes in `syn/syn.mk`, 245,249 cells with 41
-macros, which took 6 minutes. At the same sizes the RTL passes `make
+synth-reduced` at the reduced sizes in `syn/syn.mk`, 265,472 cells with 43
+macros. On an earlier revision, at the same sizes, the RTL passed `make
 reduced-test TEST=smoke BUILD=single` with the plusargs of the `smoke` line,
-19,131 checks and none failed.
+19,131 checks and none failed. It was not run on this revision. The run times and peak
+memory in the table come from an earlier run.
 
 | Check | Result | Run time, peak memory | Make target |
 |---|---|---|---|
 | Flop models against the platform's flops in Icarus | 3 passed, 0 failed | seconds | part of `make gate-smoke` |
 | Reduced single netlist from X through reset in Icarus | 15 passed, 0 failed. 13 of the 14 control outputs are unknown before reset, and all 14 are known in every sample after it. All 23 output ports are named in the check | 5 minutes, 2.7 GB | `make gate-reset` |
-| Top-level test `smoke` on the reduced single netlist in Verilator | 19,131 passed, 0 failed, the same checks and figures as on the RTL | 16 minutes to flatten, build with four jobs and run, 5.7 GB | `make gate-smoke` |
+| Top-level test `smoke` on the reduced single netlist in Verilator | 19,137 passed, 0 failed, the same checks and figures as on the RTL | 16 minutes to flatten, build with four jobs and run, 5.7 GB | `make gate-smoke` |
 
 Of the payload outputs, `m_grant_tdata_o` and `m_verdict_tdata_o` are
 unknown in some samples after reset, while their valid is low. The other
